@@ -1,0 +1,291 @@
+// Insch-MMU shared types
+
+package ism_pkg;
+
+  // Build sizes
+`ifdef ISM_BUILD_FORMAL
+  localparam int NUM_PORTS = 2;
+  localparam int NUM_CLASSES = 2;
+  localparam int NUM_BANKS = 4;
+  localparam int PAGES_PER_BANK = 8;
+`elsif ISM_BUILD_SMALL
+  localparam int NUM_PORTS = 6;
+  localparam int NUM_CLASSES = 8;
+  localparam int NUM_BANKS = 8;
+  localparam int PAGES_PER_BANK = 1024;
+`else
+  localparam int NUM_PORTS = 12;
+  localparam int NUM_CLASSES = 8;
+  localparam int NUM_BANKS = 16;
+  localparam int PAGES_PER_BANK = 2048;
+`endif
+
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam int NUM_PAGES = NUM_BANKS * PAGES_PER_BANK;
+
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int CLASS_W = $clog2(NUM_CLASSES);
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int INDEX_W = $clog2(PAGES_PER_BANK);
+  localparam int PAGE_W = BANK_W + INDEX_W;
+  localparam int PAGE_COUNT_W = $clog2(NUM_PAGES + 1);
+  localparam int BANK_COUNT_W = $clog2(PAGES_PER_BANK + 1);
+
+  // Stream and cell geometry
+  localparam int BEAT_W = 64;
+  localparam int KEEP_W = BEAT_W / 8;
+  localparam int CELL_BYTES = 64;
+  localparam int CELL_W = CELL_BYTES * 8;
+  localparam int BEATS_PER_CELL = CELL_W / BEAT_W;
+  localparam int BEAT_IDX_W = $clog2(BEATS_PER_CELL);
+  localparam int CELL_BYTE_W = $clog2(CELL_BYTES + 1);
+
+  // Frames
+  localparam int LEN_W = 14;
+  localparam int MAX_FRAME_LEN = (1 << LEN_W) - 1;
+  localparam int MAX_FRAME_CELLS = (MAX_FRAME_LEN + CELL_BYTES - 1) / CELL_BYTES;
+  localparam int CELL_COUNT_W = $clog2(MAX_FRAME_CELLS + 1);
+  localparam int STREAM_W = 12;
+  localparam int REFCOUNT_W = $clog2(NUM_PORTS + 2);
+
+  // Link entry with SECDED over the page ID
+  function automatic int secded_check_bits(int data_bits);
+    int hamming_bits;
+    hamming_bits = 1;
+    while ((1 << hamming_bits) < data_bits + hamming_bits + 1) begin
+      hamming_bits++;
+    end
+    return hamming_bits + 1;
+  endfunction
+
+  localparam int ECC_W = secded_check_bits(PAGE_W);
+  localparam int LINK_W = PAGE_W + ECC_W;
+
+  // Memory read latencies seen by requesters, in cycles from grant to data
+  localparam int BANK_READ_LATENCY = 2;
+  localparam int LINK_READ_LATENCY = 2;
+
+  // Allocator free-page cache per bank
+  localparam int FREE_CACHE_DEPTH = 8;
+  localparam int CACHE_LEVEL_W = $clog2(FREE_CACHE_DEPTH + 1);
+
+  // Free-port sources: one walker per port, then reclaim
+  localparam int FREE_SOURCE_RECLAIM = NUM_PORTS;
+  localparam int NUM_FREE_SOURCES = NUM_PORTS + 1;
+
+  // Post-reset initialization, in core cycles after the synchronized release
+  localparam int INIT_CYCLES = 16;
+
+  // Register interface
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [PORT_W-1:0] port_t;
+  typedef logic [CLASS_W-1:0] class_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
+  typedef logic [LEN_W-1:0] length_t;
+  typedef logic [STREAM_W-1:0] stream_t;
+  typedef logic [CELL_COUNT_W-1:0] cell_count_t;
+  typedef logic [NUM_PORTS-1:0] port_map_t;
+  typedef logic [CELL_W-1:0] cell_data_t;
+  typedef logic [CELL_BYTE_W-1:0] cell_bytes_t;
+  typedef logic [ECC_W-1:0] ecc_t;
+  typedef logic [REFCOUNT_W-1:0] refcount_t;
+
+  typedef enum logic [1:0] {
+    COLOR_GREEN = 2'd0,
+    COLOR_YELLOW = 2'd1,
+    COLOR_RED = 2'd2
+  } color_e;
+
+  // Ingress tuser, sampled on the first beat except error on the last
+  typedef struct packed {
+    port_map_t port_map;
+    stream_t   stream;
+    class_t    class_id;
+    color_e    color;
+    logic      cut_through;
+    logic      error;
+  } rx_user_t;
+
+  localparam int RX_USER_W = $bits(rx_user_t);
+
+  // Egress tuser, abort valid on the last beat
+  typedef struct packed {
+    stream_t stream;
+    class_t  class_id;
+    logic    abort;
+  } tx_user_t;
+
+  localparam int TX_USER_W = $bits(tx_user_t);
+
+  // Cell from an ingress port to the write pipeline
+  typedef struct packed {
+    logic        first;
+    logic        last;
+    logic        bad;
+    cell_bytes_t bytes;
+    length_t     length;
+    rx_user_t    user;
+  } cell_info_t;
+
+  // Frame handed from the write pipeline to the enqueue FIFO
+  typedef struct packed {
+    page_t     head;
+    length_t   length;
+    stream_t   stream;
+    class_t    class_id;
+    color_e    color;
+    port_t     src_port;
+    port_map_t port_map;
+    logic      cut_through;
+    logic      epoch;
+  } frame_t;
+
+  // Frame descriptor, stored at the head page
+  typedef struct packed {
+    length_t length;
+    class_t  class_id;
+    color_e  color;
+    stream_t stream;
+    port_t   src_port;
+    logic    epoch;
+  } descriptor_t;
+
+  // Frame state, stored at the head page
+  typedef struct packed {
+    refcount_t refcount;
+    logic      writing;
+    logic      aborted;
+    logic      lone;
+  } frame_state_t;
+
+  // Copy entry payload; the next link is kept in its own memory
+  typedef struct packed {
+    page_t   head;
+    length_t length;
+    stream_t stream;
+    port_t   src_port;
+    logic    cut_through;
+    logic    shared;
+  } copy_t;
+
+  // Frame handed to a walker at a dequeue grant
+  typedef struct packed {
+    copy_t  copy;
+    class_t class_id;
+    logic   scheduled;
+    logic   bound;
+  } walk_t;
+
+  // Cut-through writer state published per ingress port
+  typedef struct packed {
+    logic        active;
+    page_t       head;
+    cell_count_t committed;
+  } writer_state_t;
+
+  // Cut-through writer end, sent to the queue unit
+  typedef struct packed {
+    page_t   head;
+    port_t   src_port;
+    length_t length;
+    logic    aborted;
+  } writer_end_t;
+
+  // Frame release from the frame-state pipeline to reclaim
+  typedef struct packed {
+    page_t       head;
+    cell_count_t cells;
+    logic        head_only;
+  } release_t;
+
+  // Frame-state operations
+  typedef enum logic [1:0] {
+    FS_OP_GRANT = 2'd0,
+    FS_OP_FINISH = 2'd1,
+    FS_OP_WRITER_END = 2'd2,
+    FS_OP_FLUSH = 2'd3
+  } fs_op_e;
+
+  // Link memory access kinds, reported per bank for the access budget
+  typedef enum logic [2:0] {
+    LINK_CHAIN_WRITE = 3'd0,
+    LINK_WALK_READ = 3'd1,
+    LINK_RECLAIM_READ = 3'd2,
+    LINK_LIST_PUSH = 3'd3,
+    LINK_LIST_POP = 3'd4,
+    LINK_NULL_WRITE = 3'd5,
+    LINK_SCRUB_READ = 3'd6,
+    LINK_SCRUB_WRITE = 3'd7
+  } link_kind_e;
+
+  // Value written into the link entry of a page that leaves the bump region
+  localparam logic [PAGE_W-1:0] LINK_NULL = '0;
+
+  // Bank read priorities
+  typedef enum logic [1:0] {
+    READ_PRIO_BEST_EFFORT = 2'd0,
+    READ_PRIO_SCHEDULED = 2'd1,
+    READ_PRIO_FIRST = 2'd2
+  } read_prio_e;
+
+  // Port speed codes
+  typedef enum logic [2:0] {
+    SPEED_100M = 3'd0,
+    SPEED_1G = 3'd1,
+    SPEED_2G5 = 3'd2,
+    SPEED_5G = 3'd3,
+    SPEED_10G = 3'd4
+  } speed_e;
+
+  // Active settings seen by the datapath
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0]          class_scheduled;
+    logic [NUM_PORTS-1:0][LEN_W-1:0] port_max_length;
+    speed_e [NUM_PORTS-1:0]          port_speed;
+    logic [7:0]                      enqueue_backlog_mark;
+    logic [7:0]                      reclaim_share;
+    logic [15:0]                     light_sleep_idle;
+  } settings_t;
+
+  // Top two classes are scheduled out of reset
+  localparam logic [NUM_CLASSES-1:0] RESET_CLASS_SCHEDULED = NUM_CLASSES'(3) << (NUM_CLASSES - 2);
+
+  function automatic settings_t reset_settings();
+    settings_t settings;
+    settings.class_scheduled = RESET_CLASS_SCHEDULED;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      settings.port_max_length[port] = LEN_W'(MAX_FRAME_LEN);
+      settings.port_speed[port] = SPEED_10G;
+    end
+    settings.enqueue_backlog_mark = 8'd64;
+    settings.reclaim_share = 8'd8;
+    settings.light_sleep_idle = 16'd64;
+    return settings;
+  endfunction
+
+  // Address helpers
+  function automatic bank_t page_bank(page_t page);
+    return page[PAGE_W-1:INDEX_W];
+  endfunction
+
+  function automatic index_t page_index(page_t page);
+    return page[INDEX_W-1:0];
+  endfunction
+
+  function automatic queue_t queue_of(port_t port, class_t class_id);
+    return QUEUE_W'(port) * QUEUE_W'(NUM_CLASSES) + QUEUE_W'(class_id);
+  endfunction
+
+  function automatic cell_count_t cells_of(length_t length);
+    logic [LEN_W:0] rounded;
+    rounded = {1'b0, length} + (LEN_W + 1)'(CELL_BYTES - 1);
+    return CELL_COUNT_W'(rounded >> $clog2(CELL_BYTES));
+  endfunction
+
+endpackage

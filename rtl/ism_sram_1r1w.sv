@@ -1,0 +1,38 @@
+// Two-port SRAM wrapper, one read and one write port
+
+module ism_sram_1r1w #(
+  parameter int DEPTH = 64,
+  parameter int WIDTH = 64,
+  localparam int ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              i_clk,
+  input  logic              i_read_enable,
+  input  logic [ADDR_W-1:0] i_read_addr,
+  output logic [ WIDTH-1:0] o_read_data,
+  input  logic              i_write_enable,
+  input  logic [ADDR_W-1:0] i_write_addr,
+  input  logic [ WIDTH-1:0] i_write_data
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
+
+  // Read before write on a same-address collision
+  always_ff @(posedge i_clk) begin
+    if (i_read_enable) begin
+      rdata_r <= mem[i_read_addr];
+    end
+    if (i_write_enable) begin
+      mem[i_write_addr] <= i_write_data;
+    end
+  end
+
+  assign o_read_data = rdata_r;
+
+`ifndef SYNTHESIS
+  a_known_controls :
+  assert property (@(posedge i_clk) !$isunknown({i_read_enable, i_write_enable}))
+  else $error("%m: unknown memory control");
+`endif
+
+endmodule

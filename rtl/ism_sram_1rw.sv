@@ -1,0 +1,58 @@
+// Single-port SRAM wrapper
+
+module ism_sram_1rw #(
+  parameter int DEPTH = 2048,
+  parameter int WIDTH = 64,
+  localparam int ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              i_clk,
+  input  logic              i_enable,
+  input  logic              i_write,
+  input  logic [ADDR_W-1:0] i_addr,
+  input  logic [ WIDTH-1:0] i_wdata,
+  output logic [ WIDTH-1:0] o_rdata,
+  input  logic              i_light_sleep,
+  input  logic              i_shutdown
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
+  logic             shutdown_r;
+
+  always_ff @(posedge i_clk) begin
+    shutdown_r <= i_shutdown;
+    if (i_enable && !i_light_sleep && !i_shutdown) begin
+      if (i_write) begin
+        mem[i_addr] <= i_wdata;
+      end else begin
+        rdata_r <= mem[i_addr];
+      end
+    end
+`ifndef SYNTHESIS
+    // Scramble the contents on entry to shutdown, as the macro loses them
+    if (i_shutdown && !shutdown_r) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        mem[entry] <= WIDTH'({(WIDTH + 31) / 32{$urandom}});
+      end
+    end
+`endif
+  end
+
+  assign o_rdata = rdata_r;
+
+`ifndef SYNTHESIS
+
+  property p_no_access_asleep;
+    @(posedge i_clk) i_enable |-> !i_light_sleep && !i_shutdown;
+  endproperty
+
+  a_no_access_asleep :
+  assert property (p_no_access_asleep)
+  else $error("%m: access while in light sleep or shut down");
+
+  a_known_controls :
+  assert property (@(posedge i_clk) !$isunknown({i_enable, i_light_sleep, i_shutdown}))
+  else $error("%m: unknown memory control");
+`endif
+
+endmodule
