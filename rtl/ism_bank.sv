@@ -1,0 +1,238 @@
+// Packet data banks
+
+module ism_bank
+  import ism_pkg::*;
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [NUM_BANKS-1:0] i_shutdown,
+    input logic [NUM_BANKS-1:0] i_keep_awake,
+    input logic [         15:0] i_light_sleep_idle,
+
+    // Cell writes
+    output logic       [NUM_BANKS-1:0] o_write_ready,
+    input  logic                       i_write_valid,
+    input  page_t                      i_write_page,
+    input  cell_data_t                 i_write_data,
+
+    // Cell reads per egress port
+    input  logic       [NUM_PORTS-1:0] i_read_valid,
+    input  page_t      [NUM_PORTS-1:0] i_read_page,
+    input  read_prio_e [NUM_PORTS-1:0] i_read_prio,
+    output logic       [NUM_PORTS-1:0] o_read_ready,
+    output logic       [NUM_PORTS-1:0] o_read_rvalid,
+    output cell_data_t [NUM_PORTS-1:0] o_read_data,
+
+    // Status
+    output logic [NUM_BANKS-1:0] o_light_sleep,
+    output logic [NUM_BANKS-1:0] o_access
+);
+
+  // Steer requests to banks by priority
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] first_request;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] scheduled_request;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] best_effort_request;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] read_grant;
+  index_t [NUM_PORTS-1:0]                read_index;
+  logic   [NUM_BANKS-1:0]                write_hit;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      read_index[port] = page_index(i_read_page[port]);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        first_request[bank][port] = i_read_valid[port] &&
+            (page_bank(i_read_page[port]) == BANK_W'(bank)) &&
+            (i_read_prio[port] == READ_PRIO_FIRST);
+        scheduled_request[bank][port] = i_read_valid[port] &&
+            (page_bank(i_read_page[port]) == BANK_W'(bank)) &&
+            (i_read_prio[port] == READ_PRIO_SCHEDULED);
+        best_effort_request[bank][port] = i_read_valid[port] &&
+            (page_bank(i_read_page[port]) == BANK_W'(bank)) &&
+            (i_read_prio[port] == READ_PRIO_BEST_EFFORT);
+      end
+      write_hit[bank] = i_write_valid && (page_bank(i_write_page) == BANK_W'(bank));
+    end
+  end
+
+  // Arbiters and memories
+  logic       [NUM_BANKS-1:0] memory_enable;
+  logic       [NUM_BANKS-1:0] memory_write;
+  index_t     [NUM_BANKS-1:0] memory_index;
+  cell_data_t [NUM_BANKS-1:0] memory_rdata;
+  logic       [NUM_BANKS-1:0] light_sleep;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    ism_bank_arbiter u_arbiter (
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_shutdown           (i_shutdown[bank]),
+        .i_keep_awake         (i_keep_awake[bank]),
+        .i_light_sleep_idle   (i_light_sleep_idle),
+        .i_first_request      (first_request[bank]),
+        .i_scheduled_request  (scheduled_request[bank]),
+        .i_best_effort_request(best_effort_request[bank]),
+        .i_read_index         (read_index),
+        .o_read_grant         (read_grant[bank]),
+        .i_write_hit          (write_hit[bank]),
+        .i_write_index        (page_index(i_write_page)),
+        .o_write_ready        (o_write_ready[bank]),
+        .o_memory_enable      (memory_enable[bank]),
+        .o_memory_write       (memory_write[bank]),
+        .o_memory_index       (memory_index[bank]),
+        .o_light_sleep        (light_sleep[bank])
+    );
+
+    ism_sram_1rw #(
+        .DEPTH(PAGES_PER_BANK),
+        .WIDTH(CELL_W)
+    ) u_sram (
+        .i_clk        (i_clk),
+        .i_enable     (memory_enable[bank]),
+        .i_write      (memory_write[bank]),
+        .i_addr       (memory_index[bank]),
+        .i_wdata      (i_write_data),
+        .o_rdata      (memory_rdata[bank]),
+        .i_light_sleep(light_sleep[bank]),
+        .i_shutdown   (i_shutdown[bank])
+    );
+  end
+
+  assign o_light_sleep = light_sleep;
+
+  // Accept at most one read per port
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_bank;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        port_bank[port][bank] = read_grant[bank][port];
+      end
+      o_read_ready[port] = (port_bank[port] != '0);
+    end
+  end
+
+  // Remember the source bank of each read
+  logic       [NUM_PORTS-1:0]                read_pending_r;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] read_bank_r;
+  logic       [NUM_PORTS-1:0]                read_rvalid_r;
+  cell_data_t [NUM_PORTS-1:0]                read_data_r;
+  cell_data_t [NUM_PORTS-1:0]                read_data_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r <= '0;
+      read_rvalid_r  <= '0;
+    end else begin
+      read_pending_r <= o_read_ready;
+      read_rvalid_r  <= read_pending_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (o_read_ready[port]) begin
+        read_bank_r[port] <= port_bank[port];
+      end
+    end
+  end
+
+  // Return data through a per-port mux
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      read_data_nxt[port] = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        read_data_nxt[port] |= read_bank_r[port][bank] ? memory_rdata[bank] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (read_pending_r[port]) begin
+        read_data_r[port] <= read_data_nxt[port];
+      end
+    end
+  end
+
+  assign o_read_rvalid = read_rvalid_r;
+  assign o_read_data   = read_data_r;
+
+  // Report accesses
+  logic [NUM_BANKS-1:0] access_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      access_r <= '0;
+    end else begin
+      access_r <= memory_enable;
+    end
+  end
+
+  assign o_access = access_r;
+
+  // Writes only go to ready banks
+  a_write_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write_valid |-> o_write_ready[page_bank(
+      i_write_page
+  )])
+  else $error("%m: write to bank %0d without ready", page_bank(i_write_page));
+
+  // A write issued to a ready bank is performed in that cycle
+  a_write_performed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid && o_write_ready[page_bank(
+      i_write_page
+  )] |-> memory_enable[page_bank(
+      i_write_page
+  )] && memory_write[page_bank(
+      i_write_page
+  )] && memory_index[page_bank(
+      i_write_page
+  )] == page_index(
+      i_write_page
+  ))
+  else $error("%m: write to a ready bank not performed");
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
+    // One access per bank per cycle
+    a_one_access :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {memory_write[bank] && write_hit[bank], read_grant[bank]}
+    ))
+    else $error("%m: more than one access to bank %0d", bank);
+
+    // No access to a sleeping or shut-down macro
+    a_no_access_asleep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      memory_enable[bank] |-> !light_sleep[bank] && !i_shutdown[bank])
+    else $error("%m: access to sleeping or shut-down bank %0d", bank);
+
+    // Writes never wait behind a first or scheduled read
+    a_write_ready_cone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write_ready[bank] |-> (first_request[bank] == '0) && (scheduled_request[bank] == '0))
+    else $error("%m: bank %0d write ready with a priority read waiting", bank);
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
+    // Read data returns exactly BANK_READ_LATENCY cycles after acceptance
+    a_read_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_valid[port] && o_read_ready[port] |-> ##BANK_READ_LATENCY o_read_rvalid[port])
+    else $error("%m: read data of port %0d late or missing", port);
+
+    a_read_no_spurious :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_read_rvalid[port] |-> $past(
+        i_read_valid[port] && o_read_ready[port], BANK_READ_LATENCY
+    ))
+    else $error("%m: read data of port %0d without a request", port);
+
+    // A read is granted by one bank only
+    a_one_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_bank[port]))
+    else $error("%m: read of port %0d granted by several banks", port);
+  end
+
+endmodule

@@ -1,0 +1,217 @@
+// Packet bank arbiter and light-sleep control
+
+module ism_bank_arbiter
+  import ism_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_shutdown,
+    input logic        i_keep_awake,
+    input logic [15:0] i_light_sleep_idle,
+
+    // Requests steered to this bank
+    input  logic   [NUM_PORTS-1:0] i_first_request,
+    input  logic   [NUM_PORTS-1:0] i_scheduled_request,
+    input  logic   [NUM_PORTS-1:0] i_best_effort_request,
+    input  index_t [NUM_PORTS-1:0] i_read_index,
+    output logic   [NUM_PORTS-1:0] o_read_grant,
+    input  logic                   i_write_hit,
+    input  index_t                 i_write_index,
+    output logic                   o_write_ready,
+
+    // Memory controls
+    output logic   o_memory_enable,
+    output logic   o_memory_write,
+    output index_t o_memory_index,
+    output logic   o_light_sleep
+);
+
+  localparam int IDLE_W = 16;
+
+  typedef enum logic {
+    TURN_WRITE,
+    TURN_READ
+  } turn_e;
+
+  logic first_any;
+  logic scheduled_any;
+  logic best_effort_any;
+  logic request_any;
+  logic awake;
+  logic write_go;
+
+  assign first_any       = (i_first_request != '0);
+  assign scheduled_any   = (i_scheduled_request != '0);
+  assign best_effort_any = (i_best_effort_request != '0);
+  assign request_any     = first_any || scheduled_any || best_effort_any || i_write_hit;
+
+  // Count idle cycles toward light sleep
+  logic              sleep_r;
+  logic              sleep_nxt;
+  logic [IDLE_W-1:0] idle_count_r;
+  logic [IDLE_W-1:0] idle_count_nxt;
+  logic              stay_awake;
+
+  assign stay_awake = request_any || i_keep_awake || i_shutdown;
+
+  always_comb begin
+    idle_count_nxt = idle_count_r;
+    if (stay_awake) begin
+      idle_count_nxt = '0;
+    end else if (idle_count_r != '1) begin
+      idle_count_nxt = idle_count_r + IDLE_W'(1);
+    end
+  end
+
+  // Leave light sleep one cycle after a request or a keep-awake
+  always_comb begin
+    sleep_nxt = sleep_r;
+    if (stay_awake) begin
+      sleep_nxt = 1'b0;
+    end else if (idle_count_nxt >= i_light_sleep_idle) begin
+      sleep_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sleep_r      <= 1'b0;
+      idle_count_r <= '0;
+    end else begin
+      sleep_r      <= sleep_nxt;
+      idle_count_r <= idle_count_nxt;
+    end
+  end
+
+  assign awake         = !sleep_r && !i_shutdown;
+  assign o_light_sleep = sleep_r;
+
+  // Writes and best-effort reads take turns
+  turn_e turn_r;
+  turn_e turn_nxt;
+
+  assign o_write_ready = awake && !first_any && !scheduled_any &&
+      (!best_effort_any || (turn_r == TURN_WRITE));
+  assign write_go = i_write_hit && o_write_ready;
+
+  // Pick reads round robin within the winning priority
+  function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
+    logic [NUM_PORTS-1:0] grant;
+    logic                 found;
+    grant = '0;
+    found = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      grant[port] = requests[port] && !found;
+      found |= requests[port];
+    end
+    return grant;
+  endfunction
+
+  logic [NUM_PORTS-1:0] rr_mask_r;
+  logic [NUM_PORTS-1:0] rr_mask_nxt;
+  logic [NUM_PORTS-1:0] candidates;
+  logic [NUM_PORTS-1:0] pick;
+  logic                 read_allowed;
+
+  always_comb begin
+    if (first_any) begin
+      candidates = i_first_request;
+    end else if (scheduled_any) begin
+      candidates = i_scheduled_request;
+    end else begin
+      candidates = i_best_effort_request;
+    end
+  end
+
+  always_comb begin
+    if ((candidates & rr_mask_r) != '0) begin
+      pick = lowest_one(candidates & rr_mask_r);
+    end else begin
+      pick = lowest_one(candidates);
+    end
+  end
+
+  // The write input arrives late, so it only gates the final grant
+  assign read_allowed = awake && !write_go;
+  assign o_read_grant = read_allowed ? pick : '0;
+
+  always_comb begin
+    rr_mask_nxt = rr_mask_r;
+    if (o_read_grant != '0) begin
+      rr_mask_nxt = ~(pick | (pick - NUM_PORTS'(1)));
+    end
+  end
+
+  always_comb begin
+    turn_nxt = turn_r;
+    if (write_go && best_effort_any) begin
+      turn_nxt = TURN_READ;
+    end else if (read_allowed && !first_any && !scheduled_any && best_effort_any) begin
+      turn_nxt = TURN_WRITE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_mask_r <= '0;
+      turn_r    <= TURN_WRITE;
+    end else begin
+      rr_mask_r <= rr_mask_nxt;
+      turn_r    <= turn_nxt;
+    end
+  end
+
+  // Drive the memory
+  index_t read_index;
+
+  always_comb begin
+    read_index = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      read_index |= pick[port] ? i_read_index[port] : '0;
+    end
+  end
+
+  assign o_memory_enable = write_go || (o_read_grant != '0);
+  assign o_memory_write  = write_go;
+  assign o_memory_index  = write_go ? i_write_index : read_index;
+
+  // One access per cycle
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({write_go, o_read_grant}))
+  else $error("%m: more than one access in a cycle");
+
+  // No access in light sleep or shutdown
+  a_no_access_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_memory_enable |-> !sleep_r && !i_shutdown)
+  else $error("%m: access to a sleeping or shut-down bank");
+
+  // Keep-awake banks never enter light sleep
+  a_keep_awake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_keep_awake |=> !sleep_r)
+  else $error("%m: bank entered light sleep while kept awake");
+
+  // Strict priority for first and scheduled reads
+  a_first_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    awake && first_any |-> (o_read_grant & i_first_request) != '0)
+  else $error("%m: first-cell read passed over");
+
+  a_scheduled_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    awake && !first_any && scheduled_any |-> (o_read_grant & i_scheduled_request) != '0)
+  else $error("%m: scheduled read passed over");
+
+  // Work conserving while awake
+  a_work_conserving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    awake && (first_any || scheduled_any || best_effort_any) |-> o_memory_enable)
+  else $error("%m: awake bank idle with a read waiting");
+
+  // A request wakes a sleeping bank after exactly one cycle
+  a_wake_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sleep_r && !i_shutdown && request_any |=> !sleep_r)
+  else $error("%m: light-sleep exit took more than one cycle");
+
+endmodule

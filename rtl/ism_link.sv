@@ -1,0 +1,527 @@
+// Link memory with SECDED
+
+module ism_link
+  import ism_pkg::*;
+#(
+    parameter int CHAIN_QUEUE_DEPTH = 4,
+    parameter int CHAIN_ORDER_DEPTH = 16
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [NUM_BANKS-1:0] i_bank_on,
+    input logic [          7:0] i_reclaim_share,
+
+    // Chain writes from the write pipeline
+    input  logic                  i_chain_valid,
+    input  page_t                 i_chain_page,
+    input  page_t                 i_chain_next,
+    input  port_t                 i_chain_tag,
+    output logic  [NUM_BANKS-1:0] o_chain_ready,
+    output logic                  o_chain_done,
+    output port_t                 o_chain_done_tag,
+
+    // Walker reads
+    input  logic  [NUM_PORTS-1:0] i_walk_valid,
+    input  page_t [NUM_PORTS-1:0] i_walk_page,
+    input  logic  [NUM_PORTS-1:0] i_walk_scheduled,
+    output logic  [NUM_PORTS-1:0] o_walk_ready,
+    output logic  [NUM_PORTS-1:0] o_walk_rvalid,
+    output page_t [NUM_PORTS-1:0] o_walk_next,
+    output logic  [NUM_PORTS-1:0] o_walk_uncorrectable,
+
+    // Free-list port per bank
+    input  logic   [NUM_BANKS-1:0] i_list_valid,
+    input  logic   [NUM_BANKS-1:0] i_list_write,
+    input  logic   [NUM_BANKS-1:0] i_list_null,
+    input  index_t [NUM_BANKS-1:0] i_list_index,
+    input  page_t  [NUM_BANKS-1:0] i_list_wdata,
+    output logic   [NUM_BANKS-1:0] o_list_ready,
+    output logic   [NUM_BANKS-1:0] o_list_rvalid,
+    output page_t  [NUM_BANKS-1:0] o_list_rdata,
+    output logic   [NUM_BANKS-1:0] o_list_uncorrectable,
+
+    // Reclaim reads
+    input  logic  i_reclaim_valid,
+    input  page_t i_reclaim_page,
+    output logic  o_reclaim_ready,
+    output logic  o_reclaim_rvalid,
+    output page_t o_reclaim_next,
+    output logic  o_reclaim_uncorrectable,
+
+    // Status
+    output logic       [NUM_BANKS-1:0] o_access_valid,
+    output link_kind_e [NUM_BANKS-1:0] o_access_kind,
+    output logic       [         31:0] o_corrected_count,
+    output logic       [         31:0] o_uncorrectable_count,
+    output logic                       o_error_valid,
+    output page_t                      o_error_page
+);
+
+  localparam int BANK_PENDING_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
+  localparam int ORDER_PTR_W = $clog2(CHAIN_ORDER_DEPTH);
+  localparam int ORDER_COUNT_W = $clog2(CHAIN_ORDER_DEPTH + 1);
+  localparam int ERROR_COUNT_W = 32;
+  localparam int ERROR_INC_W = $clog2(NUM_BANKS + 1);
+  localparam int SHARE_W = 8;
+
+  typedef logic [BANK_PENDING_W-1:0] bank_pending_t;
+  typedef logic [ORDER_PTR_W-1:0] order_ptr_t;
+  typedef logic [ERROR_INC_W-1:0] error_inc_t;
+
+  typedef struct packed {
+    bank_t bank;
+    port_t tag;
+  } order_entry_t;
+
+  // Steer requests to banks
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] walk_request;
+  index_t [NUM_PORTS-1:0]                walk_index;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] walk_grant;
+  logic   [NUM_BANKS-1:0]                reclaim_request;
+  logic   [NUM_BANKS-1:0]                reclaim_grant;
+  logic   [NUM_BANKS-1:0]                chain_push;
+  logic   [NUM_BANKS-1:0]                chain_write;
+  logic                                  chain_accept;
+  bank_t                                 chain_bank;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      walk_index[port] = page_index(i_walk_page[port]);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        walk_request[bank][port] = i_walk_valid[port] &&
+            (page_bank(i_walk_page[port]) == BANK_W'(bank));
+      end
+      reclaim_request[bank] = i_reclaim_valid && (page_bank(i_reclaim_page) == BANK_W'(bank));
+    end
+  end
+
+  always_comb begin
+    o_walk_ready = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      o_walk_ready |= walk_grant[bank];
+    end
+  end
+
+  assign o_reclaim_ready = (reclaim_grant != '0);
+
+  // Give reclaim its share after a run of waiting cycles
+  logic [SHARE_W-1:0] reclaim_wait_r;
+  logic [SHARE_W-1:0] reclaim_wait_nxt;
+  logic               reclaim_boost;
+
+  always_comb begin
+    reclaim_wait_nxt = '0;
+    if (i_reclaim_valid && !o_reclaim_ready && (reclaim_wait_r != '1)) begin
+      reclaim_wait_nxt = reclaim_wait_r + SHARE_W'(1);
+    end else if (i_reclaim_valid && !o_reclaim_ready) begin
+      reclaim_wait_nxt = reclaim_wait_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reclaim_wait_r <= '0;
+    end else begin
+      reclaim_wait_r <= reclaim_wait_nxt;
+    end
+  end
+
+  // A share of 0 acts as 1
+  assign reclaim_boost = ({1'b0, reclaim_wait_r} + (SHARE_W + 1)'(1)) >= {1'b0, i_reclaim_share};
+
+  // Encode the chain write once for every bank
+  logic [ ECC_W-1:0] chain_check;
+  logic [LINK_W-1:0] chain_code;
+
+  ism_secded_encode #(
+      .DATA_W(PAGE_W)
+  ) u_chain_encode (
+      .i_data (i_chain_next),
+      .o_check(chain_check)
+  );
+
+  assign chain_code   = {chain_check, i_chain_next};
+  assign chain_bank   = page_bank(i_chain_page);
+  assign chain_accept = i_chain_valid && o_chain_ready[chain_bank];
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      chain_push[bank] = chain_accept && (chain_bank == BANK_W'(bank));
+    end
+  end
+
+  // Banks
+  logic   [NUM_BANKS-1:0]                response_valid;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] response_walk;
+  logic   [NUM_BANKS-1:0]                response_list;
+  logic   [NUM_BANKS-1:0]                response_reclaim;
+  index_t [NUM_BANKS-1:0]                response_index;
+  page_t  [NUM_BANKS-1:0]                response_next;
+  logic   [NUM_BANKS-1:0]                response_corrected;
+  logic   [NUM_BANKS-1:0]                response_uncorrectable;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    ism_link_bank #(
+        .CHAIN_QUEUE_DEPTH(CHAIN_QUEUE_DEPTH)
+    ) u_bank (
+        .i_clk                   (i_clk),
+        .i_rst_n                 (i_rst_n),
+        .i_bank_on               (i_bank_on[bank]),
+        .i_chain_push            (chain_push[bank]),
+        .i_chain_index           (page_index(i_chain_page)),
+        .i_chain_code            (chain_code),
+        .o_chain_write           (chain_write[bank]),
+        .i_walk_request          (walk_request[bank]),
+        .i_walk_index            (walk_index),
+        .i_walk_scheduled        (i_walk_scheduled),
+        .o_walk_grant            (walk_grant[bank]),
+        .i_list_valid            (i_list_valid[bank]),
+        .i_list_write            (i_list_write[bank]),
+        .i_list_null             (i_list_null[bank]),
+        .i_list_index            (i_list_index[bank]),
+        .i_list_wdata            (i_list_wdata[bank]),
+        .o_list_ready            (o_list_ready[bank]),
+        .i_reclaim_request       (reclaim_request[bank]),
+        .i_reclaim_index         (page_index(i_reclaim_page)),
+        .i_reclaim_boost         (reclaim_boost),
+        .o_reclaim_grant         (reclaim_grant[bank]),
+        .o_response_valid        (response_valid[bank]),
+        .o_response_walk         (response_walk[bank]),
+        .o_response_list         (response_list[bank]),
+        .o_response_reclaim      (response_reclaim[bank]),
+        .o_response_index        (response_index[bank]),
+        .o_response_next         (response_next[bank]),
+        .o_response_corrected    (response_corrected[bank]),
+        .o_response_uncorrectable(response_uncorrectable[bank]),
+        .o_access_valid          (o_access_valid[bank]),
+        .o_access_kind           (o_access_kind[bank])
+    );
+  end
+
+  // Chain write order across banks
+  order_entry_t  [CHAIN_ORDER_DEPTH-1:0] order_entry_r;
+  order_ptr_t                            order_head_r;
+  order_ptr_t                            order_head_nxt;
+  order_ptr_t                            order_tail_r;
+  order_ptr_t                            order_tail_nxt;
+  logic          [    ORDER_COUNT_W-1:0] order_count_r;
+  logic          [    ORDER_COUNT_W-1:0] order_count_nxt;
+  order_entry_t                          order_head;
+  bank_pending_t [        NUM_BANKS-1:0] outstanding_r;
+  bank_pending_t [        NUM_BANKS-1:0] outstanding_nxt;
+  bank_pending_t [        NUM_BANKS-1:0] written_r;
+  bank_pending_t [        NUM_BANKS-1:0] written_nxt;
+  logic                                  done;
+
+  assign order_head = order_entry_r[order_head_r];
+  assign done       = (order_count_r != '0) && (written_r[order_head.bank] != '0);
+
+  always_comb begin
+    order_head_nxt  = order_head_r;
+    order_tail_nxt  = order_tail_r;
+    order_count_nxt = order_count_r;
+    if (chain_accept) begin
+      order_tail_nxt = order_tail_r + ORDER_PTR_W'(1);
+    end
+    if (done) begin
+      order_head_nxt = order_head_r + ORDER_PTR_W'(1);
+    end
+    if (chain_accept && !done) begin
+      order_count_nxt = order_count_r + ORDER_COUNT_W'(1);
+    end else if (!chain_accept && done) begin
+      order_count_nxt = order_count_r - ORDER_COUNT_W'(1);
+    end
+  end
+
+  // Count queued and written chain writes per bank
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      outstanding_nxt[bank] = outstanding_r[bank];
+      written_nxt[bank]     = written_r[bank];
+      if (chain_push[bank]) begin
+        outstanding_nxt[bank] = outstanding_nxt[bank] + BANK_PENDING_W'(1);
+      end
+      if (chain_write[bank]) begin
+        written_nxt[bank] = written_nxt[bank] + BANK_PENDING_W'(1);
+      end
+      if (done && (order_head.bank == BANK_W'(bank))) begin
+        outstanding_nxt[bank] = outstanding_nxt[bank] - BANK_PENDING_W'(1);
+        written_nxt[bank]     = written_nxt[bank] - BANK_PENDING_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_head_r  <= '0;
+      order_tail_r  <= '0;
+      order_count_r <= '0;
+      outstanding_r <= '0;
+      written_r     <= '0;
+    end else begin
+      order_head_r  <= order_head_nxt;
+      order_tail_r  <= order_tail_nxt;
+      order_count_r <= order_count_nxt;
+      outstanding_r <= outstanding_nxt;
+      written_r     <= written_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (chain_accept) begin
+      order_entry_r[order_tail_r] <= '{bank: chain_bank, tag: i_chain_tag};
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      o_chain_ready[bank] = i_bank_on[bank] &&
+          (outstanding_r[bank] != BANK_PENDING_W'(CHAIN_QUEUE_DEPTH)) &&
+          (order_count_r != ORDER_COUNT_W'(CHAIN_ORDER_DEPTH));
+    end
+  end
+
+  assign o_chain_done     = done;
+  assign o_chain_done_tag = order_head.tag;
+
+  // Route read data to the requesters
+  logic  [NUM_PORTS-1:0] walk_rvalid_nxt;
+  page_t [NUM_PORTS-1:0] walk_next_nxt;
+  logic  [NUM_PORTS-1:0] walk_uncorrectable_nxt;
+  logic                  reclaim_rvalid_nxt;
+  page_t                 reclaim_next_nxt;
+  logic                  reclaim_uncorrectable_nxt;
+
+  always_comb begin
+    walk_rvalid_nxt           = '0;
+    walk_next_nxt             = '0;
+    walk_uncorrectable_nxt    = '0;
+    reclaim_rvalid_nxt        = 1'b0;
+    reclaim_next_nxt          = '0;
+    reclaim_uncorrectable_nxt = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (response_walk[bank][port]) begin
+          walk_rvalid_nxt[port] = 1'b1;
+          walk_next_nxt[port] |= response_next[bank];
+          walk_uncorrectable_nxt[port] |= response_uncorrectable[bank];
+        end
+      end
+      if (response_reclaim[bank]) begin
+        reclaim_rvalid_nxt = 1'b1;
+        reclaim_next_nxt |= response_next[bank];
+        reclaim_uncorrectable_nxt |= response_uncorrectable[bank];
+      end
+    end
+  end
+
+  logic  [NUM_PORTS-1:0] walk_rvalid_r;
+  page_t [NUM_PORTS-1:0] walk_next_r;
+  logic  [NUM_PORTS-1:0] walk_uncorrectable_r;
+  logic  [NUM_BANKS-1:0] list_rvalid_r;
+  page_t [NUM_BANKS-1:0] list_rdata_r;
+  logic  [NUM_BANKS-1:0] list_uncorrectable_r;
+  logic                  reclaim_rvalid_r;
+  page_t                 reclaim_next_r;
+  logic                  reclaim_uncorrectable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_rvalid_r           <= '0;
+      walk_uncorrectable_r    <= '0;
+      list_rvalid_r           <= '0;
+      list_uncorrectable_r    <= '0;
+      reclaim_rvalid_r        <= 1'b0;
+      reclaim_uncorrectable_r <= 1'b0;
+    end else begin
+      walk_rvalid_r           <= walk_rvalid_nxt;
+      walk_uncorrectable_r    <= walk_uncorrectable_nxt;
+      list_rvalid_r           <= response_list;
+      list_uncorrectable_r    <= response_list & response_uncorrectable;
+      reclaim_rvalid_r        <= reclaim_rvalid_nxt;
+      reclaim_uncorrectable_r <= reclaim_uncorrectable_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    walk_next_r    <= walk_next_nxt;
+    list_rdata_r   <= response_next;
+    reclaim_next_r <= reclaim_next_nxt;
+  end
+
+  assign o_walk_rvalid           = walk_rvalid_r;
+  assign o_walk_next             = walk_next_r;
+  assign o_walk_uncorrectable    = walk_uncorrectable_r;
+  assign o_list_rvalid           = list_rvalid_r;
+  assign o_list_rdata            = list_rdata_r;
+  assign o_list_uncorrectable    = list_uncorrectable_r;
+  assign o_reclaim_rvalid        = reclaim_rvalid_r;
+  assign o_reclaim_next          = reclaim_next_r;
+  assign o_reclaim_uncorrectable = reclaim_uncorrectable_r;
+
+  // Register error flags per bank
+  logic   [NUM_BANKS-1:0] error_corrected_r;
+  logic   [NUM_BANKS-1:0] error_uncorrectable_r;
+  index_t [NUM_BANKS-1:0] error_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_corrected_r     <= '0;
+      error_uncorrectable_r <= '0;
+    end else begin
+      error_corrected_r     <= response_corrected;
+      error_uncorrectable_r <= response_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    error_index_r <= response_index;
+  end
+
+  // Capture the lowest-numbered bank with an error
+  logic  error_valid_nxt;
+  page_t error_page_nxt;
+  logic  error_valid_r;
+  page_t error_page_r;
+
+  always_comb begin
+    error_valid_nxt = 1'b0;
+    error_page_nxt  = '0;
+    for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
+      if (error_corrected_r[bank] || error_uncorrectable_r[bank]) begin
+        error_valid_nxt = 1'b1;
+        error_page_nxt  = {BANK_W'(bank), error_index_r[bank]};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_valid_r <= 1'b0;
+    end else begin
+      error_valid_r <= error_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    error_page_r <= error_page_nxt;
+  end
+
+  assign o_error_valid = error_valid_r;
+  assign o_error_page  = error_page_r;
+
+  // Count errors in two steps to keep the adder off the flag fan-in
+  error_inc_t                     corrected_inc_r;
+  error_inc_t                     uncorrectable_inc_r;
+  logic       [ERROR_COUNT_W-1:0] corrected_count_r;
+  logic       [ERROR_COUNT_W-1:0] corrected_count_nxt;
+  logic       [ERROR_COUNT_W-1:0] uncorrectable_count_r;
+  logic       [ERROR_COUNT_W-1:0] uncorrectable_count_nxt;
+  logic       [  ERROR_COUNT_W:0] corrected_sum;
+  logic       [  ERROR_COUNT_W:0] uncorrectable_sum;
+
+  assign corrected_sum = {1'b0, corrected_count_r} + (ERROR_COUNT_W + 1)'(corrected_inc_r);
+  assign uncorrectable_sum = {1'b0, uncorrectable_count_r} +
+      (ERROR_COUNT_W + 1)'(uncorrectable_inc_r);
+  assign corrected_count_nxt = corrected_sum[ERROR_COUNT_W] ? '1 : corrected_sum[ERROR_COUNT_W-1:0];
+  assign uncorrectable_count_nxt = uncorrectable_sum[ERROR_COUNT_W] ? '1 :
+      uncorrectable_sum[ERROR_COUNT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corrected_inc_r       <= '0;
+      uncorrectable_inc_r   <= '0;
+      corrected_count_r     <= '0;
+      uncorrectable_count_r <= '0;
+    end else begin
+      corrected_inc_r       <= ERROR_INC_W'($countones(error_corrected_r));
+      uncorrectable_inc_r   <= ERROR_INC_W'($countones(error_uncorrectable_r));
+      corrected_count_r     <= corrected_count_nxt;
+      uncorrectable_count_r <= uncorrectable_count_nxt;
+    end
+  end
+
+  assign o_corrected_count     = corrected_count_r;
+  assign o_uncorrectable_count = uncorrectable_count_r;
+
+  if ((1 << ORDER_PTR_W) != CHAIN_ORDER_DEPTH) begin : g_order_depth_check
+    $error("CHAIN_ORDER_DEPTH must be a power of two");
+  end
+
+  // Chain writes arrive only when ready
+  a_chain_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chain_valid |-> o_chain_ready[chain_bank])
+  else $error("%m: chain write to bank %0d without ready", chain_bank);
+
+  // Order FIFO never overflows or underflows
+  a_order_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    order_count_r <= ORDER_COUNT_W'(CHAIN_ORDER_DEPTH))
+  else $error("%m: chain order FIFO count out of range");
+
+  // Written count never exceeds queued count
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
+    a_written_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      written_r[bank] <= outstanding_r[bank] &&
+          outstanding_r[bank] <= BANK_PENDING_W'(CHAIN_QUEUE_DEPTH))
+    else $error("%m: chain write counts of bank %0d out of range", bank);
+  end
+
+  // Every read response has exactly one destination
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_response_checks
+    a_response_destination :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) response_valid[bank] == $onehot(
+        {response_walk[bank], response_list[bank], response_reclaim[bank]}
+    ))
+    else $error("%m: read response of bank %0d has no single destination", bank);
+  end
+
+  // Reclaim is granted by one bank at most
+  a_reclaim_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reclaim_grant))
+  else $error("%m: reclaim granted in more than one bank");
+
+  // Responses come exactly LINK_READ_LATENCY cycles after the grant
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_walk_checks
+    a_walk_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_valid[port] && o_walk_ready[port] |-> ##LINK_READ_LATENCY o_walk_rvalid[port])
+    else $error("%m: walker %0d response missing", port);
+
+    a_walk_no_spurious :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_rvalid[port] |-> $past(
+        i_walk_valid[port] && o_walk_ready[port], LINK_READ_LATENCY
+    ))
+    else $error("%m: walker %0d response without a request", port);
+  end
+
+  a_reclaim_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_reclaim_valid && o_reclaim_ready |-> ##LINK_READ_LATENCY o_reclaim_rvalid)
+  else $error("%m: reclaim response missing");
+
+  a_reclaim_no_spurious :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reclaim_rvalid |-> $past(
+      i_reclaim_valid && o_reclaim_ready, LINK_READ_LATENCY
+  ))
+  else $error("%m: reclaim response without a request");
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list_checks
+    a_list_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_list_valid[bank] && !i_list_write[bank] && o_list_ready[bank] |->
+          ##LINK_READ_LATENCY o_list_rvalid[bank])
+    else $error("%m: list read response of bank %0d missing", bank);
+
+    a_list_no_spurious :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_list_rvalid[bank] |-> $past(
+        i_list_valid[bank] && !i_list_write[bank] && o_list_ready[bank], LINK_READ_LATENCY
+    ))
+    else $error("%m: list read response of bank %0d without a request", bank);
+  end
+
+endmodule

@@ -1,0 +1,431 @@
+// Link memory bank with its arbiter
+
+module ism_link_bank
+  import ism_pkg::*;
+#(
+    parameter int CHAIN_QUEUE_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_bank_on,
+
+    // Chain write queue
+    input  logic                i_chain_push,
+    input  index_t              i_chain_index,
+    input  logic   [LINK_W-1:0] i_chain_code,
+    output logic                o_chain_write,
+
+    // Walker reads, already steered to this bank
+    input  logic   [NUM_PORTS-1:0] i_walk_request,
+    input  index_t [NUM_PORTS-1:0] i_walk_index,
+    input  logic   [NUM_PORTS-1:0] i_walk_scheduled,
+    output logic   [NUM_PORTS-1:0] o_walk_grant,
+
+    // Free-list port
+    input  logic   i_list_valid,
+    input  logic   i_list_write,
+    input  logic   i_list_null,
+    input  index_t i_list_index,
+    input  page_t  i_list_wdata,
+    output logic   o_list_ready,
+
+    // Reclaim reads
+    input  logic   i_reclaim_request,
+    input  index_t i_reclaim_index,
+    input  logic   i_reclaim_boost,
+    output logic   o_reclaim_grant,
+
+    // Read response, one cycle after the grant
+    output logic                   o_response_valid,
+    output logic   [NUM_PORTS-1:0] o_response_walk,
+    output logic                   o_response_list,
+    output logic                   o_response_reclaim,
+    output index_t                 o_response_index,
+    output page_t                  o_response_next,
+    output logic                   o_response_corrected,
+    output logic                   o_response_uncorrectable,
+
+    // Access report, one cycle after the access
+    output logic       o_access_valid,
+    output link_kind_e o_access_kind
+);
+
+  localparam int QUEUE_PTR_W = $clog2(CHAIN_QUEUE_DEPTH);
+
+  typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
+
+  typedef enum logic [2:0] {
+    GRANT_NONE,
+    GRANT_WALK,
+    GRANT_CHAIN,
+    GRANT_LIST,
+    GRANT_RECLAIM
+  } grant_e;
+
+  // Chain write queue
+  logic       [CHAIN_QUEUE_DEPTH-1:0]             queue_valid_r;
+  logic       [CHAIN_QUEUE_DEPTH-1:0]             queue_valid_nxt;
+  index_t     [CHAIN_QUEUE_DEPTH-1:0]             queue_index_r;
+  logic       [CHAIN_QUEUE_DEPTH-1:0][LINK_W-1:0] queue_code_r;
+  queue_ptr_t                                     queue_head_r;
+  queue_ptr_t                                     queue_head_nxt;
+  queue_ptr_t                                     queue_tail_r;
+  queue_ptr_t                                     queue_tail_nxt;
+  logic                                           chain_pending;
+  logic                                           chain_pop;
+
+  always_comb begin
+    queue_valid_nxt = queue_valid_r;
+    queue_head_nxt  = queue_head_r;
+    queue_tail_nxt  = queue_tail_r;
+    if (chain_pop) begin
+      queue_valid_nxt[queue_head_r] = 1'b0;
+      queue_head_nxt                = queue_head_r + QUEUE_PTR_W'(1);
+    end
+    if (i_chain_push) begin
+      queue_valid_nxt[queue_tail_r] = 1'b1;
+      queue_tail_nxt                = queue_tail_r + QUEUE_PTR_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+      queue_head_r  <= '0;
+      queue_tail_r  <= '0;
+    end else begin
+      queue_valid_r <= queue_valid_nxt;
+      queue_head_r  <= queue_head_nxt;
+      queue_tail_r  <= queue_tail_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_chain_push) begin
+      queue_index_r[queue_tail_r] <= i_chain_index;
+      queue_code_r[queue_tail_r]  <= i_chain_code;
+    end
+  end
+
+  assign chain_pending = queue_valid_r[queue_head_r];
+
+  // Hold reads and list writes behind queued writes to the same entry
+  function automatic logic queue_hit(index_t index, logic [CHAIN_QUEUE_DEPTH-1:0] valid,
+                                     index_t [CHAIN_QUEUE_DEPTH-1:0] entries);
+    logic hit;
+    hit = 1'b0;
+    for (int entry = 0; entry < CHAIN_QUEUE_DEPTH; entry++) begin
+      hit |= valid[entry] && (entries[entry] == index);
+    end
+    return hit;
+  endfunction
+
+  logic [NUM_PORTS-1:0] walk_eligible;
+  logic [NUM_PORTS-1:0] walk_scheduled;
+  logic [NUM_PORTS-1:0] walk_best_effort;
+  logic                 list_eligible;
+  logic                 reclaim_eligible;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      walk_eligible[port] = i_walk_request[port] &&
+          !queue_hit(i_walk_index[port], queue_valid_r, queue_index_r);
+    end
+  end
+
+  assign walk_scheduled = walk_eligible & i_walk_scheduled;
+  assign walk_best_effort = walk_eligible & ~i_walk_scheduled;
+  assign list_eligible = i_list_valid && !queue_hit(i_list_index, queue_valid_r, queue_index_r);
+  assign reclaim_eligible = i_reclaim_request && !queue_hit(
+      i_reclaim_index, queue_valid_r, queue_index_r
+  );
+
+  // Pick walkers round robin
+  function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
+    logic [NUM_PORTS-1:0] grant;
+    logic                 found;
+    grant = '0;
+    found = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      grant[port] = requests[port] && !found;
+      found |= requests[port];
+    end
+    return grant;
+  endfunction
+
+  logic [NUM_PORTS-1:0] rr_mask_r;
+  logic [NUM_PORTS-1:0] rr_mask_nxt;
+  logic [NUM_PORTS-1:0] walk_candidates;
+  logic [NUM_PORTS-1:0] walk_pick;
+
+  assign walk_candidates = (walk_scheduled != '0) ? walk_scheduled : walk_best_effort;
+
+  always_comb begin
+    if ((walk_candidates & rr_mask_r) != '0) begin
+      walk_pick = lowest_one(walk_candidates & rr_mask_r);
+    end else begin
+      walk_pick = lowest_one(walk_candidates);
+    end
+  end
+
+  // Arbitrate one access per cycle
+  grant_e grant;
+
+  always_comb begin
+    grant = GRANT_NONE;
+    if (!i_bank_on) begin
+      grant = GRANT_NONE;
+    end else if (reclaim_eligible && i_reclaim_boost) begin
+      grant = GRANT_RECLAIM;
+    end else if (walk_scheduled != '0) begin
+      grant = GRANT_WALK;
+    end else if (chain_pending) begin
+      grant = GRANT_CHAIN;
+    end else if (walk_best_effort != '0) begin
+      grant = GRANT_WALK;
+    end else if (list_eligible) begin
+      grant = GRANT_LIST;
+    end else if (reclaim_eligible) begin
+      grant = GRANT_RECLAIM;
+    end
+  end
+
+  assign o_walk_grant    = (grant == GRANT_WALK) ? walk_pick : '0;
+  assign chain_pop       = (grant == GRANT_CHAIN);
+  assign o_chain_write   = chain_pop;
+  assign o_list_ready    = (grant == GRANT_LIST);
+  assign o_reclaim_grant = (grant == GRANT_RECLAIM);
+
+  // Advance the round-robin mask past the granted walker
+  always_comb begin
+    rr_mask_nxt = rr_mask_r;
+    if (grant == GRANT_WALK) begin
+      rr_mask_nxt = ~(walk_pick | (walk_pick - NUM_PORTS'(1)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_mask_r <= '0;
+    end else begin
+      rr_mask_r <= rr_mask_nxt;
+    end
+  end
+
+  // Encode free-list writes
+  page_t              list_page;
+  logic  [ ECC_W-1:0] list_check;
+  logic  [LINK_W-1:0] list_code;
+
+  assign list_page = i_list_null ? LINK_NULL : i_list_wdata;
+
+  ism_secded_encode #(
+      .DATA_W(PAGE_W)
+  ) u_list_encode (
+      .i_data (list_page),
+      .o_check(list_check)
+  );
+
+  assign list_code = {list_check, list_page};
+
+  // Select the memory access
+  logic                memory_enable;
+  logic                memory_write;
+  index_t              memory_index;
+  logic   [LINK_W-1:0] memory_wdata;
+  index_t              walk_index;
+
+  always_comb begin
+    walk_index = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      walk_index |= walk_pick[port] ? i_walk_index[port] : '0;
+    end
+  end
+
+  always_comb begin
+    memory_enable = (grant != GRANT_NONE);
+    memory_write  = 1'b0;
+    memory_index  = walk_index;
+    memory_wdata  = queue_code_r[queue_head_r];
+    unique case (grant)
+      GRANT_CHAIN: begin
+        memory_write = 1'b1;
+        memory_index = queue_index_r[queue_head_r];
+      end
+      GRANT_LIST: begin
+        memory_write = i_list_write;
+        memory_index = i_list_index;
+        memory_wdata = list_code;
+      end
+      GRANT_RECLAIM: begin
+        memory_index = i_reclaim_index;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  logic [LINK_W-1:0] memory_rdata;
+
+  ism_sram_1rw #(
+      .DEPTH(PAGES_PER_BANK),
+      .WIDTH(LINK_W)
+  ) u_sram (
+      .i_clk        (i_clk),
+      .i_enable     (memory_enable),
+      .i_write      (memory_write),
+      .i_addr       (memory_index),
+      .i_wdata      (memory_wdata),
+      .o_rdata      (memory_rdata),
+      .i_light_sleep(1'b0),
+      .i_shutdown   (!i_bank_on)
+  );
+
+  // Track the requester of each read
+  logic                       read_valid_r;
+  logic                       read_valid_nxt;
+  logic       [NUM_PORTS-1:0] read_walk_r;
+  logic                       read_list_r;
+  logic                       read_reclaim_r;
+  index_t                     read_index_r;
+  link_kind_e                 access_kind_nxt;
+  logic                       access_valid_r;
+  link_kind_e                 access_kind_r;
+
+  assign read_valid_nxt = memory_enable && !memory_write;
+
+  always_comb begin
+    access_kind_nxt = LINK_WALK_READ;
+    unique case (grant)
+      GRANT_CHAIN:   access_kind_nxt = LINK_CHAIN_WRITE;
+      GRANT_RECLAIM: access_kind_nxt = LINK_RECLAIM_READ;
+      GRANT_LIST: begin
+        if (!i_list_write) begin
+          access_kind_nxt = LINK_LIST_POP;
+        end else if (i_list_null) begin
+          access_kind_nxt = LINK_NULL_WRITE;
+        end else begin
+          access_kind_nxt = LINK_LIST_PUSH;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r   <= 1'b0;
+      read_walk_r    <= '0;
+      read_list_r    <= 1'b0;
+      read_reclaim_r <= 1'b0;
+      access_valid_r <= 1'b0;
+      access_kind_r  <= LINK_WALK_READ;
+    end else begin
+      read_valid_r   <= read_valid_nxt;
+      read_walk_r    <= o_walk_grant;
+      read_list_r    <= o_list_ready && !i_list_write;
+      read_reclaim_r <= o_reclaim_grant;
+      access_valid_r <= memory_enable;
+      access_kind_r  <= access_kind_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_valid_nxt) begin
+      read_index_r <= memory_index;
+    end
+  end
+
+  assign o_access_valid = access_valid_r;
+  assign o_access_kind  = access_kind_r;
+
+  // Correct the read data
+  page_t read_next;
+  logic  read_corrected;
+  logic  read_uncorrectable;
+
+  ism_secded_decode #(
+      .DATA_W(PAGE_W)
+  ) u_decode (
+      .i_data         (memory_rdata[PAGE_W-1:0]),
+      .i_check        (memory_rdata[LINK_W-1:PAGE_W]),
+      .o_data         (read_next),
+      .o_corrected    (read_corrected),
+      .o_uncorrectable(read_uncorrectable)
+  );
+
+  assign o_response_valid         = read_valid_r;
+  assign o_response_walk          = read_walk_r;
+  assign o_response_list          = read_list_r;
+  assign o_response_reclaim       = read_reclaim_r;
+  assign o_response_index         = read_index_r;
+  assign o_response_next          = read_next;
+  assign o_response_corrected     = read_valid_r && read_corrected;
+  assign o_response_uncorrectable = read_valid_r && read_uncorrectable;
+
+  localparam int QUEUE_COUNT_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
+
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic [QUEUE_COUNT_W-1:0] queue_span;
+
+  assign queue_count = QUEUE_COUNT_W'($countones(queue_valid_r));
+  assign queue_span  = QUEUE_COUNT_W'(queue_tail_r - queue_head_r);
+
+  if ((1 << QUEUE_PTR_W) != CHAIN_QUEUE_DEPTH) begin : g_queue_depth_check
+    $error("CHAIN_QUEUE_DEPTH must be a power of two");
+  end
+
+  // One access per cycle
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_walk_grant, chain_pop, o_list_ready, o_reclaim_grant}
+  ))
+  else $error("%m: more than one access granted");
+
+  // No access while shut down
+  a_off_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_bank_on |-> !memory_enable)
+  else $error("%m: access to a shut-down bank");
+
+  // Grants only to requesters
+  a_walk_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_walk_grant & ~i_walk_request) == '0)
+  else $error("%m: walker granted without a request");
+
+  a_list_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_list_ready |-> i_list_valid)
+  else $error("%m: list port granted without a request");
+
+  a_reclaim_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reclaim_grant |-> i_reclaim_request)
+  else $error("%m: reclaim granted without a request");
+
+  // Queue never overflows
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chain_push |-> !queue_valid_r[queue_tail_r] || chain_pop)
+  else $error("%m: chain write queue overflow");
+
+  // Valid entries stay contiguous from the head
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_count == queue_span ||
+        (queue_count == QUEUE_COUNT_W'(CHAIN_QUEUE_DEPTH) && queue_span == '0))
+  else $error("%m: chain write queue pointers and valid bits disagree");
+
+  // Scheduled walker reads never wait behind anything but a boosted reclaim
+  a_scheduled_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bank_on && (walk_scheduled != '0) && !o_reclaim_grant |->
+        (o_walk_grant & walk_scheduled) != '0)
+  else $error("%m: scheduled walker read passed over");
+
+  // Reads never pass a queued write to the same entry
+  a_walk_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant == GRANT_WALK) |-> !queue_hit(
+      walk_index, queue_valid_r, queue_index_r
+  ))
+  else $error("%m: walker read passed a queued write");
+
+endmodule
