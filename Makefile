@@ -1,0 +1,57 @@
+# Insch-MMU build targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+PYTHON ?= python3
+JOBS ?= 2
+TOP := ism_top
+BUILDS := large small
+BUILD_DIR := build
+LINT_WAIVERS := lint/waivers.vlt
+
+export SIM_JOBS := $(JOBS)
+
+# Pattern targets such as lint-large stay off .PHONY, which would skip their rules
+.PHONY: help lint lint-waivers test elab synth model mutants clean
+
+help:
+	@echo "Targets: lint test elab synth model mutants clean"
+
+# Lint with Verilator and slang, each build on its own
+lint: lint-waivers $(BUILDS:%=lint-%)
+	@echo "lint: passed on $(BUILDS)"
+
+# Check that every waiver line carries a reason
+lint-waivers:
+	@echo "lint: checking waiver reasons in $(LINT_WAIVERS)"
+	@! grep -n -E '^[[:space:]]*lint_off' $(LINT_WAIVERS) | grep -v -E '//[[:space:]]*[[:alpha:]]'
+
+lint-%: rtl/ism_%.f lint-waivers
+	@mkdir -p $(BUILD_DIR)/lint
+	@echo "lint: verilator -Wall on the $* build"
+	verilator --lint-only -Wall -Mdir $(BUILD_DIR)/lint/obj_$* --top-module $(TOP) \
+		$(LINT_WAIVERS) -f $< 2>&1 | tee $(BUILD_DIR)/lint/verilator_$*.log
+	@echo "lint: slang on the $* build"
+	slang --top $(TOP) -Wextra -Werror --error-limit 50 -f $< 2>&1 | tee $(BUILD_DIR)/lint/slang_$*.log
+
+# Unit and top-level tests on fixed seeds
+test:
+	@mkdir -p $(BUILD_DIR)/sim
+	$(PYTHON) -m pytest dv -ra
+
+# Elaboration check and synthesis
+include tools/tools.mk
+
+elab: $(BUILDS:%=elab-%)
+	@echo "elab: passed on $(BUILDS)"
+
+model:
+	$(MAKE) -C model
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --ci
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,330 @@
+# Shared cocotb runner
+
+import fcntl
+import hashlib
+import importlib
+import json
+import os
+import subprocess
+import sys
+import zlib
+from dataclasses import dataclass, field
+from pathlib import Path
+from xml.etree import ElementTree
+
+import cocotb
+import cocotb_tools.runner as cocotb_runner
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILD_ROOT = ROOT / "build" / "sim"
+TIMESCALE = ("1ns", "1ps")
+
+# Verilator warnings that make lint already reports on the RTL
+LINT_COVERED = ["-Wno-lint", "-Wno-style"]
+
+
+class SimulationError(AssertionError):
+    pass
+
+
+@dataclass
+class Build:
+    toplevel: str
+    simulator: str
+    directory: Path
+    key: str
+    runner: object = field(repr=False)
+    waves: bool = False
+
+
+_builds: dict[str, Build] = {}
+_versions: dict[str, str] = {}
+
+
+def simulator() -> str:
+    return os.environ.get("SIM", "verilator").strip().lower() or "verilator"
+
+
+def coverage_enabled() -> bool:
+    return os.environ.get("COVERAGE", "0") not in ("", "0")
+
+
+def jobs() -> int:
+    return max(1, int(os.environ.get("SIM_JOBS", "2")))
+
+
+def default_seed(*words: str) -> int:
+    """Fixed seed per test, unless SEED overrides it."""
+    if os.environ.get("SEED"):
+        return int(os.environ["SEED"])
+    return zlib.crc32("/".join(words).encode()) % 1_000_000 + 1
+
+
+def read_filelist(filelist: str | os.PathLike) -> tuple[list[Path], dict[str, str], list[Path]]:
+    """Read a file list with paths relative to the repository root."""
+    path = _resolve(filelist)
+    sources: list[Path] = []
+    defines: dict[str, str] = {}
+    includes: list[Path] = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.split("//")[0].split("#")[0].strip()
+        if not line:
+            continue
+        for word in line.split():
+            if word.startswith("+define+"):
+                for item in word[len("+define+"):].split("+"):
+                    name, _, value = item.partition("=")
+                    defines[name] = value or "1"
+            elif word.startswith("+incdir+"):
+                includes += [_resolve(item) for item in word[len("+incdir+"):].split("+")]
+            elif word.startswith(("-", "+")):
+                raise ValueError(f"{path}:{number}: unsupported option {word}")
+            else:
+                sources.append(_resolve(word))
+    return sources, defines, includes
+
+
+def build(
+    toplevel: str,
+    sources=(),
+    filelist=None,
+    build_dir=None,
+    defines=None,
+    parameters=None,
+    includes=(),
+    build_args=(),
+    waves: bool = False,
+) -> Build:
+    """Build a simulation image once per key and return it."""
+    all_sources: list[Path] = []
+    all_defines: dict[str, str] = {}
+    all_includes: list[Path] = []
+    if filelist is not None:
+        all_sources, all_defines, all_includes = read_filelist(filelist)
+    all_sources += [_resolve(source) for source in sources]
+    all_defines.update({name: str(value) for name, value in (defines or {}).items()})
+    all_includes += [_resolve(include) for include in includes]
+    parameters = {name: str(value) for name, value in (parameters or {}).items()}
+    waves = waves or os.environ.get("WAVES", "0") not in ("", "0")
+    name = simulator()
+
+    missing = [str(source) for source in all_sources if not source.is_file()]
+    if missing:
+        raise SimulationError("missing sources: " + " ".join(missing))
+
+    # Extra build arguments are Verilator options
+    args: list[str] = []
+    if name == "verilator":
+        args = ["--assert", "-Wall", *LINT_COVERED, "--x-assign", "unique", "--x-initial", "unique", *build_args]
+        if coverage_enabled():
+            args.append("--coverage")
+    elif coverage_enabled():
+        raise SimulationError(f"COVERAGE=1 needs the Verilator backend, not SIM={name}")
+
+    # Key the image on everything that goes into it
+    recipe = {
+        "simulator": name,
+        "version": _version(name),
+        "cocotb": cocotb.__version__,
+        "toplevel": toplevel,
+        "sources": [[str(source), _digest(source)] for source in all_sources],
+        "headers": [[str(header), _digest(header)] for header in _headers(all_includes)],
+        "defines": all_defines,
+        "includes": [str(include) for include in all_includes],
+        "parameters": parameters,
+        "args": args,
+        "waves": waves,
+    }
+    key = hashlib.sha256(json.dumps(recipe, sort_keys=True).encode()).hexdigest()[:16]
+    if key in _builds:
+        return _builds[key]
+
+    label = Path(build_dir).name if build_dir else toplevel
+    directory = BUILD_ROOT / f"{label}-{name}-{key}"
+    runner = _runner(name)
+
+    # Serialize builds of one key between processes
+    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    with open(BUILD_ROOT / f".{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = directory / "image.key"
+        if stamp.is_file() and stamp.read_text().strip() == key:
+            print(f"sim: reusing {toplevel} image in {_show(directory)}", flush=True)
+            runner.build_dir = directory
+        else:
+            print(f"sim: building {toplevel} with {name} in {_show(directory)}", flush=True)
+            directory.mkdir(parents=True, exist_ok=True)
+            (directory / "recipe.json").write_text(json.dumps(recipe, indent=1, sort_keys=True))
+            log = directory / "build.log"
+            cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs()
+            try:
+                runner.build(
+                    sources=all_sources,
+                    includes=all_includes,
+                    defines=all_defines,
+                    parameters=parameters,
+                    build_args=args,
+                    hdl_toplevel=toplevel,
+                    build_dir=directory,
+                    always=True,
+                    timescale=TIMESCALE,
+                    waves=waves,
+                    log_file=log,
+                )
+            except (RuntimeError, SystemExit, OSError) as error:
+                raise SimulationError(f"build of {toplevel} failed ({error}), log {log}:\n{_tail(log)}") from None
+            stamp.write_text(key + "\n")
+
+    image = Build(toplevel, name, directory, key, runner, waves)
+    _builds[key] = image
+    return image
+
+
+def run(
+    image: Build,
+    test_module: str,
+    testcase=None,
+    seed: int | None = None,
+    extra_env=None,
+    plusargs=(),
+    test_dir=None,
+) -> Path:
+    """Run cocotb tests on a built image and raise unless all of them passed."""
+    module_name = _import_name(test_module)
+    cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
+    if seed is None:
+        seed = default_seed(module_name, *cases)
+    seed = int(seed)
+    if seed <= 0:
+        raise ValueError("seed must be positive")
+
+    label = module_name + ("-" + "-".join(cases) if cases else "")
+    if test_dir is None:
+        test_dir = image.directory / "runs" / f"{label}-seed{seed}"
+    test_dir = Path(test_dir).resolve()
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    log = test_dir / "sim.log"
+    results.unlink(missing_ok=True)
+
+    # Start every register and memory from a random value
+    args: list[str] = []
+    plus = list(plusargs)
+    if image.simulator == "verilator":
+        plus += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        if coverage_enabled():
+            plus.append(f"+verilator+coverage+file+{test_dir / 'coverage.dat'}")
+    else:
+        args += image.runner.seed_args(seed)
+
+    print(f"sim: running {label} on {image.toplevel} with {image.simulator}, seed {seed}", flush=True)
+    failure = None
+    try:
+        image.runner.test(
+            test_module=module_name,
+            hdl_toplevel=image.toplevel,
+            hdl_toplevel_lang="verilog",
+            testcase=cases or None,
+            seed=seed,
+            test_args=args,
+            plusargs=plus,
+            extra_env={name: str(value) for name, value in (extra_env or {}).items()},
+            build_dir=image.directory,
+            test_dir=test_dir,
+            results_xml=str(results),
+            waves=image.waves,
+            timescale=TIMESCALE,
+            log_file=log,
+        )
+    except (RuntimeError, SystemExit) as error:
+        failure = f"simulator ended with {error!r}"
+
+    ran, failed = _read_results(results)
+    if ran == 0 and failure is None:
+        failure = "no test ran"
+    if failed:
+        failure = "failed: " + ", ".join(failed) + (f" ({failure})" if failure else "")
+    if failure:
+        raise SimulationError(f"{label} on {image.toplevel}: {failure}, log {log}:\n{_tail(log)}")
+    print(f"sim: {label} passed {ran} test(s)", flush=True)
+    return results
+
+
+def _read_results(results: Path) -> tuple[int, list[str]]:
+    if not results.is_file():
+        return 0, []
+    try:
+        root = ElementTree.parse(results).getroot()
+    except ElementTree.ParseError:
+        return 0, [f"unreadable {results.name}"]
+    ran = 0
+    failed = []
+    for case in root.iter("testcase"):
+        ran += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed.append(case.get("name", "?"))
+    return ran, failed
+
+
+def _runner(name: str):
+    if name == "verilator":
+        return cocotb_runner.get_runner("verilator")
+
+    # Other simulators come from the tool folder
+    tools = str(ROOT / "tools")
+    if tools not in sys.path:
+        sys.path.insert(0, tools)
+    backend = importlib.import_module("sim_backend")
+    return backend.get_runner(name)
+
+
+def _version(name: str) -> str:
+    if name not in _versions:
+        if name == "verilator":
+            command = ["verilator", "--version"]
+        else:
+            command = _runner(name).version_command()
+        try:
+            _versions[name] = subprocess.run(command, capture_output=True, text=True, check=True).stdout.strip()
+        except (OSError, subprocess.CalledProcessError) as error:
+            raise SimulationError(f"simulator {name} is not usable: {error}") from None
+    return _versions[name]
+
+
+def _import_name(test_module: str) -> str:
+    # Accept a module name or the path of a test file
+    if test_module.endswith(".py"):
+        path = Path(test_module).resolve()
+        if str(path.parent) not in sys.path:
+            sys.path.insert(0, str(path.parent))
+        return path.stem
+    return test_module
+
+
+def _resolve(path) -> Path:
+    path = Path(path)
+    return (path if path.is_absolute() else ROOT / path).resolve()
+
+
+def _digest(path: Path) -> str:
+    return hashlib.sha256(path.read_bytes()).hexdigest()
+
+
+def _headers(includes: list[Path]) -> list[Path]:
+    headers = []
+    for include in includes:
+        headers += sorted(include.glob("*.svh")) + sorted(include.glob("*.vh"))
+    return headers
+
+
+def _show(path: Path) -> str:
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def _tail(log: Path, lines: int = 40) -> str:
+    if not log.is_file():
+        return "(no log)"
+    return "\n".join(log.read_text(errors="replace").splitlines()[-lines:])
