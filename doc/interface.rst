@@ -1,0 +1,949 @@
+Insch-MMU interface specification
+=================================
+
+Insch-MMU is the packet buffer of a time-sensitive Ethernet switch. Frames
+arrive on one 64-bit AXI4-Stream port per switch port, are cut into cells of
+64 bytes and stored one cell per page in a shared buffer of SRAM banks. Each
+frame is placed as a copy on the egress queue of every destination port, and
+an external time-aware scheduler asks for frames queue by queue. The block
+sends each granted frame out of the destination port's egress stream, returns
+its pages when the last copy is done, and keeps scheduled traffic in reserved
+pools while best effort shares the rest by dynamic threshold. Software sees the
+block through an APB4 register file.
+
+This document is what you need to build the reference model and the top-level
+tests. Everything here is seen at the ports of ``ism_top``, at its registers,
+or at the observation points listed near the end. Where the text says "the
+design must", it is a requirement on the RTL, and a test that finds it broken
+has found a bug.
+
+Builds
+------
+
+Two builds ship. They are the same RTL with different sizes, and every width
+in this document follows from the table below. A third, formal build (2 ports,
+2 classes, 4 banks of 8 pages) exists only for the proofs and has no test
+at the top level.
+
+======================== ============== =============
+Parameter                Large build    Small build
+======================== ============== =============
+``NUM_PORTS``            12             6
+``NUM_CLASSES``          8              8
+``NUM_QUEUES``           96             48
+``NUM_BANKS``            16             8
+``PAGES_PER_BANK``       2048           1024
+``NUM_PAGES``            32,768         8,192
+Buffer size              2 MiB          512 KiB
+Page ID width            15             13
+Port number width        4              3
+Queue number width       7              6
+Free page count width    16             14
+``RX_USER_W``            31             25
+``TX_USER_W``            16             16
+======================== ============== =============
+
+The small build is selected with the define ``ISM_BUILD_SMALL``. Without a
+define you get the large build.
+
+A page ID is ``{bank, index}``, with the bank number in the upper bits and the
+index within the bank (11 bits in the large build, 10 in the small) in the
+lower bits. Queue ``q`` serves egress port ``q / NUM_CLASSES`` and class
+``q % NUM_CLASSES``, so queue number = port × ``NUM_CLASSES`` + class.
+
+Fixed constants that tests need:
+
+=========================== ======== =========================================
+Constant                    Value    Meaning
+=========================== ======== =========================================
+Cell and page size          64 B     One cell occupies exactly one page
+Maximum frame length        16,383 B Largest value of a port's maximum length
+Maximum cells per frame     256      Cells of a 16,383-byte frame
+Stream ID width             12       Carried through, not interpreted
+``INIT_CYCLES``             16       Post-reset initialization, core cycles
+``BANK_READ_LATENCY``       2        Data bank read, cycles from grant to data
+``LINK_READ_LATENCY``       2        Link memory read, cycles from grant to data
+Commit margin               512      Pages kept free of pools by the commit check
+=========================== ======== =========================================
+
+Ports
+-----
+
+Packed arrays of ports are flattened with element ``i`` in bits
+``[i*W +: W]``, where ``W`` is the element width. Port ``p`` of the ingress
+data, for example, is ``i_rx_tdata[64*p +: 64]``, and the head length of queue
+``q`` is ``o_q_head_length[14*q +: 14]``. All ports except the APB group
+belong to the core clock ``i_clk``.
+
+Clocks, resets and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============== ====== ====== ====== =============================================
+Port           Dir    Large  Small  Description
+============== ====== ====== ====== =============================================
+``i_clk``      in     1      1      Core clock, 425 MHz nominal
+``i_rst_n``    in     1      1      Core reset, active low, any timing
+``i_pclk``     in     1      1      APB clock, asynchronous to ``i_clk``
+``i_presetn``  in     1      1      APB reset, active low, any timing
+``o_irq``      out    1      1      Interrupt, level, core domain
+============== ====== ====== ====== =============================================
+
+Ingress streams
+~~~~~~~~~~~~~~~
+
+=============== ====== ====== ====== ==========================================
+Port            Dir    Large  Small  Description
+=============== ====== ====== ====== ==========================================
+``i_rx_tvalid`` in     12     6      One bit per port
+``o_rx_tready`` out    12     6      One bit per port
+``i_rx_tdata``  in     768    384    64 bits per port, byte 0 in bits [7:0]
+``i_rx_tkeep``  in     96     48     8 bits per port, bit ``i`` for byte ``i``
+``i_rx_tlast``  in     12     6      Last beat of a frame
+``i_rx_tuser``  in     372    150    ``RX_USER_W`` bits per port
+=============== ====== ====== ====== ==========================================
+
+Egress streams
+~~~~~~~~~~~~~~
+
+=============== ====== ====== ====== ==========================================
+Port            Dir    Large  Small  Description
+=============== ====== ====== ====== ==========================================
+``o_tx_tvalid`` out    12     6      One bit per port
+``i_tx_tready`` in     12     6      One bit per port
+``o_tx_tdata``  out    768    384    64 bits per port
+``o_tx_tkeep``  out    96     48     8 bits per port
+``o_tx_tlast``  out    12     6      Last beat of a frame
+``o_tx_tuser``  out    192    96     ``TX_USER_W`` (16) bits per port
+=============== ====== ====== ====== ==========================================
+
+Scheduler
+~~~~~~~~~
+
+==================== ====== ====== ====== =====================================
+Port                 Dir    Large  Small  Description
+==================== ====== ====== ====== =====================================
+``i_deq_valid``      in     12     6      Dequeue request, one per egress port
+``i_deq_class``      in     36     18     3-bit class of each port's request
+``o_deq_ready``      out    12     6      Grant when high with ``i_deq_valid``
+``o_q_nonempty``     out    96     48     Queue holds a frame, one per queue
+``o_q_head_length``  out    1344   672    14-bit head frame length per queue
+``o_q_head_bound``   out    96     48     Head frame is still being written
+==================== ====== ====== ====== =====================================
+
+Registers
+~~~~~~~~~
+
+=============== ====== ====== =================================================
+Port            Dir    Width  Description
+=============== ====== ====== =================================================
+``i_psel``      in     1      APB4 select
+``i_penable``   in     1      APB4 enable
+``i_pwrite``    in     1      APB4 write
+``i_paddr``     in     16     Byte address
+``i_pwdata``    in     32     Write data
+``i_pstrb``     in     4      Write strobes, one per byte lane
+``i_pprot``     in     3      Protection type, ignored
+``o_prdata``    out    32     Read data
+``o_pready``    out    1      Transfer done
+``o_pslverr``   out    1      Transfer failed
+=============== ====== ====== =================================================
+
+Ingress stream
+--------------
+
+Each ingress port is an AXI4-Stream slave. A beat is taken at a rising edge of
+``i_clk`` when ``i_rx_tvalid`` and ``o_rx_tready`` are both high, and a frame
+is the beats up to and including the one with ``i_rx_tlast``. The first beat
+after a core reset, and the first beat after every ``tlast``, starts a frame.
+
+The byte order is little-endian within a beat. Byte ``k`` of a frame is in
+beat ``k / 8`` at bits ``[8*(k%8) +: 8]`` of that port's ``tdata``, so byte 0
+is ``tdata[7:0]`` of the first beat.
+
+``tkeep`` must be all ones on every beat except the last. On the last beat it
+must be contiguous from bit 0 and not zero (``0x01``, ``0x03``, up to
+``0xFF``). The frame length is the number of ``tkeep`` bits set over all its
+beats. Data bytes whose ``tkeep`` bit is low are ignored. Any other ``tkeep``
+value is a *tkeep gap* and discards the frame, as described under Discards
+below.
+
+``tuser`` is sampled on the first beat of the frame, except the error bit,
+which is sampled on the last beat. The values on other beats are ignored. The
+fields are packed with the first field in the most significant bits:
+
+================= ============== ============= ====================================
+Field             Large build    Small build   Meaning
+================= ============== ============= ====================================
+``port_map``      [30:19]        [24:19]       Egress port bitmap, bit ``d`` for port ``d``
+``stream``        [18:7]         [18:7]        Stream ID, copied to the egress ``tuser``
+``class_id``      [6:4]          [6:4]         Traffic class 0 to 7
+``color``         [3:2]          [3:2]         0 green, 1 yellow, 2 red, 3 treated as red
+``cut_through``   [1]            [1]           Cut-through requested
+``error``         [0]            [0]           Frame bad, sampled on the last beat only
+================= ============== ============= ====================================
+
+A frame may be from 1 byte up to the port's maximum frame length (register
+``PORT``, at most 16,383 bytes) long. A frame is not checked against any
+Ethernet minimum length.
+
+The block stores the frame in cells of 64 bytes. Cell ``c`` holds frame bytes
+``64*c`` to ``64*c + 63``, with beat ``j`` of the cell in cell bits
+``[64*j +: 64]``, so the cell is eight consecutive beats in order. The bytes
+after the end of the frame in its last cell are undefined and never leave the
+block. A frame of ``L`` bytes takes ``ceil(L / 64)`` cells and as many pages.
+
+``o_rx_tready`` falls only when the port's cell FIFO is full (it holds at least
+3 cells) and while the core is in reset or initializing. It is the only flow
+control toward the MAC, and the block never drops a beat that it has taken
+except as part of a discarded frame.
+
+Discards
+~~~~~~~~
+
+An ingress frame is bad when any of these happens, and the first cell in which
+it happens is called the bad cell:
+
+* a ``tkeep`` gap on any beat,
+* the frame grows longer than the port's maximum frame length,
+* the error bit is set on the last beat.
+
+After a bad cell the port keeps ``o_rx_tready`` as usual and takes the rest of
+the frame up to ``tlast`` without storing it. The bad cell itself is never
+written.
+
+A store-and-forward frame that is bad is discarded. None of its copies is
+enqueued, nothing of it appears at any egress port, its pages are returned,
+and it is counted once per ingress port by cause (registers ``RX_TKEEP_GAP``,
+``RX_OVER_LENGTH`` and ``RX_ERROR_BIT``). When more than one cause applies, the
+first in the list above that occurs wins, and the error bit counts only when
+nothing else ended the frame before its last beat.
+
+A frame with an empty ``port_map`` is dropped at its first cell. Nothing is
+allocated, nothing is sent, and it counts in ``RX_NO_DESTINATION``.
+
+A bad cut-through frame is aborted. Its copies are already queued, and each of
+them is sent as the cells stored before the bad cell, ended as described under
+Egress stream. A cut-through frame whose first cell is bad was never enqueued,
+so it behaves like a discarded store-and-forward frame.
+
+Egress stream
+-------------
+
+Each egress port is an AXI4-Stream master. A beat is taken when
+``o_tx_tvalid`` and ``i_tx_tready`` are both high. The block never changes a
+beat that it has offered until it is taken. ``o_tx_tvalid`` can fall between
+beats of a frame, so your monitor must not treat a gap as an error. Frames
+leave one after another, and the beats of two frames never interleave on one
+port.
+
+A frame leaves with the same bytes, in the same order and packing, as it
+arrived. ``tkeep`` is all ones on every beat except the last, where it has the
+``L % 8`` low bits set (all ones when ``L`` is a multiple of 8).
+
+``tuser`` is 16 bits and valid on every beat of the frame:
+
+============= ========== =====================================================
+Field         Bits       Meaning
+============= ========== =====================================================
+``stream``    [15:4]     Stream ID from the ingress ``tuser``
+``class_id``  [3:1]      Class of the queue the copy came from
+``abort``     [0]        Set only on the last beat of a frame that is cut short
+============= ========== =====================================================
+
+A copy is cut short in two ways, and in both the last beat has ``tlast`` and
+``abort`` set:
+
+* An aborted cut-through copy carries exactly the cells that were stored for
+  it, all 64 bytes of each, and ``tlast`` with ``abort`` is on the last beat of
+  the last such cell with ``tkeep`` all ones. Its length is therefore a
+  multiple of 64 bytes and is at least 64. This applies to an ingress error,
+  which cuts every copy at the bad cell, and to an admission refusal, which
+  cuts only the refused copy at the refused cell (see Admission).
+* A copy whose chain is broken by an uncorrectable link error carries a prefix
+  of the frame and then ends on the next beat it sends. That beat can be a
+  filler beat with ``tdata`` zero and ``tkeep`` all ones. Your model checks
+  the beats before the last one against a prefix of the frame and does not
+  check the last beat's data.
+
+Queues and the scheduler interface
+----------------------------------
+
+Every egress port has ``NUM_CLASSES`` queues, one per class. A queue holds
+copies of frames in the order they were enqueued, and a grant always takes the
+oldest copy. The class of the ingress ``tuser`` selects the queue on every
+destination port.
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler asks for a frame on egress port ``p`` by driving
+``i_deq_valid[p]`` high with the class in ``i_deq_class[p]``. A grant happens
+at a rising edge where ``i_deq_valid[p]`` and ``o_deq_ready[p]`` are both
+high, and it dequeues the head copy of queue ``(p, i_deq_class[p])``. Every
+grant leads to exactly one frame on egress port ``p``, whatever happens to the
+queue afterwards.
+
+These rules apply to the handshake:
+
+* ``o_deq_ready[p]`` is meaningful only while ``i_deq_valid[p]`` is high. It
+  can depend combinationally on ``i_deq_valid`` and ``i_deq_class`` of every
+  port in the same cycle. The scheduler must not derive ``i_deq_valid`` or
+  ``i_deq_class`` from ``o_deq_ready`` in the same cycle.
+* Unlike an AXI valid, a request may be raised, dropped or changed to another
+  class in any cycle. Only a cycle with both signals high is a grant.
+* At most one grant happens per cycle over all ports. When several ports can
+  be granted in a cycle, a round robin over port numbers picks one. The port
+  after the last granted one has the highest priority.
+* ``o_deq_ready[p]`` is high only when the core is open, the egress port can
+  start a frame, the requested queue shows ``o_q_nonempty``, and that queue is
+  not being flushed.
+* The egress port can start a frame while it still sends the previous one. Its
+  first beat then follows the previous frame's ``tlast``.
+
+When the scheduler raises requests on every port in one cycle, every requested
+queue shows ``o_q_nonempty`` and every egress port is idle, the ports are
+granted on consecutive cycles, one per cycle, starting in that cycle. A port
+is idle when the last beat of its previous frame has been taken and no grant
+is outstanding on it.
+
+Queue exports
+~~~~~~~~~~~~~
+
+For every queue the block exports three signals that describe its head frame.
+
+=================== ============================================================
+Signal              Meaning
+=================== ============================================================
+``o_q_nonempty``    The queue holds at least one copy that can be granted
+``o_q_head_length`` Length in bytes of the head frame, valid while non-empty
+``o_q_head_bound``  The head frame is cut-through and its writer has not finished
+=================== ============================================================
+
+While ``o_q_head_bound`` is high, ``o_q_head_length`` shows the maximum frame
+length of the frame's ingress port, which is an upper bound. When the writer
+finishes, the export is refreshed to the final length and the bound flag
+falls. For an aborted cut-through frame the final length is 64 times the
+number of cells stored.
+
+In any cycle in which ``o_deq_ready[p]`` is high, the export of queue
+``(p, i_deq_class[p])`` describes exactly the frame that a grant in that cycle
+takes. If the bound flag is low, the frame sent has exactly the exported
+length. If it is high, the frame sent is no longer than the exported length.
+A grant in the same cycle as the writer's end can still see the flag high, and
+the frame is then sent with its final length.
+
+After a grant on a queue, the export of that queue can describe the granted
+frame for up to 4 more cycles while the next copy is loaded, and
+``o_deq_ready`` stays low for that queue in that time. ``o_q_nonempty`` rises
+only when the head copy can be granted, and falls when the last copy is
+granted or flushed. When ``o_q_nonempty`` is low, ``o_q_head_length`` and
+``o_q_head_bound`` are don't care.
+
+Forwarding
+----------
+
+Store-and-forward
+~~~~~~~~~~~~~~~~~
+
+By default a frame is stored whole before it is queued. After its last beat
+has been taken and all its cells are stored, one copy is enqueued for each set
+bit of ``port_map`` (after admission, see below) on queue
+``(d, class_id)`` of each destination ``d``. A frame that names its own
+ingress port as a destination is forwarded there like any other.
+
+Cut-through
+~~~~~~~~~~~
+
+A frame is forwarded cut-through when all of these hold at its first cell:
+
+* its ``cut_through`` bit is set,
+* it is longer than 64 bytes, so its first cell is not its last,
+* the configured speed of its ingress port is at least the configured speed of
+  every destination port (register ``PORT``, field ``SPEED``).
+
+Otherwise it is a store-and-forward frame. A cut-through frame is enqueued on
+every destination as soon as its first cell is stored, and a grant can start
+it while the rest is still arriving. The egress never overtakes the writer, so
+a cut-through copy never carries data that did not come from its own frame. If
+the frame ends well, its copies are identical to store-and-forward copies.
+
+Multicast
+~~~~~~~~~
+
+A frame with several destination bits set is stored once and read once per
+copy. Every copy carries the same bytes, stream ID and class. The copies are
+independent at egress: each is granted and sent on its own port at its own
+time, and a flush of one queue or a refusal of one copy does not change
+another copy, except that an ingress error aborts every copy of a cut-through
+frame.
+
+Order
+~~~~~
+
+These are the ordering rules that your model must enforce, and the only ones.
+
+* Copies leave a queue in the order they were enqueued.
+* Two frames from one ingress port that go to the same queue leave that queue
+  in the order they arrived. This holds across a mix of cut-through and
+  store-and-forward frames.
+* The order between frames of different ingress ports on one queue is free.
+  Your model must accept any interleaving that keeps each ingress port's own
+  order.
+* There is no order between different queues, including the queues of one
+  port.
+
+Admission
+---------
+
+Every cell of every copy is checked before it is stored, one cell per cycle
+over all ports, with all copies of the cell decided in the same cycle. The
+accounts are these.
+
+* ``Q``: cells charged to a queue. A cell adds one to ``Q`` of each queue
+  whose copy admits it, and a copy returns all its cells to ``Q`` when it ends
+  (its last beat is taken, it is flushed, or it is refused).
+* ``R``: reservation of a queue (register ``RESERVATION``). Only queues of
+  scheduled classes may have a reservation. The reserved part of a queue is
+  ``min(Q, R)``, and the rest is shared.
+* ``S``: shared pool size (register ``SHARED_SIZE``).
+* ``U``: shared use. It is the sum of the shared parts of every queue, plus
+  every allocated page that is not charged to any queue. Such pages belong to
+  discarded frames, flushed frames, frames ended on an error and frames whose
+  last copy is done but whose pages are not yet freed. A page stays in ``U``
+  until it is freed.
+* ``I(p)``: shared cells charged by the copies of frames from ingress port
+  ``p``.
+
+The decision for one more cell of a copy on queue ``q``, from ingress port
+``p``:
+
+============================= ================================================
+Queue                         Admitted when
+============================= ================================================
+Scheduled, ``Q < R``          Always. Reserved cells are exempt from every
+                              other limit, including ``I(p)`` and the backlog.
+Scheduled, ``Q >= R``         Only if the class has overflow enabled, under
+                              the best-effort rule with the class's alpha
+Best effort                   ``Q < alpha × (S − U)`` and ``I(p)`` below the
+                              port's ingress limit
+============================= ================================================
+
+Alpha is ``2^k`` with ``k`` from −6 to 3, set per class for green and for
+yellow cells. A red frame (color 2 or 3) is refused at its first cell for every
+copy. When more copies wait in the enqueue backlog than the backlog mark, every
+best-effort copy of a frame that starts then is refused at its first cell.
+Scheduled copies are never refused for backlog. The shared use in the compare
+is the value from a fixed number of cycles earlier, at most 8. A decision whose
+outcome would differ with any value of ``U`` seen in the last 8 cycles can go
+either way, and your model must accept both there. Every other decision is
+exact.
+
+A refused cell ends that copy only:
+
+* For a store-and-forward frame, the copy is dropped. Its earlier charges are
+  returned at once, and the other copies go on. A frame left with no copy is
+  discarded as a whole.
+* For a cut-through frame, the copy is already queued. It keeps an aborted
+  flag and a final cell count of its own, is sent with the cells admitted
+  before the refusal and ends with ``abort``. The writer goes on for the other
+  copies, which are sent whole.
+
+Each copy records its ingress port and the number of cells it charged to
+``I(p)``, and returns exactly that number when it ends, whatever ``Q`` and
+``R`` are by then. Charges are returned exactly once per copy.
+
+With ``N`` congested best-effort queues of one alpha and nothing else in the
+shared pool, each queue settles at ``alpha × S / (1 + N × alpha)``.
+
+Clocks and resets
+-----------------
+
+The core domain (``i_clk``, ``i_rst_n``) holds all the logic, every register
+and every stream and scheduler port. The APB domain (``i_pclk``,
+``i_presetn``) holds only the APB slave and its side of the bridge into the
+core. Each reset input passes through a two-stage synchronizer, so you can
+assert and release it at any time relative to its clock. Reset is synchronous
+and active low inside the block. Memories are never cleared, and your tests
+should start from random memory contents.
+
+Core reset
+~~~~~~~~~~
+
+While ``i_rst_n`` is low, every stream, scheduler and register port is closed
+at once, without waiting for the synchronizer:
+
+================== ============================================================
+Port               During core reset and initialization
+================== ============================================================
+``o_rx_tready``    Low on every port
+``o_tx_tvalid``    Low on every port. A frame being sent is cut off without
+                   ``tlast``
+``o_deq_ready``    Low on every port
+``o_q_nonempty``   Low for every queue
+``o_irq``          Low
+APB                An access ends with ``PSLVERR``, see Register access
+================== ============================================================
+
+A core reset abandons every frame in the block: frames being received, queued
+and being sent. All pages become free, every account and counter returns to
+zero, every register returns to its reset value, and the interrupt status is
+cleared. No data stored before the reset ever leaves an egress port after it.
+The AXI4-Stream peers must be reset with ``i_rst_n``, because the first beat
+after the reset starts a new frame.
+
+After the release, the ports stay closed for the post-reset initialization.
+Count the rising edges of ``i_clk`` at which ``i_rst_n`` is sampled high, the
+first such edge being edge 1. The synchronizer releases the core after edge 2,
+and the initialization takes ``INIT_CYCLES`` (16) more edges. The ports are
+closed through edge ``INIT_CYCLES + 2`` = 18 and open in the cycle after it,
+so the earliest beat, grant or register access is taken at edge 19. If your
+testbench changes ``i_rst_n`` away from the clock edge, the synchronizer can
+add one cycle. Your testbench should check that nothing is taken at edges 1 to
+18 and that ``o_rx_tready`` of every ingress port is high from edge 20 at the
+latest. A beat offered in the first open cycle must be taken and must start a
+frame.
+
+APB reset
+~~~~~~~~~
+
+A reset of the APB domain alone abandons the APB transfer in progress and
+clears no register, because every register lives in the core domain. While
+``i_presetn`` is low, ``o_pready`` is low. The datapath keeps running on its
+active settings, and ``o_irq`` is unaffected. A write that was abandoned by the
+reset has taken effect either completely or not at all. The bridge never
+replays a write and never completes a later read with data of an abandoned
+one. An access whose setup phase is in the first cycle after ``i_presetn``
+rises must complete normally.
+
+Meeting points
+--------------
+
+This table gives the outcome wherever two requests can meet on one queue,
+frame, page, link entry, bank or counter. Where it says "free", either order
+is correct and your model must accept both.
+
+=============================== ==============================================
+Requests that meet              Outcome
+=============================== ==============================================
+Enqueue and grant on one        Both happen. The grant takes the old head, the
+queue in one cycle              new copy goes to the tail. On an empty queue
+                                the new copy cannot be granted in that cycle.
+Flush and grant on one queue    A granted copy is always sent whole. From the
+                                cycle the flush takes effect, ``o_deq_ready``
+                                is low for the queue until the flush is done.
+Flush and a walker of another   The walker is not affected, and no page it
+copy of the same frame          still reads is freed.
+Flush and the active writer of  The copy is removed, admission stops charging
+a cut-through copy              it, and its charges are returned. The writer
+                                goes on for the other copies. The frame's pages
+                                are freed only after the writer and every other
+                                copy are done with them.
+Frame-state updates of one      Grants, finishes, flushes and the writer's end
+frame in one cycle              are applied one after another. The frame is
+                                released exactly once.
+Grant in the same cycle as the  The copy is sent with the final length and, if
+writer's end of its frame       aborted, ends with ``abort``. The export can
+                                still show the bound flag in that cycle.
+Commit against traffic          Settings change between two cells. Every cell,
+                                with all its copies, is decided under one set.
+                                A frame's cut-through choice uses the speeds at
+                                its first cell, and a copy's class priority is
+                                taken at its grant. A frame within both the old
+                                and new maximum length is never discarded for
+                                length, one beyond both always is, otherwise
+                                free. Which cell is the first under the new
+                                settings is free within the commit time.
+Allocation and free in one bank Both are taken. The freed page can be
+in one cycle                    allocated from the next cycle on.
+Drain chosen while a cut-       The draining bank gets no new pages, so the
+through frame writes into it    frame's later cells go to other banks. Pages
+                                already in the bank stay valid, and the bank
+                                shuts down only when all its pages are free.
+Link write and link read of one A read never passes a write to the same entry
+entry                           that was issued in the same cycle or earlier.
+                                It returns the written value.
+Scrubber write-back and a write The newer write wins. A write-back is dropped
+to one link entry               when the entry was written after the scrubber
+                                read it.
+Leak sweep and frees            The sweep scans only after every frame of the
+                                old epoch is released and the free pipeline is
+                                empty. Later frees are of new-epoch pages,
+                                which the sweep never frees. In each bank it
+                                scans only indices below the bump pointer.
+Free into a bank being rebuilt  The page is pushed on the list only if the
+                                rebuild scan has passed its index, otherwise
+                                the scan finds it.
+Allocation of an allocated      Refused and counted, with an interrupt. Pages
+page, free of a free page       are not changed.
+Reads and writes in one data    First-cell reads go first, then scheduled
+bank                            reads. Writes and best-effort reads take turns
+                                when both wait.
+Counter update and read         Free. The read returns the value before or
+                                after the update, with both halves of a 48-bit
+                                counter from the same value.
+Counter update and clear        Free. The update is counted or lost.
+=============================== ==============================================
+
+Frame and page lifetime
+-----------------------
+
+The rules below decide when pages return, and they bind the design's frame
+state, walkers, reclaim and sweep. You see their effect in the free count and
+the allocation and free observation points.
+
+* The first page of a frame, its head page, holds the frame's records and is
+  always the last page of the frame to be freed.
+* Whether the walker of a copy frees pages behind it is decided once, at the
+  grant. It does so when its copy is the only one left (no other copy queued
+  or being sent, the writer not counted), and the decision is recorded in the
+  frame state. A walker that was not lone at its grant never frees a page,
+  even when the other copies finish before it.
+* A lone walker frees each page except the head once it has read the page's
+  data and its link. When the frame is released, only its head page is freed,
+  also after an uncorrectable link error. Pages it could not reach are left to
+  the leak sweep.
+* Any other frame is released whole when its reference count drops to zero,
+  whoever drops it (the last walker, a flush, or the writer's end). Reclaim
+  then follows the chain, frees every page after the head, and frees the head
+  last. If reclaim meets an uncorrectable link, it stops, frees the head, and
+  leaves the rest to the sweep.
+* The leak sweep flips the epoch, waits until every frame of the old epoch is
+  released, then frees every page still marked allocated in the old epoch. In
+  each awake bank it scans only indices below that bank's bump pointer.
+
+Errors
+------
+
+==================================== ==========================================
+Event                                Response
+==================================== ==========================================
+``tkeep`` gap, over-length frame,    Store-and-forward frame discarded,
+error bit on the last beat           cut-through frame aborted. Counted per
+                                     ingress port (``RX_TKEEP_GAP``,
+                                     ``RX_OVER_LENGTH``, ``RX_ERROR_BIT``).
+Empty ``port_map``                   Frame dropped, ``RX_NO_DESTINATION``.
+Cell refused by admission            That copy dropped or cut short, counted
+                                     per queue by reason (``DROP_*``).
+Single-bit link error                Corrected inline, counted in
+                                     ``LINK_CORRECTED``, captured, written back
+                                     by the scrubber, interrupt
+                                     ``LINK_CORRECTED``.
+Double-bit error on a walker read    Copy ends with ``tlast`` and ``abort``,
+                                     rest of the chain left to the sweep,
+                                     counted in ``LINK_UNCORRECTABLE`` and
+                                     ``TX_ABORTED``, interrupt
+                                     ``WALK_UNCORRECTABLE``.
+Double-bit error on a free-list pop  List cut, bank rebuilt by a scan, counted
+                                     in ``LIST_CUTS``, interrupts
+                                     ``LIST_UNCORRECTABLE`` and, at the end,
+                                     ``REBUILD_DONE``.
+Double-bit error on a reclaim read   Reclaim walk stops, head freed, rest left
+                                     to the sweep, interrupt
+                                     ``RECLAIM_UNCORRECTABLE``.
+Double-bit error on a scrub read     Counted, captured, no write-back,
+                                     interrupt ``SCRUB_UNCORRECTABLE``.
+Double allocation or double free     Refused, counted in ``PAGE_FAULTS``,
+                                     captured in ``PAGE_CAPTURE``, interrupt.
+No free page in the awake set        Cell waits, a bank wake is forced, cycles
+                                     counted in ``STALL_CYCLES``, interrupt
+                                     ``PAGE_STALL``.
+Copy-entry pool empty                Copy dropped, ``DROP_COPY_POOL``,
+                                     interrupt ``COPY_POOL_EMPTY``. Cannot
+                                     happen with legal settings.
+Page-count audit mismatch            ``AUDIT_STATUS.MISMATCH``, interrupt.
+Invalid commit                       Refused, active settings unchanged,
+                                     ``COMMIT_STATUS.REFUSED`` with the reason,
+                                     interrupt ``COMMIT_REFUSED``.
+Sweep past its timeout               Sweep ends blocked, ``SWEEP_STATUS``,
+                                     interrupt ``SWEEP_BLOCKED``.
+Unmapped APB address, core in reset  ``PSLVERR``.
+==================================== ==========================================
+
+Scheduled first-beat latency
+----------------------------
+
+For a grant of a scheduled-class copy at an idle egress port, with
+``i_tx_tready`` held high from the grant on, the first beat of the frame must
+be taken within 20 cycles of the grant. You measure the latency as the number
+of rising edges from the edge that takes the grant to the edge that takes the
+first beat. The stages add up as follows.
+
+=========================================================== ======
+Stage                                                       Cycles
+=========================================================== ======
+Grant register (the walker takes the copy)                  1
+Head-cell read issue, with first-cell priority in its bank  1
+Light-sleep exit of the bank, if it is asleep               1
+Bank read (``BANK_READ_LATENCY``)                           2
+Cell buffer write                                           1
+Beat register (``o_tx_tdata``)                              1
+Total                                                       7
+=========================================================== ======
+
+The remaining 13 cycles cover waiting for earlier first-cell reads in the same
+bank. Because only one grant happens per cycle and first-cell reads have top
+priority, at most one such read is ahead in normal operation. The head-cell
+read is issued from the copy's cached head page and does not wait for any
+other memory. A cut-through copy has its first cell stored before it is
+queued, so the same limit applies.
+
+Budgets
+-------
+
+The figures below are the requirements. Each is checked by a top-level test on
+the large build, and its test reports the measured value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Quantity
+     - Requirement
+     - How the testbench measures it
+   * - Cell rate, 64-byte frames, all ports
+     - 0.420 cells per cycle each way
+     - Every ingress port sends 64-byte frames at 10 Gb/s (one frame per 28.6
+       cycles). Count data writes and data reads per cycle. No port may fall
+       behind its line.
+   * - Worst cell rate, 65-byte frames
+     - 0.830 cells per cycle each way
+     - As above with 65-byte frames, two cells each, with only two banks
+       awake (minimum awake count 2).
+   * - Data writes per stored cell
+     - Exactly 1
+     - Count ``bank_write_valid`` against the cells of stored frames.
+   * - Data reads per delivered cell
+     - Exactly 1 per copy
+     - Count ``read_valid`` with ``read_ready`` per port against the cells
+       sent on that port.
+   * - Link accesses per delivered cell
+     - At most 2
+     - Count ``link_access_valid`` over all banks by ``link_access_kind``,
+       leave out the scrub kinds, and divide by the cells delivered, a
+       multicast cell once per copy. Report each kind.
+   * - Scheduled loss under 4:1 best-effort overload
+     - None within the reservation over 20,000 cycles
+     - Every port at line rate, best effort aimed at a quarter of the ports so
+       that each of them gets four times its rate, scheduled streams within
+       their reservations from the same ingress ports. Every scheduled frame
+       must be delivered.
+   * - Scheduled first beat
+     - At most 20 cycles
+     - Per grant as described above, with gates opening on every port in the
+       same cycle.
+   * - Awake banks, 20% load, 256-byte frames
+     - At most 4 of 16 on average
+     - Average the number of set bits of ``bank_awake`` over 20,000 cycles
+       after 40,000 cycles of settling.
+   * - Step from 20% to 100% load on all ports
+     - No frame lost to wake latency
+     - No cycle with ``alloc_stall`` high while ``alloc_available`` is all
+       low, and every frame delivered or refused as the model predicts.
+   * - Best-effort share with ``N`` congested queues
+     - Within 2% of ``alpha × S / (1 + N × alpha)``
+     - Average each queue's ``Q`` (register ``DEPTH``) over 5,000 cycles
+       after settling, with nothing else in the shared pool.
+
+Line rate at 10 Gb/s is 23.5 bits per core cycle, and each frame takes 20
+bytes of preamble and gap on the line. A source at line rate therefore starts
+a frame of ``L`` bytes every ``(L + 20) × 8 / 23.53`` cycles on average.
+
+Observation points
+------------------
+
+The nets below are internal to ``ism_top``. A bound monitor or a cocotb test
+may read them (``dut.<name>`` with ``ism_top`` as the top level). They are for
+verification only, are not part of the block's interface, and may change with
+the RTL. A handshake in the table is taken at a rising edge where both of its
+signals are high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Net
+     - Width
+     - Meaning
+   * - ``bank_write_valid``
+     - 1
+     - A data write in this cycle. It is always performed.
+   * - ``bank_write_page``
+     - Page ID
+     - Page written
+   * - ``read_valid``
+     - ``NUM_PORTS``
+     - Walker data read request, one bit per egress port
+   * - ``read_ready``
+     - ``NUM_PORTS``
+     - Read accepted when high with ``read_valid``
+   * - ``read_page``
+     - ``NUM_PORTS`` × page ID
+     - Page read by each port's walker
+   * - ``link_access_valid``
+     - ``NUM_BANKS``
+     - A link memory access in this bank
+   * - ``link_access_kind``
+     - ``NUM_BANKS`` × 3
+     - Kind of that access, codes below
+   * - ``alloc_valid``
+     - 1
+     - One page allocated in this cycle
+   * - ``alloc_bank``
+     - Bank number
+     - Bank of the allocated page
+   * - ``alloc_index``
+     - ``NUM_BANKS`` × index
+     - Index offered by each bank. The allocated page is
+       ``{alloc_bank, alloc_index[alloc_bank]}``.
+   * - ``free_valid``
+     - Free sources
+     - Free request per source
+   * - ``free_ready``
+     - Free sources
+     - Free accepted when high with ``free_valid``
+   * - ``free_page``
+     - Free sources × page ID
+     - Page freed by each source
+   * - ``free_count``
+     - Free page count width
+     - Free pages in the whole buffer
+   * - ``walk_valid``
+     - ``NUM_PORTS``
+     - A granted copy handed to a port's walker
+   * - ``walk``
+     - ``NUM_PORTS`` × 52 (49 in the small build)
+     - The granted copy, layout below
+   * - ``bank_awake``
+     - ``NUM_BANKS``
+     - Banks powered (not shut down)
+   * - ``alloc_available``
+     - ``NUM_BANKS``
+     - Bank can give a page in this cycle
+   * - ``alloc_stall``
+     - 1
+     - A cell waited for a page or a bank slot in this cycle
+
+Free sources 0 to ``NUM_PORTS − 1`` are the walkers of those egress ports and
+source ``NUM_PORTS`` is reclaim. Further sources may be added above these (for
+the leak sweep), so size your monitor from the width of ``free_valid``.
+``free_count`` includes pages of shut-down banks, which are all free. Its
+value sampled at an edge includes every allocation and free taken at earlier
+edges and none taken at that edge.
+
+``link_access_kind`` codes:
+
+==== ======================= ============================================
+Code Name                    Access
+==== ======================= ============================================
+0    ``LINK_CHAIN_WRITE``    Link of a frame's previous page written
+1    ``LINK_WALK_READ``      Walker reads a next pointer
+2    ``LINK_RECLAIM_READ``   Reclaim reads a next pointer
+3    ``LINK_LIST_PUSH``      Free page pushed on a free list
+4    ``LINK_LIST_POP``       Free list popped into a cache
+5    ``LINK_NULL_WRITE``     Page leaves the bump region, link made null
+6    ``LINK_SCRUB_READ``     Scrubber read, outside the budget
+7    ``LINK_SCRUB_WRITE``    Scrubber write-back, outside the budget
+==== ======================= ============================================
+
+``walk`` of one port, first field in the most significant bits:
+
+====================== ============ ============ =================================
+Field                  Large        Small        Meaning
+====================== ============ ============ =================================
+``copy.head``          [51:37]      [48:36]      Head page of the frame
+``copy.length``        [36:23]      [35:22]      Length in bytes, 0 while unknown
+``copy.stream``        [22:11]      [21:10]      Stream ID
+``copy.src_port``      [10:7]       [9:7]        Ingress port
+``copy.cut_through``   [6]          [6]          Cut-through frame
+``copy.shared``        [5]          [5]          Frame has other readers or a writer
+``class_id``           [4:2]        [4:2]        Class
+``scheduled``          [1]          [1]          Class is scheduled at the grant
+``bound``              [0]          [0]          Writer still active at the grant
+====================== ============ ============ =================================
+
+There is one ``walk_valid`` pulse per grant, within 2 cycles of it, in grant
+order on each port.
+
+Invariants
+----------
+
+Three invariants hold at all times. Your testbench checks the first two in
+every cycle in every test and the third in every test that sets reservations.
+
+1. Free plus allocated pages equal ``NUM_PAGES``. The testbench counts
+   allocated pages as allocations minus frees taken since reset, and compares
+   ``free_count`` plus that number with ``NUM_PAGES``. The only exception is a
+   bank whose free list was cut by an uncorrectable pop, until its rebuild
+   ends. The design checks the same sum itself (``AUDIT_STATUS``).
+2. No page is free and live at once. The testbench keeps the set of allocated
+   pages. An allocation of a page in the set, a free of a page not in it, and
+   a data write or read of a page not in it are errors. The design also
+   refuses double allocation and double free and counts them
+   (``PAGE_FAULTS``), which must stay zero in a test without injected faults.
+3. Best effort never holds a reserved page. In every cycle, ``free_count`` is
+   at least the reserved pages not yet used, the sum over scheduled queues of
+   ``R − min(Q, R)``, with ``Q`` from the model.
+
+The first two are also proved on the formal build (4 banks of 8 pages) by the
+formal target.
+
+Register access
+---------------
+
+Registers sit on APB4 with 32-bit data and a 16-bit byte address. Every
+register is 32 bits wide and word aligned. All registers live in the core
+domain and reach the APB side through a request and acknowledge handshake.
+
+* An access to a mapped register completes with ``PSLVERR`` low after the
+  handshake. ``o_pready`` stays low in the meantime, for at most 6 ``i_pclk``
+  cycles plus 8 ``i_clk`` cycles. A write has taken effect in the core before
+  ``o_pready`` rises.
+* An access to an unmapped or unaligned address, and any access while the
+  core is in reset or initializing, completes with ``PSLVERR`` high. A write
+  that ends with ``PSLVERR`` has no effect, and a read returns zero. Near a
+  core reset edge the APB side learns of the reset a few cycles late, so an
+  access that starts within 4 ``i_pclk`` cycles of the assertion or of the end
+  of initialization can end either way.
+* Writes honour ``PSTRB``. A byte lane whose strobe is low is not written, and
+  a command or clear bit in that lane has no effect.
+* Reserved bits read as zero and ignore writes. Writes to read-only registers
+  are ignored without an error. Write-only registers read as zero.
+* ``PPROT`` is ignored.
+
+Every register is cleared by the core reset to the value shown in the tables.
+The APB reset clears no register.
+
+Access types used below:
+
+===== ==========================================================================
+Type  Meaning
+===== ==========================================================================
+RW    Read and write
+RO    Read only
+WO    Write only, command bits act when written with 1 and read as zero
+W1C   Read, and a bit written with 1 is cleared
+WC    Read, and any write clears the register
+===== ==========================================================================
+
+Features not yet in the RTL
+---------------------------
+
+The current RTL builds the unicast and multicast main path: ingress, the write
+pipeline, the allocator, the link memory with SECDED, the data banks with
+light sleep, the queues with frame state, the egress walkers and reclaim. The
+parts below are specified here but not yet built, and a test of them is
+expected to fail until they land.
+
+* Admission. Every copy of every cell is admitted, including red frames, and
+  no account is kept.
+* Register file. Every APB access ends with ``PSLVERR``, every setting has its
+  reset value, and ``o_irq`` stays low.
+* Power manager. Every bank stays awake, and no bank drains or shuts down.
+  Light sleep works.
+* Page-state memory, page-count audit, leak sweep and the free-list rebuild.
+  A free list cut by an uncorrectable pop is dropped, and its pages stay lost
+  until the next core reset. Double allocation and double free are not
+  refused.
+* Statistics counters.
+* Scrubber and error injection.
+* Queue flush.
