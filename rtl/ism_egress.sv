@@ -831,10 +831,13 @@ module ism_egress
   ))
   else $error("%m: stream beat dropped or changed under backpressure");
 
+  logic [KEEP_W-1:0] keep_gaps;
+
+  assign keep_gaps = o_tx_tkeep & (o_tx_tkeep + KEEP_W'(1));
+
   a_tx_keep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_tvalid |-> (o_tx_tlast ? (o_tx_tkeep[0] && ((o_tx_tkeep & (o_tx_tkeep + KEEP_W'(1))) == '0))
-                                : (o_tx_tkeep == '1)))
+    o_tx_tvalid |-> (o_tx_tlast ? (o_tx_tkeep[0] && (keep_gaps == '0)) : (o_tx_tkeep == '1)))
   else $error("%m: tkeep not contiguous from byte 0");
 
   a_tx_abort_last :
