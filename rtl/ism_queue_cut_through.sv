@@ -1,0 +1,245 @@
+// Cut-through frame records and writer-end handling
+
+module ism_queue_cut_through
+  import ism_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Copies of cut-through frames as they are enqueued
+    input  logic                   i_copy_valid,
+    input  logic                   i_copy_first,
+    input  logic                   i_copy_last,
+    input  logic                   i_copy_tracked,
+    input  port_t                  i_copy_port,
+    input  page_t                  i_copy_entry,
+    // The destination map is expanded before it gets here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t                 i_copy_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic   [NUM_PORTS-1:0] o_port_busy,
+
+    // Writer end
+    input  logic        i_writer_end_valid,
+    input  writer_end_t i_writer_end,
+    output logic        o_writer_end_ready,
+    output logic        o_notify,
+    output writer_end_t o_notice,
+
+    // Frame-state and descriptor updates of the writer end
+    output logic        o_state_valid,
+    output page_t       o_state_head,
+    output logic        o_state_aborted,
+    input  logic        i_state_ready,
+    output logic        o_desc_valid,
+    output page_t       o_desc_page,
+    output descriptor_t o_desc,
+
+    // Head install lookup
+    input  logic    i_install_valid,
+    // Only the frame identity and length of an installed head matter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  copy_t   i_install_copy,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  port_t   i_install_port,
+    output length_t o_install_length,
+    output logic    o_install_bound,
+
+    // Length fixes of queued copies
+    output logic  o_fix_valid,
+    output page_t o_fix_entry,
+    output copy_t o_fix_copy,
+    input  logic  i_fix_grant
+);
+
+  // Records, one per ingress port
+  logic        [NUM_PORTS-1:0]                record_valid_r;
+  logic        [NUM_PORTS-1:0]                record_valid_nxt;
+  logic        [NUM_PORTS-1:0]                record_complete_r;
+  logic        [NUM_PORTS-1:0]                record_complete_nxt;
+  logic        [NUM_PORTS-1:0]                record_ended_r;
+  logic        [NUM_PORTS-1:0]                record_ended_nxt;
+  port_map_t   [NUM_PORTS-1:0]                record_mask_r;
+  port_map_t   [NUM_PORTS-1:0]                record_mask_nxt;
+  page_t       [NUM_PORTS-1:0]                record_head_r;
+  descriptor_t [NUM_PORTS-1:0]                record_desc_r;
+  page_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] record_entry_r;
+
+  // Writer end in progress
+  logic                                       notify_r;
+  writer_end_t                                notice_r;
+  logic                                       state_pending_r;
+  logic                                       accept;
+  port_t                                      end_port;
+
+  // Lookup and fixes
+  port_t                                      install_src;
+  logic                                       install_match;
+  logic                                       fix_found;
+  port_t                                      fix_src;
+  port_t                                      fix_dest;
+
+  assign end_port = i_writer_end.src_port;
+  assign o_writer_end_ready = record_valid_r[end_port] && record_complete_r[end_port] &&
+      !record_ended_r[end_port] && (record_head_r[end_port] == i_writer_end.head) &&
+      !state_pending_r;
+  assign accept = i_writer_end_valid && o_writer_end_ready;
+
+  // Look up the record of a head being installed
+  assign install_src = i_install_copy.src_port;
+  assign install_match = i_install_copy.cut_through && record_valid_r[install_src] &&
+      (record_head_r[install_src] == i_install_copy.head);
+  assign o_install_bound = install_match && !record_ended_r[install_src];
+  assign o_install_length = (install_match && record_ended_r[install_src]) ?
+      record_desc_r[install_src].length : i_install_copy.length;
+
+  // Pick one queued copy to fix
+  always_comb begin
+    fix_found = 1'b0;
+    fix_src   = '0;
+    fix_dest  = '0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (!fix_found && record_valid_r[src] && record_ended_r[src] &&
+            record_mask_r[src][dest]) begin
+          fix_found = 1'b1;
+          fix_src   = PORT_W'(src);
+          fix_dest  = PORT_W'(dest);
+        end
+      end
+    end
+  end
+
+  assign o_fix_valid = fix_found;
+  assign o_fix_entry = record_entry_r[fix_src][fix_dest];
+  assign o_fix_copy = '{
+          head: record_head_r[fix_src],
+          length: record_desc_r[fix_src].length,
+          stream: record_desc_r[fix_src].stream,
+          src_port: fix_src,
+          cut_through: 1'b1,
+          shared: 1'b1
+      };
+
+  // Update records
+  always_comb begin
+    record_valid_nxt    = record_valid_r;
+    record_complete_nxt = record_complete_r;
+    record_ended_nxt    = record_ended_r;
+    record_mask_nxt     = record_mask_r;
+
+    if (i_copy_valid) begin
+      if (i_copy_first) begin
+        record_valid_nxt[i_copy_frame.src_port]    = 1'b1;
+        record_complete_nxt[i_copy_frame.src_port] = 1'b0;
+        record_ended_nxt[i_copy_frame.src_port]    = 1'b0;
+        record_mask_nxt[i_copy_frame.src_port]     = '0;
+      end
+      if (i_copy_tracked) begin
+        record_mask_nxt[i_copy_frame.src_port][i_copy_port] = 1'b1;
+      end
+      if (i_copy_last) begin
+        record_complete_nxt[i_copy_frame.src_port] = 1'b1;
+      end
+    end
+
+    if (accept) begin
+      record_ended_nxt[end_port] = 1'b1;
+    end
+
+    if (i_install_valid && install_match) begin
+      record_mask_nxt[install_src][i_install_port] = 1'b0;
+    end
+
+    if (fix_found && i_fix_grant) begin
+      record_mask_nxt[fix_src][fix_dest] = 1'b0;
+    end
+
+    // Free a record once every queued copy has its length
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      if (record_valid_r[src] && record_ended_r[src] && (record_mask_nxt[src] == '0)) begin
+        record_valid_nxt[src] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      record_valid_r    <= '0;
+      record_complete_r <= '0;
+      record_ended_r    <= '0;
+      record_mask_r     <= '0;
+      notify_r          <= 1'b0;
+      state_pending_r   <= 1'b0;
+    end else begin
+      record_valid_r    <= record_valid_nxt;
+      record_complete_r <= record_complete_nxt;
+      record_ended_r    <= record_ended_nxt;
+      record_mask_r     <= record_mask_nxt;
+      notify_r          <= accept;
+      if (accept) begin
+        state_pending_r <= 1'b1;
+      end else if (i_state_ready) begin
+        state_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  // Store frame fields and entries
+  always_ff @(posedge i_clk) begin
+    if (i_copy_valid && i_copy_first) begin
+      record_head_r[i_copy_frame.src_port] <= i_copy_frame.head;
+      record_desc_r[i_copy_frame.src_port] <= '{
+          length: i_copy_frame.length,
+          class_id: i_copy_frame.class_id,
+          color: i_copy_frame.color,
+          stream: i_copy_frame.stream,
+          src_port: i_copy_frame.src_port,
+          epoch: i_copy_frame.epoch
+      };
+    end
+    if (i_copy_valid && i_copy_tracked) begin
+      record_entry_r[i_copy_frame.src_port][i_copy_port] <= i_copy_entry;
+    end
+    if (accept) begin
+      record_desc_r[end_port].length <= i_writer_end.length;
+      notice_r <= i_writer_end;
+    end
+  end
+
+  assign o_port_busy     = record_valid_r;
+  assign o_notify        = notify_r;
+  assign o_notice        = notice_r;
+  assign o_state_valid   = state_pending_r;
+  assign o_state_head    = notice_r.head;
+  assign o_state_aborted = notice_r.aborted;
+  assign o_desc_valid    = notify_r;
+  assign o_desc_page     = notice_r.head;
+  assign o_desc          = record_desc_r[notice_r.src_port];
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_record_free_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_copy_valid && i_copy_first |-> !record_valid_r[i_copy_frame.src_port])
+  else $error("%m: cut-through frame started on a port with a live record");
+
+  a_copy_of_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_copy_valid && !i_copy_first |->
+        record_valid_r[i_copy_frame.src_port] && !record_complete_r[i_copy_frame.src_port] &&
+        (record_head_r[i_copy_frame.src_port] == i_copy_frame.head))
+  else $error("%m: cut-through copy without its record");
+
+  a_end_of_live_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_writer_end_valid && record_valid_r[end_port] && record_complete_r[end_port] &&
+        !record_ended_r[end_port] |-> record_head_r[end_port] == i_writer_end.head)
+  else $error("%m: writer end does not match the frame of its port");
+
+  a_notify_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) notify_r |=> !notify_r)
+  else $error("%m: writer-end notice longer than one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,222 @@
+// Frame descriptors and release output
+
+module ism_queue_release
+  import ism_pkg::*;
+#(
+    parameter int REQUEST_DEPTH = 8,
+    parameter int OUTPUT_DEPTH  = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Descriptor writes; the writer-end write wins its macro
+    input logic        i_end_write_valid,
+    input page_t       i_end_write_page,
+    input descriptor_t i_end_write_desc,
+    input logic        i_frame_write_valid,
+    input page_t       i_frame_write_page,
+    input descriptor_t i_frame_write_desc,
+
+    // Release requests from the frame state
+    input  logic  i_request_valid,
+    input  page_t i_request_head,
+    input  logic  i_request_head_only,
+    output logic  o_request_room,
+
+    // Releases to reclaim
+    output logic     o_release_valid,
+    output release_t o_release,
+    input  logic     i_release_ready
+);
+
+  localparam int MACRO_W = BANK_W;
+  localparam int NUM_MACROS = NUM_BANKS;
+  localparam int ROW_W = PAGE_W - MACRO_W;
+  localparam int DESC_W = $bits(descriptor_t);
+  localparam int REQ_PTR_W = $clog2(REQUEST_DEPTH);
+  localparam int REQ_COUNT_W = $clog2(REQUEST_DEPTH + 1);
+  localparam int OUT_PTR_W = $clog2(OUTPUT_DEPTH);
+  localparam int OUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
+
+  // Three requests may be in flight in the frame-state pipeline when room is granted
+  localparam int ROOM_MARK = REQUEST_DEPTH - 3;
+
+  typedef logic [MACRO_W-1:0] macro_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  typedef struct packed {
+    page_t head;
+    logic  head_only;
+  } request_t;
+
+  // Request FIFO
+  request_t                                  request_r       [REQUEST_DEPTH];
+  logic        [  REQ_PTR_W-1:0]             request_rd_r;
+  logic        [  REQ_PTR_W-1:0]             request_wr_r;
+  logic        [REQ_COUNT_W-1:0]             request_count_r;
+  request_t                                  request_head;
+  logic                                      request_pop;
+
+  // Descriptor read pipeline
+  logic                                      read_busy;
+  logic                                      s1_valid_r;
+  request_t                                  s1_request_r;
+  macro_t                                    s1_macro_r;
+  logic                                      s2_valid_r;
+  request_t                                  s2_request_r;
+  length_t                                   s2_length_r;
+  logic        [OUT_COUNT_W-1:0]             in_flight;
+
+  // Output FIFO
+  release_t                                  output_r        [ OUTPUT_DEPTH];
+  logic        [  OUT_PTR_W-1:0]             output_rd_r;
+  logic        [  OUT_PTR_W-1:0]             output_wr_r;
+  logic        [OUT_COUNT_W-1:0]             output_count_r;
+  logic                                      output_pop;
+
+  // Memory
+  logic        [ NUM_MACROS-1:0]             desc_enable;
+  logic        [ NUM_MACROS-1:0]             desc_write;
+  row_t        [ NUM_MACROS-1:0]             desc_row;
+  descriptor_t [ NUM_MACROS-1:0]             desc_wdata;
+  logic        [ NUM_MACROS-1:0][DESC_W-1:0] desc_rdata;
+  // Only the length is read back at release
+  /* verilator lint_off UNUSEDSIGNAL */
+  descriptor_t                               read_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign request_head = request_r[request_rd_r];
+  assign o_request_room = (request_count_r <= REQ_COUNT_W'(ROOM_MARK));
+
+  // Read when the macro is not written and the output has room
+  assign in_flight = OUT_COUNT_W'(s1_valid_r) + OUT_COUNT_W'(s2_valid_r);
+  assign read_busy =
+      (i_end_write_valid && (i_end_write_page[MACRO_W-1:0] == request_head.head[MACRO_W-1:0])) ||
+      (i_frame_write_valid && (i_frame_write_page[MACRO_W-1:0] == request_head.head[MACRO_W-1:0]));
+  assign request_pop = (request_count_r != '0) && !read_busy &&
+      ((output_count_r + in_flight) < OUT_COUNT_W'(OUTPUT_DEPTH));
+
+  always_comb begin
+    for (int macro = 0; macro < NUM_MACROS; macro++) begin
+      desc_enable[macro] = 1'b0;
+      desc_write[macro]  = 1'b0;
+      desc_row[macro]    = request_head.head[PAGE_W-1:MACRO_W];
+      desc_wdata[macro]  = i_frame_write_desc;
+      if (i_end_write_valid && (i_end_write_page[MACRO_W-1:0] == MACRO_W'(macro))) begin
+        desc_enable[macro] = 1'b1;
+        desc_write[macro]  = 1'b1;
+        desc_row[macro]    = i_end_write_page[PAGE_W-1:MACRO_W];
+        desc_wdata[macro]  = i_end_write_desc;
+      end else if (i_frame_write_valid &&
+                   (i_frame_write_page[MACRO_W-1:0] == MACRO_W'(macro))) begin
+        desc_enable[macro] = 1'b1;
+        desc_write[macro]  = 1'b1;
+        desc_row[macro]    = i_frame_write_page[PAGE_W-1:MACRO_W];
+      end else if (request_pop && (request_head.head[MACRO_W-1:0] == MACRO_W'(macro))) begin
+        desc_enable[macro] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_macro
+    ism_sram_1rw #(
+        .DEPTH(PAGES_PER_BANK),
+        .WIDTH(DESC_W)
+    ) u_desc (
+        .i_clk        (i_clk),
+        .i_enable     (desc_enable[macro]),
+        .i_write      (desc_write[macro]),
+        .i_addr       (desc_row[macro]),
+        .i_wdata      (desc_wdata[macro]),
+        .o_rdata      (desc_rdata[macro]),
+        .i_light_sleep(1'b0),
+        .i_shutdown   (1'b0)
+    );
+  end
+
+  assign read_desc  = descriptor_t'(desc_rdata[s1_macro_r]);
+  assign output_pop = o_release_valid && i_release_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_rd_r    <= '0;
+      request_wr_r    <= '0;
+      request_count_r <= '0;
+      s1_valid_r      <= 1'b0;
+      s2_valid_r      <= 1'b0;
+      output_rd_r     <= '0;
+      output_wr_r     <= '0;
+      output_count_r  <= '0;
+    end else begin
+      if (i_request_valid) begin
+        request_wr_r <= (request_wr_r == REQ_PTR_W'(REQUEST_DEPTH - 1)) ? '0 :
+            request_wr_r + REQ_PTR_W'(1);
+      end
+      if (request_pop) begin
+        request_rd_r <= (request_rd_r == REQ_PTR_W'(REQUEST_DEPTH - 1)) ? '0 :
+            request_rd_r + REQ_PTR_W'(1);
+      end
+      request_count_r <= request_count_r + REQ_COUNT_W'(i_request_valid) -
+          REQ_COUNT_W'(request_pop);
+      s1_valid_r <= request_pop;
+      s2_valid_r <= s1_valid_r;
+      if (s2_valid_r) begin
+        output_wr_r <= (output_wr_r == OUT_PTR_W'(OUTPUT_DEPTH - 1)) ? '0 :
+            output_wr_r + OUT_PTR_W'(1);
+      end
+      if (output_pop) begin
+        output_rd_r <= (output_rd_r == OUT_PTR_W'(OUTPUT_DEPTH - 1)) ? '0 :
+            output_rd_r + OUT_PTR_W'(1);
+      end
+      output_count_r <= output_count_r + OUT_COUNT_W'(s2_valid_r) - OUT_COUNT_W'(output_pop);
+    end
+  end
+
+  // Capture the length, then count its cells
+  always_ff @(posedge i_clk) begin
+    if (i_request_valid) begin
+      request_r[request_wr_r] <= '{head: i_request_head, head_only: i_request_head_only};
+    end
+    s1_request_r <= request_head;
+    s1_macro_r   <= request_head.head[MACRO_W-1:0];
+    s2_request_r <= s1_request_r;
+    s2_length_r  <= read_desc.length;
+    if (s2_valid_r) begin
+      output_r[output_wr_r] <= '{
+          head: s2_request_r.head,
+          cells: cells_of(s2_length_r),
+          head_only: s2_request_r.head_only
+      };
+    end
+  end
+
+  assign o_release_valid = (output_count_r != '0);
+  assign o_release       = output_r[output_rd_r];
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_request_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_request_valid |-> request_count_r < REQ_COUNT_W'(REQUEST_DEPTH))
+  else $error("%m: release request FIFO overflow");
+
+  a_output_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    output_count_r <= OUT_COUNT_W'(OUTPUT_DEPTH))
+  else $error("%m: release output FIFO overflow");
+
+  a_writes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_end_write_valid && i_frame_write_valid |->
+        i_end_write_page[MACRO_W-1:0] != i_frame_write_page[MACRO_W-1:0])
+  else $error("%m: two descriptor writes to one macro");
+
+  a_release_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_release_valid && !i_release_ready |=> o_release_valid && $stable(
+      o_release
+  ))
+  else $error("%m: release changed before it was taken");
+`endif
+
+endmodule
