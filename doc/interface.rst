@@ -925,6 +925,387 @@ W1C   Read, and a bit written with 1 is cleared
 WC    Read, and any write clears the register
 ===== ==========================================================================
 
+Register map
+------------
+
+=================== ==================================================
+Offset              Contents
+=================== ==================================================
+0x0000 to 0x002F    Identification, commit, global status
+0x0040 to 0x004B    Interrupts
+0x0080 to 0x009F    Link ECC, injection and page faults
+0x0100 to 0x01BF    Bank power state and free pages
+0x0200 to 0x0213    Leak sweep and audit
+0x0280 to 0x0287    Queue flush
+0x1000 to 0x13FF    Shadow settings
+0x3000 to 0x33FF    Active settings, read only
+0x4000 to 0x41FF    Per-port counters, 0x20 per port
+0x4400 to 0x45FF    Per-bank counters, 0x20 per bank
+0x8000 to 0xBFFF    Per-queue counters, 0x80 per queue
+=================== ==================================================
+
+An address inside these ranges is mapped only where a register is listed. The
+blocks of ports, banks and queues are mapped up to ``NUM_PORTS``,
+``NUM_BANKS`` and ``NUM_QUEUES`` of the build, and addresses of higher
+numbers are unmapped.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+====== =================== ==== =============== ================================
+Offset Name                Type Reset           Description
+====== =================== ==== =============== ================================
+0x0000 ``ID``              RO   0x49534D01      Block identifier and version
+0x0004 ``BUILD``           RO   see below       Sizes of the build
+0x0008 ``COMMIT``          WO   0               Commit commands
+0x000C ``COMMIT_STATUS``   RO   0               Commit progress and result
+0x0010 ``STATUS``          RO   0               Datapath status
+0x0014 ``FREE_PAGES``      RO   ``NUM_PAGES``   Free pages, [15:0]
+0x0018 ``SHARED_USE``      RO   0               Shared use ``U``, [15:0]
+0x001C ``UNCHARGED_PAGES`` RO   0               Allocated pages charged to no
+                                                queue, [15:0]
+0x0020 ``RESERVED_USE``    RO   0               Sum of ``min(Q, R)`` over all
+                                                queues, [15:0]
+0x0024 ``STALL_CYCLES``    WC   0               Cycles in which a cell waited
+                                                because no awake bank had a
+                                                free page, saturating
+====== =================== ==== =============== ================================
+
+``BUILD`` holds ``NUM_PORTS`` in [7:0], ``NUM_CLASSES`` in [15:8],
+``NUM_BANKS`` in [23:16] and the page index width in [31:24]. It reads
+0x0B10080C in the large build and 0x0A080806 in the small build.
+
+``COMMIT`` fields:
+
+===== ========== ==============================================================
+Bit   Name       Description
+===== ========== ==============================================================
+0     ``APPLY``  Check the shadow settings and apply them
+1     ``CANCEL`` Drop a pending commit, the active settings stay as they are
+===== ========== ==============================================================
+
+``COMMIT_STATUS`` fields:
+
+======== ================ =====================================================
+Bits     Name             Description
+======== ================ =====================================================
+0        ``BUSY``         The check of a commit is running
+1        ``PENDING``      A checked commit waits for the shared use to fall
+2        ``REFUSED``      The last ``APPLY`` was refused, cleared by the next
+8        ``R_POOL``       Reservations plus ``S`` plus 512 exceed ``NUM_PAGES``
+9        ``R_RESERVE``    A queue of a best-effort class has a reservation
+10       ``R_ALPHA``      An alpha shift is outside −6 to 3
+11       ``R_PORT``       A maximum length is 0 or a speed code is above 4
+12       ``R_POWER``      A power setting is out of range
+13       ``R_BUSY``       ``APPLY`` came while a commit was busy or pending
+31:16    ``APPLIED``      Number of commits applied since reset, wraps
+======== ================ =====================================================
+
+The reason bits 8 to 13 belong to the last refused ``APPLY``. They are cleared
+by the next ``APPLY``.
+
+``STATUS`` fields:
+
+===== ================= ======================================================
+Bit   Name              Description
+===== ================= ======================================================
+0     ``RECLAIM_BUSY``  Reclaim has a chain in progress
+1     ``BACKLOG``       The enqueue backlog is above its mark
+2     ``EPOCH``         Current epoch
+3     ``REBUILD``       A bank's free list is being rebuilt
+===== ================= ======================================================
+
+Settings and commit
+~~~~~~~~~~~~~~~~~~~
+
+Every setting of admission, ports, power, reclaim and the scrubber has a
+shadow copy that software writes and an active copy that the datapath uses.
+The shadow copy is at the offset in the table below and the active copy at
+that offset plus 0x2000, read only. Both hold the reset values after a core
+reset.
+
+Writing ``COMMIT.APPLY`` checks the shadow settings and copies them all to the
+active settings at one cell boundary of admission. The check refuses the
+commit, with the reason in ``COMMIT_STATUS``, when any of these holds:
+
+* the sum of all reservations plus ``SHARED_SIZE`` plus the commit margin of
+  512 pages is above ``NUM_PAGES``,
+* a queue of a class that is not scheduled has a reservation above 0,
+* an alpha shift is outside −6 to 3,
+* a port has a maximum length of 0 or a speed code above 4,
+* ``MIN_AWAKE`` is below 2 or above ``NUM_BANKS``, ``DRAIN_MARK`` is not above
+  ``WAKE_MARK``, the pressure window is below the pressure limit, or
+  ``RECLAIM_SHARE`` is 0.
+
+The commit margin keeps pages free for frames of scheduled queues that are
+charged to no queue while they wait for reclaim or the sweep, and for the few
+cells of shared overshoot that the delayed shared use allows.
+
+A valid commit that does not lower ``SHARED_SIZE`` applies within 256 core
+cycles of the ``APPLY`` write. A valid commit that lowers ``SHARED_SIZE`` is
+held pending (``COMMIT_STATUS.PENDING``) until the shared use, recomputed with
+the new reservations, is no more than the new ``SHARED_SIZE``. While it is
+pending, the old settings stay active, except that shared cells are admitted
+under the smaller of the old and new ``SHARED_SIZE``. ``COMMIT.CANCEL`` drops
+a pending commit and returns to the old ``SHARED_SIZE``. When a commit
+applies, ``COMMIT_STATUS.APPLIED`` counts up and the interrupt
+``COMMIT_APPLIED`` is set. While a commit is busy or pending, a write to a
+shadow setting ends with ``PSLVERR`` and has no effect, and a new ``APPLY`` is
+refused with ``R_BUSY``.
+
+Shadow settings
+~~~~~~~~~~~~~~~
+
+====================== ========================= ==== =========================
+Offset                 Name                      Type Reset (large / small)
+====================== ========================= ==== =========================
+0x1000 + 4 × class     ``CLASS_PROFILE``         RW   0x00000E03 for classes 6
+                                                      and 7, 0x00000E00 for the
+                                                      others
+0x1020                 ``SHARED_SIZE``           RW   0x7E00 / 0x1E00
+0x1024                 ``ENQUEUE_BACKLOG``       RW   0x40
+0x1028                 ``RECLAIM_SHARE``         RW   0x08
+0x102C                 ``SCRUB_INTERVAL``        RW   0x0400
+0x1030                 ``LIGHT_SLEEP_IDLE``      RW   0x0040
+0x1034                 ``MIN_AWAKE``             RW   0x02
+0x1038                 ``WAKE_MARK``             RW   0x0100
+0x103C                 ``DRAIN_MARK``            RW   0x0400 / 0x0200
+0x1040                 ``DWELL``                 RW   0x001000
+0x1044                 ``WAKE_LATENCY``          RW   0x0080
+0x1048                 ``PRESSURE``              RW   0x01000010
+0x1080 + 4 × port      ``PORT``                  RW   0x00043FFF
+0x10C0 + 4 × port      ``INGRESS_LIMIT``         RW   0x8000 / 0x2000
+0x1200 + 4 × queue     ``RESERVATION``           RW   0
+====================== ========================= ==== =========================
+
+``CLASS_PROFILE`` fields, one register per class:
+
+====== ================= ======================================================
+Bits   Name              Description
+====== ================= ======================================================
+0      ``SCHEDULED``     Class is scheduled. Out of reset classes 6 and 7 are.
+1      ``OVERFLOW``      A scheduled queue above its reservation may use the
+                         shared pool. Set out of reset for classes 6 and 7.
+7:4    ``GREEN_SHIFT``   ``k`` of the green alpha ``2^k``, two's complement,
+                         −6 to 3, reset 0 (alpha 1)
+11:8   ``YELLOW_SHIFT``  ``k`` of the yellow alpha, reset −2 (alpha 1/4)
+====== ================= ======================================================
+
+The other settings:
+
+========================= ======== =============================================
+Register                  Bits     Meaning
+========================= ======== =============================================
+``SHARED_SIZE``           15:0     Shared pool size ``S`` in pages. Reset is
+                                   ``NUM_PAGES`` − 512.
+``ENQUEUE_BACKLOG``       7:0      Backlog mark in copies
+``RECLAIM_SHARE``         7:0      Reclaim gets at least one link slot in this
+                                   many cycles in each bank while it waits
+``SCRUB_INTERVAL``        15:0     Cycles between scrubber reads, 0 stops it
+``LIGHT_SLEEP_IDLE``      15:0     Idle cycles before a bank that takes no
+                                   writes enters light sleep, 0 disables it
+``MIN_AWAKE``             4:0      Minimum number of awake banks
+``WAKE_MARK``             15:0     Wake the next bank when the free pages of
+                                   the awake, non-draining banks fall below
+                                   this. It must be at least
+                                   0.83 × (``WAKE_LATENCY`` + 32).
+``DRAIN_MARK``            15:0     Drain the highest awake bank when the free
+                                   pages of the banks below it stay above this
+                                   for ``DWELL`` cycles
+``DWELL``                 23:0     Cycles of low use before a drain starts
+``WAKE_LATENCY``          15:0     Cycles from a wake to the bank's first
+                                   access
+``PRESSURE``              15:0     ``LIMIT``: wake a bank when writes waited for
+                                   a bank slot in more than this many cycles of
+                                   one window
+``PRESSURE``              31:16    ``WINDOW``: window length in cycles. A drain
+                                   needs every window of the dwell at or below
+                                   a quarter of ``LIMIT``.
+``PORT``                  13:0     ``MAX_LENGTH``: maximum frame length in bytes
+``PORT``                  18:16    ``SPEED``: 0 100 Mb/s, 1 1 Gb/s, 2 2.5 Gb/s,
+                                   3 5 Gb/s, 4 10 Gb/s
+``INGRESS_LIMIT``         15:0     Limit of ``I(p)`` in cells. The reset value
+                                   never limits.
+``RESERVATION``           15:0     Reservation ``R`` of the queue in cells
+========================= ======== =============================================
+
+Interrupts
+~~~~~~~~~~
+
+====== ================ ==== ===== ===========================================
+Offset Name             Type Reset Description
+====== ================ ==== ===== ===========================================
+0x0040 ``IRQ_STATUS``   W1C  0     Events, one bit each, sticky
+0x0044 ``IRQ_ENABLE``   RW   0     Enables, same layout
+0x0048 ``IRQ_SET``      WO   0     Writing 1 sets the status bit, for test
+====== ================ ==== ===== ===========================================
+
+``o_irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. It follows a change of either within 4 core cycles.
+
+===== ========================== ================================================
+Bit   Name                       Event
+===== ========================== ================================================
+0     ``WALK_UNCORRECTABLE``     Double-bit error on a walker's link read
+1     ``LIST_UNCORRECTABLE``     Double-bit error on a free-list pop
+2     ``RECLAIM_UNCORRECTABLE``  Double-bit error on a reclaim read
+3     ``SCRUB_UNCORRECTABLE``    Double-bit error found by the scrubber
+4     ``LINK_CORRECTED``         Single-bit link error corrected
+5     ``DOUBLE_ALLOC``           Allocation of an allocated page refused
+6     ``DOUBLE_FREE``            Free of a free page refused
+7     ``AUDIT_MISMATCH``         Page-count audit found a difference
+8     ``COMMIT_REFUSED``         A commit was refused
+9     ``COMMIT_APPLIED``         A commit was applied
+10    ``SWEEP_DONE``             A leak sweep finished
+11    ``SWEEP_BLOCKED``          A leak sweep timed out
+12    ``FLUSH_DONE``             A queue flush finished
+13    ``REBUILD_DONE``           A free-list rebuild finished
+14    ``COPY_POOL_EMPTY``        A copy was dropped for lack of a copy entry
+15    ``PAGE_STALL``             A cell waited because no awake bank had a page
+===== ========================== ================================================
+
+Link ECC and page faults
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+====== ======================= ==== ===== =====================================
+Offset Name                    Type Reset Description
+====== ======================= ==== ===== =====================================
+0x0080 ``LINK_CORRECTED``      WC   0     Single-bit errors, saturating
+0x0084 ``LINK_UNCORRECTABLE``  WC   0     Double-bit errors of every kind,
+                                          saturating
+0x0088 ``LINK_CAPTURE``        WC   0     First link error since cleared
+0x008C ``LINK_INJECT``         RW   0     Error injection, for test
+0x0090 ``SCRUB_PASSES``        WC   0     Completed scrubber passes
+0x0094 ``LIST_CUTS``           WC   0     Free lists cut by an uncorrectable pop
+0x0098 ``PAGE_FAULTS``         WC   0     Refused double allocations in
+                                          [15:0] and double frees in [31:16],
+                                          saturating
+0x009C ``PAGE_CAPTURE``        WC   0     First page fault since cleared
+====== ======================= ==== ===== =====================================
+
+``LINK_CAPTURE`` holds the page in [15:0], the ``link_access_kind`` code of
+the access in [18:16], ``UNCORRECTABLE`` in bit 30 and ``VALID`` in bit 31.
+``PAGE_CAPTURE`` holds the page in [15:0], ``FREE`` in bit 30 (1 for a double
+free, 0 for a double allocation) and ``VALID`` in bit 31.
+
+``LINK_INJECT`` corrupts one stored link entry:
+
+====== ================ ========================================================
+Bits   Name             Description
+====== ================ ========================================================
+15:0   ``PAGE``         Page whose next link write is corrupted
+16     ``DOUBLE``       Flip two bits (0 and 1) of the codeword instead of bit 0
+17     ``NEXT_CHAIN``   Corrupt the next chain write of any page, ignore ``PAGE``
+18     ``NEXT_PUSH``    Corrupt the next free-list push of any page, ignore
+                        ``PAGE``
+31     ``ARM``          Set by software, cleared by the block once the write
+                        has been corrupted
+====== ================ ========================================================
+
+Banks
+~~~~~
+
+=============== ===================== ==== ===================== ==============================
+Offset          Name                  Type Reset                 Description
+=============== ===================== ==== ===================== ==============================
+0x0100          ``BANK_AWAKE``        RO   0x3                   Awake banks, one bit each
+0x0104          ``BANK_DRAINING``     RO   0                     Draining banks
+0x0108          ``BANK_LIGHT_SLEEP``  RO   0                     Banks in light sleep
+0x010C          ``BANK_REBUILD``      RO   0                     Banks whose list is rebuilt
+0x0140 + 4 × b  ``BANK_FREE``         RO   ``PAGES_PER_BANK``    Free pages of bank ``b``,
+                                                                 [11:0]
+=============== ===================== ==== ===================== ==============================
+
+Leak sweep, audit and flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====== =================== ==== ========== =====================================
+Offset Name                Type Reset      Description
+====== =================== ==== ========== =====================================
+0x0200 ``SWEEP_CTRL``      WO   0          Bit 0 ``START`` starts a sweep,
+                                           ignored while one runs
+0x0204 ``SWEEP_TIMEOUT``   RW   0x00100000 Cycles a sweep waits for the old
+                                           epoch's frames
+0x0208 ``SWEEP_STATUS``    RO   0          Sweep state, below
+0x020C ``AUDIT_STATUS``    W1C  0          Bit 0 ``MISMATCH``, sticky
+0x0210 ``AUDIT_ALLOCATED`` RO   0          Pages marked allocated, [15:0]
+0x0280 ``FLUSH_CTRL``      WO   0          Queue number in the low bits, bit
+                                           31 ``START``
+0x0284 ``FLUSH_STATUS``    RO   0          Flush state, below
+====== =================== ==== ========== =====================================
+
+``SWEEP_STATUS`` holds ``BUSY`` in bit 0, ``DONE`` in bit 1 (the last sweep
+finished), ``BLOCKED`` in bit 2 (the last sweep timed out), the current epoch in
+bit 3 and the pages freed by the last sweep in [31:16], saturating.
+
+A flush removes every copy that is in the queue when the flush takes effect,
+one per cycle, and returns each copy's charges. Copies enqueued later stay in
+the queue. The flush takes effect within 16 core cycles of the write.
+``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
+while a flush runs, or a queue number not in the build), the queue in [14:8]
+and the copies removed by the last flush in [31:16]. Only one flush runs at a
+time.
+
+Counters
+~~~~~~~~
+
+Per-queue and per-bank counters are 48 bits wide and take two words, the low
+word at the listed offset and the high word at the offset plus 4. A read of
+the low word returns bits [31:0] and copies bits [47:32] into one holding
+register of the block. A read of the high word returns that holding register
+in [15:0]. Read the high word right after the low word of the same counter,
+because the next low-word read replaces the holding register. A write to the
+low word clears the counter, and a write to the high word is ignored. Per-port
+counters are 32 bits and saturate. A counter shows an event within 512 core
+cycles, so read counters after traffic has been quiet for that long.
+
+Per-port counters, at 0x4000 + 0x20 × port:
+
+====== ======================= ==== ===========================================
+Offset Name                    Type Counts
+====== ======================= ==== ===========================================
+0x00   ``RX_TKEEP_GAP``        WC   Frames discarded for a ``tkeep`` gap
+0x04   ``RX_OVER_LENGTH``      WC   Frames discarded for length
+0x08   ``RX_ERROR_BIT``        WC   Frames discarded for the error bit
+0x0C   ``RX_NO_DESTINATION``   WC   Frames with an empty ``port_map``
+0x10   ``TX_ABORTED``          WC   Frames sent with ``abort`` on this egress
+                                    port
+0x14   ``INGRESS_SHARED``      RO   Current ``I(p)`` of this ingress port
+====== ======================= ==== ===========================================
+
+Per-bank counters, at 0x4400 + 0x20 × bank. Each cycle adds one to exactly one
+of them.
+
+====== ======================= ==== ===========================================
+Offset Name                    Type Cycles in which the bank is
+====== ======================= ==== ===========================================
+0x00   ``CYCLES_ACTIVE``       WC   Awake and not in light sleep, draining
+                                    included
+0x08   ``CYCLES_LIGHT_SLEEP``  WC   In light sleep
+0x10   ``CYCLES_OFF``          WC   Shut down
+0x18   ``CYCLES_WAKING``       WC   Waking up
+====== ======================= ==== ===========================================
+
+Per-queue counters, at 0x8000 + 0x80 × queue:
+
+====== ======================= ==== ===========================================
+Offset Name                    Type Counts
+====== ======================= ==== ===========================================
+0x00   ``ADMIT_FRAMES``        WC   Copies whose cells were all admitted
+0x08   ``ADMIT_CELLS``         WC   Cells admitted and charged to the queue
+0x10   ``DROP_CELLS``          WC   Cells not stored for a refused copy, the
+                                    refused cell and every later one
+0x18   ``DROP_THRESHOLD``      WC   Copies refused by the reservation or the
+                                    shared threshold
+0x20   ``DROP_INGRESS_LIMIT``  WC   Copies refused by the ingress limit
+0x28   ``DROP_BACKLOG``        WC   Copies refused for enqueue backlog
+0x30   ``DROP_RED``            WC   Copies of red frames
+0x38   ``DROP_COPY_POOL``      WC   Copies dropped for lack of a copy entry
+0x40   ``FLUSHED``             WC   Copies removed by a flush
+0x48   ``PEAK_DEPTH``          WC   Highest ``Q`` since cleared, in cells
+0x50   ``DEPTH``               RO   Current ``Q`` in cells, 32 bits, one word
+====== ======================= ==== ===========================================
+
 Features not yet in the RTL
 ---------------------------
 
