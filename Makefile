@@ -42,6 +42,7 @@ test:
 	$(PYTHON) -m pytest dv -ra
 
 # Elaboration check and synthesis
+include syn/asap7.mk
 include tools/tools.mk
 
 elab: $(BUILDS:%=elab-%)
