@@ -203,6 +203,16 @@ module ism_alloc
 
   // Assertions
 `ifndef SYNTHESIS
+  // Check only after the first reset, as simulation starts from random state
+  logic checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
   logic [PAGE_COUNT_W-1:0] bank_count_sum;
 
   always_comb begin
@@ -213,25 +223,27 @@ module ism_alloc
   end
 
   a_one_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_free_ready & i_free_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) $onehot0(
+      o_free_ready & i_free_valid
+  ))
   else $error("%m: more than one free accepted in a cycle");
 
   a_ready_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_free_ready & ~i_free_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) (o_free_ready & ~i_free_valid) == '0)
   else $error("%m: free ready without a request");
 
   a_alloc_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
       i_alloc_valid |-> o_alloc_available[i_alloc_bank])
   else $error("%m: allocation from bank %0d, which has no page", i_alloc_bank);
 
   a_total_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r == bank_count_sum)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) free_count_r == bank_count_sum)
   else
     $error("%m: total free count %0d differs from the bank sum %0d", free_count_r, bank_count_sum);
 
   a_total_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r <= PAGE_COUNT_W'(NUM_PAGES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) free_count_r <= PAGE_COUNT_W'(NUM_PAGES))
   else $error("%m: free count above the page total");
 `endif
 

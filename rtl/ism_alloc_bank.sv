@@ -362,6 +362,16 @@ module ism_alloc_bank
 
   // Assertions
 `ifndef SYNTHESIS
+  // Check only after the first reset, as simulation starts from random state
+  logic checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
   bank_count_t held_count;
 
   assign held_count = bank_count_t'(PAGES_PER_BANK) - bump_r + list_count_r[0] + list_count_r[1] +
@@ -369,30 +379,30 @@ module ism_alloc_bank
       bank_count_t'(i_free_valid) + lost_r;
 
   a_pop_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_available)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_pop |-> o_available)
   else $error("%m: pop of an empty or unavailable cache");
 
   a_cache_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
       occupancy <= OCCUPANCY_W'(FREE_CACHE_DEPTH))
   else $error("%m: cache over-full");
 
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
       fifo_put |-> push_count_r != PUSH_COUNT_W'(PUSH_DEPTH))
   else $error("%m: push FIFO overflow");
 
   a_response_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
       i_awake |-> i_list_rvalid == pop_pipe_valid_r[LINK_READ_LATENCY-1])
   else $error("%m: list read response out of step with its pop");
 
   a_count_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_awake |-> free_count_r == held_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_awake |-> free_count_r == held_count)
   else $error("%m: free count %0d does not match held pages %0d", free_count_r, held_count);
 
   a_next_in_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
       response && !i_list_uncorrectable && list_count_r[response_list] != '0
       |-> page_bank(
       i_list_rdata
@@ -400,11 +410,11 @@ module ism_alloc_bank
   else $error("%m: list pointer leaves its bank");
 
   a_free_awake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> i_awake)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_free_valid |-> i_awake)
   else $error("%m: free into a sleeping bank");
 
   a_sleep_all_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) $fell(
       i_awake
   ) |-> $past(
       free_count_r

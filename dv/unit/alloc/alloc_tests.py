@@ -1,0 +1,433 @@
+# Allocator unit tests
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+LINK_READ_LATENCY = 2
+CLOCK_NS = 10
+
+
+def field(value, item, width):
+    return (value >> (item * width)) & ((1 << width) - 1)
+
+
+def pack(values, width):
+    word = 0
+    for item, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (item * width)
+    return word
+
+
+class Bench:
+    """Drives the allocator as the write pipeline, the walkers and the link memory would."""
+
+    def __init__(self, dut, ready_chance=0.7, max_cycles=100_000):
+        self.dut = dut
+        self.rng = random.Random(int(os.environ.get("ALLOC_SEED", "1")))
+        self.banks = len(dut.o_alloc_available)
+        self.sources = len(dut.i_free_valid)
+        self.index_w = len(dut.o_alloc_index) // self.banks
+        self.page_w = len(dut.i_free_page) // self.sources
+        self.level_w = len(dut.o_alloc_level) // self.banks
+        self.count_w = len(dut.o_bank_free_count) // self.banks
+        self.pages_per_bank = 1 << self.index_w
+        self.num_pages = self.banks * self.pages_per_bank
+        self.ready_chance = ready_chance
+        self.max_cycles = max_cycles
+
+        # Link memory from random contents
+        self.memory = [
+            [self.rng.getrandbits(self.page_w) for _ in range(self.pages_per_bank)] for _ in range(self.banks)
+        ]
+        self.responses = [deque() for _ in range(self.banks)]
+        self.uncorrectable_chance = 0.0
+
+        # Page model
+        self.live = set()
+        self.live_per_bank = [0] * self.banks
+        self.bump = [0] * self.banks
+        self.awake = [1] * self.banks
+        self.draining = [0] * self.banks
+        self.cut_seen = 0
+
+        # Requests held until taken
+        self.free_pending = {}
+        self.cycle = 0
+        self.allocs = 0
+        self.frees = 0
+        self.stall_cycles = 0
+        self.list_accesses = 0
+        self.null_writes = 0
+        self.pushes = 0
+        self.pops = 0
+
+    def page(self, bank, index):
+        return (bank << self.index_w) | index
+
+    def bank_of(self, page):
+        return page >> self.index_w
+
+    def index_of(self, page):
+        return page & (self.pages_per_bank - 1)
+
+    async def reset(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_clk.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        dut.i_bank_awake.value = pack(self.awake, 1)
+        dut.i_bank_draining.value = pack(self.draining, 1)
+        dut.i_alloc_valid.value = 0
+        dut.i_alloc_bank.value = 0
+        dut.i_free_valid.value = 0
+        dut.i_free_page.value = 0
+        dut.i_list_ready.value = 0
+        dut.i_list_rvalid.value = 0
+        dut.i_list_rdata.value = 0
+        dut.i_list_uncorrectable.value = 0
+        for _ in range(5):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def set_power(self, awake, draining):
+        for bank in range(self.banks):
+            if self.awake[bank] and not awake[bank]:
+                # A bank sleeps only with every page free, and wakes with a fresh bump region
+                assert self.live_per_bank[bank] == 0, f"bank {bank} put to sleep with live pages"
+                self.bump[bank] = 0
+                self.responses[bank].clear()
+        self.awake = list(awake)
+        self.draining = list(draining)
+
+    def free(self, page, source=None):
+        """Queue a free of a live page on a free source."""
+        if source is None:
+            idle = [s for s in range(self.sources) if s not in self.free_pending]
+            if not idle:
+                return False
+            source = self.rng.choice(idle)
+        assert page in self.live
+        assert source not in self.free_pending
+        assert page not in self.free_pending.values()
+        self.free_pending[source] = page
+        return True
+
+    def freeable(self):
+        """Live pages not already queued for a free."""
+        queued = set(self.free_pending.values())
+        return [p for p in self.live if p not in queued]
+
+    async def step(self, alloc_policy="fullest"):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        assert self.cycle < self.max_cycles, f"watchdog: {self.cycle} cycles"
+        dut.i_bank_awake.value = pack(self.awake, 1)
+        dut.i_bank_draining.value = pack(self.draining, 1)
+        await Timer(1, unit="ns")
+
+        # Registered outputs
+        available = dut.o_alloc_available.value.to_unsigned()
+        levels = dut.o_alloc_level.value.to_unsigned()
+        indices = dut.o_alloc_index.value.to_unsigned()
+        free_count = dut.o_free_count.value.to_unsigned()
+        bank_counts = dut.o_bank_free_count.value.to_unsigned()
+
+        # Free counts add up
+        if self.cut_seen == 0:
+            assert free_count + len(self.live) == self.num_pages, (
+                f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} != {self.num_pages}"
+            )
+            for bank in range(self.banks):
+                count = field(bank_counts, bank, self.count_w)
+                assert count + self.live_per_bank[bank] == self.pages_per_bank, (
+                    f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live"
+                )
+        else:
+            assert free_count + len(self.live) <= self.num_pages
+
+        # Availability follows the power masks
+        for bank in range(self.banks):
+            if (available >> bank) & 1:
+                assert self.awake[bank] and not self.draining[bank], f"bank {bank} offered while asleep or draining"
+                assert field(levels, bank, self.level_w) > 0
+
+        # Pick a bank like the write pipeline
+        choice = None
+        candidates = [b for b in range(self.banks) if (available >> b) & 1]
+        if alloc_policy and candidates:
+            if alloc_policy == "fullest":
+                choice = max(candidates, key=lambda b: (field(levels, b, self.level_w), -b))
+            elif alloc_policy == "random":
+                choice = self.rng.choice(candidates)
+            elif callable(alloc_policy):
+                choice = alloc_policy(candidates)
+        elif alloc_policy:
+            self.stall_cycles += 1
+        dut.i_alloc_valid.value = int(choice is not None)
+        dut.i_alloc_bank.value = choice or 0
+
+        # Free requests
+        sources = sorted(self.free_pending)
+        dut.i_free_valid.value = pack([int(s in self.free_pending) for s in range(self.sources)], 1)
+        dut.i_free_page.value = pack([self.free_pending.get(s, 0) for s in range(self.sources)], self.page_w)
+
+        # Link memory: random readiness and responses due this cycle
+        ready = [int(self.awake[b] and self.rng.random() < self.ready_chance) for b in range(self.banks)]
+        rvalid = [0] * self.banks
+        rdata = [0] * self.banks
+        uncorrectable = [0] * self.banks
+        for bank in range(self.banks):
+            queue = self.responses[bank]
+            if queue and queue[0][0] == self.cycle:
+                _, rvalid[bank], rdata[bank], uncorrectable[bank] = queue.popleft()
+                assert self.awake[bank]
+        dut.i_list_ready.value = pack(ready, 1)
+        dut.i_list_rvalid.value = pack(rvalid, 1)
+        dut.i_list_rdata.value = pack(rdata, self.page_w)
+        dut.i_list_uncorrectable.value = pack(uncorrectable, 1)
+        self.cut_seen += sum(uncorrectable)
+
+        await Timer(1, unit="ns")
+
+        # Allocation taken at the next edge
+        if choice is not None:
+            page = self.page(choice, field(indices, choice, self.index_w))
+            assert page not in self.live, f"cycle {self.cycle}: page {page:#x} handed out twice"
+            assert self.index_of(page) < self.bump[choice], (
+                f"cycle {self.cycle}: page {page:#x} handed out before its null write"
+            )
+            self.live.add(page)
+            self.live_per_bank[choice] += 1
+            self.allocs += 1
+
+        # Free handshakes
+        ready_mask = dut.o_free_ready.value.to_unsigned()
+        taken = [s for s in sources if (ready_mask >> s) & 1]
+        assert ready_mask & ~pack([int(s in self.free_pending) for s in range(self.sources)], 1) == 0
+        assert len(taken) <= 1, f"cycle {self.cycle}: {len(taken)} frees taken"
+        for source in taken:
+            page = self.free_pending.pop(source)
+            self.live.remove(page)
+            self.live_per_bank[self.bank_of(page)] -= 1
+            self.frees += 1
+
+        # Link accesses
+        valid = dut.o_list_valid.value.to_unsigned()
+        write = dut.o_list_write.value.to_unsigned()
+        null = dut.o_list_null.value.to_unsigned()
+        index = dut.o_list_index.value.to_unsigned()
+        wdata = dut.o_list_wdata.value.to_unsigned()
+        for bank in range(self.banks):
+            if not (valid >> bank) & 1:
+                continue
+            assert self.awake[bank], f"cycle {self.cycle}: link access to sleeping bank {bank}"
+            if not ready[bank]:
+                continue
+            self.list_accesses += 1
+            entry = field(index, bank, self.index_w)
+            page = self.page(bank, entry)
+            data = field(wdata, bank, self.page_w)
+            if (write >> bank) & 1:
+                if (null >> bank) & 1:
+                    # A page leaves the bump region
+                    assert entry == self.bump[bank], (
+                        f"cycle {self.cycle}: null write to {entry} with bump at {self.bump[bank]}"
+                    )
+                    assert data == 0
+                    self.bump[bank] += 1
+                    self.null_writes += 1
+                else:
+                    assert page not in self.live, f"cycle {self.cycle}: live page {page:#x} pushed"
+                    assert entry < self.bump[bank], f"cycle {self.cycle}: bump page {page:#x} pushed"
+                    assert data == 0 or self.bank_of(data) == bank, f"cycle {self.cycle}: push links out of bank"
+                    self.pushes += 1
+                self.memory[bank][entry] = data
+            else:
+                assert not (null >> bank) & 1
+                assert page not in self.live, f"cycle {self.cycle}: pop of live page {page:#x}"
+                assert entry < self.bump[bank], f"cycle {self.cycle}: pop of bump page {page:#x}"
+                bad = int(self.rng.random() < self.uncorrectable_chance)
+                self.responses[bank].append((self.cycle + LINK_READ_LATENCY, 1, self.memory[bank][entry], bad))
+                self.pops += 1
+
+    async def settle(self, cycles):
+        for _ in range(cycles):
+            await self.step(alloc_policy=None)
+
+    async def free_all(self, limit):
+        """Free every live page and wait until all are taken."""
+        start = self.cycle
+        while self.live and self.cycle - start < limit:
+            while len(self.free_pending) < self.sources and self.freeable():
+                self.free(self.rng.choice(self.freeable()))
+            await self.step(alloc_policy=None)
+        assert not self.live and not self.free_pending, "frees not all taken"
+
+    async def drain(self, limit):
+        """Allocate until no page is left, then check that every page came back."""
+        start = self.cycle
+        idle = 0
+        while idle < 64:
+            before = self.allocs
+            await self.step(alloc_policy="fullest")
+            idle = idle + 1 if self.allocs == before else 0
+            assert self.cycle - start < limit, "watchdog: drain"
+        return self.dut.o_free_count.value.to_unsigned()
+
+    def report(self, label):
+        self.dut._log.info(
+            f"{label}: {self.cycle} cycles, {self.allocs} allocs, {self.frees} frees, "
+            f"{self.null_writes} null writes, {self.pushes} pushes, {self.pops} pops, "
+            f"{self.stall_cycles} alloc stall cycles, {len(self.live)} live"
+        )
+
+
+def awake_pages(bench):
+    return sum(bench.pages_per_bank for b in range(bench.banks) if bench.awake[b])
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random allocations and frees with random link readiness, then every page comes back."""
+    awake_banks = int(os.environ.get("ALLOC_AWAKE", "0"))
+    cycles = int(os.environ.get("ALLOC_CYCLES", "3000"))
+    bench = Bench(dut, ready_chance=0.6)
+    if awake_banks:
+        bench.awake = [int(b < awake_banks) for b in range(bench.banks)]
+    await bench.reset()
+    total = awake_pages(bench)
+
+    # Swing the live set between nearly empty and nearly full so lists fill and drain
+    target_high = True
+    while bench.cycle < cycles:
+        if target_high and len(bench.live) > total * 0.85:
+            target_high = False
+        elif not target_high and len(bench.live) < total * 0.1:
+            target_high = True
+        alloc_chance = 0.95 if target_high else 0.3
+        free_chance = 0.1 if target_high else 0.9
+        for _ in range(2):
+            if bench.rng.random() < free_chance and len(bench.free_pending) < 4 and bench.freeable():
+                bench.free(bench.rng.choice(bench.freeable()))
+        policy = bench.rng.choice(["fullest", "random"]) if bench.rng.random() < alloc_chance else None
+        await bench.step(alloc_policy=policy)
+        if bench.cycle % 1000 == 0:
+            bench.report("progress")
+
+    await bench.free_all(limit=total * 4 + 1000)
+    await bench.settle(20)
+    left = await bench.drain(limit=total * 3 + 1000)
+    bench.report("drained")
+    assert left == bench.num_pages - total, f"{left} pages still counted free after the drain"
+    assert len(bench.live) == total, f"only {len(bench.live)} of {total} pages came back"
+
+
+@cocotb.test()
+async def steady_stream(dut):
+    """One allocation and one free every cycle are sustained."""
+    cycles = int(os.environ.get("ALLOC_CYCLES", "3000"))
+    bench = Bench(dut, ready_chance=0.8)
+    await bench.reset()
+    await bench.settle(10)
+
+    # Build up a pool of live pages to free from
+    pool = min(bench.num_pages // 2, 256)
+    while len(bench.live) < pool:
+        await bench.step(alloc_policy="fullest")
+
+    start_cycle, start_allocs, start_frees = bench.cycle, bench.allocs, bench.frees
+    while bench.cycle - start_cycle < cycles:
+        while len(bench.free_pending) < 3:
+            bench.free(bench.rng.choice(bench.freeable()))
+        await bench.step(alloc_policy="fullest")
+    span = bench.cycle - start_cycle
+    alloc_rate = (bench.allocs - start_allocs) / span
+    free_rate = (bench.frees - start_frees) / span
+    bench.report("steady")
+    dut._log.info(f"steady: {alloc_rate:.3f} allocs and {free_rate:.3f} frees per cycle")
+    assert alloc_rate >= 0.99, f"allocation rate {alloc_rate:.3f}"
+    assert free_rate >= 0.99, f"free rate {free_rate:.3f}"
+
+
+@cocotb.test()
+async def power_masks(dut):
+    """Sleeping and draining banks give no pages, and a woken bank starts a fresh bump region."""
+    bench = Bench(dut, ready_chance=0.7)
+    bench.awake = [int(b < 2) for b in range(bench.banks)]
+    await bench.reset()
+
+    async def run(cycles, banks):
+        for _ in range(cycles):
+            if bench.rng.random() < 0.6 and len(bench.free_pending) < 3 and bench.freeable():
+                bench.free(bench.rng.choice(bench.freeable()))
+            await bench.step(alloc_policy="random" if bench.rng.random() < 0.6 else None)
+            assert all(bench.bank_of(p) in banks for p in bench.live)
+
+    await run(300, {0, 1})
+
+    # Drain bank 1: no new pages from it, its frees still come back
+    bench.set_power(bench.awake, [int(b == 1) for b in range(bench.banks)])
+    live_before = {p for p in bench.live if bench.bank_of(p) == 1}
+    await run(4, {0, 1})
+    for _ in range(400):
+        if not any(bench.bank_of(p) == 1 for p in bench.live):
+            break
+        mine = [p for p in bench.freeable() if bench.bank_of(p) == 1]
+        if mine and len(bench.free_pending) < 3:
+            bench.free(mine[0])
+        await bench.step(alloc_policy="fullest")
+        new = {p for p in bench.live if bench.bank_of(p) == 1} - live_before
+        assert not new, "page allocated from a draining bank"
+    assert not any(bench.bank_of(p) == 1 for p in bench.live)
+    await bench.settle(4)
+    count = field(dut.o_bank_free_count.value.to_unsigned(), 1, bench.count_w)
+    assert count == bench.pages_per_bank, f"drained bank counts {count} free pages"
+
+    # Sleep bank 1, wake bank 2 and later bank 1 again
+    bench.set_power([int(b in (0, 2)) for b in range(bench.banks)], [0] * bench.banks)
+    await run(300, {0, 2})
+    bench.set_power([int(b in (0, 1, 2)) for b in range(bench.banks)], [0] * bench.banks)
+    await run(300, {0, 1, 2})
+    bench.report("power")
+    assert bench.null_writes > 0
+
+
+@cocotb.test()
+async def uncorrectable_pop(dut):
+    """An uncorrectable pop cuts its list, still hands out the popped page, and the rest keeps working."""
+    bench = Bench(dut, ready_chance=0.9)
+    bench.awake = [int(b < 1) for b in range(bench.banks)]
+    await bench.reset()
+    total = awake_pages(bench)
+
+    # Take every page of the bank, then return them so most sit on the lists
+    left = await bench.drain(limit=total * 3 + 1000)
+    assert len(bench.live) == total
+    await bench.free_all(limit=total * 4 + 1000)
+    await bench.settle(20)
+    assert bench.pushes > 0
+
+    # Allocate again with corrupted pops
+    bench.uncorrectable_chance = 0.02
+    free_before = dut.o_free_count.value.to_unsigned()
+    while bench.cut_seen == 0:
+        await bench.step(alloc_policy="fullest")
+        assert bench.cycle < total * 20
+    bench.uncorrectable_chance = 0.0
+    left = await bench.drain(limit=total * 3 + 1000)
+    await bench.settle(8)
+    cuts = dut.cut_count_r.value.to_unsigned()
+    left = dut.o_free_count.value.to_unsigned()
+    lost = total - len(bench.live)
+    bench.report("cut")
+    dut._log.info(f"{bench.cut_seen} cut(s), {lost} pages lost, counter {cuts}, {free_before} free before")
+    assert cuts == bench.cut_seen, f"cut counter {cuts} for {bench.cut_seen} cuts"
+    assert lost > 0, "no page was lost to the cut"
+    assert left == bench.num_pages - total, f"free count {left} after the drain, lost pages still counted"
