@@ -1,0 +1,8 @@
+Insch-MMU
+=========
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   design_review
