@@ -366,11 +366,13 @@ module ism_link_bank
 
   localparam int QUEUE_COUNT_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
 
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  logic [QUEUE_COUNT_W-1:0] queue_span;
+  logic       [QUEUE_COUNT_W-1:0] queue_count;
+  queue_ptr_t                     queue_distance;
+  logic       [QUEUE_COUNT_W-1:0] queue_span;
 
   assign queue_count = QUEUE_COUNT_W'($countones(queue_valid_r));
-  assign queue_span  = QUEUE_COUNT_W'(queue_tail_r - queue_head_r);
+  assign queue_distance = queue_tail_r - queue_head_r;
+  assign queue_span = QUEUE_COUNT_W'(queue_distance);
 
   if ((1 << QUEUE_PTR_W) != CHAIN_QUEUE_DEPTH) begin : g_queue_depth_check
     $error("CHAIN_QUEUE_DEPTH must be a power of two");

@@ -5,6 +5,7 @@ import sys
 from pathlib import Path
 from xml.etree import ElementTree
 
+import cocotb_tools.runner
 import pytest
 from cocotb_tools.runner import get_runner
 
@@ -25,6 +26,7 @@ def failures(results):
 # Page IDs of the large and small builds, the formal build's page ID, and a wider word
 @pytest.mark.parametrize("data_w,seed", [(15, 101), (13, 102), (5, 103), (32, 104)])
 def test_secded(data_w, seed):
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = get_runner("verilator")
     build_dir = BUILD / f"w{data_w}"
     runner.build(

@@ -1,0 +1,438 @@
+# Link memory testbench: driver, reference model and checkers
+
+import random
+import sys
+from collections import Counter, deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "secded"))
+
+from secded_model import check_width, decode, encode  # noqa: E402
+
+# Access kinds as numbered in the package
+CHAIN_WRITE = 0
+WALK_READ = 1
+RECLAIM_READ = 2
+LIST_PUSH = 3
+LIST_POP = 4
+NULL_WRITE = 5
+KIND_NAMES = {0: "chain write", 1: "walk read", 2: "reclaim read", 3: "list push", 4: "list pop", 5: "null write"}
+
+READ_LATENCY = 2
+LINK_NULL = 0
+
+
+class CheckError(AssertionError):
+    pass
+
+
+@dataclass
+class Record:
+    """Everything the checkers need about one cycle."""
+
+    cycle: int
+    bank_on: list
+    walk: list
+    list_req: list
+    reclaim: object
+    boost: bool
+    pending: list
+    walk_ready: int
+    list_ready: int
+    reclaim_ready: bool
+    grants: dict = field(default_factory=dict)
+
+
+class LinkBench:
+    def __init__(self, dut, seed, watchdog=200_000):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ports = len(dut.i_walk_valid)
+        self.banks = len(dut.i_bank_on)
+        self.page_w = len(dut.i_chain_page)
+        self.index_w = len(dut.i_list_index) // self.banks
+        self.bank_w = self.page_w - self.index_w
+        self.tag_w = len(dut.o_chain_done_tag)
+        self.check_w = check_width(self.page_w)
+        self.pages_per_bank = 1 << self.index_w
+        self.watchdog = watchdog
+
+        # Reference state
+        self.code = {}
+        self.pending = [deque() for _ in range(self.banks)]
+        self.order = deque()
+        self.performed = [0] * self.banks
+        self.reported = [0] * self.banks
+        self.expect = {}
+        self.last_walk = [self.ports - 1] * self.banks
+        self.reclaim_wait = 0
+        self.previous = None
+        self.kinds = Counter()
+        self.corrected = 0
+        self.uncorrectable = 0
+        self.error_pages = []
+        self.cycle = 0
+        self.reclaim_waits = []
+        self.current_wait = 0
+
+        # Requests held by the driver
+        self.walk = [None] * self.ports
+        self.list_req = [None] * self.banks
+        self.reclaim = None
+        self.chain = None
+        self.bank_on = [True] * self.banks
+        self.share = 8
+        self.chain_ready = 0
+
+    # Address helpers
+    def page(self, bank, index):
+        return (bank << self.index_w) | index
+
+    def split(self, page):
+        return page >> self.index_w, page & (self.pages_per_bank - 1)
+
+    def codeword(self, value):
+        return (encode(value, self.page_w) << self.page_w) | value
+
+    def known(self, bank, index):
+        return (bank, index) in self.code
+
+    def model_read(self, bank, index):
+        stored = self.code.get((bank, index))
+        if stored is None:
+            return None
+        return decode(stored & ((1 << self.page_w) - 1), stored >> self.page_w, self.page_w)
+
+    # Signal helpers
+    def pack(self, values, width):
+        word = 0
+        for position, value in enumerate(values):
+            word |= (int(value) & ((1 << width) - 1)) << (position * width)
+        return word
+
+    def unpack(self, word, count, width):
+        return [(word >> (position * width)) & ((1 << width) - 1) for position in range(count)]
+
+    def get(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def bits(self, name, count):
+        word = self.get(name)
+        return [(word >> position) & 1 for position in range(count)]
+
+    async def start(self):
+        # Assert reset before the first evaluation, which may see a clock edge from the random initial state
+        self.dut.i_rst_n.value = Immediate(0)
+        self.dut.i_bank_on.value = Immediate((1 << self.banks) - 1)
+        self.drive()
+        cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start(start_high=False))
+        for _ in range(4):
+            await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+
+    def drive(self):
+        dut = self.dut
+        dut.i_bank_on.value = self.pack(self.bank_on, 1)
+        dut.i_reclaim_share.value = self.share
+        if self.chain is not None:
+            page, next_page, tag = self.chain
+            dut.i_chain_valid.value = 1
+            dut.i_chain_page.value = page
+            dut.i_chain_next.value = next_page
+            dut.i_chain_tag.value = tag
+        else:
+            dut.i_chain_valid.value = 0
+            dut.i_chain_page.value = 0
+            dut.i_chain_next.value = 0
+            dut.i_chain_tag.value = 0
+        dut.i_walk_valid.value = self.pack([request is not None for request in self.walk], 1)
+        dut.i_walk_page.value = self.pack([request[0] if request else 0 for request in self.walk], self.page_w)
+        dut.i_walk_scheduled.value = self.pack([request[1] if request else 0 for request in self.walk], 1)
+        dut.i_list_valid.value = self.pack([request is not None for request in self.list_req], 1)
+        dut.i_list_write.value = self.pack([request[0] if request else 0 for request in self.list_req], 1)
+        dut.i_list_null.value = self.pack([request[1] if request else 0 for request in self.list_req], 1)
+        dut.i_list_index.value = self.pack([request[2] if request else 0 for request in self.list_req], self.index_w)
+        dut.i_list_wdata.value = self.pack([request[3] if request else 0 for request in self.list_req], self.page_w)
+        dut.i_reclaim_valid.value = 1 if self.reclaim is not None else 0
+        dut.i_reclaim_page.value = self.reclaim if self.reclaim is not None else 0
+
+    async def step(self, policy=None):
+        """Run one cycle: let the policy set requests, drive them and check the outputs."""
+        if self.cycle >= self.watchdog:
+            raise CheckError(f"cycle watchdog expired at {self.cycle} cycles")
+        await FallingEdge(self.dut.i_clk)
+        self.chain_ready = self.get("o_chain_ready")
+        if policy is not None:
+            policy(self)
+        if self.chain is not None:
+            bank, _ = self.split(self.chain[0])
+            if not (self.chain_ready >> bank) & 1:
+                raise CheckError(f"cycle {self.cycle}: driver pushed a chain write to bank {bank} without ready")
+        self.drive()
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    async def run(self, cycles, policy=None):
+        for _ in range(cycles):
+            await self.step(policy)
+
+    async def idle(self, cycles):
+        """Drop every request and let the pipelines drain."""
+        self.walk = [None] * self.ports
+        self.list_req = [None] * self.banks
+        self.reclaim = None
+        self.chain = None
+        await self.run(cycles)
+
+    # Checkers
+    def sample(self):
+        cycle = self.cycle
+        walk_ready = self.get("o_walk_ready")
+        list_ready = self.get("o_list_ready")
+        reclaim_ready = bool(self.get("o_reclaim_ready"))
+
+        self.check_responses(cycle)
+        if self.previous is not None:
+            self.check_arbitration(self.previous)
+        self.check_done()
+
+        # Requests seen this cycle
+        snapshot = [set(index for index, _ in queue) for queue in self.pending]
+        boost = self.reclaim_wait + 1 >= self.share
+        record = Record(
+            cycle,
+            list(self.bank_on),
+            list(self.walk),
+            list(self.list_req),
+            self.reclaim,
+            boost,
+            snapshot,
+            walk_ready,
+            list_ready,
+            reclaim_ready,
+        )
+
+        # Reads capture the model contents before this cycle's writes
+        for port in range(self.ports):
+            if (walk_ready >> port) & 1:
+                if self.walk[port] is None:
+                    raise CheckError(f"cycle {cycle}: walker {port} ready without a request")
+                bank, index = self.split(self.walk[port][0])
+                self.expect_read(cycle, ("walk", port), bank, index)
+                record.grants[bank] = ("walk", port)
+                self.walk[port] = None
+        for bank in range(self.banks):
+            if (list_ready >> bank) & 1:
+                request = self.list_req[bank]
+                if request is None:
+                    raise CheckError(f"cycle {cycle}: list port {bank} ready without a request")
+                record.grants[bank] = ("list", bank)
+                write, null, index, wdata = request
+                if not write:
+                    self.expect_read(cycle, ("list", bank), bank, index)
+                self.list_req[bank] = None
+        if reclaim_ready:
+            if self.reclaim is None:
+                raise CheckError(f"cycle {cycle}: reclaim ready without a request")
+            bank, index = self.split(self.reclaim)
+            self.expect_read(cycle, ("reclaim", 0), bank, index)
+            record.grants[bank] = ("reclaim", 0)
+            self.reclaim_waits.append(self.current_wait)
+            self.current_wait = 0
+            self.reclaim = None
+        elif self.reclaim is not None:
+            self.current_wait += 1
+        else:
+            self.current_wait = 0
+
+        # Writes accepted this cycle
+        for bank, request in enumerate(record.list_req):
+            if request is not None and (list_ready >> bank) & 1 and request[0]:
+                _, null, index, wdata = request
+                self.code[(bank, index)] = self.codeword(LINK_NULL if null else wdata)
+        if self.chain is not None:
+            page, next_page, tag = self.chain
+            bank, index = self.split(page)
+            self.pending[bank].append((index, next_page))
+            self.order.append((bank, tag))
+            self.code[(bank, index)] = self.codeword(next_page)
+            self.chain = None
+
+        # Reclaim wait as seen by the share rule
+        if record.reclaim is not None and not reclaim_ready:
+            self.reclaim_wait = min(self.reclaim_wait + 1, 255)
+        else:
+            self.reclaim_wait = 0
+
+        self.previous = record
+
+    def expect_read(self, cycle, destination, bank, index):
+        result = self.model_read(bank, index)
+        if result is not None:
+            _, corrected, uncorrectable = result
+            self.corrected += corrected
+            self.uncorrectable += uncorrectable
+            if corrected or uncorrectable:
+                self.error_pages.append(self.page(bank, index))
+        self.expect.setdefault(cycle + READ_LATENCY, []).append((destination, bank, index, result))
+
+    def check_responses(self, cycle):
+        expected = {destination: (bank, index, result) for destination, bank, index, result in self.expect.pop(cycle, [])}
+        walk_valid = self.bits("o_walk_rvalid", self.ports)
+        walk_next = self.unpack(self.get("o_walk_next"), self.ports, self.page_w)
+        walk_bad = self.bits("o_walk_uncorrectable", self.ports)
+        list_valid = self.bits("o_list_rvalid", self.banks)
+        list_data = self.unpack(self.get("o_list_rdata"), self.banks, self.page_w)
+        list_bad = self.bits("o_list_uncorrectable", self.banks)
+        seen = {}
+        for port in range(self.ports):
+            if walk_valid[port]:
+                seen[("walk", port)] = (walk_next[port], walk_bad[port])
+        for bank in range(self.banks):
+            if list_valid[bank]:
+                seen[("list", bank)] = (list_data[bank], list_bad[bank])
+        if self.get("o_reclaim_rvalid"):
+            seen[("reclaim", 0)] = (self.get("o_reclaim_next"), self.get("o_reclaim_uncorrectable"))
+        if set(seen) != set(expected):
+            raise CheckError(f"cycle {cycle}: responses from {sorted(seen)}, expected {sorted(expected)}")
+        for destination, (bank, index, result) in expected.items():
+            if result is None:
+                continue
+            value, bad = seen[destination]
+            data, _, uncorrectable = result
+            if bool(bad) != uncorrectable:
+                raise CheckError(f"cycle {cycle}: {destination} entry {bank}:{index} uncorrectable {bad}, expected {uncorrectable}")
+            if not uncorrectable and value != data:
+                raise CheckError(f"cycle {cycle}: {destination} entry {bank}:{index} read {value:#x}, expected {data:#x}")
+
+    def check_done(self):
+        reports = self.bits("o_access_valid", self.banks)
+        kinds = self.unpack(self.get("o_access_kind"), self.banks, 3)
+        for bank in range(self.banks):
+            if reports[bank] and kinds[bank] == CHAIN_WRITE:
+                self.performed[bank] += 1
+        if self.get("o_chain_done"):
+            if not self.order:
+                raise CheckError(f"cycle {self.cycle}: chain done with no chain write outstanding")
+            bank, tag = self.order.popleft()
+            got = self.get("o_chain_done_tag")
+            if got != tag:
+                raise CheckError(f"cycle {self.cycle}: chain done tag {got}, expected {tag} (bank {bank})")
+            self.reported[bank] += 1
+            if self.reported[bank] > self.performed[bank]:
+                raise CheckError(f"cycle {self.cycle}: chain done for bank {bank} before its write was performed")
+
+    def eligible(self, record, bank, index):
+        return index not in record.pending[bank]
+
+    def check_arbitration(self, record):
+        """Check the access each bank made in the previous cycle against the priority rules."""
+        reports = self.bits("o_access_valid", self.banks)
+        kinds = self.unpack(self.get("o_access_kind"), self.banks, 3)
+        for bank in range(self.banks):
+            grant = record.grants.get(bank)
+            kind = kinds[bank] if reports[bank] else None
+            where = f"cycle {record.cycle} bank {bank}"
+
+            # Requests this bank could serve
+            scheduled = []
+            best_effort = []
+            for port, request in enumerate(record.walk):
+                if request is None:
+                    continue
+                page, is_scheduled = request
+                request_bank, index = self.split(page)
+                if request_bank == bank and self.eligible(record, bank, index):
+                    (scheduled if is_scheduled else best_effort).append(port)
+            chain = bool(record.pending[bank])
+            list_request = record.list_req[bank]
+            list_ok = list_request is not None and self.eligible(record, bank, list_request[2])
+            reclaim_ok = False
+            if record.reclaim is not None:
+                request_bank, index = self.split(record.reclaim)
+                reclaim_ok = request_bank == bank and self.eligible(record, bank, index)
+
+            if not record.bank_on[bank]:
+                if kind is not None or grant is not None:
+                    raise CheckError(f"{where}: access to a shut-down bank")
+                continue
+
+            # Expected winner by priority
+            if reclaim_ok and record.boost:
+                expected = "reclaim"
+            elif scheduled:
+                expected = "walk"
+            elif chain:
+                expected = "chain"
+            elif best_effort:
+                expected = "walk"
+            elif list_ok:
+                expected = "list"
+            elif reclaim_ok:
+                expected = "reclaim"
+            else:
+                expected = None
+
+            if expected == "chain":
+                if grant is not None or kind != CHAIN_WRITE:
+                    raise CheckError(f"{where}: expected a chain write, got grant {grant} kind {kind}")
+                index, _ = self.pending[bank].popleft()
+                self.kinds[CHAIN_WRITE] += 1
+                continue
+            if expected is None:
+                if grant is not None or kind is not None:
+                    raise CheckError(f"{where}: access {grant} kind {kind} with nothing eligible")
+                continue
+            if grant is None or grant[0] != expected:
+                raise CheckError(f"{where}: granted {grant}, expected {expected}")
+
+            # Walkers round robin from the last one granted in this bank
+            if expected == "walk":
+                candidates = scheduled if scheduled else best_effort
+                order = [(self.last_walk[bank] + step) % self.ports for step in range(1, self.ports + 1)]
+                winner = next(port for port in order if port in candidates)
+                if grant[1] != winner:
+                    raise CheckError(f"{where}: walker {grant[1]} granted, round robin expects {winner} of {candidates}")
+                self.last_walk[bank] = winner
+                wanted = WALK_READ
+            elif expected == "list":
+                write, null, _, _ = list_request
+                wanted = (NULL_WRITE if null else LIST_PUSH) if write else LIST_POP
+            else:
+                wanted = RECLAIM_READ
+            if kind != wanted:
+                raise CheckError(f"{where}: access reported as {KIND_NAMES.get(kind, kind)}, expected {KIND_NAMES[wanted]}")
+            self.kinds[wanted] += 1
+
+    def check_counters(self):
+        corrected = self.get("o_corrected_count")
+        uncorrectable = self.get("o_uncorrectable_count")
+        if corrected != self.corrected or uncorrectable != self.uncorrectable:
+            raise CheckError(
+                f"error counters {corrected}/{uncorrectable}, expected {self.corrected}/{self.uncorrectable}"
+            )
+
+    def check_quiet(self):
+        """After an idle period nothing is outstanding."""
+        if self.order:
+            raise CheckError(f"{len(self.order)} chain writes never reported done")
+        if any(self.pending):
+            raise CheckError("chain writes never performed")
+        if self.expect:
+            raise CheckError("read responses never arrived")
+        self.check_counters()
+
+    # Memory access for error injection
+    def sram(self, bank):
+        return self.dut.g_bank[bank].u_bank.u_sram
+
+    def poke(self, bank, index, stored):
+        self.sram(bank).mem[index].value = stored
+        self.code[(bank, index)] = stored
