@@ -11,11 +11,10 @@ its pages when the last copy is done, and keeps scheduled traffic in reserved
 pools while best effort shares the rest by dynamic threshold. Software sees the
 block through an APB4 register file.
 
-This document is what you need to build the reference model and the top-level
-tests. Everything here is seen at the ports of ``ism_top``, at its registers,
-or at the observation points listed near the end. Where the text says "the
-design must", it is a requirement on the RTL, and a test that finds it broken
-has found a bug.
+Everything in this specification is seen at the ports of ``ism_top``, at its
+registers, or at the observation points listed near the end, and you can build
+the reference model and the top-level tests from it without the RTL. Where the
+RTL and this text disagree, this text decides.
 
 Builds
 ------
@@ -213,10 +212,11 @@ written.
 
 A store-and-forward frame that is bad is discarded. None of its copies is
 enqueued, nothing of it appears at any egress port, its pages are returned,
-and it is counted once per ingress port by cause (registers ``RX_TKEEP_GAP``,
-``RX_OVER_LENGTH`` and ``RX_ERROR_BIT``). When more than one cause applies, the
-first in the list above that occurs wins, and the error bit counts only when
-nothing else ended the frame before its last beat.
+and it is counted per ingress port by cause (registers ``RX_TKEEP_GAP``,
+``RX_OVER_LENGTH`` and ``RX_ERROR_BIT``). The frame counts under every cause
+present on the beat that made it bad, and causes on later beats are not
+counted. The error bit therefore counts only when nothing ended the frame
+before its last beat.
 
 A frame with an empty ``port_map`` is dropped at its first cell. Nothing is
 allocated, nothing is sent, and it counts in ``RX_NO_DESTINATION``.
@@ -643,14 +643,16 @@ Double-bit error on a reclaim read   Reclaim walk stops, head freed, rest left
 Double-bit error on a scrub read     Counted, captured, no write-back,
                                      interrupt ``SCRUB_UNCORRECTABLE``.
 Double allocation or double free     Refused, counted in ``PAGE_FAULTS``,
-                                     captured in ``PAGE_CAPTURE``, interrupt.
+                                     captured in ``PAGE_CAPTURE``, interrupt
+                                     ``DOUBLE_ALLOC`` or ``DOUBLE_FREE``.
 No free page in the awake set        Cell waits, a bank wake is forced, cycles
                                      counted in ``STALL_CYCLES``, interrupt
                                      ``PAGE_STALL``.
 Copy-entry pool empty                Copy dropped, ``DROP_COPY_POOL``,
                                      interrupt ``COPY_POOL_EMPTY``. Cannot
                                      happen with legal settings.
-Page-count audit mismatch            ``AUDIT_STATUS.MISMATCH``, interrupt.
+Page-count audit mismatch            ``AUDIT_STATUS.MISMATCH``, interrupt
+                                     ``AUDIT_MISMATCH``.
 Invalid commit                       Refused, active settings unchanged,
                                      ``COMMIT_STATUS.REFUSED`` with the reason,
                                      interrupt ``COMMIT_REFUSED``.
@@ -693,6 +695,17 @@ Budgets
 The figures below are the requirements. Each is checked by a top-level test on
 the large build, and its test reports the measured value.
 
+Line rate at 10 Gb/s is 23.5 bits per core cycle, and each frame takes 20
+bytes of preamble and gap on the line. A line-rate source models a MAC that
+cannot be paused. It starts a frame of ``L`` bytes every
+``(L + 20) × 8 / 23.53`` cycles on average, and while ``o_rx_tready`` is low
+it keeps the bytes in a FIFO of 2,048 bytes. An overflow of that FIFO is a
+lost frame.
+
+On the egress side the testbench keeps ``i_tx_tready`` high, and its scheduler
+model paces the grants of each port at line rate, so that a port is granted
+its next frame no earlier than the line time of the previous one.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 20 55
@@ -702,9 +715,9 @@ the large build, and its test reports the measured value.
      - How the testbench measures it
    * - Cell rate, 64-byte frames, all ports
      - 0.420 cells per cycle each way
-     - Every ingress port sends 64-byte frames at 10 Gb/s (one frame per 28.6
-       cycles). Count data writes and data reads per cycle. No port may fall
-       behind its line.
+     - Every ingress port has a line-rate source with 64-byte frames (one
+       frame per 28.6 cycles). Count data writes and data reads per cycle over
+       the run. No source FIFO may overflow.
    * - Worst cell rate, 65-byte frames
      - 0.830 cells per cycle each way
      - As above with 65-byte frames, two cells each, with only two banks
@@ -737,16 +750,14 @@ the large build, and its test reports the measured value.
        after 40,000 cycles of settling.
    * - Step from 20% to 100% load on all ports
      - No frame lost to wake latency
-     - No cycle with ``alloc_stall`` high while ``alloc_available`` is all
-       low, and every frame delivered or refused as the model predicts.
+     - Line-rate sources on every port. No source FIFO overflows, and every
+       frame is delivered or refused as the model predicts. The test also
+       reports the cycles with ``alloc_stall`` high while ``alloc_available``
+       is all low.
    * - Best-effort share with ``N`` congested queues
      - Within 2% of ``alpha × S / (1 + N × alpha)``
      - Average each queue's ``Q`` (register ``DEPTH``) over 5,000 cycles
        after settling, with nothing else in the shared pool.
-
-Line rate at 10 Gb/s is 23.5 bits per core cycle, and each frame takes 20
-bytes of preamble and gap on the line. A source at line rate therefore starts
-a frame of ``L`` bytes every ``(L + 20) × 8 / 23.53`` cycles on average.
 
 Observation points
 ------------------
@@ -877,7 +888,9 @@ every cycle in every test and the third in every test that sets reservations.
    ends. The design checks the same sum itself (``AUDIT_STATUS``).
 2. No page is free and live at once. The testbench keeps the set of allocated
    pages. An allocation of a page in the set, a free of a page not in it, and
-   a data write or read of a page not in it are errors. The design also
+   a data write or read of a page that is not in it at that edge are errors.
+   A page allocated at an edge is in the set for the data write at the same
+   edge. The design also
    refuses double allocation and double free and counts them
    (``PAGE_FAULTS``), which must stay zero in a test without injected faults.
 3. Best effort never holds a reserved page. In every cycle, ``free_count`` is
@@ -899,7 +912,8 @@ domain and reach the APB side through a request and acknowledge handshake.
   cycles plus 8 ``i_clk`` cycles. A write has taken effect in the core before
   ``o_pready`` rises.
 * An access to an unmapped or unaligned address, and any access while the
-  core is in reset or initializing, completes with ``PSLVERR`` high. A write
+  core is in reset or initializing, completes with ``PSLVERR`` high in its
+  first access cycle, with no wait state. A write
   that ends with ``PSLVERR`` has no effect, and a read returns zero. Near a
   core reset edge the APB side learns of the reset a few cycles late, so an
   access that starts within 4 ``i_pclk`` cycles of the assertion or of the end
