@@ -565,8 +565,9 @@ module ism_egress
       sel_length_m1
   )) && (out_beat_r == sel_length_m1[CELL_SHIFT-1:KEEP_SHIFT]);
 
-  // A frame of unknown length is always the current walk's
-  assign more_cells = (out_cell_r + cell_count_t'(1)) < known_r;
+  // A frame of unknown length is always the current walk's, and a cell is
+  // not its last once the writer has committed the next one.
+  assign more_cells = (out_cell_r + cell_count_t'(1)) < commit_r;
 
   assign load_ok = !tx_valid_r || i_tx_tready;
 
