@@ -4,7 +4,7 @@ Insch-MMU interface specification
 Insch-MMU is the packet buffer of a time-sensitive Ethernet switch. Frames
 arrive on one 64-bit AXI4-Stream port per switch port, are cut into cells of
 64 bytes and stored one cell per page in a shared buffer of SRAM banks. Each
-frame is placed as a copy on the egress queue of every destination port, and
+frame is placed as a copy on the egress queue of each destination port, and
 an external time-aware scheduler asks for frames queue by queue. The block
 sends each granted frame out of the destination port's egress stream, returns
 its pages when the last copy is done, and keeps scheduled traffic in reserved
@@ -19,7 +19,7 @@ RTL and this text disagree, this text decides.
 Builds
 ------
 
-Two builds ship. They are the same RTL with different sizes, and every width
+Two builds ship. They are the same RTL with different sizes, and the widths
 in this document follows from the table below. A third, formal build (2 ports,
 2 classes, 4 banks of 8 pages) exists only for the proofs and has no test
 at the top level.
@@ -153,13 +153,13 @@ Ingress stream
 Each ingress port is an AXI4-Stream slave. A beat is taken at a rising edge of
 ``i_clk`` when ``i_rx_tvalid`` and ``o_rx_tready`` are both high, and a frame
 is the beats up to and including the one with ``i_rx_tlast``. The first beat
-after a core reset, and the first beat after every ``tlast``, starts a frame.
+after a core reset, and the first beat after each ``tlast``, starts a frame.
 
 The byte order is little-endian within a beat. Byte ``k`` of a frame is in
 beat ``k / 8`` at bits ``[8*(k%8) +: 8]`` of that port's ``tdata``, so byte 0
 is ``tdata[7:0]`` of the first beat.
 
-``tkeep`` must be all ones on every beat except the last. On the last beat it
+``tkeep`` must be all ones on all beats except the last. On the last beat it
 must be contiguous from bit 0 and not zero (``0x01``, ``0x03``, up to
 ``0xFF``). The frame length is the number of ``tkeep`` bits set over all its
 beats. Data bytes whose ``tkeep`` bit is low are ignored. Any other ``tkeep``
@@ -193,8 +193,8 @@ block. A frame of ``L`` bytes takes ``ceil(L / 64)`` cells and as many pages.
 
 ``o_rx_tready`` falls only when the port's cell FIFO is full (it holds at least
 3 cells) and while the core is in reset or initializing. It is the only flow
-control toward the MAC, and the block never drops a beat that it has taken
-except as part of a discarded frame.
+control toward the MAC. A beat that the block has taken is lost only as part
+of a discarded frame.
 
 Discards
 ~~~~~~~~
@@ -213,7 +213,7 @@ written.
 A store-and-forward frame that is bad is discarded. None of its copies is
 enqueued, nothing of it appears at any egress port, its pages are returned,
 and it is counted per ingress port by cause (registers ``RX_TKEEP_GAP``,
-``RX_OVER_LENGTH`` and ``RX_ERROR_BIT``). The frame counts under every cause
+``RX_OVER_LENGTH`` and ``RX_ERROR_BIT``). The frame counts under each cause
 present on the beat that made it bad, and causes on later beats are not
 counted. The error bit therefore counts only when nothing ended the frame
 before its last beat.
@@ -230,17 +230,17 @@ Egress stream
 -------------
 
 Each egress port is an AXI4-Stream master. A beat is taken when
-``o_tx_tvalid`` and ``i_tx_tready`` are both high. The block never changes a
-beat that it has offered until it is taken. ``o_tx_tvalid`` can fall between
+``o_tx_tvalid`` and ``i_tx_tready`` are both high. A beat that the block has
+offered stays unchanged until it is taken. ``o_tx_tvalid`` can fall between
 beats of a frame, so your monitor must not treat a gap as an error. Frames
-leave one after another, and the beats of two frames never interleave on one
-port.
+leave one after another, and the beats of two frames do not interleave on
+one port.
 
 A frame leaves with the same bytes, in the same order and packing, as it
-arrived. ``tkeep`` is all ones on every beat except the last, where it has the
+arrived. ``tkeep`` is all ones on all beats except the last, where it has the
 ``L % 8`` low bits set (all ones when ``L`` is a multiple of 8).
 
-``tuser`` is 16 bits and valid on every beat of the frame:
+``tuser`` is 16 bits and valid on all beats of the frame:
 
 ============= ========== =====================================================
 Field         Bits       Meaning
@@ -253,8 +253,8 @@ Field         Bits       Meaning
 A copy is cut short in two ways, and in both the last beat has ``tlast`` and
 ``abort`` set:
 
-* An aborted cut-through copy carries exactly the cells that were stored for
-  it, all 64 bytes of each, and ``tlast`` with ``abort`` is on the last beat of
+* An aborted cut-through copy carries the cells that were stored for it,
+  all 64 bytes of each, and ``tlast`` with ``abort`` is on the last beat of
   the last such cell with ``tkeep`` all ones. Its length is therefore a
   multiple of 64 bytes and is at least 64. This applies to an ingress error,
   which cuts every copy at the bad cell, and to an admission refusal, which
@@ -280,7 +280,7 @@ The scheduler asks for a frame on egress port ``p`` by driving
 ``i_deq_valid[p]`` high with the class in ``i_deq_class[p]``. A grant happens
 at a rising edge where ``i_deq_valid[p]`` and ``o_deq_ready[p]`` are both
 high, and it dequeues the head copy of queue ``(p, i_deq_class[p])``. Every
-grant leads to exactly one frame on egress port ``p``, whatever happens to the
+grant leads to one frame on egress port ``p``, whatever happens to the
 queue afterwards.
 
 These rules apply to the handshake:
@@ -309,7 +309,7 @@ is outstanding on it.
 Queue exports
 ~~~~~~~~~~~~~
 
-For every queue the block exports three signals that describe its head frame.
+For each queue the block exports three signals that describe its head frame.
 
 =================== ============================================================
 Signal              Meaning
@@ -326,9 +326,8 @@ falls. For an aborted cut-through frame the final length is 64 times the
 number of cells stored.
 
 In any cycle in which ``o_deq_ready[p]`` is high, the export of queue
-``(p, i_deq_class[p])`` describes exactly the frame that a grant in that cycle
-takes. If the bound flag is low, the frame sent has exactly the exported
-length. If it is high, the frame sent is no longer than the exported length.
+``(p, i_deq_class[p])`` describes the frame that a grant in that cycle takes.
+If the bound flag is low, the frame sent has the exported length. If it is high, the frame sent is no longer than the exported length.
 A grant in the same cycle as the writer's end can still see the flag high, and
 the frame is then sent with its final length.
 
@@ -359,12 +358,12 @@ A frame is forwarded cut-through when all of these hold at its first cell:
 * its ``cut_through`` bit is set,
 * it is longer than 64 bytes, so its first cell is not its last,
 * the configured speed of its ingress port is at least the configured speed of
-  every destination port (register ``PORT``, field ``SPEED``).
+  each destination port (register ``PORT``, field ``SPEED``).
 
 Otherwise it is a store-and-forward frame. A cut-through frame is enqueued on
 every destination as soon as its first cell is stored, and a grant can start
-it while the rest is still arriving. The egress never overtakes the writer, so
-a cut-through copy never carries data that did not come from its own frame. If
+it while the rest is still arriving. The egress does not overtake the writer,
+so a cut-through copy carries no data from any other frame. If
 the frame ends well, its copies are identical to store-and-forward copies.
 
 Multicast
@@ -374,7 +373,7 @@ A frame with several destination bits set is stored once and read once per
 copy. Every copy carries the same bytes, stream ID and class. The copies are
 independent at egress: each is granted and sent on its own port at its own
 time, and a flush of one queue or a refusal of one copy does not change
-another copy, except that an ingress error aborts every copy of a cut-through
+another copy, except that an ingress error aborts all copies of a cut-through
 frame.
 
 Order
@@ -395,7 +394,7 @@ These are the ordering rules that your model must enforce, and the only ones.
 Admission
 ---------
 
-Every cell of every copy is checked before it is stored, one cell per cycle
+Each cell is checked for all its copies before it is stored, one cell per cycle
 over all ports, with all copies of the cell decided in the same cycle. The
 accounts are these.
 
@@ -406,8 +405,8 @@ accounts are these.
   scheduled classes may have a reservation. The reserved part of a queue is
   ``min(Q, R)``, and the rest is shared.
 * ``S``: shared pool size (register ``SHARED_SIZE``).
-* ``U``: shared use. It is the sum of the shared parts of every queue, plus
-  every allocated page that is not charged to any queue. Such pages belong to
+* ``U``: shared use. It is the sum of the shared parts of all queues, plus
+  each allocated page that is not charged to any queue. Such pages belong to
   discarded frames, flushed frames, frames ended on an error and frames whose
   last copy is done but whose pages are not yet freed. A page stays in ``U``
   until it is freed.
@@ -435,7 +434,7 @@ best-effort copy of a frame that starts then is refused at its first cell.
 Scheduled copies are never refused for backlog. The shared use in the compare
 is the value from a fixed number of cycles earlier, at most 8. A decision whose
 outcome would differ with any value of ``U`` seen in the last 8 cycles can go
-either way, and your model must accept both there. Every other decision is
+either way, and your model must accept both there. All other decisions are
 exact.
 
 A refused cell ends that copy only:
@@ -449,7 +448,7 @@ A refused cell ends that copy only:
   copies, which are sent whole.
 
 Each copy records its ingress port and the number of cells it charged to
-``I(p)``, and returns exactly that number when it ends, whatever ``Q`` and
+``I(p)``, and returns that number when it ends, whatever ``Q`` and
 ``R`` are by then. Charges are returned exactly once per copy.
 
 With ``N`` congested best-effort queues of one alpha and nothing else in the
@@ -458,8 +457,8 @@ shared pool, each queue settles at ``alpha × S / (1 + N × alpha)``.
 Clocks and resets
 -----------------
 
-The core domain (``i_clk``, ``i_rst_n``) holds all the logic, every register
-and every stream and scheduler port. The APB domain (``i_pclk``,
+The core domain (``i_clk``, ``i_rst_n``) holds all the logic, all registers
+and all stream and scheduler ports. The APB domain (``i_pclk``,
 ``i_presetn``) holds only the APB slave and its side of the bridge into the
 core. Each reset input passes through a two-stage synchronizer, so you can
 assert and release it at any time relative to its clock. Reset is synchronous
@@ -469,24 +468,24 @@ should start from random memory contents.
 Core reset
 ~~~~~~~~~~
 
-While ``i_rst_n`` is low, every stream, scheduler and register port is closed
+While ``i_rst_n`` is low, the stream, scheduler and register ports are closed
 at once, without waiting for the synchronizer:
 
 ================== ============================================================
 Port               During core reset and initialization
 ================== ============================================================
-``o_rx_tready``    Low on every port
-``o_tx_tvalid``    Low on every port. A frame being sent is cut off without
+``o_rx_tready``    Low on all ports
+``o_tx_tvalid``    Low on all ports. A frame being sent is cut off without
                    ``tlast``
-``o_deq_ready``    Low on every port
-``o_q_nonempty``   Low for every queue
+``o_deq_ready``    Low on all ports
+``o_q_nonempty``   Low for all queues
 ``o_irq``          Low
 APB                An access ends with ``PSLVERR``, see Register access
 ================== ============================================================
 
-A core reset abandons every frame in the block: frames being received, queued
-and being sent. All pages become free, every account and counter returns to
-zero, every register returns to its reset value, and the interrupt status is
+A core reset abandons all frames in the block: frames being received, queued
+and being sent. All pages become free, accounts and counters return to
+zero, registers return to their reset values, and the interrupt status is
 cleared. No data stored before the reset ever leaves an egress port after it.
 The AXI4-Stream peers must be reset with ``i_rst_n``, because the first beat
 after the reset starts a new frame.
@@ -499,7 +498,7 @@ closed through edge ``INIT_CYCLES + 2`` = 18 and open in the cycle after it,
 so the earliest beat, grant or register access is taken at edge 19. If your
 testbench changes ``i_rst_n`` away from the clock edge, the synchronizer can
 add one cycle. Your testbench should check that nothing is taken at edges 1 to
-18 and that ``o_rx_tready`` of every ingress port is high from edge 20 at the
+18 and that ``o_rx_tready`` of each ingress port is high from edge 20 at the
 latest. A beat offered in the first open cycle must be taken and must start a
 frame.
 
@@ -507,7 +506,7 @@ APB reset
 ~~~~~~~~~
 
 A reset of the APB domain alone abandons the APB transfer in progress and
-clears no register, because every register lives in the core domain. While
+clears no register, because all registers live in the core domain. While
 ``i_presetn`` is low, ``o_pready`` is low. The datapath keeps running on its
 active settings, and ``o_irq`` is unaffected. A write that was abandoned by the
 reset has taken effect either completely or not at all. The bridge never
@@ -536,7 +535,7 @@ copy of the same frame          still reads is freed.
 Flush and the active writer of  The copy is removed, admission stops charging
 a cut-through copy              it, and its charges are returned. The writer
                                 goes on for the other copies. The frame's pages
-                                are freed only after the writer and every other
+                                are freed only after the writer and all other
                                 copy are done with them.
 Frame-state updates of one      Grants, finishes, flushes and the writer's end
 frame in one cycle              are applied one after another. The frame is
@@ -565,7 +564,7 @@ entry                           that was issued in the same cycle or earlier.
 Scrubber write-back and a write The newer write wins. A write-back is dropped
 to one link entry               when the entry was written after the scrubber
                                 read it.
-Leak sweep and frees            The sweep scans only after every frame of the
+Leak sweep and frees            The sweep scans only after all frames of the
                                 old epoch is released and the free pipeline is
                                 empty. Later frees are of new-epoch pages,
                                 which the sweep never frees. In each bank it
@@ -607,8 +606,8 @@ the allocation and free observation points.
   then follows the chain, frees every page after the head, and frees the head
   last. If reclaim meets an uncorrectable link, it stops, frees the head, and
   leaves the rest to the sweep.
-* The leak sweep flips the epoch, waits until every frame of the old epoch is
-  released, then frees every page still marked allocated in the old epoch. In
+* The leak sweep flips the epoch, waits until all frames of the old epoch are
+  released, then frees the pages still marked allocated in the old epoch. In
   each awake bank it scans only indices below that bank's bump pointer.
 
 Errors
@@ -715,7 +714,7 @@ its next frame no earlier than the line time of the previous one.
      - How the testbench measures it
    * - Cell rate, 64-byte frames, all ports
      - 0.420 cells per cycle each way
-     - Every ingress port has a line-rate source with 64-byte frames (one
+     - Each ingress port has a line-rate source with 64-byte frames (one
        frame per 28.6 cycles). Count data writes and data reads per cycle over
        the run. No source FIFO may overflow.
    * - Worst cell rate, 65-byte frames
@@ -738,11 +737,11 @@ its next frame no earlier than the line time of the previous one.
      - None within the reservation over 20,000 cycles
      - Every port at line rate, best effort aimed at a quarter of the ports so
        that each of them gets four times its rate, scheduled streams within
-       their reservations from the same ingress ports. Every scheduled frame
+       their reservations from the same ingress ports. All scheduled frames
        must be delivered.
    * - Scheduled first beat
      - At most 20 cycles
-     - Per grant as described above, with gates opening on every port in the
+     - Per grant as described above, with gates opening on all ports in the
        same cycle.
    * - Awake banks, 20% load, 256-byte frames
      - At most 4 of 16 on average
@@ -750,7 +749,7 @@ its next frame no earlier than the line time of the previous one.
        after 40,000 cycles of settling.
    * - Step from 20% to 100% load on all ports
      - No frame lost to wake latency
-     - Line-rate sources on every port. No source FIFO overflows, and every
+     - Line-rate sources on all ports. No source FIFO overflows, and each
        frame is delivered or refused as the model predicts. The test also
        reports the cycles with ``alloc_stall`` high while ``alloc_available``
        is all low.
@@ -838,7 +837,7 @@ Free sources 0 to ``NUM_PORTS − 1`` are the walkers of those egress ports and
 source ``NUM_PORTS`` is reclaim. Further sources may be added above these (for
 the leak sweep), so size your monitor from the width of ``free_valid``.
 ``free_count`` includes pages of shut-down banks, which are all free. Its
-value sampled at an edge includes every allocation and free taken at earlier
+value sampled at an edge includes all allocations and frees taken at earlier
 edges and none taken at that edge.
 
 ``link_access_kind`` codes:
@@ -879,7 +878,7 @@ Invariants
 ----------
 
 Three invariants hold at all times. Your testbench checks the first two in
-every cycle in every test and the third in every test that sets reservations.
+each cycle of each test, and the third in each test that sets reservations.
 
 1. Free plus allocated pages equal ``NUM_PAGES``. The testbench counts
    allocated pages as allocations minus frees taken since reset, and compares
@@ -1185,7 +1184,7 @@ Link ECC and page faults
 Offset Name                    Type Reset Description
 ====== ======================= ==== ===== =====================================
 0x0080 ``LINK_CORRECTED``      WC   0     Single-bit errors, saturating
-0x0084 ``LINK_UNCORRECTABLE``  WC   0     Double-bit errors of every kind,
+0x0084 ``LINK_UNCORRECTABLE``  WC   0     Double-bit errors of all kinds,
                                           saturating
 0x0088 ``LINK_CAPTURE``        WC   0     First link error since cleared
 0x008C ``LINK_INJECT``         RW   0     Error injection, for test
@@ -1252,7 +1251,7 @@ Offset Name                Type Reset      Description
 finished), ``BLOCKED`` in bit 2 (the last sweep timed out), the current epoch in
 bit 3 and the pages freed by the last sweep in [31:16], saturating.
 
-A flush removes every copy that is in the queue when the flush takes effect,
+A flush removes all copies that are in the queue when the flush takes effect,
 one per cycle, and returns each copy's charges. Copies enqueued later stay in
 the queue. The flush takes effect within 16 core cycles of the write.
 ``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
@@ -1329,11 +1328,14 @@ light sleep, the queues with frame state, the egress walkers and reclaim. The
 parts below are specified here but not yet built, and a test of them is
 expected to fail until they land.
 
-* Admission. Every copy of every cell is admitted, including red frames, and
+* Admission. All copies of all cells are admitted, including red frames, and
   no account is kept.
-* Register file. Every APB access ends with ``PSLVERR``, every setting has its
-  reset value, and ``o_irq`` stays low.
-* Power manager. Every bank stays awake, and no bank drains or shuts down.
+* Register file. Each APB access ends with ``PSLVERR`` in its first access
+  cycle, all settings have their reset values, and ``o_irq`` stays low. An
+  access whose setup phase falls in the first two ``i_pclk`` cycles after
+  ``i_presetn`` rises never completes, so the test of an access right after
+  an APB reset fails until the register file is in place.
+* Power manager. All banks stay awake, and no bank drains or shuts down.
   Light sleep works.
 * Page-state memory, page-count audit, leak sweep and the free-list rebuild.
   A free list cut by an uncorrectable pop is dropped, and its pages stay lost
