@@ -52,6 +52,12 @@ module ism_bank
             (page_bank(i_read_page[port]) == BANK_W'(bank)) &&
             (i_read_prio[port] == READ_PRIO_BEST_EFFORT);
       end
+    end
+  end
+
+  // Keep the write decode apart from the read decode, so no false loop forms through o_write_ready
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
       write_hit[bank] = i_write_valid && (page_bank(i_write_page) == BANK_W'(bank));
     end
   end

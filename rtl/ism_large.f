@@ -1,16 +1,25 @@
 rtl/ism_pkg.sv
-rtl/ism_sync.sv
-rtl/ism_clock_gate.sv
-rtl/ism_sram_1rw.sv
-rtl/ism_sram_1r1w.sv
-rtl/ism_secded_encode.sv
-rtl/ism_secded_decode.sv
-rtl/ism_ingress.sv
-rtl/ism_write_pipe.sv
 rtl/ism_alloc.sv
-rtl/ism_link.sv
+rtl/ism_alloc_bank.sv
 rtl/ism_bank.sv
-rtl/ism_queue.sv
+rtl/ism_bank_arbiter.sv
+rtl/ism_clock_gate.sv
 rtl/ism_egress.sv
+rtl/ism_ingress.sv
+rtl/ism_link.sv
+rtl/ism_link_bank.sv
+rtl/ism_queue.sv
+rtl/ism_queue_copy_pool.sv
+rtl/ism_queue_copy_store.sv
+rtl/ism_queue_cut_through.sv
+rtl/ism_queue_enqueue.sv
+rtl/ism_queue_frame_state.sv
+rtl/ism_queue_release.sv
 rtl/ism_reclaim.sv
+rtl/ism_secded_decode.sv
+rtl/ism_secded_encode.sv
+rtl/ism_sram_1r1w.sv
+rtl/ism_sram_1rw.sv
+rtl/ism_sync.sv
+rtl/ism_write_pipe.sv
 rtl/ism_top.sv

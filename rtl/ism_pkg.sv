@@ -115,11 +115,14 @@ package ism_pkg;
   localparam int RX_USER_W = $bits(rx_user_t);
 
   // Egress tuser, abort valid on the last beat
+  /* verilator lint_off SYMRSVDWORD */
+  // The field name abort matches a C library symbol; Verilator renames it internally, which is harmless
   typedef struct packed {
     stream_t stream;
     class_t  class_id;
     logic    abort;
   } tx_user_t;
+  /* verilator lint_on SYMRSVDWORD */
 
   localparam int TX_USER_W = $bits(tx_user_t);
 

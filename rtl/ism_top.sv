@@ -122,6 +122,7 @@ module ism_top
   cell_data_t    [NUM_PORTS-1:0] cell_data;
   cell_info_t    [NUM_PORTS-1:0] cell_info;
   logic          [NUM_PORTS-1:0] rx_tready;
+  logic          [NUM_PORTS-1:0] tx_tvalid;
   logic          [NUM_PORTS-1:0][2:0] ingress_error;
 
   // Allocation
@@ -457,7 +458,7 @@ module ism_top
       .o_finish_head       (finish_head[port]),
       .o_finish_aborted    (finish_aborted[port]),
       .i_finish_ready      (finish_ready[port]),
-      .o_tx_tvalid         (o_tx_tvalid[port]),
+      .o_tx_tvalid         (tx_tvalid[port]),
       .i_tx_tready         (i_tx_tready[port]),
       .o_tx_tdata          (o_tx_tdata[port]),
       .o_tx_tkeep          (o_tx_tkeep[port]),
@@ -467,6 +468,9 @@ module ism_top
 
     assign o_tx_tuser[port] = tx_user;
   end
+
+  // Drop egress valid as soon as the raw reset falls, because the stream peers are reset with it
+  assign o_tx_tvalid = tx_tvalid & {NUM_PORTS{i_rst_n}};
 
   // Reclaim
   ism_reclaim u_reclaim (
@@ -492,17 +496,7 @@ module ism_top
   );
 
   // Register port: every access ends with an error until the register file is in place
-  logic apb_access_r;
-
-  always_ff @(posedge i_pclk) begin
-    if (!apb_rst_n) begin
-      apb_access_r <= 1'b0;
-    end else begin
-      apb_access_r <= i_psel && !i_penable;
-    end
-  end
-
-  assign o_pready  = apb_access_r && i_psel && i_penable && i_presetn;
+  assign o_pready  = i_psel && i_penable && apb_rst_n && i_presetn;
   assign o_pslverr = o_pready;
   assign o_prdata  = '0;
 
