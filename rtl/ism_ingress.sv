@@ -197,22 +197,38 @@ module ism_ingress
 
 `ifndef SYNTHESIS
 
+  // Hold the checks off until the first reset, as nothing is defined before it
+  logic reset_seen;
+  logic check_off;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign check_off = !i_rst_n || !reset_seen;
+
   a_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     cell_push |-> count_r < FIFO_COUNT_W'(FIFO_DEPTH))
   else $error("%m: cell FIFO overflow");
 
   a_fifo_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FIFO_COUNT_W'(FIFO_DEPTH))
+  assert property (@(posedge i_clk) disable iff (check_off) count_r <= FIFO_COUNT_W'(FIFO_DEPTH))
   else $error("%m: cell FIFO count out of range");
 
   a_fifo_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     fifo_ptr_t'(write_ptr_r - read_ptr_r) == count_r[FIFO_PTR_W-1:0])
   else $error("%m: cell FIFO pointers disagree with the count");
 
   a_cell_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(
       o_cell_data
   ) && $stable(
@@ -221,16 +237,18 @@ module ism_ingress
   else $error("%m: cell changed before it was taken");
 
   a_bad_is_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_cell_valid && o_cell_info.bad |-> o_cell_info.last)
   else $error("%m: bad cell not marked last");
 
   a_closed_no_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_open |-> !o_rx_tready)
+  assert property (@(posedge i_clk) disable iff (check_off) !i_open |-> !o_rx_tready)
   else $error("%m: ready while closed");
 
   a_input_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_rx_tvalid, i_cell_ready}))
+  assert property (@(posedge i_clk) disable iff (check_off) !$isunknown(
+      {i_rx_tvalid, i_cell_ready}
+  ))
   else $error("%m: unknown handshake input");
 
 `endif

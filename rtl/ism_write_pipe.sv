@@ -183,6 +183,8 @@ module ism_write_pipe
   cell_count_t                                 ct_cells_nxt        [ NUM_PORTS];
   logic        [ NUM_PORTS-1:0]                end_armed_r;
   logic        [ NUM_PORTS-1:0]                end_armed_nxt;
+  logic        [ NUM_PORTS-1:0]                ct_queued_r;
+  logic        [ NUM_PORTS-1:0]                ct_queued_nxt;
   logic        [ NUM_PORTS-1:0]                end_aborted_r;
   logic        [ NUM_PORTS-1:0]                end_aborted_nxt;
   length_t                                     end_length_r        [ NUM_PORTS];
@@ -473,6 +475,7 @@ module ism_write_pipe
     ws_committed_nxt = ws_committed_r;
     ct_cells_nxt     = ct_cells_r;
     end_armed_nxt    = end_armed_r;
+    ct_queued_nxt    = ct_queued_r;
     end_aborted_nxt  = end_aborted_r;
     end_length_nxt   = end_length_r;
 
@@ -491,6 +494,10 @@ module ism_write_pipe
       end_armed_nxt[end_port] = 1'b0;
     end
 
+    if (enqueue_valid_r && i_enqueue_ready && enqueue_frame_r.cut_through) begin
+      ct_queued_nxt[enqueue_frame_r.src_port] = 1'b1;
+    end
+
     if (cell_fire) begin
       // Start a writer
       if (cell_cut_through) begin
@@ -498,6 +505,7 @@ module ism_write_pipe
         ws_head_nxt[cell_port]      = new_page;
         ws_committed_nxt[cell_port] = '0;
         ct_cells_nxt[cell_port]     = CELL_COUNT_W'(1);
+        ct_queued_nxt[cell_port]    = 1'b0;
       end else if (cell_place && ct_r[cell_port]) begin
         ct_cells_nxt[cell_port] = ct_cells_r[cell_port] + CELL_COUNT_W'(1);
       end
@@ -523,8 +531,8 @@ module ism_write_pipe
     end
   end
 
-  // Send a writer end once its cells are committed
-  assign end_request = end_armed_r & pending_zero;
+  // Send a writer end once its cells are committed and its frame is in the queue unit
+  assign end_request = end_armed_r & pending_zero & ct_queued_r;
   assign end_upper   = end_request & end_mask_r;
   assign end_load    = (end_request != '0) && (!end_valid_r || i_writer_end_ready);
 
@@ -701,6 +709,7 @@ module ism_write_pipe
       ct_r              <= '0;
       ws_active_r       <= '0;
       end_armed_r       <= '0;
+      ct_queued_r       <= '0;
       end_mask_r        <= '0;
       end_valid_r       <= 1'b0;
       end_stage_valid_r <= 1'b0;
@@ -731,6 +740,7 @@ module ism_write_pipe
       ct_r              <= ct_nxt;
       ws_active_r       <= ws_active_nxt;
       end_armed_r       <= end_armed_nxt;
+      ct_queued_r       <= ct_queued_nxt;
       end_mask_r        <= end_mask_nxt;
       end_valid_r       <= end_valid_nxt;
       end_stage_valid_r <= cell_fire && cell_enqueue;
@@ -766,98 +776,114 @@ module ism_write_pipe
 
 `ifndef SYNTHESIS
 
+  // Hold the checks off until the first reset, as nothing is defined before it
+  logic reset_seen;
+  logic check_off;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign check_off = !i_rst_n || !reset_seen;
+
   a_one_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (check_off) $onehot0(
       bank_winner
   ) && (bank_any == (bank_winner != '0)))
   else $error("%m: bank choice is not one-hot");
 
   a_alloc_is_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     (o_alloc_valid == o_bank_write_valid) && (!o_alloc_valid || (page_bank(
       o_bank_write_page
   ) == o_alloc_bank)))
   else $error("%m: allocation and data write disagree");
 
   a_write_bank_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_bank_write_valid |-> i_alloc_available[o_alloc_bank] && i_bank_write_ready[o_alloc_bank])
   else $error("%m: write to a bank that is not available and ready");
 
   a_write_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_write_valid |-> page_index(
+  assert property (@(posedge i_clk) disable iff (check_off) o_bank_write_valid |-> page_index(
       o_bank_write_page
   ) == i_alloc_index[o_alloc_bank])
   else $error("%m: written page is not the popped cache head");
 
   a_chain_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_chain_valid |-> i_chain_ready[page_bank(
       o_chain_page
   )])
   else $error("%m: chain write without link room");
 
   a_chain_with_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_chain_valid |-> o_bank_write_valid && (o_chain_next == o_bank_write_page))
   else $error("%m: chain write without its data write");
 
   a_enqueue_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_enqueue_valid && !i_enqueue_ready |=> o_enqueue_valid && $stable(
       o_enqueue_frame
   ))
   else $error("%m: enqueue changed before it was taken");
 
   a_writer_end_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_writer_end_valid && !i_writer_end_ready |=> o_writer_end_valid && $stable(
       o_writer_end
   ))
   else $error("%m: writer end changed before it was taken");
 
   a_discard_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     o_discard_valid && !i_discard_ready |=> o_discard_valid && $stable(
       o_discard
   ))
   else $error("%m: discard changed before it was taken");
 
   a_hold_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     (hold_count_r <= HOLD_COUNT_W'(HOLD_DEPTH)) && (HOLD_COUNT_W'($countones(
       hold_valid_r
   )) == hold_count_r))
   else $error("%m: holding queue count is wrong");
 
   a_hold_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     end_stage_valid_r |-> (hold_count_r - HOLD_COUNT_W'(hold_load)) < HOLD_COUNT_W'(HOLD_DEPTH))
   else $error("%m: holding queue overflow");
 
   a_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     slot_count_r <= SLOT_COUNT_W'(SLOT_DEPTH))
   else $error("%m: allocation slot count out of range");
 
   a_discard_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     cell_fire && cell_discard |-> !discard_valid_r)
   else $error("%m: discard overwritten");
 
   a_writer_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     cell_fire && cell_cut_through |-> !ws_active_r[cell_port] && !end_armed_r[cell_port])
   else $error("%m: cut-through frame started over an unfinished writer");
 
   a_cell_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     cell_valid && cell_first |-> !drop_r[cell_port] && !ct_r[cell_port])
   else $error("%m: first cell inside an open frame");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
     a_cell_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (check_off)
       i_cell_valid[port] && !o_cell_ready[port] |=> i_cell_valid[port]
         && $stable(
         i_cell_data[port]
@@ -867,17 +893,17 @@ module ism_write_pipe
     else $error("%m: ingress cell changed before it was taken");
 
     a_pending_no_wrap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (check_off)
       !(pending_r[port] == '1 && o_chain_valid && cell_port == PORT_W'(port)))
     else $error("%m: chain write count overflow");
 
     a_done_expected :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (check_off)
       i_chain_done && i_chain_done_tag == PORT_W'(port) |-> pending_r[port] != '0)
     else $error("%m: chain done with no write outstanding");
 
     a_committed_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (check_off)
       ws_active_r[port] |-> ws_committed_r[port] <= ct_cells_r[port])
     else $error("%m: committed count ahead of placed cells");
   end

@@ -35,8 +35,8 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
         dut.i_rst_n.value = 0
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
         dut.i_open.value = 0
         dut.i_max_length.value = self.model.max_length
         dut.i_rx_tvalid.value = 0

@@ -1,0 +1,25 @@
+# Write pipeline unit testbench runner
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from write_runner import run  # noqa: E402
+
+SOURCES = sorted(path.name for path in (Path(__file__).resolve().parents[3] / "rtl").glob("ism_write_*.sv"))
+
+
+@pytest.mark.parametrize(
+    "testcase, seed",
+    [
+        ("store_and_forward", 19),
+        ("mixed_traffic", 23),
+        ("speed_check", 29),
+        ("bank_stalls", 31),
+    ],
+)
+def test_write_pipe(testcase, seed):
+    run("ism_write_pipe", SOURCES, "small", "write_pipe_tests", testcase, seed, "WRITE_SEED")

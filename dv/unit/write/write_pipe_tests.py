@@ -1,0 +1,497 @@
+# Write pipeline unit tests
+
+import os
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+CLOCK_NS = 10
+CELL_BYTES = 64
+CACHE_DEPTH = 8
+LINK_QUEUE_DEPTH = 2
+SPEED_10G = 4
+
+
+def clog2(value):
+    return max(1, (value - 1).bit_length())
+
+
+def pack(fields):
+    """Pack (value, width) pairs, first pair in the most significant bits."""
+    word = 0
+    for value, width in fields:
+        word = (word << width) | (value & ((1 << width) - 1))
+    return word
+
+
+def unpack(word, names_widths):
+    """Split a word into named fields, first name in the most significant bits."""
+    out = {}
+    for name, width in reversed(names_widths):
+        out[name] = word & ((1 << width) - 1)
+        word >>= width
+    return out
+
+
+def slice_of(word, item, width):
+    return (word >> (item * width)) & ((1 << width) - 1)
+
+
+@dataclass
+class Frame:
+    port: int
+    number: int
+    length: int
+    port_map: int
+    stream: int
+    class_id: int
+    color: int
+    cut_through: int
+    bad_at: int | None
+    cells: list = field(default_factory=list)
+    pages: list = field(default_factory=list)
+    chains_done: int = 0
+    outcome: str = ""
+
+    @property
+    def kept(self):
+        """Cells that get a page."""
+        if self.port_map == 0:
+            return 0
+        return self.bad_at if self.bad_at is not None else len(self.cells)
+
+
+class Bench:
+    """Plays ingress ports, allocator, banks, link memory, queue unit and reclaim around the write pipe."""
+
+    def __init__(self, dut, seed, chances=None, max_cycles=60_000):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ports = len(dut.i_cell_valid)
+        self.banks = len(dut.i_alloc_available)
+        self.index_w = len(dut.i_alloc_index) // self.banks
+        self.bank_w = clog2(self.banks)
+        self.page_w = self.bank_w + self.index_w
+        self.port_w = clog2(self.ports)
+        self.level_w = len(dut.i_alloc_level) // self.banks
+        self.info_w = len(dut.i_cell_info) // self.ports
+        self.user_w = self.info_w - 3 - 7 - 14
+        self.class_w = self.user_w - self.ports - 12 - 2 - 1 - 1
+        self.count_w = (len(dut.o_writer_state) // self.ports) - 1 - self.page_w
+        self.chances = {
+            "write_ready": 0.8,
+            "available": 0.9,
+            "chain_ready": 0.8,
+            "done": 0.6,
+            "enqueue_ready": 0.8,
+            "end_ready": 0.7,
+            "discard_ready": 0.7,
+            "refill": 0.5,
+        }
+        self.chances.update(chances or {})
+        self.max_cycles = max_cycles
+        self.cycle = 0
+
+        # Allocator model: a free pool and a cache per bank
+        pages = 1 << self.index_w
+        self.pool = [self.rng.sample(range(pages), pages) for _ in range(self.banks)]
+        self.cache = [deque() for _ in range(self.banks)]
+
+        # Link memory model holding only writes already performed
+        self.link = {}
+        self.link_queues = [deque() for _ in range(self.banks)]
+
+        # Ingress queues and frame records
+        self.port_queue = [deque() for _ in range(self.ports)]
+        self.port_frames = [deque() for _ in range(self.ports)]
+        self.by_data = {}
+        self.frames = []
+        self.speeds = [SPEED_10G] * self.ports
+        self.writer = [None] * self.ports
+        self.expect_enqueue = [deque() for _ in range(self.ports)]
+        self.counts = {"cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
+                       "discards": 0, "stalls": 0}
+
+    # ------------------------------------------------------------------
+    # Stimulus
+
+    def add_frame(self, port, length, port_map=None, cut_through=None, bad_at=None):
+        cells_count = (length + CELL_BYTES - 1) // CELL_BYTES
+        if port_map is None:
+            port_map = self.rng.getrandbits(self.ports) or 1
+        if cut_through is None:
+            cut_through = self.rng.getrandbits(1)
+        frame = Frame(
+            port=port,
+            number=len(self.frames),
+            length=length,
+            port_map=port_map,
+            stream=self.rng.getrandbits(12),
+            class_id=self.rng.getrandbits(self.class_w),
+            color=self.rng.randint(0, 2),
+            cut_through=cut_through,
+            bad_at=bad_at if bad_at is not None and bad_at < cells_count else None,
+        )
+        ncells = cells_count if frame.bad_at is None else frame.bad_at + 1
+        for index in range(ncells):
+            last = index == ncells - 1
+            bad = frame.bad_at is not None and last
+            size = min(CELL_BYTES, length - index * CELL_BYTES)
+            user = pack([(frame.port_map, self.ports), (frame.stream, 12), (frame.class_id, self.class_w),
+                          (frame.color, 2), (frame.cut_through, 1), (0, 1)])
+            info = pack([(index == 0, 1), (last, 1), (bad, 1), (size, 7),
+                         (min(length, (index + 1) * CELL_BYTES) if not bad else 0, 14), (user, self.user_w)])
+            data = self.rng.getrandbits(CELL_BYTES * 8)
+            frame.cells.append((data, info))
+            self.port_queue[port].append((frame, index))
+            if not bad:
+                self.by_data[data] = (frame, index)
+        self.frames.append(frame)
+        self.port_frames[port].append(frame)
+        return frame
+
+    # ------------------------------------------------------------------
+    # Cycle
+
+    async def reset(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        self.drive_idle()
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.i_settings.value = self.settings_word()
+        dut.i_epoch.value = 0
+        dut.i_cell_valid.value = 0
+        dut.i_cell_data.value = 0
+        dut.i_cell_info.value = 0
+        dut.i_alloc_available.value = 0
+        dut.i_alloc_level.value = 0
+        dut.i_alloc_index.value = 0
+        dut.i_bank_write_ready.value = 0
+        dut.i_chain_ready.value = 0
+        dut.i_chain_done.value = 0
+        dut.i_chain_done_tag.value = 0
+        dut.i_enqueue_ready.value = 0
+        dut.i_writer_end_ready.value = 0
+        dut.i_discard_ready.value = 0
+
+    def settings_word(self):
+        # Settings are packed with the port speeds just above the last 32 bits
+        speeds = 0
+        for port in reversed(range(self.ports)):
+            speeds = (speeds << 3) | self.speeds[port]
+        return speeds << (8 + 8 + 16)
+
+    def chance(self, name):
+        return self.rng.random() < self.chances[name]
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        assert self.cycle < self.max_cycles, f"watchdog: {self.cycle} cycles"
+        dut.i_settings.value = self.settings_word()
+
+        # Ingress cells
+        valid = 0
+        data_word = 0
+        info_word = 0
+        for port in range(self.ports):
+            if self.port_queue[port]:
+                frame, index = self.port_queue[port][0]
+                data, info = frame.cells[index]
+                valid |= 1 << port
+                data_word |= data << (port * CELL_BYTES * 8)
+                info_word |= info << (port * self.info_w)
+        dut.i_cell_valid.value = valid
+        dut.i_cell_data.value = data_word
+        dut.i_cell_info.value = info_word
+
+        # Allocator caches
+        available = 0
+        levels = 0
+        indices = 0
+        for bank in range(self.banks):
+            if self.pool[bank] and len(self.cache[bank]) < CACHE_DEPTH and self.chance("refill"):
+                self.cache[bank].append(self.pool[bank].pop())
+            if self.cache[bank] and self.chance("available"):
+                available |= 1 << bank
+            levels |= len(self.cache[bank]) << (bank * self.level_w)
+            indices |= (self.cache[bank][0] if self.cache[bank] else self.rng.getrandbits(self.index_w)) << (
+                bank * self.index_w)
+        write_ready = sum(int(self.chance("write_ready")) << bank for bank in range(self.banks))
+        chain_ready = sum(
+            int(len(self.link_queues[bank]) < LINK_QUEUE_DEPTH and self.chance("chain_ready")) << bank
+            for bank in range(self.banks))
+        dut.i_alloc_available.value = available
+        dut.i_alloc_level.value = levels
+        dut.i_alloc_index.value = indices
+        dut.i_bank_write_ready.value = write_ready
+        dut.i_chain_ready.value = chain_ready
+
+        # Link memory retires one queued chain write
+        done = None
+        busy = [bank for bank in range(self.banks) if self.link_queues[bank]]
+        if busy and self.chance("done"):
+            done = self.link_queues[self.rng.choice(busy)].popleft()
+        dut.i_chain_done.value = int(done is not None)
+        dut.i_chain_done_tag.value = done[2] if done else self.rng.getrandbits(self.port_w) % self.ports
+
+        enqueue_ready = self.chance("enqueue_ready")
+        end_ready = self.chance("end_ready")
+        discard_ready = self.chance("discard_ready")
+        dut.i_enqueue_ready.value = int(enqueue_ready)
+        dut.i_writer_end_ready.value = int(end_ready)
+        dut.i_discard_ready.value = int(discard_ready)
+
+        await Timer(1, unit="ns")
+
+        # Writer state before this cycle's updates
+        states = dut.o_writer_state.value.to_unsigned()
+        for port in range(self.ports):
+            self.check_writer_state(port, slice_of(states, port, 1 + self.page_w + self.count_w))
+
+        # Cells taken
+        taken = dut.o_cell_ready.value.to_unsigned() & valid
+        assert taken & (taken - 1) == 0, f"cycle {self.cycle}: two cells taken"
+        for port in range(self.ports):
+            if (taken >> port) & 1:
+                self.port_queue[port].popleft()
+                self.counts["cells"] += 1
+
+        # Data write with allocation
+        if int(dut.o_alloc_stall.value):
+            self.counts["stalls"] += 1
+        if int(dut.o_bank_write_valid.value):
+            self.data_write(available, write_ready)
+        else:
+            assert not int(dut.o_alloc_valid.value), f"cycle {self.cycle}: allocation without write"
+
+        # Chain write
+        if int(dut.o_chain_valid.value):
+            self.chain_write(chain_ready)
+
+        if done is not None:
+            page, target, port, frame = done
+            self.link[page] = target
+            frame.chains_done += 1
+
+        # Outputs to the queue unit and reclaim
+        if int(dut.o_enqueue_valid.value) and enqueue_ready:
+            self.enqueue(dut.o_enqueue_frame.value.to_unsigned())
+        if int(dut.o_writer_end_valid.value) and end_ready:
+            self.writer_end(dut.o_writer_end.value.to_unsigned())
+        if int(dut.o_discard_valid.value) and discard_ready:
+            self.discard(dut.o_discard.value.to_unsigned())
+
+    # ------------------------------------------------------------------
+    # Checks
+
+    def page_of(self, bank, index):
+        return (bank << self.index_w) | index
+
+    def data_write(self, available, write_ready):
+        dut = self.dut
+        where = f"cycle {self.cycle}"
+        assert int(dut.o_alloc_valid.value), f"{where}: write without allocation"
+        bank = dut.o_alloc_bank.value.to_unsigned()
+        page = dut.o_bank_write_page.value.to_unsigned()
+        assert page >> self.index_w == bank, f"{where}: write page not in the allocated bank"
+        assert (available >> bank) & 1 and (write_ready >> bank) & 1, f"{where}: bank {bank} not eligible"
+        assert self.cache[bank] and self.cache[bank][0] == page & ((1 << self.index_w) - 1), \
+            f"{where}: page is not the cache head"
+        # Fullest eligible bank, ties to the lowest, on the levels of a cycle ago is allowed; check eligibility only
+        self.cache[bank].popleft()
+        data = dut.o_bank_write_data.value.to_unsigned()
+        assert data in self.by_data, f"{where}: unknown data written"
+        frame, index = self.by_data.pop(data)
+        assert index == len(frame.pages), f"{where}: frame {frame.number} cell {index} out of order"
+        assert frame.port_map != 0, f"{where}: cell of a frame with no copy was placed"
+        frame.pages.append(page)
+        self.counts["writes"] += 1
+
+    def chain_write(self, chain_ready):
+        dut = self.dut
+        where = f"cycle {self.cycle}"
+        page = dut.o_chain_page.value.to_unsigned()
+        target = dut.o_chain_next.value.to_unsigned()
+        tag = dut.o_chain_tag.value.to_unsigned()
+        bank = page >> self.index_w
+        assert (chain_ready >> bank) & 1, f"{where}: chain write to bank {bank} without ready"
+        assert int(dut.o_bank_write_valid.value), f"{where}: chain write without a data write"
+        frames = [f for f in self.port_frames[tag] if f.pages and f.pages[-1] == target]
+        assert frames, f"{where}: chain write to a page not just placed for port {tag}"
+        frame = frames[0]
+        assert len(frame.pages) >= 2 and frame.pages[-2] == page, f"{where}: chain write from the wrong page"
+        self.link_queues[bank].append((page, target, tag, frame))
+        self.counts["chains"] += 1
+
+    def walk_ok(self, frame, cells):
+        """The link memory leads from the head through the first cells pages."""
+        for index in range(cells - 1):
+            if self.link.get(frame.pages[index]) != frame.pages[index + 1]:
+                return False
+        return True
+
+    def check_writer_state(self, port, word):
+        state = unpack(word, [("active", 1), ("head", self.page_w), ("committed", self.count_w)])
+        if not state["active"]:
+            return
+        frames = [f for f in self.port_frames[port] if f.pages and f.pages[0] == state["head"]]
+        assert frames and frames[-1].cut_through and len(frames[-1].cells) > 1, \
+            f"cycle {self.cycle}: port {port} writer active on an unknown head"
+        frame = frames[-1]
+        committed = state["committed"]
+        assert committed <= len(frame.pages), f"cycle {self.cycle}: committed {committed} ahead of placed cells"
+        assert self.walk_ok(frame, committed), f"cycle {self.cycle}: committed {committed} ahead of chain writes"
+        assert committed >= getattr(frame, "committed_seen", 0), f"cycle {self.cycle}: committed went back"
+        frame.committed_seen = committed
+
+    def frame_fields(self, word):
+        return unpack(word, [("head", self.page_w), ("length", 14), ("stream", 12), ("class_id", self.class_w),
+                             ("color", 2), ("src_port", self.port_w), ("port_map", self.ports),
+                             ("cut_through", 1), ("epoch", 1)])
+
+    def next_frame(self, port, head):
+        """Oldest frame of a port that still owes an output; bad frames before it go to reclaim."""
+        for frame in self.port_frames[port]:
+            if frame.outcome or frame.kept == 0:
+                continue
+            if frame.pages and frame.pages[0] == head:
+                return frame
+            assert frame.bad_at is not None, f"cycle {self.cycle}: frame {frame.number} overtaken"
+        return None
+
+    def enqueue(self, word):
+        got = self.frame_fields(word)
+        where = f"cycle {self.cycle}"
+        frame = self.next_frame(got["src_port"], got["head"])
+        assert frame is not None, f"{where}: enqueue with no frame due from port {got['src_port']}"
+        assert frame.pages and got["head"] == frame.pages[0], f"{where}: frame {frame.number} head differs"
+        for name in ("stream", "class_id", "color", "port_map"):
+            assert got[name] == getattr(frame, name), f"{where}: frame {frame.number} {name} differs"
+        assert got["epoch"] == 0
+        if got["cut_through"]:
+            speed_ok = all(self.speeds[port] <= self.speeds[frame.port]
+                           for port in range(self.ports) if (frame.port_map >> port) & 1)
+            assert frame.cut_through and len(frame.cells) > 1 and speed_ok, \
+                f"{where}: frame {frame.number} cut through without being eligible"
+            assert self.writer[frame.port] is None, f"{where}: second writer on port {frame.port}"
+            assert got["length"] == 0
+            frame.outcome = "cut_through"
+            self.writer[frame.port] = frame
+            self.counts["cut_through"] += 1
+        else:
+            assert frame.bad_at is None, f"{where}: bad frame {frame.number} enqueued"
+            assert len(frame.pages) == len(frame.cells), f"{where}: frame {frame.number} enqueued early"
+            assert got["length"] == frame.length, f"{where}: frame {frame.number} length differs"
+            assert self.walk_ok(frame, len(frame.pages)), \
+                f"{where}: frame {frame.number} enqueued before its chain writes were done"
+            frame.outcome = "enqueued"
+        self.counts["enqueues"] += 1
+
+    def writer_end(self, word):
+        got = unpack(word, [("head", self.page_w), ("src_port", self.port_w), ("length", 14), ("aborted", 1)])
+        where = f"cycle {self.cycle}"
+        frame = self.writer[got["src_port"]]
+        assert frame is not None and frame.pages[0] == got["head"], f"{where}: writer end for no writer"
+        if frame.bad_at is None:
+            assert not got["aborted"] and got["length"] == frame.length, f"{where}: frame {frame.number} end differs"
+            assert len(frame.pages) == len(frame.cells)
+        else:
+            assert got["aborted"] and got["length"] == frame.bad_at * CELL_BYTES, \
+                f"{where}: frame {frame.number} abort differs"
+            assert len(frame.pages) == frame.bad_at
+        assert self.walk_ok(frame, len(frame.pages)), f"{where}: writer end before chain writes were done"
+        self.writer[got["src_port"]] = None
+        frame.outcome = "cut_through_ended"
+        self.counts["ends"] += 1
+
+    def discard(self, word):
+        got = unpack(word, [("head", self.page_w), ("cells", self.count_w), ("head_only", 1)])
+        where = f"cycle {self.cycle}"
+        frames = [f for f in self.frames if f.pages and f.pages[0] == got["head"] and not f.outcome]
+        assert frames, f"{where}: discard of an unknown head"
+        frame = frames[0]
+        assert frame.bad_at is not None and frame.bad_at == got["cells"] == len(frame.pages), \
+            f"{where}: discard of frame {frame.number} differs"
+        assert not got["head_only"]
+        frame.outcome = "discarded"
+        self.counts["discards"] += 1
+
+    async def run_until_done(self, settle=200):
+        while any(self.port_queue) or self.owed():
+            await self.step()
+        for _ in range(settle):
+            await self.step()
+        assert not self.owed(), f"frames left without an outcome: {[f.number for f in self.owed()]}"
+        for frame in self.frames:
+            if frame.kept == 0:
+                assert not frame.pages, f"frame {frame.number} should have been dropped"
+        self.dut._log.info(f"done after {self.cycle} cycles: {self.counts}")
+
+    def owed(self):
+        return [f for f in self.frames if f.kept > 0 and f.outcome in ("", "cut_through")]
+
+
+def seed_of(default):
+    return int(os.environ.get("WRITE_SEED", default))
+
+
+@cocotb.test()
+async def store_and_forward(dut):
+    """Store-and-forward frames of 1 to 700 bytes from every port."""
+    bench = Bench(dut, seed_of(1))
+    await bench.reset()
+    for number in range(60 * bench.ports):
+        bench.add_frame(number % bench.ports, bench.rng.randint(1, 700), cut_through=0)
+    await bench.run_until_done()
+    assert bench.counts["enqueues"] == 60 * bench.ports
+
+
+@cocotb.test()
+async def mixed_traffic(dut):
+    """Cut-through, empty maps, bad frames and slow partners."""
+    bench = Bench(dut, seed_of(2), chances={"done": 0.3, "enqueue_ready": 0.5, "chain_ready": 0.6})
+    await bench.reset()
+    for number in range(80 * bench.ports):
+        port = bench.rng.randrange(bench.ports)
+        length = bench.rng.choice([bench.rng.randint(1, 130), bench.rng.randint(1, 1500)])
+        kind = bench.rng.random()
+        port_map = 0 if kind < 0.08 else None
+        bad_at = bench.rng.randint(0, 20) if 0.08 <= kind < 0.2 else None
+        bench.add_frame(port, length, port_map=port_map, bad_at=bad_at)
+    await bench.run_until_done()
+    assert bench.counts["cut_through"] > 0 and bench.counts["discards"] > 0
+
+
+@cocotb.test()
+async def speed_check(dut):
+    """Cut-through only toward ports no faster than the source."""
+    bench = Bench(dut, seed_of(3))
+    bench.speeds = [bench.rng.randint(0, 4) for _ in range(bench.ports)]
+    await bench.reset()
+    for number in range(40 * bench.ports):
+        bench.add_frame(number % bench.ports, bench.rng.randint(65, 600), cut_through=1)
+    await bench.run_until_done()
+
+
+@cocotb.test()
+async def bank_stalls(dut):
+    """Few eligible banks and a slow link keep the pipe stalling."""
+    bench = Bench(dut, seed_of(4), chances={"write_ready": 0.3, "available": 0.5, "chain_ready": 0.4,
+                                            "done": 0.2, "refill": 0.2})
+    await bench.reset()
+    for number in range(30 * bench.ports):
+        bench.add_frame(number % bench.ports, bench.rng.randint(1, 400))
+    await bench.run_until_done()
+    assert bench.counts["stalls"] > 0
