@@ -121,6 +121,7 @@ module ism_egress
   cell_count_t   commit_r;
   cell_count_t   commit_nxt;
   writer_state_t writer_r;
+  writer_state_t writer_select;
   cell_count_t   known_r;
   cell_count_t   known_nxt;
   cell_count_t   issued_r;
@@ -246,7 +247,7 @@ module ism_egress
     link_busy_nxt      = link_busy_r;
     link_page_nxt      = link_page_r;
 
-    unique case (walk_state_r)
+    case (walk_state_r)
       WALK_IDLE: begin
         // Take the grant and start from the cached head page
         if (walk_start) begin
@@ -344,6 +345,16 @@ module ism_egress
     endcase
   end
 
+  // Pick the source port's writer state, whose port count need not be a power of two
+  always_comb begin
+    writer_select = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (src_r == PORT_W'(port)) begin
+        writer_select = i_writer_state[port];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_state_r     <= WALK_IDLE;
@@ -386,7 +397,7 @@ module ism_egress
       lone_known_r     <= lone_known_nxt;
       lone_r           <= lone_nxt;
       commit_r         <= commit_nxt;
-      writer_r         <= i_writer_state[src_r];
+      writer_r         <= writer_select;
       known_r          <= known_nxt;
       issued_r         <= issued_nxt;
       returned_r       <= returned_nxt;
