@@ -68,7 +68,8 @@ module ism_alloc
   logic         [   NUM_BANKS-1:0] bank_free_counted;
   bank_count_t  [   NUM_BANKS-1:0] bank_lost;
   logic         [   NUM_BANKS-1:0] bank_lost_pending;
-  logic         [   NUM_BANKS-1:0] bank_lost_ack;
+  logic         [   NUM_BANKS-1:0] bank_lost_ack_r;
+  logic         [   NUM_BANKS-1:0] bank_lost_ack_nxt;
   logic         [   NUM_BANKS-1:0] bank_cut;
   bank_count_t                     lost_pick;
 
@@ -120,12 +121,14 @@ module ism_alloc
   end
 
   // Retire lost pages of one bank per cycle, lowest bank first
-  assign bank_lost_ack = bank_lost_pending & (~bank_lost_pending + NUM_BANKS'(1));
+  // The pick is registered to keep it off the count adders. A bank picked again after its
+  // retirement gives up whatever it holds by then, which may be nothing.
+  assign bank_lost_ack_nxt = bank_lost_pending & (~bank_lost_pending + NUM_BANKS'(1));
 
   always_comb begin
     lost_pick = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      lost_pick |= bank_lost_ack[bank] ? bank_lost[bank] : '0;
+      lost_pick |= bank_lost_ack_r[bank] ? bank_lost[bank] : '0;
     end
   end
 
@@ -157,7 +160,7 @@ module ism_alloc
         .i_list_uncorrectable(i_list_uncorrectable[bank]),
         .o_free_count        (o_bank_free_count[bank]),
         .o_lost_count        (bank_lost[bank]),
-        .i_lost_ack          (bank_lost_ack[bank]),
+        .i_lost_ack          (bank_lost_ack_r[bank]),
         .o_cut               (bank_cut[bank])
     );
   end
@@ -185,11 +188,13 @@ module ism_alloc
     if (!i_rst_n) begin
       priority_mask_r <= '0;
       stage_valid_r <= 1'b0;
+      bank_lost_ack_r <= '0;
       free_count_r <= PAGE_COUNT_W'(NUM_PAGES);
       cut_count_r <= '0;
     end else begin
       priority_mask_r <= priority_mask_nxt;
       stage_valid_r <= stage_valid_nxt;
+      bank_lost_ack_r <= bank_lost_ack_nxt;
       free_count_r <= free_count_nxt;
       cut_count_r <= cut_count_nxt;
     end

@@ -431,3 +431,27 @@ async def uncorrectable_pop(dut):
     assert cuts == bench.cut_seen, f"cut counter {cuts} for {bench.cut_seen} cuts"
     assert lost > 0, "no page was lost to the cut"
     assert left == bench.num_pages - total, f"free count {left} after the drain, lost pages still counted"
+
+
+@cocotb.test()
+async def list_refill_rate(dut):
+    """With the bump region used up, list pops refill one bank at one page every two cycles or better."""
+    bench = Bench(dut, ready_chance=1.0)
+    bench.awake = [int(b < 1) for b in range(bench.banks)]
+    await bench.reset()
+    total = awake_pages(bench)
+    await bench.drain(limit=total * 3 + 1000)
+    await bench.free_all(limit=total * 4 + 1000)
+    await bench.settle(20)
+    assert bench.pushes > 0
+
+    # Allocate from the lists alone
+    cycles = min(600, total // 2)
+    start_cycle, start_allocs, start_pops = bench.cycle, bench.allocs, bench.pops
+    while bench.cycle - start_cycle < cycles:
+        await bench.step(alloc_policy="fullest")
+    rate = (bench.allocs - start_allocs) / cycles
+    bench.report("list refill")
+    dut._log.info(f"list refill: {rate:.3f} pages per cycle, {bench.pops - start_pops} pops")
+    assert bench.pops > start_pops
+    assert rate >= 0.5, f"list refill gave {rate:.3f} pages per cycle"

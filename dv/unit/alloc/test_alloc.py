@@ -89,6 +89,10 @@ def test_small_uncorrectable_pop():
     run("small", "uncorrectable_pop", seed=31)
 
 
+def test_small_list_refill_rate():
+    run("small", "list_refill_rate", seed=47)
+
+
 def test_large_random_traffic():
     run("large", "random_traffic", seed=37, env={"ALLOC_AWAKE": "1", "ALLOC_CYCLES": "5000"})
 
