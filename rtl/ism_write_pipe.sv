@@ -388,7 +388,7 @@ module ism_write_pipe
   assign cell_enqueue = cell_cut_through || cell_sf_end;
 
   // Reserve downstream room from registered state only
-  assign cell_need_hold = cell_place && (cell_first || cell_last);
+  assign cell_need_hold = cell_place && (cell_last || (cell_first && slot.info.user.cut_through));
   assign hold_room = (hold_count_r + HOLD_COUNT_W'(end_stage_valid_r)) < HOLD_COUNT_W'(HOLD_DEPTH);
   assign cell_room = (!cell_need_hold || hold_room) && (!cell_bad || !discard_valid_r);
 

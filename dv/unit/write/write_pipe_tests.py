@@ -100,6 +100,7 @@ class Bench:
         pages = 1 << self.index_w
         self.pool = [self.rng.sample(range(pages), pages) for _ in range(self.banks)]
         self.cache = [deque() for _ in range(self.banks)]
+        self.last_levels = [0] * self.banks
 
         # Link memory model holding only writes already performed
         self.link = {}
@@ -255,6 +256,8 @@ class Bench:
 
         await Timer(1, unit="ns")
 
+        self.levels_now = [len(self.cache[bank]) for bank in range(self.banks)]
+
         # Writer state before this cycle's updates
         states = dut.o_writer_state.value.to_unsigned()
         for port in range(self.ports):
@@ -279,6 +282,8 @@ class Bench:
         # Chain write
         if int(dut.o_chain_valid.value):
             self.chain_write(chain_ready)
+
+        self.last_levels = self.levels_now
 
         if done is not None:
             page, target, port, frame = done
@@ -309,7 +314,10 @@ class Bench:
         assert (available >> bank) & 1 and (write_ready >> bank) & 1, f"{where}: bank {bank} not eligible"
         assert self.cache[bank] and self.cache[bank][0] == page & ((1 << self.index_w) - 1), \
             f"{where}: page is not the cache head"
-        # Fullest eligible bank, ties to the lowest, on the levels of a cycle ago is allowed; check eligibility only
+        # Fullest eligible bank by the cache levels of the cycle before, ties to the lowest number
+        eligible = [b for b in range(self.banks) if (available >> b) & 1 and (write_ready >> b) & 1]
+        best = max(eligible, key=lambda b: (self.last_levels[b], -b))
+        assert bank == best, f"{where}: bank {bank} chosen, expected {best}"
         self.cache[bank].popleft()
         data = dut.o_bank_write_data.value.to_unsigned()
         assert data in self.by_data, f"{where}: unknown data written"
