@@ -1,5 +1,6 @@
 # Queue unit testbench runner
 
+import os
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -64,7 +65,8 @@ def run(top, size, module, testcase, seed):
             testcase=testcase,
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-            extra_env={"QUEUE_SIZE": size, "QUEUE_SEED": str(seed)},
+            extra_env={"QUEUE_SIZE": size, "QUEUE_SEED": str(seed),
+                       **{name: value for name, value in os.environ.items() if name.startswith("QUEUE_DEBUG")}},
             build_dir=directory,
             test_dir=test_dir,
             results_xml=str(results),
@@ -86,3 +88,11 @@ def run(top, size, module, testcase, seed):
 @pytest.mark.parametrize("testcase", ["random_operations", "one_entry_back_to_back"])
 def test_frame_state(testcase):
     run("ism_queue_frame_state", "small", "frame_state_tests", testcase, seed=3)
+
+
+@pytest.mark.parametrize("size", ["small", "formal"])
+@pytest.mark.parametrize("testcase", ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion"])
+def test_queue(size, testcase):
+    if testcase == "pool_exhaustion" and size != "formal":
+        pytest.skip("the pool holds 8192 entries at the small size; exhaustion runs at the formal size")
+    run("ism_queue", size, "queue_tests", testcase, seed=5)

@@ -1,0 +1,685 @@
+# Queue unit tests against a Python model of queues, frame states and releases
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from queue_model import MAX_FRAME_LEN, Geometry, cells_of, field, join
+
+WATCHDOG_CYCLES = 40000
+LONE_LATENCY = 8
+STALL_LIMIT = 300
+DEBUG_QUEUE = int(os.environ["QUEUE_DEBUG"]) if os.environ.get("QUEUE_DEBUG") else None
+DEBUG_FROM = int(os.environ.get("QUEUE_DEBUG_FROM", "0"))
+
+
+class Frame:
+    def __init__(self, ident, **values):
+        self.ident = ident
+        self.__dict__.update(values)
+        self.copies = len(self.dests)
+        self.shared = self.copies > 1 or self.cut_through
+        self.placed = self.copies
+        self.finished = 0
+        self.granted = 0
+        self.lone = 0
+        self.end_length = None
+        self.end_aborted = 0
+        self.end_at = None
+        self.end_state = "none"
+        self.notify_cycle = None
+        self.release_due = None
+        self.released = False
+        self.releasable = self.shared
+
+    def final_length(self):
+        return self.end_length if self.cut_through else self.length
+
+    def bound_at(self, cycle, export):
+        # A grant in the notice cycle already sees the end; the export one cycle later
+        if not self.cut_through:
+            return False
+        if self.notify_cycle is None:
+            return True
+        return self.notify_cycle >= cycle if export else self.notify_cycle > cycle
+
+
+class Walker:
+    def __init__(self):
+        self.state = "idle"
+        self.frame = None
+        self.grant_cycle = 0
+        self.finish_at = 0
+        self.idle_at = 0
+        self.lone_expected = None
+        self.lone_seen = False
+
+
+class Bench:
+    def __init__(self, dut, name):
+        self.dut = dut
+        self.geo = Geometry()
+        seed = int(os.environ.get("QUEUE_SEED", "1")) * 7919 + sum(map(ord, name))
+        self.rng = random.Random(seed)
+        geo = self.geo
+        self.cycle = 0
+        self.frames = {}
+        self.next_ident = 0
+        self.queues = [[] for _ in range(geo.queues)]
+        self.history = [[] for _ in range(geo.queues)]
+        self.free_heads = list(range(geo.pages))
+        self.rng.shuffle(self.free_heads)
+        self.walkers = [Walker() for _ in range(geo.ports)]
+        self.requests = [None] * geo.ports
+        self.aimed = [False] * geo.ports
+        self.pending_frame = None
+        self.pending_end = None
+        self.expect_notify = None
+        self.ct_open = [None] * geo.ports
+        self.outstanding = 0
+        self.copy_limit = 24 if geo.variant == "formal" else 160
+        self.enqueue_rate = 0.5
+        self.enqueue_on = True
+        self.schedule_on = True
+        self.release_rate = 0.8
+        self.open = 1
+        self.hold_walkers = False
+        self.last_grant = 0
+        self.class_scheduled = self.rng.randrange(1 << geo.classes)
+        self.max_length = [9000 + 37 * port for port in range(geo.ports)]
+        self.backlog_mark = 64
+        self.stats = dict(grants=0, releases=0, lone=0, notify_grants=0, bound_grants=0, finishes_in_a_row=0,
+                          backlog=0, frames=0, drops=0, head_only=0)
+        self.last_finish_head = None
+
+    # Set-up
+
+    async def reset(self):
+        dut = self.dut
+        geo = self.geo
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_open.value = 0
+        dut.i_settings.value = geo.settings(self.class_scheduled, self.max_length, self.backlog_mark)
+        dut.i_enqueue_valid.value = 0
+        dut.i_enqueue_frame.value = 0
+        dut.i_writer_end_valid.value = 0
+        dut.i_writer_end.value = 0
+        dut.i_deq_valid.value = 0
+        dut.i_deq_class.value = 0
+        dut.i_walker_idle.value = 0
+        dut.i_finish_valid.value = 0
+        dut.i_finish_head.value = 0
+        dut.i_finish_aborted.value = 0
+        dut.i_release_ready.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def set_backlog_mark(self, mark):
+        self.backlog_mark = mark
+        self.dut.i_settings.value = self.geo.settings(self.class_scheduled, self.max_length, mark)
+
+    # Stimulus
+
+    def new_frame(self, dests=None, cut_through=None):
+        rng = self.rng
+        geo = self.geo
+        if not self.free_heads:
+            return None
+        if dests is None:
+            pick = rng.random()
+            if pick < 0.55:
+                dests = [rng.randrange(geo.ports)]
+            elif pick < 0.85:
+                dests = sorted(rng.sample(range(geo.ports), rng.randint(1, geo.ports)))
+            else:
+                dests = list(range(geo.ports))
+        src = rng.randrange(geo.ports)
+        if cut_through is None:
+            cut_through = rng.random() < 0.3
+        if cut_through:
+            free = [port for port in range(geo.ports) if self.ct_open[port] is None]
+            if not free:
+                cut_through = False
+            else:
+                src = rng.choice(free)
+        if self.outstanding + len(dests) > self.copy_limit:
+            return None
+        head = self.free_heads.pop()
+        length = 0 if cut_through else rng.choice([rng.randint(1, 200), rng.randint(1, 3000), rng.randint(9000, 9600)])
+        frame = Frame(self.next_ident, head=head, length=length, stream=rng.randrange(1 << 12),
+                      class_id=rng.randrange(geo.classes), color=rng.randrange(3), src=src, dests=dests,
+                      cut_through=cut_through, epoch=rng.randrange(2))
+        self.next_ident += 1
+        if cut_through:
+            self.ct_open[src] = frame
+            frame.end_length = rng.randint(65, 4000)
+            frame.end_aborted = int(rng.random() < 0.2)
+            if frame.end_aborted:
+                frame.end_length = rng.randint(0, frame.end_length)
+        return frame
+
+    def frame_word(self, frame):
+        return self.geo.frame.pack(head=frame.head, length=frame.length, stream=frame.stream, class_id=frame.class_id,
+                                   color=frame.color, src_port=frame.src, port_map=sum(1 << d for d in frame.dests),
+                                   cut_through=int(frame.cut_through), epoch=frame.epoch)
+
+    def plan(self):
+        rng = self.rng
+        geo = self.geo
+        dut = self.dut
+
+        # Enqueue
+        if self.pending_frame is None and self.enqueue_on and rng.random() < self.enqueue_rate:
+            self.pending_frame = self.new_frame()
+        dut.i_enqueue_valid.value = int(self.pending_frame is not None)
+        if self.pending_frame is not None:
+            dut.i_enqueue_frame.value = self.frame_word(self.pending_frame)
+
+        # Writer end, oldest first
+        if self.pending_end is None:
+            waiting = [f for f in self.frames.values() if f.end_state == "waiting" and f.end_at <= self.cycle]
+            if waiting:
+                self.pending_end = min(waiting, key=lambda f: f.end_at)
+        dut.i_writer_end_valid.value = int(self.pending_end is not None)
+        if self.pending_end is not None:
+            frame = self.pending_end
+            dut.i_writer_end.value = geo.writer_end.pack(head=frame.head, src_port=frame.src,
+                                                         length=frame.end_length, aborted=frame.end_aborted)
+
+        # Scheduler requests, held until granted
+        for port in range(geo.ports):
+            if not self.schedule_on:
+                if not self.aimed[port]:
+                    self.requests[port] = None
+                continue
+            if self.requests[port] is not None and not self.aimed[port] and rng.random() < 0.03:
+                self.requests[port] = None
+            if self.requests[port] is None and rng.random() < 0.3:
+                busy = [c for c in range(geo.classes) if self.queues[geo.queue_of(port, c)]]
+                if busy and rng.random() < 0.85:
+                    self.requests[port] = rng.choice(busy)
+                else:
+                    self.requests[port] = rng.randrange(geo.classes)
+        self.drive_requests()
+
+        # Walkers
+        for walker in self.walkers:
+            if walker.state == "busy" and self.cycle >= walker.finish_at:
+                if walker.frame.shared:
+                    if walker.lone_seen:
+                        walker.state = "finish"
+                else:
+                    self.walk_done(walker)
+            elif walker.state == "cool" and self.cycle >= walker.idle_at:
+                walker.state = "idle"
+        self.drive_walkers()
+        dut.i_release_ready.value = int(rng.random() < self.release_rate)
+        dut.i_open.value = self.open
+
+    def drive_requests(self):
+        geo = self.geo
+        self.driven = list(self.requests)
+        self.dut.i_deq_valid.value = join([int(r is not None) for r in self.requests], 1)
+        self.dut.i_deq_class.value = join([r or 0 for r in self.requests], geo.class_w)
+
+    def drive_walkers(self):
+        geo = self.geo
+        self.dut.i_walker_idle.value = join([int(w.state == "idle") for w in self.walkers], 1)
+        self.dut.i_finish_valid.value = join([int(w.state == "finish") for w in self.walkers], 1)
+        self.dut.i_finish_head.value = join([w.frame.head if w.state == "finish" else 0 for w in self.walkers],
+                                            geo.page_w)
+        self.dut.i_finish_aborted.value = join([int(w.state == "finish" and w.frame.end_aborted)
+                                                for w in self.walkers], 1)
+
+    def walk_done(self, walker):
+        walker.state = "cool"
+        walker.idle_at = self.cycle + self.rng.randint(0, 3)
+        frame = walker.frame
+        if not frame.shared:
+            self.retire(frame)
+
+    def retire(self, frame):
+        del self.frames[frame.ident]
+        self.free_heads.insert(0, frame.head)
+
+    # Checks
+
+    def sample(self):
+        dut = self.dut
+        self.check_release()
+        self.check_notify()
+        self.check_exports()
+        self.check_finishes()
+        self.check_writer_end()
+        self.check_lone()
+        self.check_grants()
+        self.check_enqueue()
+        if int(dut.o_enqueue_backlog.value):
+            self.stats["backlog"] += 1
+
+    def check_release(self):
+        dut = self.dut
+        if not (int(dut.o_release_valid.value) and int(dut.i_release_ready.value)):
+            return
+        release = self.geo.release.unpack(int(dut.o_release.value))
+        matches = [f for f in self.frames.values() if f.head == release["head"]]
+        assert matches, f"cycle {self.cycle}: release of page {release['head']} that holds no frame"
+        frame = matches[0]
+        assert frame.release_due is not None and frame.release_due < self.cycle, \
+            f"cycle {self.cycle}: frame {frame.ident} released before its last reference dropped"
+        assert not frame.released, f"cycle {self.cycle}: frame {frame.ident} released twice"
+        want = dict(head=frame.head, cells=cells_of(frame.final_length()), head_only=frame.lone)
+        assert release == want, f"cycle {self.cycle}: release {release}, want {want}"
+        frame.released = True
+        self.stats["releases"] += 1
+        self.stats["head_only"] += frame.lone
+        self.retire(frame)
+
+    def check_notify(self):
+        dut = self.dut
+        notify = int(dut.o_writer_end_notify.value)
+        if self.expect_notify is None:
+            assert not notify, f"cycle {self.cycle}: writer-end notice without an accepted end"
+            return
+        frame, due = self.expect_notify
+        assert notify and due == self.cycle, f"cycle {self.cycle}: notice missing for frame {frame.ident}"
+        notice = self.geo.writer_end.unpack(int(dut.o_writer_end_notice.value))
+        want = dict(head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted)
+        assert notice == want, f"cycle {self.cycle}: notice {notice}, want {want}"
+        frame.notify_cycle = self.cycle
+        self.expect_notify = None
+
+    def check_exports(self, exact=False):
+        dut = self.dut
+        geo = self.geo
+        nonempty = int(dut.o_q_nonempty.value)
+        lengths = int(dut.o_q_head_length.value)
+        bounds = int(dut.o_q_head_bound.value)
+        for queue in range(geo.queues):
+            flag = nonempty >> queue & 1
+            model = self.queues[queue]
+            if exact:
+                assert flag == int(bool(model)), f"cycle {self.cycle}: queue {queue} non-empty {flag}, model {len(model)}"
+            if not flag:
+                assert bounds >> queue & 1 == 0, f"cycle {self.cycle}: empty queue {queue} shows bound"
+                continue
+            assert model, f"cycle {self.cycle}: queue {queue} non-empty but the model holds nothing"
+            length = field(lengths, queue, 14)
+            bound = bounds >> queue & 1
+            if length == MAX_FRAME_LEN and not bound:
+                assert not exact, f"cycle {self.cycle}: queue {queue} head not cached after settling"
+                continue
+            frame = model[0]
+            want_bound = frame.bound_at(self.cycle, export=True)
+            assert bound == int(want_bound), f"cycle {self.cycle}: queue {queue} bound {bound}, frame {frame.ident}"
+            want = self.max_length[frame.src] if want_bound else frame.final_length()
+            assert length == want, f"cycle {self.cycle}: queue {queue} head length {length}, want {want}"
+
+    def check_finishes(self):
+        dut = self.dut
+        ready = int(dut.o_finish_ready.value)
+        assert ready & (ready - 1) == 0, f"cycle {self.cycle}: two finishes taken"
+        waiting = [w for w in self.walkers if w.state == "finish"]
+        for port, walker in enumerate(self.walkers):
+            if ready >> port & 1:
+                assert walker.state == "finish", f"cycle {self.cycle}: finish ready on idle port {port}"
+                frame = walker.frame
+                frame.finished += 1
+                if DEBUG_QUEUE is not None:
+                    self.dut._log.info("cycle %d: finish of frame %d on port %d", self.cycle, frame.ident, port)
+                if self.last_finish_head == frame.head:
+                    self.stats["finishes_in_a_row"] += 1
+                self.last_finish_head = frame.head
+                self.walk_done(walker)
+                self.check_due(frame)
+        if not ready:
+            self.last_finish_head = None
+        del waiting
+
+    def check_due(self, frame):
+        ended = not frame.cut_through or frame.end_state == "accepted"
+        if frame.shared and ended and frame.finished == frame.placed:
+            assert frame.release_due is None
+            frame.release_due = self.cycle
+
+    def check_writer_end(self):
+        dut = self.dut
+        frame = self.pending_end
+        if frame is None or not int(dut.o_writer_end_ready.value):
+            return
+        frame.end_state = "accepted"
+        self.pending_end = None
+        self.ct_open[frame.src] = None
+        self.expect_notify = (frame, self.cycle + 1)
+        self.check_due(frame)
+        # Aim requests at the notice cycle for queues headed by this frame
+        for port in frame.dests:
+            queue = self.geo.queue_of(port, frame.class_id)
+            if self.queues[queue] and self.queues[queue][0] is frame and self.walkers[port].state == "idle":
+                self.requests[port] = frame.class_id
+                self.aimed[port] = True
+
+    def check_lone(self):
+        dut = self.dut
+        valid = int(dut.o_walk_lone_valid.value)
+        lone = int(dut.o_walk_lone.value)
+        for port, walker in enumerate(self.walkers):
+            if valid >> port & 1:
+                assert walker.state == "busy" and walker.frame.shared and not walker.lone_seen, \
+                    f"cycle {self.cycle}: unexpected lone answer on port {port}"
+                got = lone >> port & 1
+                assert got == walker.lone_expected, f"cycle {self.cycle}: port {port} lone {got}, want " \
+                                                    f"{walker.lone_expected}"
+                walker.lone_seen = True
+                self.stats["lone"] += got
+            elif walker.state == "busy" and walker.frame.shared and not walker.lone_seen:
+                assert self.cycle - walker.grant_cycle <= LONE_LATENCY, \
+                    f"cycle {self.cycle}: port {port} lone answer late"
+
+    def check_grants(self):
+        dut = self.dut
+        geo = self.geo
+        ready = int(dut.o_deq_ready.value)
+        valid_walk = int(dut.o_walk_valid.value)
+        assert ready == valid_walk, f"cycle {self.cycle}: walk valid {valid_walk:b} against ready {ready:b}"
+        assert ready & (ready - 1) == 0, f"cycle {self.cycle}: more than one dequeue {ready:b}"
+        if not ready:
+            return
+        port = ready.bit_length() - 1
+        class_id = self.driven[port]
+        assert self.open, f"cycle {self.cycle}: grant while closed"
+        assert class_id is not None, f"cycle {self.cycle}: grant on port {port} without a request"
+        walker = self.walkers[port]
+        assert walker.state == "idle", f"cycle {self.cycle}: grant on busy walker {port}"
+        queue = geo.queue_of(port, class_id)
+        assert self.queues[queue], f"cycle {self.cycle}: grant of empty queue {queue}"
+        frame = self.queues[queue].pop(0)
+        self.history[queue].append((self.cycle, "grant", frame.ident, frame.head))
+        self.outstanding -= 1
+        walk = geo.walk.unpack(field(int(dut.o_walk.value), port, geo.walk.width))
+        copy = geo.copy.unpack(walk["copy"])
+        bound = frame.bound_at(self.cycle, export=False)
+        want = dict(head=frame.head, stream=frame.stream, src_port=frame.src, cut_through=int(frame.cut_through),
+                    shared=int(frame.shared))
+        got = {key: copy[key] for key in want}
+        assert got == want, f"cycle {self.cycle}: port {port} walk {got}, want {want} (frame {frame.ident}), " \
+                            f"queue {queue} then holds {[(f.ident, f.head) for f in self.queues[queue][:6]]}, " \
+                            f"history {self.history[queue][-8:]}"
+        assert walk["class_id"] == class_id and walk["scheduled"] == (self.class_scheduled >> class_id & 1)
+        assert walk["bound"] == int(bound), f"cycle {self.cycle}: port {port} bound {walk['bound']}, want {bound}"
+        if not bound:
+            assert copy["length"] == frame.final_length(), \
+                f"cycle {self.cycle}: port {port} length {copy['length']}, want {frame.final_length()}"
+        else:
+            self.stats["bound_grants"] += 1
+        if frame.notify_cycle == self.cycle:
+            self.stats["notify_grants"] += 1
+
+        # Lone when no other copy is left unfinished
+        frame.granted += 1
+        if frame.shared:
+            remaining = frame.placed - frame.finished
+            frame.lone = int(remaining == 1)
+            walker.lone_expected = frame.lone
+        walker.state = "busy"
+        walker.frame = frame
+        walker.grant_cycle = self.cycle
+        walker.lone_seen = False
+        delay = self.rng.choice([1, 2, 5, 12, 30, 60, 150])
+        walker.finish_at = 10 ** 9 if self.hold_walkers else self.cycle + delay
+        self.requests[port] = None
+        self.aimed[port] = False
+        self.stats["grants"] += 1
+        self.last_grant = self.cycle
+
+    def check_enqueue(self):
+        dut = self.dut
+        frame = self.pending_frame
+        if frame is None or not int(dut.o_enqueue_ready.value):
+            return
+        self.pending_frame = None
+        self.frames[frame.ident] = frame
+        for port in frame.dests:
+            self.queues[self.geo.queue_of(port, frame.class_id)].append(frame)
+            self.history[self.geo.queue_of(port, frame.class_id)].append((self.cycle, "push", frame.ident, frame.head))
+        self.outstanding += frame.copies
+        self.stats["frames"] += 1
+        if frame.cut_through:
+            frame.end_state = "waiting"
+            frame.end_at = self.cycle + self.rng.choice([0, 1, 3, 10, 25, 60])
+
+    # Running
+
+    async def step(self):
+        self.plan()
+        await ReadOnly()
+        if DEBUG_QUEUE is not None and DEBUG_FROM <= self.cycle:
+            self.debug(DEBUG_QUEUE)
+        self.sample()
+        self.check_progress()
+        await FallingEdge(self.dut.i_clk)
+        self.cycle += 1
+        assert self.cycle < WATCHDOG_CYCLES, "cycle watchdog expired"
+
+    def debug(self, queue):
+        dut = self.dut
+        geo = self.geo
+        count = field(int(dut.count_r.value), queue, geo.page_w + 1)
+        ready = int(dut.head_ready_r.value) >> queue & 1
+        copy = geo.copy.unpack(field(int(dut.head_copy_r.value), queue, geo.copy.width))
+        dut._log.info("cycle %d queue %d: count %d ready %d head %s place %s enq_q %s fire %s drop %s f3 %s/%s",
+                      self.cycle, queue, count, ready, copy, dut.place.value, dut.enqueue_queue.value,
+                      dut.fire.value, dut.enqueue_drop.value, dut.f3_valid_r.value, dut.f3_queue_r.value)
+        state = dut.u_frame_state
+        dut._log.info("cycle %d state: grant %s writer %s pending %s room %s finish %s/%s walkers %s",
+                      self.cycle, state.i_grant_valid.value, state.i_writer_valid.value,
+                      state.i_enqueue_pending.value, state.i_release_room.value, state.i_finish_valid.value,
+                      state.o_finish_ready.value, [w.state for w in self.walkers])
+
+    def check_progress(self):
+        # Some port could be granted: a grant must follow within a bounded time
+        geo = self.geo
+        if not self.open:
+            self.last_grant = self.cycle
+            return
+        for port in range(geo.ports):
+            request = self.driven[port]
+            if request is not None and self.walkers[port].state == "idle" and \
+                    self.queues[geo.queue_of(port, request)]:
+                assert self.cycle - self.last_grant < STALL_LIMIT, f"cycle {self.cycle}: no grant for too long"
+                return
+        self.last_grant = self.cycle
+
+    async def settle(self, cycles):
+        """Stop new work, let walkers finish and check the exports exactly."""
+        self.enqueue_on = False
+        self.schedule_on = False
+        for _ in range(cycles):
+            await self.step()
+        assert self.pending_frame is None
+        self.check_exports(exact=True)
+
+    async def gates_open(self):
+        """Every port with a waiting frame requests in the same cycle."""
+        geo = self.geo
+        ports = []
+        for port in range(geo.ports):
+            busy = [c for c in range(geo.classes) if self.queues[geo.queue_of(port, c)]]
+            if busy and self.walkers[port].state == "idle":
+                self.requests[port] = self.rng.choice(busy)
+                self.aimed[port] = True
+                ports.append(port)
+        start = self.cycle
+        granted = []
+        for _ in range(len(ports) + 3):
+            before = self.stats["grants"]
+            await self.step()
+            if self.stats["grants"] > before:
+                granted.append(self.cycle - 1)
+        assert len(granted) == len(ports), f"cycle {start}: gates opened on {ports}, grants at {granted}"
+        assert granted == list(range(start, start + len(ports))), \
+            f"cycle {start}: grants not on consecutive cycles: {granted}"
+        for port in ports:
+            self.aimed[port] = False
+        return len(ports)
+
+    async def drain(self, limit=6000):
+        self.enqueue_on = False
+        self.schedule_on = True
+        for _ in range(limit):
+            await self.step()
+            done = (self.pending_frame is None and not any(self.queues) and
+                    all(w.state == "idle" for w in self.walkers) and self.pending_end is None and
+                    self.expect_notify is None and
+                    all(not f.releasable or f.released for f in self.frames.values()))
+            if done:
+                break
+        for _ in range(10):
+            await self.step()
+        left = [f.ident for f in self.frames.values()]
+        assert not any(self.queues), f"copies never granted: {[len(q) for q in self.queues]}"
+        assert not left, f"frames never retired: {left}"
+        self.check_exports(exact=True)
+        free = int(self.dut.u_pool.o_free_count.value)
+        assert free == self.geo.pages, f"copy entries not returned: {free} of {self.geo.pages} free"
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random unicast, multicast and cut-through frames with random dequeues, settles and gate openings."""
+    bench = Bench(dut, "random_traffic")
+    await bench.reset()
+    rounds = 5 if bench.geo.variant == "formal" else 4
+    gate_ports = 0
+    for round_index in range(rounds):
+        bench.enqueue_on = True
+        bench.schedule_on = True
+        for _ in range(700):
+            await bench.step()
+        await bench.settle(90)
+        gate_ports += await bench.gates_open()
+        dut._log.info("round %d, cycle %d: %s", round_index, bench.cycle, bench.stats)
+    await bench.drain()
+    stats = bench.stats
+    dut._log.info("done at cycle %d: %s, gate grants %d", bench.cycle, stats, gate_ports)
+    assert stats["bound_grants"] > 0, "no grant of a cut-through frame before its writer ended"
+    assert stats["notify_grants"] > 0, "no grant in the cycle of a writer-end notice"
+    assert stats["releases"] > 0 and stats["lone"] > 0 and stats["head_only"] > 0
+
+
+@cocotb.test()
+async def broadcast_finish_burst(dut):
+    """Broadcast frames whose walkers all finish in the same cycle."""
+    bench = Bench(dut, "broadcast_finish_burst")
+    geo = bench.geo
+    await bench.reset()
+    bench.schedule_on = False
+    for round_index in range(6):
+        frame = bench.new_frame(dests=list(range(geo.ports)), cut_through=round_index % 2 == 1)
+        bench.pending_frame = frame
+        bench.enqueue_on = False
+        while bench.pending_frame is not None:
+            await bench.step()
+        frame.end_at = 10 ** 9
+        for _ in range(geo.ports + 10):
+            await bench.step()
+        bench.hold_walkers = True
+        await bench.gates_open()
+        if frame.cut_through:
+            frame.end_at = bench.cycle
+        for _ in range(LONE_LATENCY + 4):
+            await bench.step()
+        assert not frame.cut_through or frame.end_state == "accepted"
+        # Release every walker at once
+        bench.hold_walkers = False
+        for walker in bench.walkers:
+            walker.finish_at = bench.cycle
+        before = bench.stats["finishes_in_a_row"]
+        for _ in range(geo.ports + 8):
+            await bench.step()
+        in_a_row = bench.stats["finishes_in_a_row"] - before
+        assert in_a_row == geo.ports - 1, f"round {round_index}: {in_a_row + 1} finishes on consecutive cycles"
+        for _ in range(70):
+            await bench.step()
+        assert frame.released, f"round {round_index}: frame not released"
+    await bench.drain()
+    dut._log.info("done at cycle %d: %s", bench.cycle, bench.stats)
+
+
+@cocotb.test()
+async def backlog_flag(dut):
+    """The backlog flag rises above the mark and falls when the FIFO drains."""
+    bench = Bench(dut, "backlog_flag")
+    geo = bench.geo
+    await bench.reset()
+    mark = 3 if geo.variant == "formal" else 20
+    bench.set_backlog_mark(mark)
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    seen = False
+    for _ in range(12):
+        bench.pending_frame = bench.new_frame(dests=list(range(geo.ports)), cut_through=False)
+        while bench.pending_frame is not None:
+            await bench.step()
+            seen |= bool(int(dut.o_enqueue_backlog.value))
+    for _ in range(geo.ports * 12 + 10):
+        await bench.step()
+        seen |= bool(int(dut.o_enqueue_backlog.value))
+    assert seen, "backlog flag never rose"
+    assert not int(dut.o_enqueue_backlog.value), "backlog flag still up after the FIFO drained"
+    await bench.drain()
+
+
+@cocotb.test()
+async def pool_exhaustion(dut):
+    """More copies than pool entries: the excess is dropped, counted and released."""
+    bench = Bench(dut, "pool_exhaustion")
+    geo = bench.geo
+    if geo.variant != "formal":
+        dut._log.info("the pool cannot be exhausted at the %s size within this test", geo.variant)
+        return
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    bench.copy_limit = 10 ** 6
+    placed = 0
+    drops = 0
+    for round_index in range(2):
+        bench.schedule_on = False
+        for _ in range(40):
+            frame = bench.new_frame(cut_through=False)
+            if frame is None:
+                break
+            bench.pending_frame = frame
+            while bench.pending_frame is not None:
+                await bench.step()
+            # Copies past the pool size are dropped in expansion order
+            kept = 0
+            for port in frame.dests:
+                queue = geo.queue_of(port, frame.class_id)
+                if placed < geo.pages:
+                    placed += 1
+                    kept += 1
+                else:
+                    bench.queues[queue].remove(frame)
+                    bench.outstanding -= 1
+                    drops += 1
+            frame.placed = kept
+            if kept == 0:
+                frame.release_due = bench.cycle
+                frame.releasable = True
+        for _ in range(80):
+            await bench.step()
+        count = int(dut.drop_count_r.value)
+        assert count == drops, f"round {round_index}: drop count {count}, want {drops}"
+        dut._log.info("round %d: %d copies placed, %d dropped", round_index, placed, drops)
+        await bench.drain()
+        placed = 0
+    bench.stats["drops"] = drops
+    dut._log.info("done at cycle %d: %s", bench.cycle, bench.stats)
