@@ -1,6 +1,7 @@
 # Allocator unit testbench runner
 
 import os
+import sys
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -8,6 +9,7 @@ import pytest
 import cocotb_tools.runner as cocotb_runner
 
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "alloc"
 SOURCES = [HERE / "package_waivers.vlt"] + [
