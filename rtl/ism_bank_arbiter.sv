@@ -96,15 +96,15 @@ module ism_bank_arbiter
 
   // Pick reads round robin within the winning priority
   function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
-    logic [NUM_PORTS-1:0] grant;
+    logic [NUM_PORTS-1:0] first;
     logic                 found;
-    grant = '0;
+    first = '0;
     found = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      grant[port] = requests[port] && !found;
+      first[port] = requests[port] && !found;
       found |= requests[port];
     end
-    return grant;
+    return first;
   endfunction
 
   logic [NUM_PORTS-1:0] rr_mask_r;

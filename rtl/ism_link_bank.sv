@@ -142,15 +142,15 @@ module ism_link_bank
 
   // Pick walkers round robin
   function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
-    logic [NUM_PORTS-1:0] grant;
+    logic [NUM_PORTS-1:0] first;
     logic                 found;
-    grant = '0;
+    first = '0;
     found = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      grant[port] = requests[port] && !found;
+      first[port] = requests[port] && !found;
       found |= requests[port];
     end
-    return grant;
+    return first;
   endfunction
 
   logic [NUM_PORTS-1:0] rr_mask_r;
@@ -247,7 +247,7 @@ module ism_link_bank
     memory_write  = 1'b0;
     memory_index  = walk_index;
     memory_wdata  = queue_code_r[queue_head_r];
-    unique case (grant)
+    case (grant)
       GRANT_CHAIN: begin
         memory_write = 1'b1;
         memory_index = queue_index_r[queue_head_r];
@@ -296,7 +296,7 @@ module ism_link_bank
 
   always_comb begin
     access_kind_nxt = LINK_WALK_READ;
-    unique case (grant)
+    case (grant)
       GRANT_CHAIN:   access_kind_nxt = LINK_CHAIN_WRITE;
       GRANT_RECLAIM: access_kind_nxt = LINK_RECLAIM_READ;
       GRANT_LIST: begin
