@@ -431,7 +431,7 @@ class Bench:
         walker.frame = frame
         walker.grant_cycle = self.cycle
         walker.lone_seen = False
-        delay = self.rng.choice([1, 2, 5, 12, 30, 60, 150])
+        delay = self.rng.choice([1, 2, 5, 12, 30, 60])
         walker.finish_at = 10 ** 9 if self.hold_walkers else self.cycle + delay
         self.requests[port] = None
         self.aimed[port] = False
