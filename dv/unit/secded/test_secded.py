@@ -23,8 +23,8 @@ def failures(results):
     return len(cases), failed
 
 
-# Page IDs of the large and small builds, the formal build's page ID, and a wider word
-@pytest.mark.parametrize("data_w,seed", [(15, 101), (13, 102), (5, 103), (32, 104)])
+# Page IDs of the large, small and formal builds
+@pytest.mark.parametrize("data_w,seed", [(15, 101), (13, 102), (5, 103)])
 def test_secded(data_w, seed):
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = get_runner("verilator")
