@@ -52,7 +52,7 @@ model:
 	$(MAKE) -C model
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --ci
+	$(PYTHON) dv/mutants/run.py --ci --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)
