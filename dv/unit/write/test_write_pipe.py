@@ -13,13 +13,15 @@ SOURCES = sorted(path.name for path in (Path(__file__).resolve().parents[3] / "r
 
 
 @pytest.mark.parametrize(
-    "testcase, seed",
+    "variant, testcase, seed",
     [
-        ("store_and_forward", 19),
-        ("mixed_traffic", 23),
-        ("speed_check", 29),
-        ("bank_stalls", 31),
+        ("small", "store_and_forward", 19),
+        ("small", "mixed_traffic", 23),
+        ("small", "speed_check", 29),
+        ("small", "bank_stalls", 31),
+        ("small", "page_reuse", 37),
+        ("formal", "page_reuse", 41),
     ],
 )
-def test_write_pipe(testcase, seed):
-    run("ism_write_pipe", SOURCES, "small", "write_pipe_tests", testcase, seed, "WRITE_SEED")
+def test_write_pipe(variant, testcase, seed):
+    run("ism_write_pipe", SOURCES, variant, "write_pipe_tests", testcase, seed, "WRITE_SEED")

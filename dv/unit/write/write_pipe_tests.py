@@ -338,10 +338,15 @@ class Bench:
         assert int(dut.o_bank_write_valid.value), f"{where}: chain write without a data write"
         frames = [f for f in self.port_frames[tag] if f.pages and f.pages[-1] == target]
         assert frames, f"{where}: chain write to a page not just placed for port {tag}"
-        frame = frames[0]
+        frame = frames[-1]
         assert len(frame.pages) >= 2 and frame.pages[-2] == page, f"{where}: chain write from the wrong page"
         self.link_queues[bank].append((page, target, tag, frame))
         self.counts["chains"] += 1
+
+    def release(self, frame):
+        """Return a finished frame's pages to their banks."""
+        for page in frame.pages:
+            self.pool[page >> self.index_w].insert(0, page & ((1 << self.index_w) - 1))
 
     def walk_ok(self, frame, cells):
         """The link memory leads from the head through the first cells pages."""
@@ -405,6 +410,7 @@ class Bench:
             assert self.walk_ok(frame, len(frame.pages)), \
                 f"{where}: frame {frame.number} enqueued before its chain writes were done"
             frame.outcome = "enqueued"
+            self.release(frame)
         self.counts["enqueues"] += 1
 
     def writer_end(self, word):
@@ -422,6 +428,7 @@ class Bench:
         assert self.walk_ok(frame, len(frame.pages)), f"{where}: writer end before chain writes were done"
         self.writer[got["src_port"]] = None
         frame.outcome = "cut_through_ended"
+        self.release(frame)
         self.counts["ends"] += 1
 
     def discard(self, word):
@@ -434,6 +441,7 @@ class Bench:
             f"{where}: discard of frame {frame.number} differs"
         assert not got["head_only"]
         frame.outcome = "discarded"
+        self.release(frame)
         self.counts["discards"] += 1
 
     async def run_until_done(self, settle=200):
@@ -503,3 +511,15 @@ async def bank_stalls(dut):
         bench.add_frame(number % bench.ports, bench.rng.randint(1, 400))
     await bench.run_until_done()
     assert bench.counts["stalls"] > 0
+
+
+@cocotb.test()
+async def page_reuse(dut):
+    """Short frames that keep reusing a small page pool."""
+    bench = Bench(dut, seed_of(5), chances={"refill": 0.7})
+    await bench.reset()
+    for number in range(150 * bench.ports):
+        port = bench.rng.randrange(bench.ports)
+        bad_at = bench.rng.randint(1, 4) if bench.rng.random() < 0.1 else None
+        bench.add_frame(port, bench.rng.randint(1, 4 * CELL_BYTES), bad_at=bad_at)
+    await bench.run_until_done()
