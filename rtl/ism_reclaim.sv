@@ -327,7 +327,7 @@ module ism_reclaim
   ))
   else $error("%m: free request dropped or changed before it was taken");
 
-  a_link_stable_count :
+  a_flight_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) flight_count_r == FLIGHT_W'($countones(
       flight_valid_r
   )))
