@@ -14,6 +14,9 @@ KNOWN_LINES = [
     re.compile(r"^Note: \[BASE-00[89]\] "),
 ]
 
+# Warnings outside the rules asked for are reported but do not fail; rule findings (LINT) always fail
+WARNING = re.compile(r"^(?:Warning: \[(?P<code>[A-Z]+-\d+)\] .*|Note: \[(?P<more>[A-Z]+-\d+)\] \d+ more like these)$")
+
 
 def main() -> int:
     parser = argparse.ArgumentParser()
@@ -43,8 +46,13 @@ def main() -> int:
     log.write_text(result.stdout)
 
     problems = []
+    warnings = []
     for line in result.stdout.splitlines():
         if not line.strip() or any(pattern.match(line) for pattern in KNOWN_LINES):
+            continue
+        warning = WARNING.match(line)
+        if warning and not (warning.group("code") or warning.group("more")).startswith("LINT"):
+            warnings.append(line)
             continue
         problems.append(f"log: {line}")
 
@@ -75,14 +83,21 @@ def main() -> int:
     elif registers == 0:
         problems.append("no registers elaborated")
 
+    for warning in warnings:
+        print(f"elab: warning {warning}")
     for problem in problems:
         print(f"elab: FAIL {problem}")
     if problems:
         print(f"elab: {args.top} from {args.filelist} failed, log {log}")
         return 1
     print(f"elab: {args.top} from {args.filelist} passed with {registers} register words, no latch, "
-          "loop, undriven or multiply driven net")
+          f"loop, undriven or multiply driven net, {_warning_count(warnings)} other warnings (listed above)")
     return 0
+
+
+def _warning_count(warnings: list[str]) -> int:
+    more = [int(m.group(1)) for line in warnings if (m := re.search(r"\] (\d+) more like these$", line))]
+    return len(warnings) - len(more) + sum(more)
 
 
 def _read(path: Path):
