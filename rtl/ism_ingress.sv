@@ -224,7 +224,7 @@ module ism_ingress
 
   a_fifo_pointers :
   assert property (@(posedge i_clk) disable iff (check_off)
-    fifo_ptr_t'(write_ptr_r - read_ptr_r) == count_r[FIFO_PTR_W-1:0])
+    (write_ptr_r - read_ptr_r) == count_r[FIFO_PTR_W-1:0])
   else $error("%m: cell FIFO pointers disagree with the count");
 
   a_cell_stable :
