@@ -162,9 +162,11 @@ module ism_egress
   // ---------------------------------------------------------------------------
 
   assign walk_start = i_walk_valid && (walk_state_r == WALK_IDLE);
-  assign grant_notice = i_writer_end_notify && (i_writer_end_notice.head == i_walk.copy.head);
-  assign start_length = (i_walk.bound && grant_notice) ? i_writer_end_notice.length
-                                                       : i_walk.copy.length;
+  // A writer end in the grant cycle gives the final length and abort flag,
+  // whether or not the queue has already cleared the bound flag for it.
+  assign grant_notice = i_writer_end_notify && i_walk.copy.cut_through
+                      && (i_writer_end_notice.head == i_walk.copy.head);
+  assign start_length = grant_notice ? i_writer_end_notice.length : i_walk.copy.length;
 
   assign notice_match = i_writer_end_notify && (i_writer_end_notice.head == head_r);
   assign writer_match = writer_r.active && (writer_r.head == head_r);
@@ -262,7 +264,7 @@ module ism_egress
           bound_nxt          = i_walk.bound;
           end_known_nxt      = !i_walk.bound || grant_notice;
           length_m1_nxt      = start_length - LEN_W'(1);
-          writer_aborted_nxt = i_walk.bound && grant_notice && i_writer_end_notice.aborted;
+          writer_aborted_nxt = grant_notice && i_writer_end_notice.aborted;
           error_nxt          = 1'b0;
           lone_known_nxt     = !i_walk.copy.shared || i_lone_valid;
           lone_nxt           = !i_walk.copy.shared || i_lone;
@@ -696,35 +698,46 @@ module ism_egress
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Check only after the first reset, as simulation starts from random state
+  logic checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
 
   a_grant_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_valid |-> o_idle)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_walk_valid |-> o_idle)
   else $error("%m: grant while the walker is busy");
 
   a_grant_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     i_walk_valid && !i_walk.bound |-> i_walk.copy.length != '0)
   else $error("%m: grant of a frame without bytes");
 
   a_bound_is_cut_through :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     i_walk_valid && i_walk.bound |-> i_walk.copy.cut_through && i_walk.copy.shared)
   else $error("%m: bound frame that is not a shared cut-through frame");
 
   a_lone_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     i_lone_valid |-> (i_walk_valid && i_walk.copy.shared)
                      || ((walk_state_r == WALK_RUN) && shared_r && !lone_known_r))
   else $error("%m: lone answer without a shared walk waiting for it");
 
   a_notice_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
     |-> i_writer_end_notice.src_port == src_r)
   else $error("%m: writer end notice from another port");
 
   a_notice_covers_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
     |-> i_writer_end_notice.length != '0
         && last_cell_of(
@@ -734,44 +747,44 @@ module ism_egress
 
   // Cut-through read rules
   a_data_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_read_valid && bound_r && !end_known_r && (issued_r != '0) |-> issued_r < commit_r)
   else $error("%m: data read of a cell the writer has not committed");
 
   a_link_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_link_valid && bound_r && !end_known_r |-> known_r < commit_r)
   else $error("%m: link read of a cell whose successor is not committed");
 
   a_link_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_link_valid && end_known_r |-> known_r <= last_cell)
   else $error("%m: link read past the last cell");
 
   // Request stability
   a_read_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_read_valid && !i_read_ready |=> o_read_valid && $stable(
       o_read_page
   ))
   else $error("%m: data read dropped or changed before acceptance");
 
   a_link_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_link_valid && !i_link_ready |=> o_link_valid && $stable(
       o_link_page
   ))
   else $error("%m: link read dropped or changed before acceptance");
 
   a_free_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_free_valid && !i_free_ready |=> o_free_valid && $stable(
       o_free_page
   ))
   else $error("%m: free dropped or changed before acceptance");
 
   a_finish_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_finish_valid && !i_finish_ready |=> o_finish_valid && $stable(
       {o_finish_head, o_finish_aborted}
   ))
@@ -779,33 +792,33 @@ module ism_egress
 
   // Responses
   a_one_link_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_rvalid |-> link_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_link_rvalid |-> link_busy_r)
   else $error("%m: link response without a request");
 
   a_read_return_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     i_read_rvalid |-> (walk_state_r == WALK_RUN) && (returned_r < issued_r))
   else $error("%m: data response without a request");
 
   // Frees
   a_free_shared_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_free_valid |-> !shared_r || (walk_state_r == WALK_RUN))
   else $error("%m: head page of a shared frame sent to the free port");
 
   a_free_not_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_free_valid && (walk_state_r == WALK_RUN) |-> o_free_page != head_r)
   else $error("%m: head page freed before the rest of the frame");
 
   a_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     free_accept && (walk_state_r == WALK_RUN)
     |-> freed_r != '0 && freed_r < returned_r && freed_r < known_r)
   else $error("%m: free of a page that was freed or not read");
 
   a_free_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     free_accept && (walk_state_r == WALK_RUN) |=> freed_r == $past(
       freed_r
   ) + cell_count_t'(1))
@@ -813,31 +826,31 @@ module ism_egress
 
   // Cell buffer
   a_buffer_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     cell_count_r <= reserved_r && reserved_r <= BUFFER_COUNT_W'(BUFFER_DEPTH))
   else $error("%m: cell buffer overflow");
 
   a_buffer_return_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     i_read_rvalid |-> cell_count_r < reserved_r || pop)
   else $error("%m: data return without a reserved entry");
 
   a_pop_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) pop |-> head_valid)
   else $error("%m: pop of an empty cell buffer");
 
   a_ring_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     (walk_state_r == WALK_RUN) |-> (known_r - retire) <= cell_count_t'(RING_DEPTH))
   else $error("%m: page ring overrun");
 
   a_frames_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= FRAMES_W'(2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) frames_r <= FRAMES_W'(2))
   else $error("%m: more than two frames in the stream");
 
   // Egress stream
   a_tx_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid && $stable(
       {o_tx_tdata, o_tx_tkeep, o_tx_tlast, o_tx_tuser}
   ))
@@ -848,12 +861,12 @@ module ism_egress
   assign keep_gaps = o_tx_tkeep & (o_tx_tkeep + KEEP_W'(1));
 
   a_tx_keep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_tx_tvalid |-> (o_tx_tlast ? (o_tx_tkeep[0] && (keep_gaps == '0)) : (o_tx_tkeep == '1)))
   else $error("%m: tkeep not contiguous from byte 0");
 
   a_tx_abort_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
     o_tx_tvalid && o_tx_tuser.abort |-> o_tx_tlast)
   else $error("%m: abort on a beat other than the last");
 

@@ -80,6 +80,7 @@ class Frame:
         self.error_cell = None
         self.abort_at = None
         self.end_before_grant = False
+        self.grant_at_notice = False
 
         # Walk progress
         self.grant_cycle = None
@@ -138,6 +139,9 @@ class Writer:
                 # End one cycle after the last commit, or at once for an abort
                 self.state = "ended"
                 self.notice_cycle = env.cycle + 1 + env.rng.randrange(8)
+                if frame.grant_at_notice and frame.grant_cycle is None:
+                    # Hold the notice until the grant takes it in the same cycle
+                    self.notice_cycle = env.max_cycles * 2
                 self.drop_cycle = env.cycle + env.rng.randrange(11)
                 if env.rng.random() < 0.5:
                     self.other_head = env.random_foreign_page()
@@ -227,6 +231,12 @@ class Env:
         writer = self.writer
         if writer is None or writer.frame is not frame or writer.committed < 1:
             return False
+        if frame.grant_at_notice:
+            # Move the notice onto the grant cycle
+            if writer.state == "ended" and writer.notice_cycle > self.cycle:
+                writer.notice_cycle = self.cycle + 1
+                return True
+            return False
         if frame.end_before_grant:
             return writer.notice_cycle is not None and writer.notice_cycle <= self.cycle
         return True
@@ -308,8 +318,8 @@ class Env:
         writer = self.writer
         frame.bound = bool(frame.cut_through and writer is not None and writer.frame is frame
                            and not (writer.notice_cycle is not None and writer.notice_cycle <= self.cycle))
-        if frame.abort_at is not None and not frame.bound:
-            self.fail(f"frame {frame.number}: aborted frame granted unbound")
+        if frame.abort_at is not None and not frame.bound and writer.notice_cycle != self.cycle:
+            self.fail(f"frame {frame.number}: aborted frame granted after its writer end")
         self.walk_frame = frame
         self.tx_queue.append(frame)
         self.live_heads.add(frame.head)
@@ -363,6 +373,24 @@ class Env:
                 self.gap_left = self.rng.randrange(self.grant_gap + 1)
         if self.walk_frame is not None and idle and self.walk_frame.grant_cycle < self.cycle:
             self.fail("walker idle during a walk")
+
+    def describe(self):
+        parts = []
+        frame = self.walk_frame
+        if frame is not None:
+            parts.append(f"walking frame {frame.number} ({frame.cells} cells, sent {frame.sent_cells}, "
+                         f"bound {frame.bound}, shared {frame.shared}, lone {frame.lone}, reads {frame.next_data}, "
+                         f"links {frame.next_link}, frees {frame.next_free - 1})")
+        if self.tx_queue:
+            frame = self.tx_queue[0]
+            parts.append(f"sending frame {frame.number} after {len(frame.beats)} beats")
+        if self.writer is not None:
+            writer = self.writer
+            parts.append(f"writer of frame {writer.frame.number} {writer.state}, {writer.committed} committed, "
+                         f"notice at {writer.notice_cycle}")
+        if self.grant_queue:
+            parts.append(f"next grant frame {self.grant_queue[0].number}")
+        return "; ".join(parts) or "nothing in flight"
 
     def committed_now(self, frame):
         if not frame.cut_through or self.writer is None or self.writer.frame is not frame:
@@ -558,7 +586,7 @@ class Env:
                 self.fail(f"watchdog: {sum(f.tx_done for f in self.frames)} of {len(self.frames)} frames "
                           f"after {self.max_cycles} cycles")
             if self.cycle - self.last_progress > 3000:
-                self.fail("watchdog: no handshake for 3000 cycles")
+                self.fail("watchdog: no handshake for 3000 cycles; " + self.describe())
 
         # Settle and check that nothing more comes out
         for _ in range(20):
@@ -635,7 +663,7 @@ async def start(dut, seed_text, frames, **options):
     for name, width in widths.items():
         if len(getattr(dut, name)) != width:
             raise CheckError(f"{name} is {len(getattr(dut, name))} bits, the test expects {width}")
-    rng = random.Random(seed_text)
+    rng = random.Random(f"{seed_text}-{cocotb.RANDOM_SEED}")
     env = Env(dut, rng, frames(FrameMaker(rng)) if callable(frames) else frames, **options)
     seed_memories(env)
     cocotb.start_soon(Clock(dut.i_clk, 2352, unit="ps").start())
@@ -684,8 +712,12 @@ async def cut_through(dut):
             pick = rng.random()
             if pick < 0.25:
                 options.update(abort_at=rng.randint(1, cells_of(length) - 1))
-            elif pick < 0.4:
+            elif pick < 0.35:
                 options.update(end_before_grant=True)
+            elif pick < 0.45:
+                options.update(end_before_grant=True, grant_at_notice=True)
+                if rng.random() < 0.5:
+                    options.update(abort_at=rng.randint(1, cells_of(length) - 1))
             result.append(maker.make(length, **options))
             if number % 4 == 3:
                 result.append(maker.make(maker.random_length(max_cells=8), **random_sharing(maker, {})))
