@@ -178,9 +178,28 @@ module ism_bank
 
   assign o_access = access_r;
 
+  // Check only after the first reset, as simulation starts from random state
+  logic checks_on;
+
+`ifndef SYNTHESIS
+  logic checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  assign checks_on = checks_on_r;
+`else
+  assign checks_on = 1'b1;
+`endif
+
   // Writes only go to ready banks
   a_write_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_write_valid |-> o_write_ready[page_bank(
       i_write_page
   )])
@@ -188,7 +207,7 @@ module ism_bank
 
   // A write issued to a ready bank is performed in that cycle
   a_write_performed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid && o_write_ready[page_bank(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_write_valid && o_write_ready[page_bank(
       i_write_page
   )] |-> memory_enable[page_bank(
       i_write_page
@@ -204,20 +223,20 @@ module ism_bank
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
     // One access per bank per cycle
     a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
         {memory_write[bank] && write_hit[bank], read_grant[bank]}
     ))
     else $error("%m: more than one access to bank %0d", bank);
 
     // No access to a sleeping or shut-down macro
     a_no_access_asleep :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       memory_enable[bank] |-> !light_sleep[bank] && !i_shutdown[bank])
     else $error("%m: access to sleeping or shut-down bank %0d", bank);
 
     // Writes never wait behind a first or scheduled read
     a_write_ready_cone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_write_ready[bank] |-> (first_request[bank] == '0) && (scheduled_request[bank] == '0))
     else $error("%m: bank %0d write ready with a priority read waiting", bank);
   end
@@ -225,19 +244,21 @@ module ism_bank
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
     // Read data returns exactly BANK_READ_LATENCY cycles after acceptance
     a_read_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_read_valid[port] && o_read_ready[port] |-> ##BANK_READ_LATENCY o_read_rvalid[port])
     else $error("%m: read data of port %0d late or missing", port);
 
     a_read_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_read_rvalid[port] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_read_rvalid[port] |-> $past(
         i_read_valid[port] && o_read_ready[port], BANK_READ_LATENCY
     ))
     else $error("%m: read data of port %0d without a request", port);
 
     // A read is granted by one bank only
     a_one_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_bank[port]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
+        port_bank[port]
+    ))
     else $error("%m: read of port %0d granted by several banks", port);
   end
 

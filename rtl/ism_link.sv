@@ -450,22 +450,41 @@ module ism_link
     $error("CHAIN_ORDER_DEPTH must be a power of two");
   end
 
+  // Check only after the first reset, as simulation starts from random state
+  logic checks_on;
+
+`ifndef SYNTHESIS
+  logic checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  assign checks_on = checks_on_r;
+`else
+  assign checks_on = 1'b1;
+`endif
+
   // Chain writes arrive only when ready
   a_chain_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_chain_valid |-> o_chain_ready[chain_bank])
   else $error("%m: chain write to bank %0d without ready", chain_bank);
 
   // Order FIFO never overflows or underflows
   a_order_bounds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     order_count_r <= ORDER_COUNT_W'(CHAIN_ORDER_DEPTH))
   else $error("%m: chain order FIFO count out of range");
 
   // Written count never exceeds queued count
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
     a_written_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       written_r[bank] <= outstanding_r[bank] &&
           outstanding_r[bank] <= BANK_PENDING_W'(CHAIN_QUEUE_DEPTH))
     else $error("%m: chain write counts of bank %0d out of range", bank);
@@ -474,7 +493,7 @@ module ism_link
   // Every read response has exactly one destination
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_response_checks
     a_response_destination :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) response_valid[bank] == $onehot(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) response_valid[bank] == $onehot(
         {response_walk[bank], response_list[bank], response_reclaim[bank]}
     ))
     else $error("%m: read response of bank %0d has no single destination", bank);
@@ -482,43 +501,43 @@ module ism_link
 
   // Reclaim is granted by one bank at most
   a_reclaim_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reclaim_grant))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(reclaim_grant))
   else $error("%m: reclaim granted in more than one bank");
 
   // Responses come exactly LINK_READ_LATENCY cycles after the grant
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_walk_checks
     a_walk_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_walk_valid[port] && o_walk_ready[port] |-> ##LINK_READ_LATENCY o_walk_rvalid[port])
     else $error("%m: walker %0d response missing", port);
 
     a_walk_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_rvalid[port] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_walk_rvalid[port] |-> $past(
         i_walk_valid[port] && o_walk_ready[port], LINK_READ_LATENCY
     ))
     else $error("%m: walker %0d response without a request", port);
   end
 
   a_reclaim_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_reclaim_valid && o_reclaim_ready |-> ##LINK_READ_LATENCY o_reclaim_rvalid)
   else $error("%m: reclaim response missing");
 
   a_reclaim_no_spurious :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reclaim_rvalid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_reclaim_rvalid |-> $past(
       i_reclaim_valid && o_reclaim_ready, LINK_READ_LATENCY
   ))
   else $error("%m: reclaim response without a request");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list_checks
     a_list_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_list_valid[bank] && !i_list_write[bank] && o_list_ready[bank] |->
           ##LINK_READ_LATENCY o_list_rvalid[bank])
     else $error("%m: list read response of bank %0d missing", bank);
 
     a_list_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_list_rvalid[bank] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_list_rvalid[bank] |-> $past(
         i_list_valid[bank] && !i_list_write[bank] && o_list_ready[bank], LINK_READ_LATENCY
     ))
     else $error("%m: list read response of bank %0d without a request", bank);
