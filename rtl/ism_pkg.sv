@@ -240,10 +240,10 @@ package ism_pkg;
   // Port speed codes
   typedef enum logic [2:0] {
     SPEED_100M = 3'd0,
-    SPEED_1G = 3'd1,
-    SPEED_2G5 = 3'd2,
-    SPEED_5G = 3'd3,
-    SPEED_10G = 3'd4
+    SPEED_1G   = 3'd1,
+    SPEED_2G5  = 3'd2,
+    SPEED_5G   = 3'd3,
+    SPEED_10G  = 3'd4
   } speed_e;
 
   // Active settings seen by the datapath
@@ -273,6 +273,8 @@ package ism_pkg;
   endfunction
 
   // Address helpers
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each helper reads one field of the page ID and leaves the other bits unused
   function automatic bank_t page_bank(page_t page);
     return page[PAGE_W-1:INDEX_W];
   endfunction
@@ -280,6 +282,7 @@ package ism_pkg;
   function automatic index_t page_index(page_t page);
     return page[INDEX_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic queue_t queue_of(port_t port, class_t class_id);
     return QUEUE_W'(port) * QUEUE_W'(NUM_CLASSES) + QUEUE_W'(class_id);

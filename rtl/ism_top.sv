@@ -3,48 +3,51 @@
 module ism_top
   import ism_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_pclk,
-  input logic i_presetn,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_pclk,
+    input logic i_presetn,
 
-  // Ingress streams
-  input  logic [NUM_PORTS-1:0]                i_rx_tvalid,
-  output logic [NUM_PORTS-1:0]                o_rx_tready,
-  input  logic [NUM_PORTS-1:0][   BEAT_W-1:0] i_rx_tdata,
-  input  logic [NUM_PORTS-1:0][   KEEP_W-1:0] i_rx_tkeep,
-  input  logic [NUM_PORTS-1:0]                i_rx_tlast,
-  input  logic [NUM_PORTS-1:0][RX_USER_W-1:0] i_rx_tuser,
+    // Ingress streams
+    input  logic [NUM_PORTS-1:0]                i_rx_tvalid,
+    output logic [NUM_PORTS-1:0]                o_rx_tready,
+    input  logic [NUM_PORTS-1:0][   BEAT_W-1:0] i_rx_tdata,
+    input  logic [NUM_PORTS-1:0][   KEEP_W-1:0] i_rx_tkeep,
+    input  logic [NUM_PORTS-1:0]                i_rx_tlast,
+    input  logic [NUM_PORTS-1:0][RX_USER_W-1:0] i_rx_tuser,
 
-  // Egress streams
-  output logic [NUM_PORTS-1:0]                o_tx_tvalid,
-  input  logic [NUM_PORTS-1:0]                i_tx_tready,
-  output logic [NUM_PORTS-1:0][   BEAT_W-1:0] o_tx_tdata,
-  output logic [NUM_PORTS-1:0][   KEEP_W-1:0] o_tx_tkeep,
-  output logic [NUM_PORTS-1:0]                o_tx_tlast,
-  output logic [NUM_PORTS-1:0][TX_USER_W-1:0] o_tx_tuser,
+    // Egress streams
+    output logic [NUM_PORTS-1:0]                o_tx_tvalid,
+    input  logic [NUM_PORTS-1:0]                i_tx_tready,
+    output logic [NUM_PORTS-1:0][   BEAT_W-1:0] o_tx_tdata,
+    output logic [NUM_PORTS-1:0][   KEEP_W-1:0] o_tx_tkeep,
+    output logic [NUM_PORTS-1:0]                o_tx_tlast,
+    output logic [NUM_PORTS-1:0][TX_USER_W-1:0] o_tx_tuser,
 
-  // Scheduler
-  input  logic [ NUM_PORTS-1:0]             i_deq_valid,
-  input  logic [ NUM_PORTS-1:0][CLASS_W-1:0] i_deq_class,
-  output logic [ NUM_PORTS-1:0]             o_deq_ready,
-  output logic [NUM_QUEUES-1:0]             o_q_nonempty,
-  output logic [NUM_QUEUES-1:0][  LEN_W-1:0] o_q_head_length,
-  output logic [NUM_QUEUES-1:0]             o_q_head_bound,
+    // Scheduler
+    input  logic [ NUM_PORTS-1:0]              i_deq_valid,
+    input  logic [ NUM_PORTS-1:0][CLASS_W-1:0] i_deq_class,
+    output logic [ NUM_PORTS-1:0]              o_deq_ready,
+    output logic [NUM_QUEUES-1:0]              o_q_nonempty,
+    output logic [NUM_QUEUES-1:0][  LEN_W-1:0] o_q_head_length,
+    output logic [NUM_QUEUES-1:0]              o_q_head_bound,
 
-  // Registers
-  input  logic                  i_psel,
-  input  logic                  i_penable,
-  input  logic                  i_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_paddr,
-  input  logic [APB_DATA_W-1:0] i_pwdata,
-  input  logic [           3:0] i_pstrb,
-  input  logic [           2:0] i_pprot,
-  output logic [APB_DATA_W-1:0] o_prdata,
-  output logic                  o_pready,
-  output logic                  o_pslverr,
+    // Registers
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Address, data and protection are not decoded until the register file is in place
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
 
-  output logic o_irq
+    output logic o_irq
 );
 
   // Reset synchronizers
@@ -52,21 +55,21 @@ module ism_top
   logic apb_rst_n;
 
   ism_sync #(
-    .WIDTH (1),
-    .STAGES(2)
+      .WIDTH (1),
+      .STAGES(2)
   ) u_core_reset_sync (
-    .i_clk(i_clk),
-    .i_d  (i_rst_n),
-    .o_q  (core_rst_n)
+      .i_clk(i_clk),
+      .i_d  (i_rst_n),
+      .o_q  (core_rst_n)
   );
 
   ism_sync #(
-    .WIDTH (1),
-    .STAGES(2)
+      .WIDTH (1),
+      .STAGES(2)
   ) u_apb_reset_sync (
-    .i_clk(i_pclk),
-    .i_d  (i_presetn),
-    .o_q  (apb_rst_n)
+      .i_clk(i_pclk),
+      .i_d  (i_presetn),
+      .o_q  (apb_rst_n)
   );
 
   // Post-reset initialization
@@ -116,142 +119,146 @@ module ism_top
   assign bank_shutdown = '0;
   assign current_epoch = 1'b0;
 
+  // Status nets read by the statistics, power and register units once they are in place
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [       NUM_PORTS-1:0][              2:0] ingress_error;
+  logic                                                    alloc_stall;
+  logic          [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
+  logic          [    PAGE_COUNT_W-1:0]                    free_count;
+  logic                                                    enqueue_backlog;
+  logic                                                    reclaim_busy;
+  logic                                                    reclaim_uncorrectable;
+  logic          [       NUM_BANKS-1:0]                    link_access_valid;
+  link_kind_e    [       NUM_BANKS-1:0]                    link_access_kind;
+  logic          [                31:0]                    link_corrected_count;
+  logic          [                31:0]                    link_uncorrectable_count;
+  logic                                                    link_error_valid;
+  page_t                                                   link_error_page;
+  logic          [       NUM_BANKS-1:0]                    bank_light_sleep;
+  logic          [       NUM_BANKS-1:0]                    bank_access;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Ingress to write pipeline
-  logic          [NUM_PORTS-1:0] cell_valid;
-  logic          [NUM_PORTS-1:0] cell_ready;
-  cell_data_t    [NUM_PORTS-1:0] cell_data;
-  cell_info_t    [NUM_PORTS-1:0] cell_info;
-  logic          [NUM_PORTS-1:0] rx_tready;
-  logic          [NUM_PORTS-1:0] tx_tvalid;
-  logic          [NUM_PORTS-1:0][2:0] ingress_error;
+  logic          [       NUM_PORTS-1:0]                    cell_valid;
+  logic          [       NUM_PORTS-1:0]                    cell_ready;
+  cell_data_t    [       NUM_PORTS-1:0]                    cell_data;
+  cell_info_t    [       NUM_PORTS-1:0]                    cell_info;
+  logic          [       NUM_PORTS-1:0]                    rx_tready;
+  logic          [       NUM_PORTS-1:0]                    tx_tvalid;
 
   // Allocation
-  logic          [NUM_BANKS-1:0]                    alloc_available;
-  logic          [NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
-  index_t        [NUM_BANKS-1:0]                    alloc_index;
-  logic                                             alloc_valid;
-  bank_t                                            alloc_bank;
-  logic                                             alloc_stall;
+  logic          [       NUM_BANKS-1:0]                    alloc_available;
+  logic          [       NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
+  index_t        [       NUM_BANKS-1:0]                    alloc_index;
+  logic                                                    alloc_valid;
+  bank_t                                                   alloc_bank;
 
   // Frees
-  logic          [NUM_FREE_SOURCES-1:0] free_valid;
-  page_t         [NUM_FREE_SOURCES-1:0] free_page;
-  logic          [NUM_FREE_SOURCES-1:0] free_ready;
+  logic          [NUM_FREE_SOURCES-1:0]                    free_valid;
+  page_t         [NUM_FREE_SOURCES-1:0]                    free_page;
+  logic          [NUM_FREE_SOURCES-1:0]                    free_ready;
 
   // Free-list link port
-  logic          [NUM_BANKS-1:0] list_valid;
-  logic          [NUM_BANKS-1:0] list_write;
-  logic          [NUM_BANKS-1:0] list_null;
-  index_t        [NUM_BANKS-1:0] list_index;
-  page_t         [NUM_BANKS-1:0] list_wdata;
-  logic          [NUM_BANKS-1:0] list_ready;
-  logic          [NUM_BANKS-1:0] list_rvalid;
-  page_t         [NUM_BANKS-1:0] list_rdata;
-  logic          [NUM_BANKS-1:0] list_uncorrectable;
-  logic          [NUM_BANKS-1:0][BANK_COUNT_W-1:0] bank_free_count;
-  logic          [PAGE_COUNT_W-1:0] free_count;
+  logic          [       NUM_BANKS-1:0]                    list_valid;
+  logic          [       NUM_BANKS-1:0]                    list_write;
+  logic          [       NUM_BANKS-1:0]                    list_null;
+  index_t        [       NUM_BANKS-1:0]                    list_index;
+  page_t         [       NUM_BANKS-1:0]                    list_wdata;
+  logic          [       NUM_BANKS-1:0]                    list_ready;
+  logic          [       NUM_BANKS-1:0]                    list_rvalid;
+  page_t         [       NUM_BANKS-1:0]                    list_rdata;
+  logic          [       NUM_BANKS-1:0]                    list_uncorrectable;
 
   // Data writes
-  logic          [NUM_BANKS-1:0] bank_write_ready;
-  logic                          bank_write_valid;
-  page_t                         bank_write_page;
-  cell_data_t                    bank_write_data;
+  logic          [       NUM_BANKS-1:0]                    bank_write_ready;
+  logic                                                    bank_write_valid;
+  page_t                                                   bank_write_page;
+  cell_data_t                                              bank_write_data;
 
   // Chain link writes
-  logic                          chain_valid;
-  page_t                         chain_page;
-  page_t                         chain_next;
-  port_t                         chain_tag;
-  logic          [NUM_BANKS-1:0] chain_ready;
-  logic                          chain_done;
-  port_t                         chain_done_tag;
+  logic                                                    chain_valid;
+  page_t                                                   chain_page;
+  page_t                                                   chain_next;
+  port_t                                                   chain_tag;
+  logic          [       NUM_BANKS-1:0]                    chain_ready;
+  logic                                                    chain_done;
+  port_t                                                   chain_done_tag;
 
   // Enqueue and writer state
-  logic                          enqueue_valid;
-  frame_t                        enqueue_frame;
-  logic                          enqueue_ready;
-  logic                          enqueue_backlog;
-  writer_state_t [NUM_PORTS-1:0] writer_state;
-  logic                          writer_end_valid;
-  writer_end_t                   writer_end;
-  logic                          writer_end_ready;
-  logic                          writer_end_notify;
-  writer_end_t                   writer_end_notice;
+  logic                                                    enqueue_valid;
+  frame_t                                                  enqueue_frame;
+  logic                                                    enqueue_ready;
+  writer_state_t [       NUM_PORTS-1:0]                    writer_state;
+  logic                                                    writer_end_valid;
+  writer_end_t                                             writer_end;
+  logic                                                    writer_end_ready;
+  logic                                                    writer_end_notify;
+  writer_end_t                                             writer_end_notice;
 
   // Discarded chains and released frames
-  logic                          discard_valid;
-  release_t                      discard;
-  logic                          discard_ready;
-  logic                          release_valid;
-  release_t                      release_frame;
-  logic                          release_ready;
+  logic                                                    discard_valid;
+  release_t                                                discard;
+  logic                                                    discard_ready;
+  logic                                                    release_valid;
+  release_t                                                release_frame;
+  logic                                                    release_ready;
 
   // Walkers
-  logic          [NUM_PORTS-1:0] walker_idle;
-  logic          [NUM_PORTS-1:0] walk_valid;
-  walk_t         [NUM_PORTS-1:0] walk;
-  logic          [NUM_PORTS-1:0] walk_lone_valid;
-  logic          [NUM_PORTS-1:0] walk_lone;
-  logic          [NUM_PORTS-1:0] finish_valid;
-  page_t         [NUM_PORTS-1:0] finish_head;
-  logic          [NUM_PORTS-1:0] finish_aborted;
-  logic          [NUM_PORTS-1:0] finish_ready;
+  logic          [       NUM_PORTS-1:0]                    walker_idle;
+  logic          [       NUM_PORTS-1:0]                    walk_valid;
+  walk_t         [       NUM_PORTS-1:0]                    walk;
+  logic          [       NUM_PORTS-1:0]                    walk_lone_valid;
+  logic          [       NUM_PORTS-1:0]                    walk_lone;
+  logic          [       NUM_PORTS-1:0]                    finish_valid;
+  page_t         [       NUM_PORTS-1:0]                    finish_head;
+  logic          [       NUM_PORTS-1:0]                    finish_aborted;
+  logic          [       NUM_PORTS-1:0]                    finish_ready;
 
   // Data reads
-  logic          [NUM_PORTS-1:0] read_valid;
-  page_t         [NUM_PORTS-1:0] read_page;
-  read_prio_e    [NUM_PORTS-1:0] read_prio;
-  logic          [NUM_PORTS-1:0] read_ready;
-  logic          [NUM_PORTS-1:0] read_rvalid;
-  cell_data_t    [NUM_PORTS-1:0] read_data;
+  logic          [       NUM_PORTS-1:0]                    read_valid;
+  page_t         [       NUM_PORTS-1:0]                    read_page;
+  read_prio_e    [       NUM_PORTS-1:0]                    read_prio;
+  logic          [       NUM_PORTS-1:0]                    read_ready;
+  logic          [       NUM_PORTS-1:0]                    read_rvalid;
+  cell_data_t    [       NUM_PORTS-1:0]                    read_data;
 
   // Walker link reads
-  logic          [NUM_PORTS-1:0] walk_link_valid;
-  page_t         [NUM_PORTS-1:0] walk_link_page;
-  logic          [NUM_PORTS-1:0] walk_link_scheduled;
-  logic          [NUM_PORTS-1:0] walk_link_ready;
-  logic          [NUM_PORTS-1:0] walk_link_rvalid;
-  page_t         [NUM_PORTS-1:0] walk_link_next;
-  logic          [NUM_PORTS-1:0] walk_link_uncorrectable;
+  logic          [       NUM_PORTS-1:0]                    walk_link_valid;
+  page_t         [       NUM_PORTS-1:0]                    walk_link_page;
+  logic          [       NUM_PORTS-1:0]                    walk_link_scheduled;
+  logic          [       NUM_PORTS-1:0]                    walk_link_ready;
+  logic          [       NUM_PORTS-1:0]                    walk_link_rvalid;
+  page_t         [       NUM_PORTS-1:0]                    walk_link_next;
+  logic          [       NUM_PORTS-1:0]                    walk_link_uncorrectable;
 
   // Reclaim link reads
-  logic                          reclaim_link_valid;
-  page_t                         reclaim_link_page;
-  logic                          reclaim_link_ready;
-  logic                          reclaim_link_rvalid;
-  page_t                         reclaim_link_next;
-  logic                          reclaim_link_uncorrectable;
-  logic                          reclaim_busy;
-  logic                          reclaim_uncorrectable;
+  logic                                                    reclaim_link_valid;
+  page_t                                                   reclaim_link_page;
+  logic                                                    reclaim_link_ready;
+  logic                                                    reclaim_link_rvalid;
+  page_t                                                   reclaim_link_next;
+  logic                                                    reclaim_link_uncorrectable;
 
   // Link status
-  logic          [NUM_BANKS-1:0]                  link_access_valid;
-  link_kind_e    [NUM_BANKS-1:0]                  link_access_kind;
-  logic          [31:0]                           link_corrected_count;
-  logic          [31:0]                           link_uncorrectable_count;
-  logic                                           link_error_valid;
-  page_t                                          link_error_page;
-  logic          [NUM_BANKS-1:0]                  bank_light_sleep;
-  logic          [NUM_BANKS-1:0]                  bank_access;
 
   // Ingress ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ingress
     ism_ingress u_ingress (
-      .i_clk       (i_clk),
-      .i_rst_n     (core_rst_n),
-      .i_open      (core_open),
-      .i_max_length(settings.port_max_length[port]),
-      .i_rx_tvalid (i_rx_tvalid[port]),
-      .o_rx_tready (rx_tready[port]),
-      .i_rx_tdata  (i_rx_tdata[port]),
-      .i_rx_tkeep  (i_rx_tkeep[port]),
-      .i_rx_tlast  (i_rx_tlast[port]),
-      .i_rx_tuser  (rx_user_t'(i_rx_tuser[port])),
-      .o_cell_valid(cell_valid[port]),
-      .i_cell_ready(cell_ready[port]),
-      .o_cell_data (cell_data[port]),
-      .o_cell_info (cell_info[port]),
-      .o_error     (ingress_error[port])
+        .i_clk       (i_clk),
+        .i_rst_n     (core_rst_n),
+        .i_open      (core_open),
+        .i_max_length(settings.port_max_length[port]),
+        .i_rx_tvalid (i_rx_tvalid[port]),
+        .o_rx_tready (rx_tready[port]),
+        .i_rx_tdata  (i_rx_tdata[port]),
+        .i_rx_tkeep  (i_rx_tkeep[port]),
+        .i_rx_tlast  (i_rx_tlast[port]),
+        .i_rx_tuser  (rx_user_t'(i_rx_tuser[port])),
+        .o_cell_valid(cell_valid[port]),
+        .i_cell_ready(cell_ready[port]),
+        .o_cell_data (cell_data[port]),
+        .o_cell_info (cell_info[port]),
+        .o_error     (ingress_error[port])
     );
   end
 
@@ -259,167 +266,167 @@ module ism_top
 
   // Write pipeline
   ism_write_pipe u_write_pipe (
-    .i_clk               (i_clk),
-    .i_rst_n             (core_rst_n),
-    .i_settings          (settings),
-    .i_epoch             (current_epoch),
-    .i_cell_valid        (cell_valid),
-    .o_cell_ready        (cell_ready),
-    .i_cell_data         (cell_data),
-    .i_cell_info         (cell_info),
-    .i_alloc_available   (alloc_available),
-    .i_alloc_level       (alloc_level),
-    .i_alloc_index       (alloc_index),
-    .o_alloc_valid       (alloc_valid),
-    .o_alloc_bank        (alloc_bank),
-    .o_alloc_stall       (alloc_stall),
-    .i_bank_write_ready  (bank_write_ready),
-    .o_bank_write_valid  (bank_write_valid),
-    .o_bank_write_page   (bank_write_page),
-    .o_bank_write_data   (bank_write_data),
-    .o_chain_valid       (chain_valid),
-    .o_chain_page        (chain_page),
-    .o_chain_next        (chain_next),
-    .o_chain_tag         (chain_tag),
-    .i_chain_ready       (chain_ready),
-    .i_chain_done        (chain_done),
-    .i_chain_done_tag    (chain_done_tag),
-    .o_enqueue_valid     (enqueue_valid),
-    .o_enqueue_frame     (enqueue_frame),
-    .i_enqueue_ready     (enqueue_ready),
-    .o_writer_state      (writer_state),
-    .o_writer_end_valid  (writer_end_valid),
-    .o_writer_end        (writer_end),
-    .i_writer_end_ready  (writer_end_ready),
-    .o_discard_valid     (discard_valid),
-    .o_discard           (discard),
-    .i_discard_ready     (discard_ready)
+      .i_clk             (i_clk),
+      .i_rst_n           (core_rst_n),
+      .i_settings        (settings),
+      .i_epoch           (current_epoch),
+      .i_cell_valid      (cell_valid),
+      .o_cell_ready      (cell_ready),
+      .i_cell_data       (cell_data),
+      .i_cell_info       (cell_info),
+      .i_alloc_available (alloc_available),
+      .i_alloc_level     (alloc_level),
+      .i_alloc_index     (alloc_index),
+      .o_alloc_valid     (alloc_valid),
+      .o_alloc_bank      (alloc_bank),
+      .o_alloc_stall     (alloc_stall),
+      .i_bank_write_ready(bank_write_ready),
+      .o_bank_write_valid(bank_write_valid),
+      .o_bank_write_page (bank_write_page),
+      .o_bank_write_data (bank_write_data),
+      .o_chain_valid     (chain_valid),
+      .o_chain_page      (chain_page),
+      .o_chain_next      (chain_next),
+      .o_chain_tag       (chain_tag),
+      .i_chain_ready     (chain_ready),
+      .i_chain_done      (chain_done),
+      .i_chain_done_tag  (chain_done_tag),
+      .o_enqueue_valid   (enqueue_valid),
+      .o_enqueue_frame   (enqueue_frame),
+      .i_enqueue_ready   (enqueue_ready),
+      .o_writer_state    (writer_state),
+      .o_writer_end_valid(writer_end_valid),
+      .o_writer_end      (writer_end),
+      .i_writer_end_ready(writer_end_ready),
+      .o_discard_valid   (discard_valid),
+      .o_discard         (discard),
+      .i_discard_ready   (discard_ready)
   );
 
   // Allocator
   ism_alloc u_alloc (
-    .i_clk               (i_clk),
-    .i_rst_n             (core_rst_n),
-    .i_bank_awake        (bank_awake),
-    .i_bank_draining     (bank_draining),
-    .o_alloc_available   (alloc_available),
-    .o_alloc_level       (alloc_level),
-    .o_alloc_index       (alloc_index),
-    .i_alloc_valid       (alloc_valid),
-    .i_alloc_bank        (alloc_bank),
-    .i_free_valid        (free_valid),
-    .i_free_page         (free_page),
-    .o_free_ready        (free_ready),
-    .o_list_valid        (list_valid),
-    .o_list_write        (list_write),
-    .o_list_null         (list_null),
-    .o_list_index        (list_index),
-    .o_list_wdata        (list_wdata),
-    .i_list_ready        (list_ready),
-    .i_list_rvalid       (list_rvalid),
-    .i_list_rdata        (list_rdata),
-    .i_list_uncorrectable(list_uncorrectable),
-    .o_bank_free_count   (bank_free_count),
-    .o_free_count        (free_count)
+      .i_clk               (i_clk),
+      .i_rst_n             (core_rst_n),
+      .i_bank_awake        (bank_awake),
+      .i_bank_draining     (bank_draining),
+      .o_alloc_available   (alloc_available),
+      .o_alloc_level       (alloc_level),
+      .o_alloc_index       (alloc_index),
+      .i_alloc_valid       (alloc_valid),
+      .i_alloc_bank        (alloc_bank),
+      .i_free_valid        (free_valid),
+      .i_free_page         (free_page),
+      .o_free_ready        (free_ready),
+      .o_list_valid        (list_valid),
+      .o_list_write        (list_write),
+      .o_list_null         (list_null),
+      .o_list_index        (list_index),
+      .o_list_wdata        (list_wdata),
+      .i_list_ready        (list_ready),
+      .i_list_rvalid       (list_rvalid),
+      .i_list_rdata        (list_rdata),
+      .i_list_uncorrectable(list_uncorrectable),
+      .o_bank_free_count   (bank_free_count),
+      .o_free_count        (free_count)
   );
 
   // Link memory
   ism_link u_link (
-    .i_clk                  (i_clk),
-    .i_rst_n                (core_rst_n),
-    .i_bank_on              (~bank_shutdown),
-    .i_reclaim_share        (settings.reclaim_share),
-    .i_chain_valid          (chain_valid),
-    .i_chain_page           (chain_page),
-    .i_chain_next           (chain_next),
-    .i_chain_tag            (chain_tag),
-    .o_chain_ready          (chain_ready),
-    .o_chain_done           (chain_done),
-    .o_chain_done_tag       (chain_done_tag),
-    .i_walk_valid           (walk_link_valid),
-    .i_walk_page            (walk_link_page),
-    .i_walk_scheduled       (walk_link_scheduled),
-    .o_walk_ready           (walk_link_ready),
-    .o_walk_rvalid          (walk_link_rvalid),
-    .o_walk_next            (walk_link_next),
-    .o_walk_uncorrectable   (walk_link_uncorrectable),
-    .i_list_valid           (list_valid),
-    .i_list_write           (list_write),
-    .i_list_null            (list_null),
-    .i_list_index           (list_index),
-    .i_list_wdata           (list_wdata),
-    .o_list_ready           (list_ready),
-    .o_list_rvalid          (list_rvalid),
-    .o_list_rdata           (list_rdata),
-    .o_list_uncorrectable   (list_uncorrectable),
-    .i_reclaim_valid        (reclaim_link_valid),
-    .i_reclaim_page         (reclaim_link_page),
-    .o_reclaim_ready        (reclaim_link_ready),
-    .o_reclaim_rvalid       (reclaim_link_rvalid),
-    .o_reclaim_next         (reclaim_link_next),
-    .o_reclaim_uncorrectable(reclaim_link_uncorrectable),
-    .o_access_valid         (link_access_valid),
-    .o_access_kind          (link_access_kind),
-    .o_corrected_count      (link_corrected_count),
-    .o_uncorrectable_count  (link_uncorrectable_count),
-    .o_error_valid          (link_error_valid),
-    .o_error_page           (link_error_page)
+      .i_clk                  (i_clk),
+      .i_rst_n                (core_rst_n),
+      .i_bank_on              (~bank_shutdown),
+      .i_reclaim_share        (settings.reclaim_share),
+      .i_chain_valid          (chain_valid),
+      .i_chain_page           (chain_page),
+      .i_chain_next           (chain_next),
+      .i_chain_tag            (chain_tag),
+      .o_chain_ready          (chain_ready),
+      .o_chain_done           (chain_done),
+      .o_chain_done_tag       (chain_done_tag),
+      .i_walk_valid           (walk_link_valid),
+      .i_walk_page            (walk_link_page),
+      .i_walk_scheduled       (walk_link_scheduled),
+      .o_walk_ready           (walk_link_ready),
+      .o_walk_rvalid          (walk_link_rvalid),
+      .o_walk_next            (walk_link_next),
+      .o_walk_uncorrectable   (walk_link_uncorrectable),
+      .i_list_valid           (list_valid),
+      .i_list_write           (list_write),
+      .i_list_null            (list_null),
+      .i_list_index           (list_index),
+      .i_list_wdata           (list_wdata),
+      .o_list_ready           (list_ready),
+      .o_list_rvalid          (list_rvalid),
+      .o_list_rdata           (list_rdata),
+      .o_list_uncorrectable   (list_uncorrectable),
+      .i_reclaim_valid        (reclaim_link_valid),
+      .i_reclaim_page         (reclaim_link_page),
+      .o_reclaim_ready        (reclaim_link_ready),
+      .o_reclaim_rvalid       (reclaim_link_rvalid),
+      .o_reclaim_next         (reclaim_link_next),
+      .o_reclaim_uncorrectable(reclaim_link_uncorrectable),
+      .o_access_valid         (link_access_valid),
+      .o_access_kind          (link_access_kind),
+      .o_corrected_count      (link_corrected_count),
+      .o_uncorrectable_count  (link_uncorrectable_count),
+      .o_error_valid          (link_error_valid),
+      .o_error_page           (link_error_page)
   );
 
   // Packet data banks
   ism_bank u_bank (
-    .i_clk             (i_clk),
-    .i_rst_n           (core_rst_n),
-    .i_shutdown        (bank_shutdown),
-    .i_keep_awake      (alloc_available & bank_awake & ~bank_draining),
-    .i_light_sleep_idle(settings.light_sleep_idle),
-    .o_write_ready     (bank_write_ready),
-    .i_write_valid     (bank_write_valid),
-    .i_write_page      (bank_write_page),
-    .i_write_data      (bank_write_data),
-    .i_read_valid      (read_valid),
-    .i_read_page       (read_page),
-    .i_read_prio       (read_prio),
-    .o_read_ready      (read_ready),
-    .o_read_rvalid     (read_rvalid),
-    .o_read_data       (read_data),
-    .o_light_sleep     (bank_light_sleep),
-    .o_access          (bank_access)
+      .i_clk             (i_clk),
+      .i_rst_n           (core_rst_n),
+      .i_shutdown        (bank_shutdown),
+      .i_keep_awake      (alloc_available & bank_awake & ~bank_draining),
+      .i_light_sleep_idle(settings.light_sleep_idle),
+      .o_write_ready     (bank_write_ready),
+      .i_write_valid     (bank_write_valid),
+      .i_write_page      (bank_write_page),
+      .i_write_data      (bank_write_data),
+      .i_read_valid      (read_valid),
+      .i_read_page       (read_page),
+      .i_read_prio       (read_prio),
+      .o_read_ready      (read_ready),
+      .o_read_rvalid     (read_rvalid),
+      .o_read_data       (read_data),
+      .o_light_sleep     (bank_light_sleep),
+      .o_access          (bank_access)
   );
 
   // Queues, frame state and scheduler interface
   ism_queue u_queue (
-    .i_clk              (i_clk),
-    .i_rst_n            (core_rst_n),
-    .i_open             (core_open),
-    .i_settings         (settings),
-    .i_enqueue_valid    (enqueue_valid),
-    .i_enqueue_frame    (enqueue_frame),
-    .o_enqueue_ready    (enqueue_ready),
-    .o_enqueue_backlog  (enqueue_backlog),
-    .i_writer_end_valid (writer_end_valid),
-    .i_writer_end       (writer_end),
-    .o_writer_end_ready (writer_end_ready),
-    .o_writer_end_notify(writer_end_notify),
-    .o_writer_end_notice(writer_end_notice),
-    .i_deq_valid        (i_deq_valid),
-    .i_deq_class        (i_deq_class),
-    .o_deq_ready        (o_deq_ready),
-    .o_q_nonempty       (o_q_nonempty),
-    .o_q_head_length    (o_q_head_length),
-    .o_q_head_bound     (o_q_head_bound),
-    .i_walker_idle      (walker_idle),
-    .o_walk_valid       (walk_valid),
-    .o_walk             (walk),
-    .o_walk_lone_valid  (walk_lone_valid),
-    .o_walk_lone        (walk_lone),
-    .i_finish_valid     (finish_valid),
-    .i_finish_head      (finish_head),
-    .i_finish_aborted   (finish_aborted),
-    .o_finish_ready     (finish_ready),
-    .o_release_valid    (release_valid),
-    .o_release          (release_frame),
-    .i_release_ready    (release_ready)
+      .i_clk              (i_clk),
+      .i_rst_n            (core_rst_n),
+      .i_open             (core_open),
+      .i_settings         (settings),
+      .i_enqueue_valid    (enqueue_valid),
+      .i_enqueue_frame    (enqueue_frame),
+      .o_enqueue_ready    (enqueue_ready),
+      .o_enqueue_backlog  (enqueue_backlog),
+      .i_writer_end_valid (writer_end_valid),
+      .i_writer_end       (writer_end),
+      .o_writer_end_ready (writer_end_ready),
+      .o_writer_end_notify(writer_end_notify),
+      .o_writer_end_notice(writer_end_notice),
+      .i_deq_valid        (i_deq_valid),
+      .i_deq_class        (i_deq_class),
+      .o_deq_ready        (o_deq_ready),
+      .o_q_nonempty       (o_q_nonempty),
+      .o_q_head_length    (o_q_head_length),
+      .o_q_head_bound     (o_q_head_bound),
+      .i_walker_idle      (walker_idle),
+      .o_walk_valid       (walk_valid),
+      .o_walk             (walk),
+      .o_walk_lone_valid  (walk_lone_valid),
+      .o_walk_lone        (walk_lone),
+      .i_finish_valid     (finish_valid),
+      .i_finish_head      (finish_head),
+      .i_finish_aborted   (finish_aborted),
+      .o_finish_ready     (finish_ready),
+      .o_release_valid    (release_valid),
+      .o_release          (release_frame),
+      .i_release_ready    (release_ready)
   );
 
   // Egress walkers
@@ -427,43 +434,43 @@ module ism_top
     tx_user_t tx_user;
 
     ism_egress u_egress (
-      .i_clk               (i_clk),
-      .i_rst_n             (core_rst_n),
-      .i_open              (core_open),
-      .o_idle              (walker_idle[port]),
-      .i_walk_valid        (walk_valid[port]),
-      .i_walk              (walk[port]),
-      .i_lone_valid        (walk_lone_valid[port]),
-      .i_lone              (walk_lone[port]),
-      .i_writer_state      (writer_state),
-      .i_writer_end_notify (writer_end_notify),
-      .i_writer_end_notice (writer_end_notice),
-      .o_read_valid        (read_valid[port]),
-      .o_read_page         (read_page[port]),
-      .o_read_prio         (read_prio[port]),
-      .i_read_ready        (read_ready[port]),
-      .i_read_rvalid       (read_rvalid[port]),
-      .i_read_data         (read_data[port]),
-      .o_link_valid        (walk_link_valid[port]),
-      .o_link_page         (walk_link_page[port]),
-      .o_link_scheduled    (walk_link_scheduled[port]),
-      .i_link_ready        (walk_link_ready[port]),
-      .i_link_rvalid       (walk_link_rvalid[port]),
-      .i_link_next         (walk_link_next[port]),
-      .i_link_uncorrectable(walk_link_uncorrectable[port]),
-      .o_free_valid        (free_valid[port]),
-      .o_free_page         (free_page[port]),
-      .i_free_ready        (free_ready[port]),
-      .o_finish_valid      (finish_valid[port]),
-      .o_finish_head       (finish_head[port]),
-      .o_finish_aborted    (finish_aborted[port]),
-      .i_finish_ready      (finish_ready[port]),
-      .o_tx_tvalid         (tx_tvalid[port]),
-      .i_tx_tready         (i_tx_tready[port]),
-      .o_tx_tdata          (o_tx_tdata[port]),
-      .o_tx_tkeep          (o_tx_tkeep[port]),
-      .o_tx_tlast          (o_tx_tlast[port]),
-      .o_tx_tuser          (tx_user)
+        .i_clk               (i_clk),
+        .i_rst_n             (core_rst_n),
+        .i_open              (core_open),
+        .o_idle              (walker_idle[port]),
+        .i_walk_valid        (walk_valid[port]),
+        .i_walk              (walk[port]),
+        .i_lone_valid        (walk_lone_valid[port]),
+        .i_lone              (walk_lone[port]),
+        .i_writer_state      (writer_state),
+        .i_writer_end_notify (writer_end_notify),
+        .i_writer_end_notice (writer_end_notice),
+        .o_read_valid        (read_valid[port]),
+        .o_read_page         (read_page[port]),
+        .o_read_prio         (read_prio[port]),
+        .i_read_ready        (read_ready[port]),
+        .i_read_rvalid       (read_rvalid[port]),
+        .i_read_data         (read_data[port]),
+        .o_link_valid        (walk_link_valid[port]),
+        .o_link_page         (walk_link_page[port]),
+        .o_link_scheduled    (walk_link_scheduled[port]),
+        .i_link_ready        (walk_link_ready[port]),
+        .i_link_rvalid       (walk_link_rvalid[port]),
+        .i_link_next         (walk_link_next[port]),
+        .i_link_uncorrectable(walk_link_uncorrectable[port]),
+        .o_free_valid        (free_valid[port]),
+        .o_free_page         (free_page[port]),
+        .i_free_ready        (free_ready[port]),
+        .o_finish_valid      (finish_valid[port]),
+        .o_finish_head       (finish_head[port]),
+        .o_finish_aborted    (finish_aborted[port]),
+        .i_finish_ready      (finish_ready[port]),
+        .o_tx_tvalid         (tx_tvalid[port]),
+        .i_tx_tready         (i_tx_tready[port]),
+        .o_tx_tdata          (o_tx_tdata[port]),
+        .o_tx_tkeep          (o_tx_tkeep[port]),
+        .o_tx_tlast          (o_tx_tlast[port]),
+        .o_tx_tuser          (tx_user)
     );
 
     assign o_tx_tuser[port] = tx_user;
@@ -474,31 +481,31 @@ module ism_top
 
   // Reclaim
   ism_reclaim u_reclaim (
-    .i_clk                (i_clk),
-    .i_rst_n              (core_rst_n),
-    .i_release_valid      (release_valid),
-    .i_release            (release_frame),
-    .o_release_ready      (release_ready),
-    .i_discard_valid      (discard_valid),
-    .i_discard            (discard),
-    .o_discard_ready      (discard_ready),
-    .o_link_valid         (reclaim_link_valid),
-    .o_link_page          (reclaim_link_page),
-    .i_link_ready         (reclaim_link_ready),
-    .i_link_rvalid        (reclaim_link_rvalid),
-    .i_link_next          (reclaim_link_next),
-    .i_link_uncorrectable (reclaim_link_uncorrectable),
-    .o_free_valid         (free_valid[FREE_SOURCE_RECLAIM]),
-    .o_free_page          (free_page[FREE_SOURCE_RECLAIM]),
-    .i_free_ready         (free_ready[FREE_SOURCE_RECLAIM]),
-    .o_busy               (reclaim_busy),
-    .o_uncorrectable      (reclaim_uncorrectable)
+      .i_clk               (i_clk),
+      .i_rst_n             (core_rst_n),
+      .i_release_valid     (release_valid),
+      .i_release           (release_frame),
+      .o_release_ready     (release_ready),
+      .i_discard_valid     (discard_valid),
+      .i_discard           (discard),
+      .o_discard_ready     (discard_ready),
+      .o_link_valid        (reclaim_link_valid),
+      .o_link_page         (reclaim_link_page),
+      .i_link_ready        (reclaim_link_ready),
+      .i_link_rvalid       (reclaim_link_rvalid),
+      .i_link_next         (reclaim_link_next),
+      .i_link_uncorrectable(reclaim_link_uncorrectable),
+      .o_free_valid        (free_valid[FREE_SOURCE_RECLAIM]),
+      .o_free_page         (free_page[FREE_SOURCE_RECLAIM]),
+      .i_free_ready        (free_ready[FREE_SOURCE_RECLAIM]),
+      .o_busy              (reclaim_busy),
+      .o_uncorrectable     (reclaim_uncorrectable)
   );
 
   // Register port: every access ends with an error until the register file is in place
-  assign o_pready  = i_psel && i_penable && apb_rst_n && i_presetn;
+  assign o_pready = i_psel && i_penable && apb_rst_n && i_presetn;
   assign o_pslverr = o_pready;
-  assign o_prdata  = '0;
+  assign o_prdata = '0;
 
   assign o_irq = 1'b0;
 
