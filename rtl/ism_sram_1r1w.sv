@@ -1,17 +1,17 @@
 // Two-port SRAM wrapper, one read and one write port
 
 module ism_sram_1r1w #(
-  parameter int DEPTH = 64,
-  parameter int WIDTH = 64,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 64,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_read_enable,
-  input  logic [ADDR_W-1:0] i_read_addr,
-  output logic [ WIDTH-1:0] o_read_data,
-  input  logic              i_write_enable,
-  input  logic [ADDR_W-1:0] i_write_addr,
-  input  logic [ WIDTH-1:0] i_write_data
+    input  logic              i_clk,
+    input  logic              i_read_enable,
+    input  logic [ADDR_W-1:0] i_read_addr,
+    output logic [ WIDTH-1:0] o_read_data,
+    input  logic              i_write_enable,
+    input  logic [ADDR_W-1:0] i_write_addr,
+    input  logic [ WIDTH-1:0] i_write_data
 );
 
   logic [WIDTH-1:0] mem[DEPTH];

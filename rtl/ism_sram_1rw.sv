@@ -1,21 +1,21 @@
 // Single-port SRAM wrapper
 
 module ism_sram_1rw #(
-  parameter int DEPTH = 2048,
-  parameter int WIDTH = 64,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 2048,
+    parameter  int WIDTH  = 64,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_enable,
-  input  logic              i_write,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [ WIDTH-1:0] i_wdata,
-  output logic [ WIDTH-1:0] o_rdata,
-  input  logic              i_light_sleep,
-  input  logic              i_shutdown
+    input  logic              i_clk,
+    input  logic              i_enable,
+    input  logic              i_write,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata,
+    input  logic              i_light_sleep,
+    input  logic              i_shutdown
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem        [DEPTH];
   logic [WIDTH-1:0] rdata_r;
   logic             shutdown_r;
 
