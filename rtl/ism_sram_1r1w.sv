@@ -30,8 +30,23 @@ module ism_sram_1r1w #(
   assign o_read_data = rdata_r;
 
 `ifndef SYNTHESIS
+  // Hold off checks for the first cycles, because the controls are random until the reset reaches them
+  localparam int SETTLE_CYCLES = 16;
+
+  int settle_count;
+
+  initial settle_count = 0;
+
+  always @(posedge i_clk) begin
+    if (settle_count < SETTLE_CYCLES) begin
+      settle_count <= settle_count + 1;
+    end
+  end
+
   a_known_controls :
-  assert property (@(posedge i_clk) !$isunknown({i_read_enable, i_write_enable}))
+  assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES) !$isunknown(
+      {i_read_enable, i_write_enable}
+  ))
   else $error("%m: unknown memory control");
 `endif
 

@@ -41,17 +41,28 @@ module ism_sram_1rw #(
   assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
+  // Hold off checks for the first cycles, because the controls are random until the reset reaches them
+  localparam int SETTLE_CYCLES = 16;
 
-  property p_no_access_asleep;
-    @(posedge i_clk) i_enable |-> !i_light_sleep && !i_shutdown;
-  endproperty
+  int settle_count;
+
+  initial settle_count = 0;
+
+  always @(posedge i_clk) begin
+    if (settle_count < SETTLE_CYCLES) begin
+      settle_count <= settle_count + 1;
+    end
+  end
 
   a_no_access_asleep :
-  assert property (p_no_access_asleep)
+  assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)
+    i_enable |-> !i_light_sleep && !i_shutdown)
   else $error("%m: access while in light sleep or shut down");
 
   a_known_controls :
-  assert property (@(posedge i_clk) !$isunknown({i_enable, i_light_sleep, i_shutdown}))
+  assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES) !$isunknown(
+      {i_enable, i_light_sleep, i_shutdown}
+  ))
   else $error("%m: unknown memory control");
 `endif
 
