@@ -92,6 +92,7 @@ module ism_write_pipe
   logic        [ NUM_PORTS-1:0]                rr_mask_nxt;
   logic        [ NUM_PORTS-1:0]                port_wait_r;
   logic        [ NUM_PORTS-1:0]                port_wait_nxt;
+  logic        [ NUM_PORTS-1:0]                port_writer_busy;
   logic        [ NUM_PORTS-1:0]                pick_request;
   logic        [ NUM_PORTS-1:0]                pick_upper;
   logic        [ NUM_PORTS-1:0]                pick_grant;
@@ -143,6 +144,7 @@ module ism_write_pipe
   logic                                        cell_chain;
   logic                                        cell_abort;
   logic                                        cell_cut_through;
+  logic                                        cell_writer_wait;
   logic                                        cell_ct_end;
   logic                                        cell_sf_end;
   logic                                        cell_discard;
@@ -234,8 +236,16 @@ module ism_write_pipe
   // Round-robin pick
   // ---------------------------------------------------------------------------
 
-  // Hold back a port whose ended frame waits for its chain writes, so they drain
-  assign pick_request = i_cell_valid & ~port_wait_r;
+  // Hold back a port whose ended frame waits for its chain writes, so they drain,
+  // and a cut-through request while the port's last writer has not ended
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_writer_busy[port] = ws_active_r[port] && i_cell_info[port].first
+          && !i_cell_info[port].last && i_cell_info[port].user.cut_through;
+    end
+  end
+
+  assign pick_request = i_cell_valid & ~port_wait_r & ~port_writer_busy;
   assign pick_upper   = pick_request & rr_mask_r;
   assign pick_any     = (pick_request != '0);
 
@@ -381,7 +391,11 @@ module ism_write_pipe
   assign cell_chain = cell_place && !cell_first;
   assign cell_abort = cell_bad && !cell_first && !drop_r[cell_port];
   assign cell_cut_through = cell_place && cell_first && !cell_last && slot.info.user.cut_through
-      && slot.speed_ok && !ws_active_r[cell_port];
+      && slot.speed_ok;
+
+  // A cut-through frame waits for the port's previous writer end, which the pick
+  // mask misses when the previous frame's head was still in flight
+  assign cell_writer_wait = cell_cut_through && ws_active_r[cell_port];
   assign cell_ct_end = !cell_first && ct_r[cell_port] && cell_last;
   assign cell_sf_end = cell_place && cell_last && (cell_first || !ct_r[cell_port]);
   assign cell_discard = cell_abort && !ct_r[cell_port];
@@ -394,7 +408,8 @@ module ism_write_pipe
 
   // Check the link bank of the previous page with the data bank
   assign chain_ok = cell_first || i_chain_ready[page_bank(prev_r[cell_port])];
-  assign cell_fire = cell_valid && cell_room && (!cell_place || (bank_any && chain_ok));
+  assign cell_fire = cell_valid && cell_room && !cell_writer_wait
+      && (!cell_place || (bank_any && chain_ok));
 
   assign o_alloc_valid = cell_fire && cell_place;
   assign o_alloc_bank = winner_bank;
@@ -726,6 +741,7 @@ module ism_write_pipe
       for (int port = 0; port < NUM_PORTS; port++) begin
         pending_r[port]      <= '0;
         ws_committed_r[port] <= '0;
+        ws_head_r[port]      <= '0;
         ct_cells_r[port]     <= '0;
       end
     end else begin
@@ -752,6 +768,7 @@ module ism_write_pipe
       rank_r            <= rank_nxt;
       pending_r         <= pending_nxt;
       ws_committed_r    <= ws_committed_nxt;
+      ws_head_r         <= ws_head_nxt;
       ct_cells_r        <= ct_cells_nxt;
     end
   end
@@ -763,7 +780,6 @@ module ism_write_pipe
     placed_r      <= placed_nxt;
     copies_r      <= copies_nxt;
     epoch_r       <= epoch_nxt;
-    ws_head_r     <= ws_head_nxt;
     end_aborted_r <= end_aborted_nxt;
     end_length_r  <= end_length_nxt;
     end_out_r     <= end_out_nxt;

@@ -343,6 +343,12 @@ class Bench:
         self.link_queues[bank].append((page, target, tag, frame))
         self.counts["chains"] += 1
 
+    def eligible(self, frame):
+        """Cut-through when asked for, longer than a cell and no destination faster than the source."""
+        speed_ok = all(self.speeds[port] <= self.speeds[frame.port]
+                       for port in range(self.ports) if (frame.port_map >> port) & 1)
+        return int(bool(frame.cut_through and len(frame.cells) > 1 and speed_ok))
+
     def release(self, frame):
         """Return a finished frame's pages to their banks."""
         for page in frame.pages:
@@ -381,7 +387,8 @@ class Bench:
                 continue
             if frame.pages and frame.pages[0] == head:
                 return frame
-            assert frame.bad_at is not None, f"cycle {self.cycle}: frame {frame.number} overtaken"
+            assert frame.bad_at is not None and not self.eligible(frame), \
+                f"cycle {self.cycle}: frame {frame.number} overtaken"
         return None
 
     def enqueue(self, word):
@@ -393,11 +400,9 @@ class Bench:
         for name in ("stream", "class_id", "color", "port_map"):
             assert got[name] == getattr(frame, name), f"{where}: frame {frame.number} {name} differs"
         assert got["epoch"] == 0
+        assert got["cut_through"] == self.eligible(frame), \
+            f"{where}: frame {frame.number} cut_through {got['cut_through']}, model {self.eligible(frame)}"
         if got["cut_through"]:
-            speed_ok = all(self.speeds[port] <= self.speeds[frame.port]
-                           for port in range(self.ports) if (frame.port_map >> port) & 1)
-            assert frame.cut_through and len(frame.cells) > 1 and speed_ok, \
-                f"{where}: frame {frame.number} cut through without being eligible"
             assert self.writer[frame.port] is None, f"{where}: second writer on port {frame.port}"
             assert got["length"] == 0
             frame.outcome = "cut_through"
@@ -439,6 +444,7 @@ class Bench:
         frame = frames[0]
         assert frame.bad_at is not None and frame.bad_at == got["cells"] == len(frame.pages), \
             f"{where}: discard of frame {frame.number} differs"
+        assert not self.eligible(frame), f"{where}: cut-through frame {frame.number} discarded"
         assert not got["head_only"]
         frame.outcome = "discarded"
         self.release(frame)
