@@ -1,8 +1,8 @@
 # Synthesis at the ASAP7 slow corner
-# Words: top file_list sdc netlist threads dont_use liberty_files..
+# Words: top file_list sdc netlist threads dont_use black_boxes liberty_files..
 
-lassign $argv top file_list sdc netlist threads dont_use
-set liberty_files [lrange $argv 6 end]
+lassign $argv top file_list sdc netlist threads dont_use black_boxes
+set liberty_files [lrange $argv 7 end]
 
 # Read the cell libraries, macros last
 foreach liberty $liberty_files {
@@ -35,7 +35,11 @@ close $list_file
 set_design_rules -same_polarity
 set_thread_count $threads
 
-read_rtl -top $top {*}$defines {*}$sources
+set boxes {}
+foreach box $black_boxes {
+  lappend boxes -blackbox $box
+}
+read_rtl -top $top {*}$defines {*}$boxes {*}$sources
 link_design $top
 read_sdc $sdc
 synthesize
