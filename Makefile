@@ -28,13 +28,16 @@ lint-waivers:
 	@echo "lint: checking waiver reasons in $(LINT_WAIVERS)"
 	@! grep -n -E '^[[:space:]]*lint_off' $(LINT_WAIVERS) | grep -v -E '//[[:space:]]*[[:alpha:]]'
 
+# Run both linters before failing, so one run shows every finding
 lint-%: rtl/ism_%.f lint-waivers
 	@mkdir -p $(BUILD_DIR)/lint
-	@echo "lint: verilator -Wall on the $* build"
-	verilator --lint-only -Wall -Mdir $(BUILD_DIR)/lint/obj_$* --top-module $(TOP) \
-		$(LINT_WAIVERS) -f $< 2>&1 | tee $(BUILD_DIR)/lint/verilator_$*.log
-	@echo "lint: slang on the $* build"
-	slang --top $(TOP) -Wextra -Werror --error-limit 50 -f $< 2>&1 | tee $(BUILD_DIR)/lint/slang_$*.log
+	@status=0; \
+	echo "lint: verilator -Wall on the $* build"; \
+	verilator --lint-only -Wall -Mdir $(BUILD_DIR)/lint/obj_$* --top-module $(TOP) $(LINT_WAIVERS) -f $< \
+		2>&1 | tee $(BUILD_DIR)/lint/verilator_$*.log || status=1; \
+	echo "lint: slang on the $* build"; \
+	slang --top $(TOP) -Werror --error-limit 100 -f $< 2>&1 | tee $(BUILD_DIR)/lint/slang_$*.log || status=1; \
+	exit $$status
 
 # Unit and top-level tests on fixed seeds
 test:

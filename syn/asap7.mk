@@ -20,3 +20,7 @@ SYNTH_SDC := syn/ism_top.sdc
 
 # The single-port wrapper is replaced by its macro mapping
 SYNTH_SWAP := rtl/ism_sram_1rw.sv=syn/macros/ism_sram_1rw.sv
+
+# The platform has no two-port macro deep enough for the frame state (2048 words), so the
+# two-port wrapper stays a black box with no area; tools/README.rst gives the timing at its pins
+SYNTH_BLACKBOXES := ism_sram_1r1w
