@@ -683,3 +683,46 @@ async def pool_exhaustion(dut):
         placed = 0
     bench.stats["drops"] = drops
     dut._log.info("done at cycle %d: %s", bench.cycle, bench.stats)
+
+
+@cocotb.test()
+async def fix_race(dut):
+    """Heads fetched after a writer end but before the length fix of their entry reaches memory."""
+    bench = Bench(dut, "fix_race")
+    geo = bench.geo
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    races = 0
+    for round_index in range(4):
+        # One frame ahead in every port's queue, then a cut-through broadcast behind it
+        for port in range(geo.ports):
+            bench.pending_frame = bench.new_frame(dests=[port], cut_through=False)
+            bench.pending_frame.class_id = 0
+            while bench.pending_frame is not None:
+                await bench.step()
+        frame = bench.new_frame(dests=list(range(geo.ports)), cut_through=True)
+        frame.class_id = 0
+        bench.pending_frame = frame
+        while bench.pending_frame is not None:
+            await bench.step()
+        frame.end_at = 10 ** 9
+        for _ in range(3 * geo.ports + 10):
+            await bench.step()
+        frame.end_at = bench.cycle
+        while frame.end_state != "accepted":
+            await bench.step()
+        # Grant every port at once so that fetches overtake the fixes
+        for port in range(geo.ports):
+            bench.requests[port] = 0
+            bench.aimed[port] = True
+        for _ in range(geo.ports + 8):
+            await bench.step()
+            fetch = int(dut.f2_valid_r.value)
+            fix = int(dut.u_cut_through.o_fix_valid.value)
+            races += fetch and fix
+        for port in range(geo.ports):
+            bench.aimed[port] = False
+        await bench.drain()
+    dut._log.info("done at cycle %d: %d cycles with a fetch and a pending fix, %s", bench.cycle, races, bench.stats)
+    assert races > 0, "no fetch met a pending length fix"

@@ -91,8 +91,12 @@ def test_frame_state(testcase):
 
 
 @pytest.mark.parametrize("size", ["small", "formal"])
-@pytest.mark.parametrize("testcase", ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion"])
+@pytest.mark.parametrize(
+    "testcase", ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "fix_race"]
+)
 def test_queue(size, testcase):
     if testcase == "pool_exhaustion" and size != "formal":
         pytest.skip("the pool holds 8192 entries at the small size; exhaustion runs at the formal size")
+    if testcase == "fix_race" and size == "formal":
+        pytest.skip("with two ports every fix is written before a fetch can reach its entry")
     run("ism_queue", size, "queue_tests", testcase, seed=5)
