@@ -84,9 +84,7 @@ module ism_egress
     return keep;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Walk registers
-  // ---------------------------------------------------------------------------
 
   walk_state_e   walk_state_r;
   walk_state_e   walk_state_nxt;
@@ -157,11 +155,10 @@ module ism_egress
   logic          walk_done;
   logic          buffer_room;
 
-  // ---------------------------------------------------------------------------
   // Walk control
-  // ---------------------------------------------------------------------------
 
   assign walk_start = i_walk_valid && (walk_state_r == WALK_IDLE);
+
   // A writer end in the grant cycle gives the final length and abort flag,
   // whether or not the queue has already cleared the bound flag for it.
   assign grant_notice = i_writer_end_notify && i_walk.copy.cut_through
@@ -419,9 +416,7 @@ module ism_egress
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Cell buffer
-  // ---------------------------------------------------------------------------
 
   cell_data_t                      cell_data_r    [BUFFER_DEPTH];
   logic       [  BUFFER_DEPTH-1:0] cell_tag_r;
@@ -480,9 +475,7 @@ module ism_egress
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Frame information for the stream
-  // ---------------------------------------------------------------------------
 
   // The walker moves on to the next grant while the previous frame drains,
   // so the stream keeps a copy of the previous walk's final information.
@@ -513,9 +506,7 @@ module ism_egress
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Beat converter
-  // ---------------------------------------------------------------------------
 
   logic                         open_r;
   logic                         open_nxt;
@@ -693,9 +684,7 @@ module ism_egress
   // A new walk needs the previous frame's information slot to be free
   assign o_idle = i_open && (walk_state_r == WALK_IDLE) && (frames_r <= FRAMES_W'(1));
 
-  // ---------------------------------------------------------------------------
   // Assertions
-  // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   // Check only after the first reset, as simulation starts from random state
