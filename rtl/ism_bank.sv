@@ -197,47 +197,45 @@ module ism_bank
   assign checks_on = 1'b1;
 `endif
 
+  // verilog_format: off
+  // Name the write and read handshakes for the checks
+  bank_t                 write_bank;
+  logic  [NUM_PORTS-1:0] read_accept;
+
+  assign write_bank  = page_bank(i_write_page);
+  assign read_accept = i_read_valid & o_read_ready;
+
   // Writes only go to ready banks
   a_write_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_write_valid |-> o_write_ready[page_bank(
-      i_write_page
-  )])
-  else $error("%m: write to bank %0d without ready", page_bank(i_write_page));
+      i_write_valid |-> o_write_ready[write_bank])
+  else $error("%m: write to bank %0d without ready", write_bank);
 
   // A write issued to a ready bank is performed in that cycle
   a_write_performed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_write_valid && o_write_ready[page_bank(
-      i_write_page
-  )] |-> memory_enable[page_bank(
-      i_write_page
-  )] && memory_write[page_bank(
-      i_write_page
-  )] && memory_index[page_bank(
-      i_write_page
-  )] == page_index(
-      i_write_page
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_write_valid && o_write_ready[write_bank] |->
+          memory_enable[write_bank] && memory_write[write_bank] &&
+          (memory_index[write_bank] == page_index(i_write_page)))
   else $error("%m: write to a ready bank not performed");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
     // One access per bank per cycle
     a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
-        {memory_write[bank] && write_hit[bank], read_grant[bank]}
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        $onehot0({memory_write[bank] && write_hit[bank], read_grant[bank]}))
     else $error("%m: more than one access to bank %0d", bank);
 
     // No access to a sleeping or shut-down macro
     a_no_access_asleep :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      memory_enable[bank] |-> !light_sleep[bank] && !i_shutdown[bank])
+        memory_enable[bank] |-> !light_sleep[bank] && !i_shutdown[bank])
     else $error("%m: access to sleeping or shut-down bank %0d", bank);
 
     // Writes never wait behind a first or scheduled read
     a_write_ready_cone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_write_ready[bank] |-> (first_request[bank] == '0) && (scheduled_request[bank] == '0))
+        o_write_ready[bank] |-> (first_request[bank] == '0) && (scheduled_request[bank] == '0))
     else $error("%m: bank %0d write ready with a priority read waiting", bank);
   end
 
@@ -245,21 +243,20 @@ module ism_bank
     // Read data returns exactly BANK_READ_LATENCY cycles after acceptance
     a_read_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_read_valid[port] && o_read_ready[port] |-> ##BANK_READ_LATENCY o_read_rvalid[port])
+        read_accept[port] |-> ##BANK_READ_LATENCY o_read_rvalid[port])
     else $error("%m: read data of port %0d late or missing", port);
 
     a_read_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_read_rvalid[port] |-> $past(
-        i_read_valid[port] && o_read_ready[port], BANK_READ_LATENCY
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        o_read_rvalid[port] |-> $past(read_accept[port], BANK_READ_LATENCY))
     else $error("%m: read data of port %0d without a request", port);
 
     // A read is granted by one bank only
     a_one_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
-        port_bank[port]
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        $onehot0(port_bank[port]))
     else $error("%m: read of port %0d granted by several banks", port);
   end
+  // verilog_format: on
 
 endmodule

@@ -194,45 +194,47 @@ module ism_bank_arbiter
   assign checks_on = 1'b1;
 `endif
 
+  // verilog_format: off
   // One access per cycle
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
-      {write_go, o_read_grant}
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      $onehot0({write_go, o_read_grant}))
   else $error("%m: more than one access in a cycle");
 
   // No access in light sleep or shutdown
   a_no_access_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_memory_enable |-> !sleep_r && !i_shutdown)
+      o_memory_enable |-> !sleep_r && !i_shutdown)
   else $error("%m: access to a sleeping or shut-down bank");
 
   // Keep-awake banks never enter light sleep
   a_keep_awake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_keep_awake |=> !sleep_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_keep_awake |=> !sleep_r)
   else $error("%m: bank entered light sleep while kept awake");
 
   // Strict priority for first and scheduled reads
   a_first_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    awake && first_any |-> (o_read_grant & i_first_request) != '0)
+      awake && first_any |-> (o_read_grant & i_first_request) != '0)
   else $error("%m: first-cell read passed over");
 
   a_scheduled_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    awake && !first_any && scheduled_any |-> (o_read_grant & i_scheduled_request) != '0)
+      awake && !first_any && scheduled_any |-> (o_read_grant & i_scheduled_request) != '0)
   else $error("%m: scheduled read passed over");
 
   // Work conserving while awake
   a_work_conserving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    awake && (first_any || scheduled_any || best_effort_any) |-> o_memory_enable)
+      awake && (first_any || scheduled_any || best_effort_any) |-> o_memory_enable)
   else $error("%m: awake bank idle with a read waiting");
 
   // A request wakes a sleeping bank after exactly one cycle
   a_wake_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    sleep_r && !i_shutdown && request_any |=> !sleep_r)
+      sleep_r && !i_shutdown && request_any |=> !sleep_r)
   else $error("%m: light-sleep exit took more than one cycle");
+  // verilog_format: on
 
 endmodule

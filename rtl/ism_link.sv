@@ -469,78 +469,91 @@ module ism_link
   assign checks_on = 1'b1;
 `endif
 
+  // verilog_format: off
+  // Name the handshakes for the checks
+  logic [NUM_PORTS-1:0] walk_accept;
+  logic [NUM_BANKS-1:0] list_read_accept;
+  logic                 reclaim_accept;
+  logic [NUM_BANKS-1:0] response_single;
+
+  assign walk_accept      = i_walk_valid & o_walk_ready;
+  assign list_read_accept = i_list_valid & ~i_list_write & o_list_ready;
+  assign reclaim_accept   = i_reclaim_valid && o_reclaim_ready;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      response_single[bank] =
+          $onehot({response_walk[bank], response_list[bank], response_reclaim[bank]});
+    end
+  end
+
   // Chain writes arrive only when ready
   a_chain_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_chain_valid |-> o_chain_ready[chain_bank])
+      i_chain_valid |-> o_chain_ready[chain_bank])
   else $error("%m: chain write to bank %0d without ready", chain_bank);
 
-  // Order FIFO never overflows or underflows
+  // Order FIFO never overflows
   a_order_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    order_count_r <= ORDER_COUNT_W'(CHAIN_ORDER_DEPTH))
+      order_count_r <= ORDER_COUNT_W'(CHAIN_ORDER_DEPTH))
   else $error("%m: chain order FIFO count out of range");
+
+  // Every read response has exactly one destination
+  a_response_destination :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      response_valid == response_single)
+  else $error("%m: read response without a single destination");
+
+  // Reclaim is granted by one bank at most
+  a_reclaim_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      $onehot0(reclaim_grant))
+  else $error("%m: reclaim granted in more than one bank");
 
   // Written count never exceeds queued count
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
     a_written_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      written_r[bank] <= outstanding_r[bank] &&
-          outstanding_r[bank] <= BANK_PENDING_W'(CHAIN_QUEUE_DEPTH))
+        (written_r[bank] <= outstanding_r[bank]) &&
+            (outstanding_r[bank] <= BANK_PENDING_W'(CHAIN_QUEUE_DEPTH)))
     else $error("%m: chain write counts of bank %0d out of range", bank);
-  end
 
-  // Every read response has exactly one destination
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_response_checks
-    a_response_destination :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) response_valid[bank] == $onehot(
-        {response_walk[bank], response_list[bank], response_reclaim[bank]}
-    ))
-    else $error("%m: read response of bank %0d has no single destination", bank);
-  end
-
-  // Reclaim is granted by one bank at most
-  a_reclaim_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(reclaim_grant))
-  else $error("%m: reclaim granted in more than one bank");
-
-  // Responses come exactly LINK_READ_LATENCY cycles after the grant
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_walk_checks
-    a_walk_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_walk_valid[port] && o_walk_ready[port] |-> ##LINK_READ_LATENCY o_walk_rvalid[port])
-    else $error("%m: walker %0d response missing", port);
-
-    a_walk_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_walk_rvalid[port] |-> $past(
-        i_walk_valid[port] && o_walk_ready[port], LINK_READ_LATENCY
-    ))
-    else $error("%m: walker %0d response without a request", port);
-  end
-
-  a_reclaim_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_reclaim_valid && o_reclaim_ready |-> ##LINK_READ_LATENCY o_reclaim_rvalid)
-  else $error("%m: reclaim response missing");
-
-  a_reclaim_no_spurious :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_reclaim_rvalid |-> $past(
-      i_reclaim_valid && o_reclaim_ready, LINK_READ_LATENCY
-  ))
-  else $error("%m: reclaim response without a request");
-
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list_checks
+    // List reads answer exactly LINK_READ_LATENCY cycles after the grant
     a_list_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_list_valid[bank] && !i_list_write[bank] && o_list_ready[bank] |->
-          ##LINK_READ_LATENCY o_list_rvalid[bank])
+        list_read_accept[bank] |-> ##LINK_READ_LATENCY o_list_rvalid[bank])
     else $error("%m: list read response of bank %0d missing", bank);
 
     a_list_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_list_rvalid[bank] |-> $past(
-        i_list_valid[bank] && !i_list_write[bank] && o_list_ready[bank], LINK_READ_LATENCY
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        o_list_rvalid[bank] |-> $past(list_read_accept[bank], LINK_READ_LATENCY))
     else $error("%m: list read response of bank %0d without a request", bank);
   end
+
+  // Walker reads answer exactly LINK_READ_LATENCY cycles after the grant
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_walk_checks
+    a_walk_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        walk_accept[port] |-> ##LINK_READ_LATENCY o_walk_rvalid[port])
+    else $error("%m: walker %0d response missing", port);
+
+    a_walk_no_spurious :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        o_walk_rvalid[port] |-> $past(walk_accept[port], LINK_READ_LATENCY))
+    else $error("%m: walker %0d response without a request", port);
+  end
+
+  // Reclaim reads answer exactly LINK_READ_LATENCY cycles after the grant
+  a_reclaim_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      reclaim_accept |-> ##LINK_READ_LATENCY o_reclaim_rvalid)
+  else $error("%m: reclaim response missing");
+
+  a_reclaim_no_spurious :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_reclaim_rvalid |-> $past(reclaim_accept, LINK_READ_LATENCY))
+  else $error("%m: reclaim response without a request");
+  // verilog_format: on
 
 endmodule

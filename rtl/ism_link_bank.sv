@@ -397,56 +397,64 @@ module ism_link_bank
   assign checks_on = 1'b1;
 `endif
 
+  // verilog_format: off
   // One access per cycle
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
-      {o_walk_grant, chain_pop, o_list_ready, o_reclaim_grant}
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      $onehot0({o_walk_grant, chain_pop, o_list_ready, o_reclaim_grant}))
   else $error("%m: more than one access granted");
 
   // No access while shut down
   a_off_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !i_bank_on |-> !memory_enable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !i_bank_on |-> !memory_enable)
   else $error("%m: access to a shut-down bank");
 
   // Grants only to requesters
   a_walk_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_walk_grant & ~i_walk_request) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (o_walk_grant & ~i_walk_request) == '0)
   else $error("%m: walker granted without a request");
 
   a_list_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_list_ready |-> i_list_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_list_ready |-> i_list_valid)
   else $error("%m: list port granted without a request");
 
   a_reclaim_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_reclaim_grant |-> i_reclaim_request)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_reclaim_grant |-> i_reclaim_request)
   else $error("%m: reclaim granted without a request");
 
   // Queue never overflows
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_chain_push |-> !queue_valid_r[queue_tail_r] || chain_pop)
+      i_chain_push |-> !queue_valid_r[queue_tail_r] || chain_pop)
   else $error("%m: chain write queue overflow");
 
   // Valid entries stay contiguous from the head
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    queue_count == queue_span ||
-        (queue_count == QUEUE_COUNT_W'(CHAIN_QUEUE_DEPTH) && queue_span == '0))
+      queue_count == queue_span ||
+          (queue_count == QUEUE_COUNT_W'(CHAIN_QUEUE_DEPTH) && queue_span == '0))
   else $error("%m: chain write queue pointers and valid bits disagree");
 
   // Scheduled walker reads never wait behind anything but a boosted reclaim
   a_scheduled_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_bank_on && (walk_scheduled != '0) && !o_reclaim_grant |->
-        (o_walk_grant & walk_scheduled) != '0)
+      i_bank_on && (walk_scheduled != '0) && !o_reclaim_grant |->
+          (o_walk_grant & walk_scheduled) != '0)
   else $error("%m: scheduled walker read passed over");
 
   // Reads never pass a queued write to the same entry
+  logic walk_hazard;
+
+  assign walk_hazard = queue_hit(walk_index, queue_valid_r, queue_index_r);
+
   a_walk_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (grant == GRANT_WALK) |-> !queue_hit(
-      walk_index, queue_valid_r, queue_index_r
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (grant == GRANT_WALK) |-> !walk_hazard)
   else $error("%m: walker read passed a queued write");
+  // verilog_format: on
 
 endmodule
