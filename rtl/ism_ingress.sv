@@ -67,7 +67,8 @@ module ism_ingress
   rx_user_t                      frame_user;
   logic        [BEAT_BYTE_W-1:0] beat_bytes;
   logic                          keep_ok;
-  logic        [      LEN_W : 0] frame_bytes;
+  length_t                       frame_bytes;
+  logic        [      LEN_W : 0] headroom;
   logic                          keep_gap;
   logic                          over_length;
   logic                          error_bit;
@@ -95,9 +96,13 @@ module ism_ingress
     end
   end
 
-  assign frame_bytes = (first_beat ? '0 : {1'b0, length_r}) + (LEN_W + 1)'(beat_bytes);
+  assign frame_bytes = (first_beat ? '0 : length_r) + LEN_W'(beat_bytes);
   assign keep_gap    = !keep_ok;
-  assign over_length = frame_bytes > {1'b0, i_max_length};
+
+  // Compare the beat with the room left rather than the sum, so tkeep reaches the
+  // verdict through the byte count alone. A negative room means the limit fell.
+  assign headroom    = {1'b0, i_max_length} - (first_beat ? '0 : {1'b0, length_r});
+  assign over_length = headroom[LEN_W] || ((LEN_W + 1)'(beat_bytes) > headroom);
   assign error_bit   = i_rx_tlast && i_rx_tuser.error;
   assign beat_bad    = keep_gap || over_length || error_bit;
 
@@ -112,7 +117,7 @@ module ism_ingress
     push_info.last   = i_rx_tlast || beat_bad;
     push_info.bad    = beat_bad;
     push_info.bytes  = CELL_BYTE_W'({beat_r, BEAT_SHIFT'(0)}) + CELL_BYTE_W'(beat_bytes);
-    push_info.length = frame_bytes[LEN_W-1:0];
+    push_info.length = frame_bytes;
     push_info.user   = frame_user;
   end
 
@@ -130,7 +135,7 @@ module ism_ingress
 
     // Assemble beats
     if (beat_take) begin
-      length_nxt = frame_bytes[LEN_W-1:0];
+      length_nxt = frame_bytes;
       user_nxt   = frame_user;
       error_nxt  = {error_bit, over_length, keep_gap};
       if (cell_end) begin
@@ -180,12 +185,11 @@ module ism_ingress
     end
   end
 
-  // Write beats and cell info into the open slot
+  // Write beats and cell info into the open slot. The info is written on every beat
+  // and the last beat's copy is kept, so the late bad verdict drives no enable.
   always_ff @(posedge i_clk) begin
     if (beat_take) begin
       fifo_data_r[write_ptr_r][beat_r*BEAT_W+:BEAT_W] <= i_rx_tdata;
-    end
-    if (cell_push) begin
       fifo_info_r[write_ptr_r] <= push_info;
     end
   end

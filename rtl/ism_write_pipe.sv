@@ -173,6 +173,9 @@ module ism_write_pipe
   pending_t                                    pending_r           [ NUM_PORTS];
   pending_t                                    pending_nxt         [ NUM_PORTS];
   logic        [ NUM_PORTS-1:0]                pending_zero;
+  logic        [ NUM_PORTS-1:0]                chain_issue;
+  logic        [ NUM_PORTS-1:0]                chain_retire;
+  logic        [ NUM_PORTS-1:0]                chain_issue_r;
 
   // Per-port cut-through writer
   logic        [ NUM_PORTS-1:0]                ws_active_r;
@@ -204,6 +207,21 @@ module ism_write_pipe
   logic                                        end_valid_nxt;
   writer_end_t                                 end_out_r;
   writer_end_t                                 end_out_nxt;
+
+  // Context update stage
+  logic                                        update_valid_r;
+  port_t                                       update_port_r;
+  page_t                                       update_page_r;
+  logic                                        update_place_r;
+  logic                                        update_first_r;
+  logic                                        update_last_r;
+  logic                                        update_bad_r;
+  logic                                        update_empty_r;
+  logic                                        update_ct_start_r;
+  logic                                        update_ct_end_r;
+  length_t                                     update_length_r;
+  port_map_t                                   update_copies_r;
+  logic                                        update_epoch_r;
 
   // Frame end stage
   logic                                        end_stage_valid_r;
@@ -387,18 +405,18 @@ module ism_write_pipe
   assign cell_last = slot.info.last;
   assign cell_bad = slot.info.bad;
   assign cell_empty = cell_first && (slot.copies == '0);
-  assign cell_place = !cell_bad && !cell_empty && (cell_first || !drop_r[cell_port]);
+  assign cell_place = !cell_bad && !cell_empty && (cell_first || !drop_nxt[cell_port]);
   assign cell_chain = cell_place && !cell_first;
-  assign cell_abort = cell_bad && !cell_first && !drop_r[cell_port];
+  assign cell_abort = cell_bad && !cell_first && !drop_nxt[cell_port];
   assign cell_cut_through = cell_place && cell_first && !cell_last && slot.info.user.cut_through
       && slot.speed_ok;
 
   // A cut-through frame waits for the port's previous writer end, which the pick
   // mask misses when the previous frame's head was still in flight
-  assign cell_writer_wait = cell_cut_through && ws_active_r[cell_port];
-  assign cell_ct_end = !cell_first && ct_r[cell_port] && cell_last;
-  assign cell_sf_end = cell_place && cell_last && (cell_first || !ct_r[cell_port]);
-  assign cell_discard = cell_abort && !ct_r[cell_port];
+  assign cell_writer_wait = cell_cut_through && ws_active_nxt[cell_port];
+  assign cell_ct_end = !cell_first && ct_nxt[cell_port] && cell_last;
+  assign cell_sf_end = cell_place && cell_last && (cell_first || !ct_nxt[cell_port]);
+  assign cell_discard = cell_abort && !ct_nxt[cell_port];
   assign cell_enqueue = cell_cut_through || cell_sf_end;
 
   // Reserve downstream room from registered state only
@@ -407,7 +425,7 @@ module ism_write_pipe
   assign cell_room = (!cell_need_hold || hold_room) && (!cell_bad || !discard_valid_r);
 
   // Check the link bank of the previous page with the data bank
-  assign chain_ok = cell_first || i_chain_ready[page_bank(prev_r[cell_port])];
+  assign chain_ok = cell_first || i_chain_ready[page_bank(prev_nxt[cell_port])];
   assign cell_fire = cell_valid && cell_room && !cell_writer_wait
       && (!cell_place || (bank_any && chain_ok));
 
@@ -420,13 +438,31 @@ module ism_write_pipe
   assign o_bank_write_data = slot_data_r[slot_read_r];
 
   assign o_chain_valid = cell_fire && cell_chain;
-  assign o_chain_page = prev_r[cell_port];
+  assign o_chain_page = prev_nxt[cell_port];
   assign o_chain_next = new_page;
   assign o_chain_tag = cell_port;
 
   // ---------------------------------------------------------------------------
   // Frame context
   // ---------------------------------------------------------------------------
+
+  // Apply a placed cell to its port's context one cycle later, so the late fire
+  // signal drives only the outputs and this stage. Reads at the allocation stage
+  // take the next-state values, which already hold that update.
+  always_ff @(posedge i_clk) begin
+    update_port_r     <= cell_port;
+    update_page_r     <= new_page;
+    update_place_r    <= cell_place;
+    update_first_r    <= cell_first;
+    update_last_r     <= cell_last;
+    update_bad_r      <= cell_bad;
+    update_empty_r    <= cell_empty;
+    update_ct_start_r <= cell_cut_through;
+    update_ct_end_r   <= cell_ct_end;
+    update_length_r   <= slot.info.length;
+    update_copies_r   <= slot.copies;
+    update_epoch_r    <= i_epoch;
+  end
 
   always_comb begin
     head_nxt   = head_r;
@@ -437,45 +473,43 @@ module ism_write_pipe
     drop_nxt   = drop_r;
     ct_nxt     = ct_r;
 
-    if (cell_fire) begin
+    if (update_valid_r) begin
       // Place the cell
-      if (cell_place) begin
-        prev_nxt[cell_port] = new_page;
-        if (cell_first) begin
-          head_nxt[cell_port]   = new_page;
-          placed_nxt[cell_port] = CELL_COUNT_W'(1);
-          copies_nxt[cell_port] = slot.copies;
-          epoch_nxt[cell_port]  = i_epoch;
-          ct_nxt[cell_port]     = cell_cut_through;
+      if (update_place_r) begin
+        prev_nxt[update_port_r] = update_page_r;
+        if (update_first_r) begin
+          head_nxt[update_port_r]   = update_page_r;
+          placed_nxt[update_port_r] = CELL_COUNT_W'(1);
+          copies_nxt[update_port_r] = update_copies_r;
+          epoch_nxt[update_port_r]  = update_epoch_r;
+          ct_nxt[update_port_r]     = update_ct_start_r;
         end else begin
-          placed_nxt[cell_port] = placed_r[cell_port] + CELL_COUNT_W'(1);
+          placed_nxt[update_port_r] = placed_r[update_port_r] + CELL_COUNT_W'(1);
         end
       end
 
       // Drop a frame with no copy left
-      if (cell_empty && !cell_last) begin
-        drop_nxt[cell_port] = 1'b1;
+      if (update_empty_r && !update_last_r) begin
+        drop_nxt[update_port_r] = 1'b1;
       end
 
       // Close the frame
-      if (cell_last) begin
-        drop_nxt[cell_port] = 1'b0;
-        ct_nxt[cell_port]   = 1'b0;
+      if (update_last_r) begin
+        drop_nxt[update_port_r] = 1'b0;
+        ct_nxt[update_port_r]   = 1'b0;
       end
     end
   end
 
-  // Count outstanding chain writes
+  // Count outstanding chain writes. The late issue bit is registered before it is
+  // added, and counts as outstanding while it waits there.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      pending_nxt[port] = pending_r[port];
-      if (o_chain_valid && (cell_port == PORT_W'(port))) begin
-        pending_nxt[port] = pending_nxt[port] + PENDING_W'(1);
-      end
-      if (i_chain_done && (i_chain_done_tag == PORT_W'(port))) begin
-        pending_nxt[port] = pending_nxt[port] - PENDING_W'(1);
-      end
-      pending_zero[port] = (pending_r[port] == '0);
+      chain_issue[port] = o_chain_valid && (cell_port == PORT_W'(port));
+      chain_retire[port] = i_chain_done && (i_chain_done_tag == PORT_W'(port));
+      pending_nxt[port]  = pending_r[port] + PENDING_W'(chain_issue_r[port])
+          - PENDING_W'(chain_retire[port]);
+      pending_zero[port] = (pending_r[port] == '0) && !chain_issue_r[port];
     end
   end
 
@@ -513,26 +547,26 @@ module ism_write_pipe
       ct_queued_nxt[enqueue_frame_r.src_port] = 1'b1;
     end
 
-    if (cell_fire) begin
+    if (update_valid_r) begin
       // Start a writer
-      if (cell_cut_through) begin
-        ws_active_nxt[cell_port]    = 1'b1;
-        ws_head_nxt[cell_port]      = new_page;
-        ws_committed_nxt[cell_port] = '0;
-        ct_cells_nxt[cell_port]     = CELL_COUNT_W'(1);
-        ct_queued_nxt[cell_port]    = 1'b0;
-      end else if (cell_place && ct_r[cell_port]) begin
-        ct_cells_nxt[cell_port] = ct_cells_r[cell_port] + CELL_COUNT_W'(1);
+      if (update_ct_start_r) begin
+        ws_active_nxt[update_port_r]    = 1'b1;
+        ws_head_nxt[update_port_r]      = update_page_r;
+        ws_committed_nxt[update_port_r] = '0;
+        ct_cells_nxt[update_port_r]     = CELL_COUNT_W'(1);
+        ct_queued_nxt[update_port_r]    = 1'b0;
+      end else if (update_place_r && ct_r[update_port_r]) begin
+        ct_cells_nxt[update_port_r] = ct_cells_r[update_port_r] + CELL_COUNT_W'(1);
       end
 
       // End it on the last cell, good or bad; every placed cell before a bad one is full
-      if (cell_ct_end) begin
-        end_armed_nxt[cell_port]   = 1'b1;
-        end_aborted_nxt[cell_port] = cell_bad;
-        if (cell_bad) begin
-          end_length_nxt[cell_port] = length_t'(ct_cells_r[cell_port]) << CELL_SHIFT;
+      if (update_ct_end_r) begin
+        end_armed_nxt[update_port_r]   = 1'b1;
+        end_aborted_nxt[update_port_r] = update_bad_r;
+        if (update_bad_r) begin
+          end_length_nxt[update_port_r] = length_t'(ct_cells_r[update_port_r]) << CELL_SHIFT;
         end else begin
-          end_length_nxt[cell_port] = slot.info.length;
+          end_length_nxt[update_port_r] = update_length_r;
         end
       end
     end
@@ -591,24 +625,24 @@ module ism_write_pipe
 
   always_comb begin
     end_stage_frame_nxt             = '0;
-    end_stage_frame_nxt.head        = cell_first ? new_page : head_r[cell_port];
+    end_stage_frame_nxt.head        = cell_first ? new_page : head_nxt[cell_port];
     end_stage_frame_nxt.length      = cell_cut_through ? '0 : slot.info.length;
     end_stage_frame_nxt.stream      = slot.info.user.stream;
     end_stage_frame_nxt.class_id    = slot.info.user.class_id;
     end_stage_frame_nxt.color       = slot.info.user.color;
     end_stage_frame_nxt.src_port    = cell_port;
-    end_stage_frame_nxt.port_map    = cell_first ? slot.copies : copies_r[cell_port];
+    end_stage_frame_nxt.port_map    = cell_first ? slot.copies : copies_nxt[cell_port];
     end_stage_frame_nxt.cut_through = cell_cut_through;
-    end_stage_frame_nxt.epoch       = cell_first ? i_epoch : epoch_r[cell_port];
+    end_stage_frame_nxt.epoch       = cell_first ? i_epoch : epoch_nxt[cell_port];
   end
 
+  // Load the frame end stage every cycle, as its valid bit alone says whether it holds a frame,
+  // and keep the late fire signal off the data enables
   always_ff @(posedge i_clk) begin
-    if (cell_fire && cell_enqueue) begin
-      end_stage_frame_r <= end_stage_frame_nxt;
-    end
-    if (cell_fire && cell_discard) begin
-      discard_r.head      <= head_r[cell_port];
-      discard_r.cells     <= placed_r[cell_port];
+    end_stage_frame_r <= end_stage_frame_nxt;
+    if (!discard_valid_r) begin
+      discard_r.head      <= head_nxt[cell_port];
+      discard_r.cells     <= placed_nxt[cell_port];
       discard_r.head_only <= 1'b0;
     end
   end
@@ -715,6 +749,7 @@ module ism_write_pipe
     if (!i_rst_n) begin
       rr_mask_r         <= '0;
       port_wait_r       <= '0;
+      chain_issue_r     <= '0;
       admit_valid_r     <= 1'b0;
       speed_ok_r        <= '0;
       slot_write_r      <= '0;
@@ -728,6 +763,7 @@ module ism_write_pipe
       end_mask_r        <= '0;
       end_valid_r       <= 1'b0;
       end_stage_valid_r <= 1'b0;
+      update_valid_r    <= 1'b0;
       hold_valid_r      <= '0;
       hold_safe_r       <= '0;
       hold_count_r      <= '0;
@@ -747,6 +783,7 @@ module ism_write_pipe
     end else begin
       rr_mask_r         <= rr_mask_nxt;
       port_wait_r       <= port_wait_nxt;
+      chain_issue_r     <= chain_issue;
       admit_valid_r     <= admit_valid_nxt;
       speed_ok_r        <= speed_ok_nxt;
       slot_write_r      <= slot_write_nxt;
@@ -760,6 +797,7 @@ module ism_write_pipe
       end_mask_r        <= end_mask_nxt;
       end_valid_r       <= end_valid_nxt;
       end_stage_valid_r <= cell_fire && cell_enqueue;
+      update_valid_r    <= cell_fire;
       hold_valid_r      <= hold_valid_nxt;
       hold_safe_r       <= hold_safe_nxt;
       hold_count_r      <= hold_count_nxt;
@@ -889,12 +927,12 @@ module ism_write_pipe
 
   a_writer_once :
   assert property (@(posedge i_clk) disable iff (check_off)
-    cell_fire && cell_cut_through |-> !ws_active_r[cell_port] && !end_armed_r[cell_port])
+    cell_fire && cell_cut_through |-> !ws_active_nxt[cell_port] && !end_armed_nxt[cell_port])
   else $error("%m: cut-through frame started over an unfinished writer");
 
   a_cell_in_frame :
   assert property (@(posedge i_clk) disable iff (check_off)
-    cell_valid && cell_first |-> !drop_r[cell_port] && !ct_r[cell_port])
+    cell_valid && cell_first |-> !drop_nxt[cell_port] && !ct_nxt[cell_port])
   else $error("%m: first cell inside an open frame");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
@@ -910,12 +948,12 @@ module ism_write_pipe
 
     a_pending_no_wrap :
     assert property (@(posedge i_clk) disable iff (check_off)
-      !(pending_r[port] == '1 && o_chain_valid && cell_port == PORT_W'(port)))
+      !(pending_r[port] == '1 && chain_issue_r[port]))
     else $error("%m: chain write count overflow");
 
     a_done_expected :
     assert property (@(posedge i_clk) disable iff (check_off)
-      i_chain_done && i_chain_done_tag == PORT_W'(port) |-> pending_r[port] != '0)
+      i_chain_done && i_chain_done_tag == PORT_W'(port) |-> pending_r[port] != '0 || chain_issue_r[port])
     else $error("%m: chain done with no write outstanding");
 
     a_committed_bound :
