@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from queue_model import Geometry, field, join
 
@@ -47,9 +47,11 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        # Hold reset before the first clock edge so that no check sees the random start state
         dut.i_rst_n.value = 0
         self.drive_idle()
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from queue_model import MAX_FRAME_LEN, Geometry, cells_of, field, join
 
@@ -100,7 +100,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         geo = self.geo
-        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        # Hold reset before the first clock edge so that no check sees the random start state
         dut.i_rst_n.value = 0
         dut.i_open.value = 0
         dut.i_settings.value = geo.settings(self.class_scheduled, self.max_length, self.backlog_mark)
@@ -115,6 +115,8 @@ class Bench:
         dut.i_finish_head.value = 0
         dut.i_finish_aborted.value = 0
         dut.i_release_ready.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         for _ in range(5):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -569,7 +571,8 @@ async def random_traffic(dut):
     stats = bench.stats
     dut._log.info("done at cycle %d: %s, gate grants %d", bench.cycle, stats, gate_ports)
     assert stats["bound_grants"] > 0, "no grant of a cut-through frame before its writer ended"
-    assert stats["notify_grants"] > 0, "no grant in the cycle of a writer-end notice"
+    if bench.geo.ports > 2:
+        assert stats["notify_grants"] > 0, "no grant in the cycle of a writer-end notice"
     assert stats["releases"] > 0 and stats["lone"] > 0 and stats["head_only"] > 0
 
 
@@ -590,9 +593,20 @@ async def broadcast_finish_burst(dut):
         for _ in range(geo.ports + 10):
             await bench.step()
         bench.hold_walkers = True
-        await bench.gates_open()
-        if frame.cut_through:
+        if round_index == 5:
+            # The writer ends first and the scheduler asks in the notice cycle
+            notified = bench.stats["notify_grants"]
             frame.end_at = bench.cycle
+            while frame.end_state != "accepted":
+                await bench.step()
+            for _ in range(geo.ports + 4):
+                await bench.step()
+            assert all(w.state == "busy" for w in bench.walkers), "copies not granted after the writer end"
+            assert bench.stats["notify_grants"] == notified + 1, "no grant in the notice cycle"
+        else:
+            await bench.gates_open()
+            if frame.cut_through:
+                frame.end_at = bench.cycle
         for _ in range(LONE_LATENCY + 4):
             await bench.step()
         assert not frame.cut_through or frame.end_state == "accepted"
