@@ -533,37 +533,48 @@ module ism_queue
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the first reset, because state is random before it
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_deq_ready))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(o_deq_ready))
   else $error("%m: more than one grant in a cycle");
 
   a_grant_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_deq_ready != '0) |-> i_open)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_deq_ready != '0) |-> i_open)
   else $error("%m: grant while closed");
 
   a_grant_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     grant |-> (count_r[grant_queue] != '0) && head_ready_r[grant_queue])
   else $error("%m: grant of an empty queue");
 
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     grant |-> i_deq_valid[grant_port] && i_walker_idle[grant_port])
   else $error("%m: grant without a request or an idle walker");
 
   a_install_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     f3_valid_r |-> !head_ready_r[f3_queue_r] && (count_r[f3_queue_r] != '0))
   else $error("%m: head installed twice");
 
   a_place_into_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     place && !enqueue_linked |-> !head_ready_r[enqueue_queue])
   else $error("%m: new head placed over a cached one");
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue_checks
     a_count_bounded :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[queue] <= count_t'(NUM_PAGES))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r[queue] <= count_t'(NUM_PAGES))
     else $error("%m: queue %0d count overflow", queue);
   end
 
@@ -578,7 +589,7 @@ module ism_queue
   end
 
   a_entries_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     entries_used + (PAGE_COUNT_W + QUEUE_W)'(pool_free_count) ==
         (PAGE_COUNT_W + QUEUE_W)'(NUM_PAGES))
   else $error("%m: copy entries lost or duplicated");
@@ -603,12 +614,12 @@ module ism_queue
   /* verilator lint_on WIDTHCONCAT */
 
   a_live_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     fire && copy_first && (enqueue_shared || enqueue_drop) |-> !live_r[copy_frame.head])
   else $error("%m: frame %0d tracked again before its release", copy_frame.head);
 
   a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_release_valid && i_release_ready |-> live_r[o_release.head])
   else $error("%m: frame %0d released without a live state", o_release.head);
 `endif

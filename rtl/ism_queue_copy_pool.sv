@@ -235,25 +235,36 @@ module ism_queue_copy_pool
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the first reset, because state is random before it
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_cache_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(CACHE_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r <= COUNT_W'(CACHE_DEPTH))
   else $error("%m: free-entry cache overflow");
 
   a_take_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_take |-> o_alloc_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_alloc_take |-> o_alloc_valid)
   else $error("%m: allocation from an empty pool");
 
   a_free_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (count_r == COUNT_W'(CACHE_DEPTH)) |-> !i_free_valid || spill_do)
   else $error("%m: free arrived at a full cache");
 
   a_total_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_free <= PAGE_COUNT_W'(NUM_PAGES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) total_free <= PAGE_COUNT_W'(NUM_PAGES))
   else $error("%m: more free entries than the pool holds");
 
   a_bump_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bump_r <= PAGE_COUNT_W'(NUM_PAGES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) bump_r <= PAGE_COUNT_W'(NUM_PAGES))
   else $error("%m: bump pointer past the pool");
 `endif
 

@@ -159,12 +159,23 @@ module ism_queue_copy_store
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the first reset, because state is random before it
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_link_has_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_valid |-> o_link_free)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_link_valid |-> o_link_free)
   else $error("%m: link write without a free next-pointer slot");
 
   a_store_has_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_valid |-> o_store_free)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_store_valid |-> o_store_free)
   else $error("%m: payload write without a free slot");
 `endif
 

@@ -219,26 +219,37 @@ module ism_queue_cut_through
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the first reset, because state is random before it
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_record_free_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_copy_valid && i_copy_first |-> !record_valid_r[i_copy_frame.src_port])
   else $error("%m: cut-through frame started on a port with a live record");
 
   a_copy_of_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_copy_valid && !i_copy_first |->
         record_valid_r[i_copy_frame.src_port] && !record_complete_r[i_copy_frame.src_port] &&
         (record_head_r[i_copy_frame.src_port] == i_copy_frame.head))
   else $error("%m: cut-through copy without its record");
 
   a_end_of_live_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_writer_end_valid && record_valid_r[end_port] && record_complete_r[end_port] &&
         !record_ended_r[end_port] |-> record_head_r[end_port] == i_writer_end.head)
   else $error("%m: writer end does not match the frame of its port");
 
   a_notify_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) notify_r |=> !notify_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) notify_r |=> !notify_r)
   else $error("%m: writer-end notice longer than one cycle");
 `endif
 

@@ -175,24 +175,35 @@ module ism_queue_enqueue
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the first reset, because state is random before it
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r <= COUNT_W'(DEPTH))
   else $error("%m: enqueue FIFO overflow");
 
   a_push_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r < COUNT_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) push |-> count_r < COUNT_W'(DEPTH))
   else $error("%m: frame pushed into a full FIFO");
 
   a_frame_has_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_frame.port_map != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) push |-> i_frame.port_map != '0)
   else $error("%m: frame without destinations");
 
   a_take_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy_take |-> copy_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_copy_take |-> copy_valid_r)
   else $error("%m: copy taken while none is offered");
 
   a_copy_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     copy_valid_r && !i_copy_take |=> copy_valid_r && $stable(
       copy_frame_r
   ) && $stable(

@@ -295,21 +295,32 @@ module ism_queue_frame_state
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the first reset, because state is random before it
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_refcount_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> !underflow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) s1_valid_r |-> !underflow)
   else $error("%m: frame-state refcount underflow at head %0d", s1_head_r);
 
   a_init_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     s1_valid_r && (s1_kind_r == OP_INIT) |-> s1_refcount_r != '0)
   else $error("%m: frame initialized with no reference");
 
   a_enqueue_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enqueue_valid |-> o_enqueue_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_enqueue_valid |-> o_enqueue_ready)
   else $error("%m: enqueue operation without a slot");
 
   a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_finish_ready))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(o_finish_ready))
   else $error("%m: more than one finish accepted");
 `endif
 

@@ -195,24 +195,35 @@ module ism_queue_release
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the first reset, because state is random before it
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   a_request_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_request_valid |-> request_count_r < REQ_COUNT_W'(REQUEST_DEPTH))
   else $error("%m: release request FIFO overflow");
 
   a_output_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     output_count_r <= OUT_COUNT_W'(OUTPUT_DEPTH))
   else $error("%m: release output FIFO overflow");
 
   a_writes_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_end_write_valid && i_frame_write_valid |->
         i_end_write_page[MACRO_W-1:0] != i_frame_write_page[MACRO_W-1:0])
   else $error("%m: two descriptor writes to one macro");
 
   a_release_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_release_valid && !i_release_ready |=> o_release_valid && $stable(
       o_release
   ))
