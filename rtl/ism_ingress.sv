@@ -78,7 +78,7 @@ module ism_ingress
   logic                          cell_pop;
   cell_info_t                    push_info;
 
-  // Accept beats unless the FIFO is full; dropped beats need no slot
+  // Accept beats unless the FIFO is full. Dropped beats need no slot.
   assign o_rx_tready = i_open && (drop_r || (count_r != FIFO_COUNT_W'(FIFO_DEPTH)));
   assign beat_fire   = i_rx_tvalid && o_rx_tready;
   assign beat_take   = beat_fire && !drop_r;

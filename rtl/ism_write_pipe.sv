@@ -559,7 +559,7 @@ module ism_write_pipe
         ct_cells_nxt[update_port_r] = ct_cells_r[update_port_r] + CELL_COUNT_W'(1);
       end
 
-      // End it on the last cell, good or bad; every placed cell before a bad one is full
+      // End it on the last cell, good or bad. Every cell placed before a bad one is full.
       if (update_ct_end_r) begin
         end_armed_nxt[update_port_r]   = 1'b1;
         end_aborted_nxt[update_port_r] = update_bad_r;
