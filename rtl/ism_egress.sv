@@ -250,28 +250,28 @@ module ism_egress
       WALK_IDLE: begin
         // Take the grant and start from the cached head page
         if (walk_start) begin
-          walk_state_nxt     = WALK_RUN;
-          tag_nxt            = !tag_r;
-          head_nxt           = i_walk.copy.head;
-          src_nxt            = i_walk.copy.src_port;
-          stream_nxt         = i_walk.copy.stream;
-          class_nxt          = i_walk.class_id;
-          scheduled_nxt      = i_walk.scheduled;
-          shared_nxt         = i_walk.copy.shared;
-          bound_nxt          = i_walk.bound;
-          end_known_nxt      = !i_walk.bound || grant_notice;
-          length_m1_nxt      = start_length - LEN_W'(1);
-          writer_aborted_nxt = grant_notice && i_writer_end_notice.aborted;
-          error_nxt          = 1'b0;
-          lone_known_nxt     = !i_walk.copy.shared || i_lone_valid;
-          lone_nxt           = !i_walk.copy.shared || i_lone;
-          commit_nxt         = '0;
-          known_nxt          = cell_count_t'(1);
-          issued_nxt         = '0;
-          returned_nxt       = '0;
-          freed_nxt          = cell_count_t'(1);
-          link_busy_nxt      = 1'b0;
-          link_page_nxt      = i_walk.copy.head;
+          walk_state_nxt = WALK_RUN;
+          tag_nxt = !tag_r;
+          head_nxt = i_walk.copy.head;
+          src_nxt = i_walk.copy.src_port;
+          stream_nxt = i_walk.copy.stream;
+          class_nxt = i_walk.class_id;
+          scheduled_nxt = i_walk.scheduled;
+          shared_nxt = i_walk.copy.shared;
+          bound_nxt = i_walk.bound;
+          end_known_nxt = !i_walk.bound || grant_notice;
+          length_m1_nxt = start_length - LEN_W'(1);
+          writer_aborted_nxt = i_walk.copy.aborted || (grant_notice && i_writer_end_notice.aborted);
+          error_nxt = 1'b0;
+          lone_known_nxt = !i_walk.copy.shared || i_lone_valid;
+          lone_nxt = !i_walk.copy.shared || i_lone;
+          commit_nxt = '0;
+          known_nxt = cell_count_t'(1);
+          issued_nxt = '0;
+          returned_nxt = '0;
+          freed_nxt = cell_count_t'(1);
+          link_busy_nxt = 1'b0;
+          link_page_nxt = i_walk.copy.head;
         end
       end
 

@@ -175,6 +175,7 @@ package ism_pkg;
     port_t   src_port;
     logic    cut_through;
     logic    shared;
+    logic    aborted;
   } copy_t;
 
   // Frame handed to a walker at a dequeue grant

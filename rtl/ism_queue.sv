@@ -105,6 +105,7 @@ module ism_queue
   copy_t                          fetched_copy;
   copy_t                          installed_copy;
   length_t                        install_length;
+  logic                           install_aborted;
   logic                           install_bound;
 
   // Enqueue
@@ -234,7 +235,8 @@ module ism_queue
           (head_copy_r[port_queue[port]].src_port == notice.src_port);
       o_walk[port].copy = head_copy_r[port_queue[port]];
       if (ending) begin
-        o_walk[port].copy.length = notice.length;
+        o_walk[port].copy.length  = notice.length;
+        o_walk[port].copy.aborted = notice.aborted;
       end
       o_walk[port].class_id  = i_deq_class[port];
       o_walk[port].scheduled = i_settings.class_scheduled[i_deq_class[port]];
@@ -258,7 +260,8 @@ module ism_queue
           stream: copy_frame.stream,
           src_port: copy_frame.src_port,
           cut_through: copy_frame.cut_through,
-          shared: enqueue_shared
+          shared: enqueue_shared,
+          aborted: 1'b0
       };
 
   assign state_ok = !enqueue_state || state_enqueue_ready;
@@ -348,6 +351,7 @@ module ism_queue
       .i_install_copy    (fetched_copy),
       .i_install_port    (f3_port_r),
       .o_install_length  (install_length),
+      .o_install_aborted (install_aborted),
       .o_install_bound   (install_bound),
       .o_fix_valid       (fix_valid),
       .o_fix_entry       (fix_entry),
@@ -420,8 +424,9 @@ module ism_queue
 
   // Install a fetched head with its current length
   always_comb begin
-    installed_copy        = fetched_copy;
-    installed_copy.length = install_length;
+    installed_copy         = fetched_copy;
+    installed_copy.length  = install_length;
+    installed_copy.aborted = install_aborted;
   end
 
   // Update the queues
@@ -438,8 +443,9 @@ module ism_queue
 
       // Give a bound head its final length
       if (notify && bound_r[queue] && (head_copy_r[queue].src_port == notice.src_port)) begin
-        head_copy_nxt[queue].length = notice.length;
-        bound_nxt[queue]            = 1'b0;
+        head_copy_nxt[queue].length  = notice.length;
+        head_copy_nxt[queue].aborted = notice.aborted;
+        bound_nxt[queue]             = 1'b0;
       end
 
       if (placed && !enqueue_linked) begin

@@ -43,6 +43,7 @@ module ism_queue_cut_through
     /* verilator lint_on UNUSEDSIGNAL */
     input  port_t   i_install_port,
     output length_t o_install_length,
+    output logic    o_install_aborted,
     output logic    o_install_bound,
 
     // Length fixes of queued copies
@@ -59,6 +60,7 @@ module ism_queue_cut_through
   logic        [NUM_PORTS-1:0]                record_complete_nxt;
   logic        [NUM_PORTS-1:0]                record_ended_r;
   logic        [NUM_PORTS-1:0]                record_ended_nxt;
+  logic        [NUM_PORTS-1:0]                record_aborted_r;
   port_map_t   [NUM_PORTS-1:0]                record_mask_r;
   port_map_t   [NUM_PORTS-1:0]                record_mask_nxt;
   page_t       [NUM_PORTS-1:0]                record_head_r;
@@ -92,6 +94,8 @@ module ism_queue_cut_through
   assign o_install_bound = install_match && !record_ended_r[install_src];
   assign o_install_length = (install_match && record_ended_r[install_src]) ?
       record_desc_r[install_src].length : i_install_copy.length;
+  assign o_install_aborted = (install_match && record_ended_r[install_src]) ?
+      record_aborted_r[install_src] : i_install_copy.aborted;
 
   // Pick one queued copy to fix
   always_comb begin
@@ -118,7 +122,8 @@ module ism_queue_cut_through
           stream: record_desc_r[fix_src].stream,
           src_port: fix_src,
           cut_through: 1'b1,
-          shared: 1'b1
+          shared: 1'b1,
+          aborted: record_aborted_r[fix_src]
       };
 
   // Update records
@@ -189,6 +194,7 @@ module ism_queue_cut_through
   always_ff @(posedge i_clk) begin
     if (i_copy_valid && i_copy_first) begin
       record_head_r[i_copy_frame.src_port] <= i_copy_frame.head;
+      record_aborted_r[i_copy_frame.src_port] <= 1'b0;
       record_desc_r[i_copy_frame.src_port] <= '{
           length: i_copy_frame.length,
           class_id: i_copy_frame.class_id,
@@ -203,6 +209,7 @@ module ism_queue_cut_through
     end
     if (accept) begin
       record_desc_r[end_port].length <= i_writer_end.length;
+      record_aborted_r[end_port] <= i_writer_end.aborted;
       notice_r <= i_writer_end;
     end
   end

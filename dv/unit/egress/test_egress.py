@@ -26,7 +26,7 @@ BEATS_PER_CELL = CELL_BYTES // BEAT_BYTES
 BANK_READ_LATENCY = 2
 LINK_READ_LATENCY = 2
 
-WALK_W = PAGE_W + LEN_W + STREAM_W + PORT_W + 2 + CLASS_W + 2
+WALK_W = PAGE_W + LEN_W + STREAM_W + PORT_W + 3 + CLASS_W + 2
 WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W
 NOTICE_W = PAGE_W + PORT_W + LEN_W + 1
 TX_USER_W = STREAM_W + CLASS_W + 1
@@ -303,7 +303,9 @@ class Env:
                 length = granted.sent_length
             dut.i_walk.value = pack([(granted.head, PAGE_W), (length, LEN_W), (granted.stream, STREAM_W),
                                      (granted.src, PORT_W), (int(granted.cut_through), 1),
-                                     (int(granted.shared), 1), (granted.class_id, CLASS_W),
+                                     (int(granted.shared), 1),
+                                     (int(granted.abort_at is not None and not granted.bound), 1),
+                                     (granted.class_id, CLASS_W),
                                      (int(granted.scheduled), 1), (int(granted.bound), 1)])
         else:
             dut.i_walk.value = rng.getrandbits(WALK_W)

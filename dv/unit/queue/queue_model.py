@@ -69,7 +69,7 @@ class Geometry:
         ])
         self.copy = Layout([
             ("head", self.page_w), ("length", LEN_W), ("stream", STREAM_W),
-            ("src_port", self.port_w), ("cut_through", 1), ("shared", 1),
+            ("src_port", self.port_w), ("cut_through", 1), ("shared", 1), ("aborted", 1),
         ])
         self.walk = Layout([("copy", self.copy.width), ("class_id", self.class_w), ("scheduled", 1), ("bound", 1)])
         self.writer_end = Layout([("head", self.page_w), ("src_port", self.port_w), ("length", LEN_W), ("aborted", 1)])

@@ -418,6 +418,9 @@ class Bench:
         if not bound:
             assert copy["length"] == frame.final_length(), \
                 f"cycle {self.cycle}: port {port} length {copy['length']}, want {frame.final_length()}"
+            want_aborted = int(frame.cut_through and frame.end_aborted)
+            assert copy["aborted"] == want_aborted, \
+                f"cycle {self.cycle}: port {port} aborted {copy['aborted']}, want {want_aborted}"
         else:
             self.stats["bound_grants"] += 1
         if frame.notify_cycle == self.cycle:
