@@ -969,7 +969,7 @@ module ism_write_pipe
   int unsigned frame_mark        [NUM_PORTS] [$];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (check_off) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         chain_issued_total[port] <= 0;
         chain_done_total[port]   <= 0;
