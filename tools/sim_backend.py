@@ -4,7 +4,7 @@ import shutil
 from pathlib import Path
 
 import cocotb_tools.config
-from cocotb_tools.runner import Runner, Verilog
+from cocotb_tools.runner import Runner, Verilog, VerilatorControlFile
 
 
 class Poppy(Runner):
@@ -36,7 +36,9 @@ class Poppy(Runner):
     def _build_command(self):
         if self.hdl_toplevel is None:
             raise ValueError("Poppy needs hdl_toplevel")
-        for source in self._sources + self._verilog_sources:
+        # Verilator waiver files are left out
+        sources = [source for source in self._sources + self._verilog_sources if source.tag is not VerilatorControlFile]
+        for source in sources:
             if source.tag is not Verilog:
                 raise ValueError(f"Poppy reads Verilog only, not {source.value}")
 
@@ -48,7 +50,7 @@ class Poppy(Runner):
             + self._get_include_options(self.includes)
             + self._get_parameter_options(self.parameters)
             + [arg.value for arg in self._build_args]
-            + [str(source.value) for source in self._sources + self._verilog_sources]
+            + [str(source.value) for source in sources]
         )
         self.command_file.write_text("\n".join(words) + "\n")
         return [["poppy", "elab", "-f", str(self.command_file)]]
