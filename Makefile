@@ -39,10 +39,12 @@ lint-%: rtl/ism_%.f lint-waivers
 	slang --top $(TOP) -Werror --error-limit 100 -f $< 2>&1 | tee $(BUILD_DIR)/lint/slang_$*.log || status=1; \
 	exit $$status
 
-# Unit and top-level tests on fixed seeds
+# Unit and top-level tests on fixed seeds, one test file a worker where pytest-xdist is installed
+PARALLEL := $(shell $(PYTHON) -c 'import xdist' 2>/dev/null && printf -- '-n %s --dist loadfile' $(JOBS))
+
 test:
 	@mkdir -p $(BUILD_DIR)/sim
-	$(PYTHON) -m pytest dv -ra
+	$(PYTHON) -m pytest dv -ra $(PARALLEL)
 
 # Elaboration check and synthesis
 include syn/asap7.mk
