@@ -1,0 +1,225 @@
+# Top-level test environment
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
+
+from model import MmuModel, ModelError, geometry_of
+from model.geometry import INIT_CYCLES, LINK_KINDS
+
+from .scheduler import Scheduler
+from .traffic import Forwarding, to_axis
+
+CLOCK_PS = 2352
+PCLK_PS = 9870
+CLOSED_EDGES = INIT_CYCLES + 2
+
+
+class TopEnv:
+    def __init__(self, dut, seed=None, watchdog=None):
+        self.dut = dut
+        self.top = dut.u_top
+        self.checker = dut.u_top.u_checker
+        self.log = logging.getLogger("cocotb.top")
+        self.log.setLevel(logging.INFO)
+        self.rng = random.Random(seed if seed is not None else cocotb.RANDOM_SEED)
+        self.geometry = geometry_of(len(dut.i_deq_valid))
+        self.model = MmuModel(self.geometry, self.log)
+        self.forwarding = Forwarding(self.geometry, self.rng)
+        self.edge = RisingEdge(dut.i_clk)
+        self.first_beat = {}
+        self.release_cycle = None
+        self.tx_listeners = []
+
+        # Quiet the per-frame logs of the stream models
+        for name in ("cocotb.ism_tb_top", "cocotb.apb_master", "cocotb.apb_host"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+
+        dut.i_rst_n.value = 0
+        dut.i_presetn.value = 0
+        dut.i_deq_valid.value = 0
+        dut.i_deq_class.value = 0
+        Clock(dut.i_clk, CLOCK_PS, unit="ps").start()
+        Clock(dut.i_pclk, PCLK_PS, unit="ps").start()
+
+        ports = self.geometry.num_ports
+        self.sources = []
+        self.sinks = []
+        for port in range(ports):
+            source = AxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.i_clk, dut.i_rst_n,
+                                     reset_active_level=False)
+            sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.i_clk, dut.i_rst_n,
+                                 reset_active_level=False)
+            source.log.setLevel(logging.WARNING)
+            sink.log.setLevel(logging.WARNING)
+            self.sources.append(source)
+            self.sinks.append(sink)
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.i_pclk)
+        self.apb.log.setLevel(logging.WARNING)
+        self.scheduler = Scheduler(self, random.Random(self.rng.getrandbits(32)))
+
+        cocotb.start_soon(self._ingress_monitor())
+        cocotb.start_soon(self.scheduler.run())
+        for port in range(ports):
+            cocotb.start_soon(self._egress_monitor(port))
+        if watchdog:
+            cocotb.start_soon(self._watchdog(watchdog))
+
+    # Time
+    def cycle(self):
+        return int(get_sim_time("ps")) // CLOCK_PS
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.i_clk, count)
+
+    async def _watchdog(self, limit):
+        await ClockCycles(self.dut.i_clk, limit)
+        self.fail(f"watchdog: test still running after {limit} cycles")
+
+    def fail(self, message):
+        self.log.error(message)
+        raise ModelError(message)
+
+    # Resets
+    async def start(self):
+        self.log.info("start: both resets for 8 cycles on a %s build", self.geometry.name)
+        await self.cycles(8)
+        await FallingEdge(self.dut.i_pclk)
+        self.dut.i_presetn.value = 1
+        await self.release_core()
+
+    async def core_reset(self, cycles=8):
+        self.log.info("core reset at cycle %d for %d cycles", self.cycle(), cycles)
+        await FallingEdge(self.dut.i_clk)
+        self.flush_sinks()
+        self.dut.i_rst_n.value = 0
+        self.model.reset()
+        self.scheduler.reset()
+        await self.cycles(cycles)
+        await self.release_core()
+
+    async def release_core(self):
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.release_cycle = self.cycle() + 1
+        self.first_beat = {}
+        await self.cycles(CLOSED_EDGES)
+
+    async def apb_reset(self, cycles=4):
+        await FallingEdge(self.dut.i_pclk)
+        self.dut.i_presetn.value = 0
+        await ClockCycles(self.dut.i_pclk, cycles)
+        await FallingEdge(self.dut.i_pclk)
+        self.dut.i_presetn.value = 1
+
+    def edge_after_release(self, cycle):
+        return cycle - self.release_cycle + 1
+
+    # Monitors
+    async def _ingress_monitor(self):
+        top = self.top
+        ports = self.geometry.num_ports
+        user_w = self.geometry.rx_user_w
+        user_mask = (1 << user_w) - 1
+        while True:
+            await self.edge
+            taken = int(top.i_rx_tvalid.value) & int(top.o_rx_tready.value)
+            if not taken:
+                continue
+            cycle = self.cycle()
+            data = int(top.i_rx_tdata.value)
+            keep = int(top.i_rx_tkeep.value)
+            last = int(top.i_rx_tlast.value)
+            user = int(top.i_rx_tuser.value)
+            for port in range(ports):
+                if taken >> port & 1:
+                    self.first_beat.setdefault(port, cycle)
+                    self.model.rx_beat(port, cycle, data >> (64 * port) & (2**64 - 1), keep >> (8 * port) & 0xFF,
+                                       bool(last >> port & 1), user >> (user_w * port) & user_mask)
+
+    async def _egress_monitor(self, port):
+        sink = self.sinks[port]
+        while True:
+            frame = await sink.recv(compact=False)
+            self._deliver(port, frame)
+
+    def _deliver(self, port, frame):
+        first = int(frame.sim_time_start) // CLOCK_PS
+        last = int(frame.sim_time_end) // CLOCK_PS
+        delivery = self.model.tx_frame(port, frame.tdata, frame.tkeep, frame.tuser, first, last)
+        for listener in self.tx_listeners:
+            listener(delivery)
+
+    def flush_sinks(self):
+        for port, sink in enumerate(self.sinks):
+            while not sink.empty():
+                self._deliver(port, sink.recv_nowait(compact=False))
+
+    # Stimulus
+    def send(self, spec):
+        self.sources[spec.src].send_nowait(to_axis(spec, self.rng, self.geometry.rx_user_w))
+
+    def sources_idle(self):
+        return all(source.idle() for source in self.sources)
+
+    def set_backpressure(self, ready_share, ports=None):
+        for port in ports if ports is not None else range(self.geometry.num_ports):
+            if ready_share >= 1.0:
+                self.sinks[port].clear_pause_generator()
+                self.sinks[port].pause = False
+            else:
+                rng = random.Random(self.rng.getrandbits(32))
+                self.sinks[port].set_pause_generator(_pauses(rng, ready_share))
+
+    # Observation nets
+    def free_count(self):
+        return int(self.top.free_count.value)
+
+    def counters(self):
+        checker = self.checker
+        ports = self.geometry.num_ports
+        reads = int(checker.reads_r.value)
+        links = int(checker.links_r.value)
+        return {
+            "cycles": int(checker.cycles_r.value),
+            "writes": int(checker.writes_r.value),
+            "allocs": int(checker.allocs_r.value),
+            "frees": int(checker.frees_r.value),
+            "awake_sum": int(checker.awake_sum_r.value),
+            "dry_stall": int(checker.dry_stall_r.value),
+            "reads": [reads >> (32 * port) & 0xFFFFFFFF for port in range(ports)],
+            "links": {kind: links >> (32 * code) & 0xFFFFFFFF for code, kind in enumerate(LINK_KINDS)},
+        }
+
+    # Completion
+    async def wait_for(self, condition, limit, what, step=16):
+        waited = 0
+        while not condition():
+            if waited >= limit:
+                self.fail(f"{what} not reached within {limit} cycles")
+            await self.cycles(step)
+            waited += step
+        return waited
+
+    async def drain(self, limit=20000):
+        """Wait until every predicted copy has left and every page is free again."""
+        self.scheduler.enabled = True
+        await self.wait_for(self.sources_idle, limit, "ingress sources idle")
+        await self.wait_for(self.model.idle, limit, "all predicted copies delivered")
+        await self.cycles(64)
+        self.flush_sinks()
+        self.model.check_idle()
+        pages = self.geometry.num_pages
+        await self.wait_for(lambda: self.free_count() == pages, 4000, f"free_count back at {pages}")
+        self.log.info("drained at cycle %d: %s", self.cycle(), self.model.stats)
+
+
+def _pauses(rng, ready_share):
+    while True:
+        yield rng.random() >= ready_share

@@ -1,0 +1,266 @@
+// Invariant checker and access counters, bound into ism_top
+
+module ism_tb_checker
+  import ism_pkg::*;
+#(
+  parameter int FREE_SOURCES = NUM_FREE_SOURCES
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Page traffic
+  input logic                                      i_alloc_valid,
+  input bank_t                                     i_alloc_bank,
+  input index_t [NUM_BANKS-1:0]                    i_alloc_index,
+  input logic   [FREE_SOURCES-1:0]                 i_free_valid,
+  input logic   [FREE_SOURCES-1:0]                 i_free_ready,
+  input page_t  [FREE_SOURCES-1:0]                 i_free_page,
+  input logic   [PAGE_COUNT_W-1:0]                 i_free_count,
+  input logic                                      i_bank_write_valid,
+  input page_t                                     i_bank_write_page,
+  input logic   [NUM_PORTS-1:0]                    i_read_valid,
+  input logic   [NUM_PORTS-1:0]                    i_read_ready,
+  input page_t  [NUM_PORTS-1:0]                    i_read_page,
+  input logic   [NUM_BANKS-1:0]                    i_link_access_valid,
+  input logic   [NUM_BANKS-1:0][2:0]               i_link_access_kind,
+  input logic   [NUM_BANKS-1:0]                    i_bank_awake,
+  input logic   [NUM_BANKS-1:0]                    i_alloc_available,
+  input logic                                      i_alloc_stall,
+
+  // Ports that must be closed around a core reset
+  input logic [NUM_PORTS-1:0]                i_rx_tvalid,
+  input logic [NUM_PORTS-1:0]                i_rx_tready,
+  input logic [NUM_PORTS-1:0]                i_tx_tvalid,
+  input logic [NUM_PORTS-1:0]                i_tx_tready,
+  input logic [NUM_PORTS-1:0][   BEAT_W-1:0] i_tx_tdata,
+  input logic [NUM_PORTS-1:0][   KEEP_W-1:0] i_tx_tkeep,
+  input logic [NUM_PORTS-1:0]                i_tx_tlast,
+  input logic [NUM_PORTS-1:0][TX_USER_W-1:0] i_tx_tuser,
+  input logic [NUM_PORTS-1:0]                i_deq_valid,
+  input logic [NUM_PORTS-1:0]                i_deq_ready,
+  input logic [NUM_QUEUES-1:0]               i_q_nonempty
+);
+
+  localparam int CLOSED_EDGES = INIT_CYCLES + 2;
+  localparam int OPEN_CHECK_EDGE = CLOSED_EDGES + 2;
+  localparam int ALLOCATED_W = PAGE_COUNT_W + 1;
+
+  // Start checking once the first reset has passed the synchronizer, whatever the random start state
+  logic [1:0] reset_edges_r;
+  logic       power_up_check;
+
+  initial begin
+    reset_edges_r  = '0;
+    power_up_check = !$test$plusargs("ism_tb_no_power_up_check");
+  end
+
+  logic [1:0] sync_r;
+  logic       core_rst_n;
+  logic [5:0] edge_r;
+  logic [5:0] edge_number;
+  logic       seen_reset;
+  logic       checking;
+  logic       closed;
+
+  // Plain always, because the count also has an initial value
+  always @(posedge i_clk) begin
+    if (!i_rst_n && reset_edges_r != 2'd3) reset_edges_r <= reset_edges_r + 2'd1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    sync_r <= {sync_r[0], i_rst_n};
+    if (!i_rst_n) begin
+      edge_r <= '0;
+    end else if (edge_r != '1) begin
+      edge_r <= edge_r + 6'd1;
+    end
+  end
+
+  assign core_rst_n  = sync_r[1];
+  assign edge_number = i_rst_n ? ((edge_r == '1) ? edge_r : edge_r + 6'd1) : '0;
+  assign seen_reset  = (reset_edges_r == 2'd3) || (power_up_check && (reset_edges_r != 2'd0 || !i_rst_n));
+  assign checking    = (reset_edges_r == 2'd3) && core_rst_n;
+  assign closed      = !i_rst_n || (edge_number <= 6'(CLOSED_EDGES));
+
+  // Page events of this edge
+  page_t alloc_page;
+  logic [FREE_SOURCES-1:0] free_taken;
+  logic [NUM_PORTS-1:0] read_taken;
+  logic [ALLOCATED_W-1:0] frees_now;
+
+  assign alloc_page = {i_alloc_bank, i_alloc_index[i_alloc_bank]};
+  assign free_taken = i_free_valid & i_free_ready;
+  assign read_taken = i_read_valid & i_read_ready;
+
+  always_comb begin
+    frees_now = '0;
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      frees_now += ALLOCATED_W'(free_taken[source]);
+    end
+  end
+
+  // Live pages and their count
+  logic [NUM_PAGES-1:0]   live_r;
+  logic [ALLOCATED_W-1:0] allocated_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      /* verilator lint_off WIDTHCONCAT */
+      // The large build has 32,768 pages, above the default replication limit
+      live_r      <= '0;
+      /* verilator lint_on WIDTHCONCAT */
+      allocated_r <= '0;
+    end else begin
+      for (int source = 0; source < FREE_SOURCES; source++) begin
+        if (free_taken[source]) live_r[i_free_page[source]] <= 1'b0;
+      end
+      if (i_alloc_valid) live_r[alloc_page] <= 1'b1;
+      allocated_r <= allocated_r + ALLOCATED_W'(i_alloc_valid) - frees_now;
+    end
+  end
+
+  // Access counters, read by the tests as differences over a window
+  logic [31:0] cycles_r;
+  logic [31:0] writes_r;
+  logic [31:0] allocs_r;
+  logic [31:0] frees_r;
+  logic [31:0] awake_sum_r;
+  logic [31:0] dry_stall_r;
+  logic [NUM_PORTS-1:0][31:0] reads_r;
+  logic [7:0][31:0] links_r;
+
+  logic [7:0][31:0] links_now;
+  logic [31:0] awake_now;
+
+  always_comb begin
+    links_now = '0;
+    awake_now = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (i_link_access_valid[bank]) links_now[i_link_access_kind[bank]] += 32'd1;
+      awake_now += 32'(i_bank_awake[bank]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      cycles_r    <= '0;
+      writes_r    <= '0;
+      allocs_r    <= '0;
+      frees_r     <= '0;
+      awake_sum_r <= '0;
+      dry_stall_r <= '0;
+      reads_r     <= '0;
+      links_r     <= '0;
+    end else begin
+      cycles_r    <= cycles_r + 32'd1;
+      writes_r    <= writes_r + 32'(i_bank_write_valid);
+      allocs_r    <= allocs_r + 32'(i_alloc_valid);
+      frees_r     <= frees_r + 32'(frees_now);
+      awake_sum_r <= awake_sum_r + awake_now;
+      dry_stall_r <= dry_stall_r + 32'(i_alloc_stall && (i_alloc_available == '0));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        reads_r[port] <= reads_r[port] + 32'(read_taken[port]);
+      end
+      for (int kind = 0; kind < 8; kind++) begin
+        links_r[kind] <= links_r[kind] + links_now[kind];
+      end
+    end
+  end
+
+  // Offered egress beats of the last edge
+  logic [NUM_PORTS-1:0]                held_r;
+  logic [NUM_PORTS-1:0][   BEAT_W-1:0] held_data_r;
+  logic [NUM_PORTS-1:0][   KEEP_W-1:0] held_keep_r;
+  logic [NUM_PORTS-1:0]                held_last_r;
+  logic [NUM_PORTS-1:0][TX_USER_W-1:0] held_user_r;
+
+  always_ff @(posedge i_clk) begin
+    held_r      <= i_tx_tvalid & ~i_tx_tready & {NUM_PORTS{i_rst_n}};
+    held_data_r <= i_tx_tdata;
+    held_keep_r <= i_tx_tkeep;
+    held_last_r <= i_tx_tlast;
+    held_user_r <= i_tx_tuser;
+  end
+
+  // Invariants, as plain checks because the testbench holds assertions off until the first reset
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      if (32'(i_free_count) + 32'(allocated_r) != 32'(NUM_PAGES))
+        $error("free_count %0d + allocated %0d != %0d", i_free_count, allocated_r, NUM_PAGES);
+
+      if (i_alloc_valid && live_r[alloc_page])
+        $error("page 0x%0h allocated while live", alloc_page);
+
+      for (int source = 0; source < FREE_SOURCES; source++) begin
+        if (free_taken[source] && !live_r[i_free_page[source]])
+          $error("page 0x%0h freed by source %0d while free", i_free_page[source], source);
+        for (int other = source + 1; other < FREE_SOURCES; other++) begin
+          if (free_taken[source] && free_taken[other] && i_free_page[other] == i_free_page[source])
+            $error("page 0x%0h freed by sources %0d and %0d at once", i_free_page[source], source, other);
+        end
+      end
+
+      if (i_bank_write_valid && !live_r[i_bank_write_page] && !(i_alloc_valid && alloc_page == i_bank_write_page))
+        $error("data write of free page 0x%0h", i_bank_write_page);
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (read_taken[port] && !live_r[i_read_page[port]])
+          $error("port %0d reads free page 0x%0h", port, i_read_page[port]);
+      end
+    end
+  end
+
+  // Closed ports during reset and initialization, open soon after
+  always_ff @(posedge i_clk) begin
+    if (seen_reset && closed && !((i_rx_tready == '0) && (i_tx_tvalid == '0)
+                                    && ((i_deq_ready & i_deq_valid) == '0) && (i_q_nonempty == '0)))
+      $error("port open at edge %0d of reset: rx_tready 0x%0h tx_tvalid 0x%0h granted 0x%0h q_nonempty 0x%0h",
+             edge_number, i_rx_tready, i_tx_tvalid, i_deq_ready & i_deq_valid, i_q_nonempty);
+
+    if (seen_reset && edge_number == 6'(OPEN_CHECK_EDGE) && i_rx_tready != '1)
+      $error("rx tready 0x%0h at edge %0d after reset", i_rx_tready, edge_number);
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (seen_reset && i_rst_n && held_r[port]
+          && !(i_tx_tvalid[port] && i_tx_tdata[port] == held_data_r[port] && i_tx_tkeep[port] == held_keep_r[port]
+               && i_tx_tlast[port] == held_last_r[port] && i_tx_tuser[port] == held_user_r[port]))
+        $error("egress port %0d changed an offered beat", port);
+    end
+  end
+
+endmodule
+
+bind ism_top ism_tb_checker #(
+  .FREE_SOURCES($bits(free_valid))
+) u_checker (
+  .i_clk              (i_clk),
+  .i_rst_n            (i_rst_n),
+  .i_alloc_valid      (alloc_valid),
+  .i_alloc_bank       (alloc_bank),
+  .i_alloc_index      (alloc_index),
+  .i_free_valid       (free_valid),
+  .i_free_ready       (free_ready),
+  .i_free_page        (free_page),
+  .i_free_count       (free_count),
+  .i_bank_write_valid (bank_write_valid),
+  .i_bank_write_page  (bank_write_page),
+  .i_read_valid       (read_valid),
+  .i_read_ready       (read_ready),
+  .i_read_page        (read_page),
+  .i_link_access_valid(link_access_valid),
+  .i_link_access_kind (link_access_kind),
+  .i_bank_awake       (bank_awake),
+  .i_alloc_available  (alloc_available),
+  .i_alloc_stall      (alloc_stall),
+  .i_rx_tvalid        (i_rx_tvalid),
+  .i_rx_tready        (o_rx_tready),
+  .i_tx_tvalid        (o_tx_tvalid),
+  .i_tx_tready        (i_tx_tready),
+  .i_tx_tdata         (o_tx_tdata),
+  .i_tx_tkeep         (o_tx_tkeep),
+  .i_tx_tlast         (o_tx_tlast),
+  .i_tx_tuser         (o_tx_tuser),
+  .i_deq_valid        (i_deq_valid),
+  .i_deq_ready        (o_deq_ready),
+  .i_q_nonempty       (o_q_nonempty)
+);

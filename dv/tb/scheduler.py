@@ -1,0 +1,114 @@
+# Scheduler stand-in: dequeue requests by class with gates and pacing
+
+import random
+
+from model.geometry import NUM_CLASSES
+
+CLOCK_MHZ = 425
+LINE_GBPS = 10
+WIRE_OVERHEAD = 20
+
+
+def line_cycles(length):
+    # Core cycles that a frame of this length takes on a 10 Gb/s line, preamble and gap included
+    return (length + WIRE_OVERHEAD) * 8 * CLOCK_MHZ / (LINE_GBPS * 1000)
+
+
+class Gates:
+    """Gate timetable: each class opens in windows of [start, end) cycles, on every port at once."""
+
+    def __init__(self, windows=None, always=()):
+        self.windows = windows or {}
+        self.always = set(always)
+
+    def open(self, class_id, cycle):
+        if class_id in self.always:
+            return True
+        return any(start <= cycle < end for start, end in self.windows.get(class_id, ()))
+
+
+class Scheduler:
+    """Drives i_deq_valid and i_deq_class, and reports every grant to the model and listeners."""
+
+    def __init__(self, env, rng=None):
+        self.env = env
+        self.dut = env.dut
+        self.ports = env.geometry.num_ports
+        self.rng = rng or random.Random()
+        self.enabled = False
+        self.request_share = 1.0
+        self.random_class_share = 0.0
+        self.gates = Gates(always=range(NUM_CLASSES))
+        self.pace = False
+        self.idle_only = False
+        self.max_outstanding = 2
+        self.listeners = []
+        self.grant_count = 0
+        self.valid = 0
+        self.classes = [0] * self.ports
+        self.next_allowed = [0] * self.ports
+
+    def reset(self):
+        self.next_allowed = [0] * self.ports
+
+    def _choose(self, port, cycle, nonempty):
+        if cycle < self.next_allowed[port]:
+            return None
+        outstanding = len(self.env.model.grants[port])
+        if outstanding >= self.max_outstanding or (self.idle_only and outstanding):
+            return None
+        if self.rng.random() >= self.request_share:
+            return None
+        if self.random_class_share and self.rng.random() < self.random_class_share:
+            return self.rng.randrange(NUM_CLASSES)
+
+        # Highest open class that shows a frame
+        for class_id in reversed(range(NUM_CLASSES)):
+            if nonempty >> (port * NUM_CLASSES + class_id) & 1 and self.gates.open(class_id, cycle):
+                return class_id
+        return None
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await self.env.edge
+            cycle = self.env.cycle()
+            ready = int(dut.o_deq_ready.value)
+            nonempty = int(dut.o_q_nonempty.value)
+            granted = self.valid & ready
+
+            # Grants of this edge
+            if granted:
+                if granted & (granted - 1):
+                    self.env.fail(f"cycle {cycle}: more than one grant in a cycle (0x{granted:x})")
+                lengths = int(dut.o_q_head_length.value)
+                bounds = int(dut.o_q_head_bound.value)
+                port = granted.bit_length() - 1
+                class_id = self.classes[port]
+                queue = port * NUM_CLASSES + class_id
+                if not nonempty >> queue & 1:
+                    self.env.fail(f"cycle {cycle}: grant on port {port} class {class_id} with o_q_nonempty low")
+                length = lengths >> (14 * queue) & 0x3FFF
+                bound = bool(bounds >> queue & 1)
+                grant = self.env.model.grant(port, class_id, length, bound, cycle)
+                self.grant_count += 1
+                if self.pace:
+                    self.next_allowed[port] = cycle + line_cycles(length)
+                for listener in self.listeners:
+                    listener(grant)
+
+            # Requests for the next edge
+            valid = 0
+            classes = list(self.classes)
+            if self.enabled:
+                for port in range(self.ports):
+                    choice = self._choose(port, cycle + 1, nonempty)
+                    if choice is not None:
+                        valid |= 1 << port
+                        classes[port] = choice
+            if valid != self.valid:
+                dut.i_deq_valid.value = valid
+                self.valid = valid
+            if classes != self.classes:
+                dut.i_deq_class.value = sum(value << (3 * port) for port, value in enumerate(classes))
+                self.classes = classes
