@@ -23,10 +23,17 @@ help:
 lint: lint-waivers $(BUILDS:%=lint-%)
 	@echo "lint: passed on $(BUILDS)"
 
-# Check that every waiver line carries a reason
+# Check that every waiver has a reason: a trailing comment in the waiver file, and a comment
+# line just above or below each lint_off in the RTL
 lint-waivers:
-	@echo "lint: checking waiver reasons in $(LINT_WAIVERS)"
+	@echo "lint: checking waiver reasons in $(LINT_WAIVERS) and rtl/"
 	@! grep -n -E '^[[:space:]]*lint_off' $(LINT_WAIVERS) | grep -v -E '//[[:space:]]*[[:alpha:]]'
+	@awk 'FNR == 1 { prev = "" } \
+		pending { if ($$0 !~ /^[[:space:]]*\/\//) { print pending; bad = 1 } pending = "" } \
+		/lint_off/ && prev !~ /^[[:space:]]*\/\// && $$0 !~ /\*\/[[:space:]]*\/\/./ { \
+			pending = FILENAME ":" FNR ": lint_off without a reason" } \
+		{ prev = $$0 } \
+		END { exit bad }' rtl/*.sv
 
 # Run both linters before failing, so one run shows every finding
 lint-%: rtl/ism_%.f lint-waivers
