@@ -962,6 +962,28 @@ module ism_write_pipe
     else $error("%m: committed count ahead of placed cells");
   end
 
+  // Corner cases reached
+  c_writer_wait :
+  cover property (@(posedge i_clk) disable iff (check_off) cell_valid && cell_writer_wait);
+
+  c_hold_full :
+  cover property (@(posedge i_clk) disable iff (check_off) cell_valid && cell_need_hold && !hold_room);
+
+  c_port_held :
+  cover property (@(posedge i_clk) disable iff (check_off) (i_cell_valid & port_wait_r) != '0);
+
+  c_chain_stall :
+  cover property (@(posedge i_clk) disable iff (check_off) cell_valid && cell_place && bank_any && !chain_ok);
+
+  c_cut_through_abort :
+  cover property (@(posedge i_clk) disable iff (check_off) cell_fire && cell_ct_end && cell_bad);
+
+  c_discard :
+  cover property (@(posedge i_clk) disable iff (check_off) cell_fire && cell_discard);
+
+  c_empty_frame :
+  cover property (@(posedge i_clk) disable iff (check_off) cell_fire && cell_empty && !cell_last);
+
   // Check that no store-and-forward frame goes out with a chain write still
   // outstanding: every write issued up to its last cell must be done by then
   int unsigned chain_issued_total[NUM_PORTS];
