@@ -51,7 +51,7 @@ PARALLEL := $(shell $(PYTHON) -c 'import xdist' 2>/dev/null && printf -- '-n %s 
 
 test:
 	@mkdir -p $(BUILD_DIR)/sim
-	$(PYTHON) -m pytest dv -ra $(PARALLEL)
+	$(PYTHON) -m pytest dv -ra --durations=10 $(PARALLEL)
 
 # Elaboration check and synthesis
 include syn/asap7.mk
