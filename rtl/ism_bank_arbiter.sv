@@ -131,8 +131,9 @@ module ism_bank_arbiter
     end
   end
 
-  // The write input arrives late, so it only gates the final grant
-  assign read_allowed = awake && !write_go;
+  // Decide reads without the write input, so the write choice stays off the read-grant path.
+  // A best-effort read on the write turn waits a cycle even when the write goes to another bank.
+  assign read_allowed = awake && (first_any || scheduled_any || (turn_r == TURN_READ));
   assign o_read_grant = read_allowed ? pick : '0;
 
   always_comb begin
@@ -142,12 +143,11 @@ module ism_bank_arbiter
     end
   end
 
+  // Alternate turns while best-effort reads wait
   always_comb begin
     turn_nxt = turn_r;
-    if (write_go && best_effort_any) begin
-      turn_nxt = TURN_READ;
-    end else if (read_allowed && !first_any && !scheduled_any && best_effort_any) begin
-      turn_nxt = TURN_WRITE;
+    if (awake && !first_any && !scheduled_any && best_effort_any) begin
+      turn_nxt = (turn_r == TURN_WRITE) ? TURN_READ : TURN_WRITE;
     end
   end
 
@@ -224,11 +224,19 @@ module ism_bank_arbiter
       awake && !first_any && scheduled_any |-> (o_read_grant & i_scheduled_request) != '0)
   else $error("%m: scheduled read passed over");
 
-  // Work conserving while awake
+  // Work conserving while awake, but for the write turn held for a best-effort read
   a_work_conserving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      awake && (first_any || scheduled_any || best_effort_any) |-> o_memory_enable)
+      awake && (first_any || scheduled_any || (best_effort_any && (turn_r == TURN_READ)))
+      |-> o_memory_enable)
   else $error("%m: awake bank idle with a read waiting");
+
+  // A best-effort read gets the next turn
+  a_best_effort_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      awake && !first_any && !scheduled_any && best_effort_any && (turn_r == TURN_WRITE)
+      |=> (turn_r == TURN_READ))
+  else $error("%m: best-effort read lost its turn");
 
   // A request wakes a sleeping bank after exactly one cycle
   a_wake_exit :

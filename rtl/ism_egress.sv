@@ -172,9 +172,10 @@ module ism_egress
   assign final_cells = error_r ? known_r : last_cell + cell_count_t'(1);
   assign free_end = error_r ? known_r - cell_count_t'(1) : last_cell + cell_count_t'(1);
 
-  // Keep every page that a lone walker has yet to free, or that a shared
-  // walker has yet to read, until the ring slot is reused.
-  assign retire = (lone_known_r && !lone_r) ? issued_r : freed_r;
+  // Keep every page until its data read has gone out and, for a lone walker,
+  // until it is freed. The head slot counts as freed from the start, so its
+  // read must hold it too, or a deep link prefetch would overwrite it.
+  assign retire = ((lone_known_r && !lone_r) || (issued_r < freed_r)) ? issued_r : freed_r;
   assign ring_room = (known_r - retire) < cell_count_t'(RING_DEPTH);
 
   // Read the link of cell i only once cell i + 1 is committed

@@ -145,6 +145,7 @@ module ism_top
   cell_info_t    [       NUM_PORTS-1:0]                    cell_info;
   logic          [       NUM_PORTS-1:0]                    rx_tready;
   logic          [       NUM_PORTS-1:0]                    tx_tvalid;
+  logic          [      NUM_QUEUES-1:0]                    q_nonempty;
 
   // Allocation
   logic          [       NUM_BANKS-1:0]                    alloc_available;
@@ -412,7 +413,7 @@ module ism_top
       .i_deq_valid        (i_deq_valid),
       .i_deq_class        (i_deq_class),
       .o_deq_ready        (o_deq_ready),
-      .o_q_nonempty       (o_q_nonempty),
+      .o_q_nonempty       (q_nonempty),
       .o_q_head_length    (o_q_head_length),
       .o_q_head_bound     (o_q_head_bound),
       .i_walker_idle      (walker_idle),
@@ -476,8 +477,11 @@ module ism_top
     assign o_tx_tuser[port] = tx_user;
   end
 
+  // Show every queue empty while the core is closed
+  assign o_q_nonempty = q_nonempty & {NUM_QUEUES{core_open}};
+
   // Drop egress valid as soon as the raw reset falls, because the stream peers are reset with it
-  assign o_tx_tvalid = tx_tvalid & {NUM_PORTS{i_rst_n}};
+  assign o_tx_tvalid  = tx_tvalid & {NUM_PORTS{i_rst_n}};
 
   // Reclaim
   ism_reclaim u_reclaim (
