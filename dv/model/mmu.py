@@ -68,6 +68,7 @@ class Frame:
     causes: set = field(default_factory=set)
     cut_through: bool = False
     ended: bool = False
+    ended_copies: bool = False
     copies: list = field(default_factory=list)
 
     @property
@@ -156,7 +157,7 @@ class MmuModel:
         self.backlog = 0
         self.backlog_cycle = 0
         self.frame_number = getattr(self, "frame_number", 0)
-        self.bump("core_resets")
+        self.recent = {}
 
     def bump(self, name, amount=1):
         self.stats[name] = self.stats.get(name, 0) + amount
@@ -173,6 +174,7 @@ class MmuModel:
             self.frame_number += 1
             frame = Frame(self.frame_number, port, RxUser.unpack(user), cycle)
             self.rx[port] = frame
+            self.recent[frame.user.stream] = frame
         beat = frame.beats
         cell = beat // BEATS_PER_CELL
         frame.beats += 1
@@ -187,6 +189,8 @@ class MmuModel:
             self._mark_bad(frame, cell, "over_length")
         if last and user & 1:
             self._mark_bad(frame, cell, "error_bit")
+        if frame.cut_through and frame.bad_cell is not None:
+            self._close_cut_through(frame)
 
         # Cut-through is decided when the first cell is complete and is not the last
         if beat == BEATS_PER_CELL - 1 and not last:
@@ -239,6 +243,8 @@ class MmuModel:
             verdict = self._decide(frame, copy, cell, cycle)
             if verdict is Verdict.REFUSE:
                 copy.refused_cell = cell
+                copy.expected = bytes(frame.data[: cell * CELL_BYTES])
+                copy.abort = True
                 self._release(copy)
                 continue
             if verdict is Verdict.EITHER:
@@ -255,16 +261,7 @@ class MmuModel:
             return
 
         if frame.cut_through:
-            self.bump("cut_through_aborted" if frame.bad_cell is not None else "cut_through_whole")
-            for copy in frame.copies:
-                stop = frame.bad_cell
-                if copy.refused_cell is not None and (stop is None or copy.refused_cell < stop):
-                    stop = copy.refused_cell
-                if stop is None:
-                    copy.expected = bytes(frame.data)
-                else:
-                    copy.expected = bytes(frame.data[: stop * CELL_BYTES])
-                    copy.abort = True
+            self._close_cut_through(frame)
             return
 
         if frame.bad_cell is not None:
@@ -294,6 +291,22 @@ class MmuModel:
         if not frame.copies:
             self.uncharged.append((cycle, cells))
         self._add_backlog(len(frame.copies), cycle)
+
+    def _close_cut_through(self, frame):
+        # A bad cell ends every copy at once, and the egress may finish them before the ingress tlast
+        if frame.ended_copies:
+            return
+        frame.ended_copies = True
+        self.bump("cut_through_aborted" if frame.bad_cell is not None else "cut_through_whole")
+        for copy in frame.copies:
+            stop = frame.bad_cell
+            if copy.refused_cell is not None and (stop is None or copy.refused_cell < stop):
+                stop = copy.refused_cell
+            if stop is None:
+                copy.expected = bytes(frame.data)
+            else:
+                copy.expected = bytes(frame.data[: stop * CELL_BYTES])
+                copy.abort = True
 
     def _enqueue(self, copy):
         queue = self.queues[copy.queue].setdefault(copy.frame.src, deque())
@@ -341,7 +354,10 @@ class MmuModel:
     def grant(self, port, class_id, length, bound, cycle):
         queue = queue_of(port, class_id)
         if self.granted[queue] >= self.eligible[queue]:
-            self.fail(f"grant at cycle {cycle} on queue ({port}, {class_id}) that holds no copy in the model")
+            recent = [f"{d.copy.describe()} granted at {d.grant.cycle}" for d in self.deliveries
+                      if d.copy.queue == queue][-3:]
+            self.fail(f"grant at cycle {cycle} on queue ({port}, {class_id}) that holds no copy in the model "
+                      f"({self.eligible[queue]} queued, {self.granted[queue]} granted before, last delivered: {recent})")
         self.granted[queue] += 1
         grant = Grant(port, class_id, length, bound, cycle, idle=not self.grants[port])
         self.grants[port].append(grant)
@@ -383,8 +399,10 @@ class MmuModel:
         copy = self._match(queue, bytes(data), stream, abort)
         if copy is None:
             heads = [c.describe() for src in sorted(queue) for c in list(queue[src])[:1]]
+            elsewhere = self.frame_story(stream)
             self.fail(f"{where}: {len(data)} bytes stream 0x{stream:03x} abort {int(abort)} matches no "
-                      f"head of queue ({port}, {class_id}); heads: {heads or 'none'}")
+                      f"head of queue ({port}, {class_id}); heads: {heads or 'none'}; "
+                      f"copies of that stream in the model: {elsewhere or 'none'}")
         copy.delivered = True
         self._release(copy)
 
@@ -421,6 +439,17 @@ class MmuModel:
     def _release(self, copy):
         self.charged[copy.queue] -= copy.charged
         copy.charged = 0
+
+    def frame_story(self, stream):
+        frame = self.recent.get(stream)
+        if frame is None:
+            return "no frame with that stream"
+        user = frame.user
+        copies = [f"({c.port}, {c.class_id}) {c.verdict.value} delivered {int(c.delivered)}" for c in frame.copies]
+        return (f"frame {frame.number} from port {frame.src} at cycle {frame.start_cycle}, {len(frame.data)} bytes, "
+                f"port map 0x{user.port_map:x}, class {user.class_id}, color {user.color}, "
+                f"cut-through {int(frame.cut_through)}, bad cell {frame.bad_cell} {sorted(frame.causes)}, "
+                f"copies {copies}")
 
     # Copies the model still expects
     def outstanding(self):

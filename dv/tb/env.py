@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
@@ -76,10 +76,12 @@ class TopEnv:
         return int(get_sim_time("ps")) // CLOCK_PS
 
     async def cycles(self, count):
-        await ClockCycles(self.dut.i_clk, count)
+        # A timer wakes Python once, where counting edges would wake it every cycle
+        if count > 0:
+            await Timer(count * CLOCK_PS, unit="ps")
 
     async def _watchdog(self, limit):
-        await ClockCycles(self.dut.i_clk, limit)
+        await Timer(limit * CLOCK_PS, unit="ps")
         self.fail(f"watchdog: test still running after {limit} cycles")
 
     def fail(self, message):
@@ -89,7 +91,7 @@ class TopEnv:
     # Resets
     async def start(self):
         self.log.info("start: both resets for 8 cycles on a %s build", self.geometry.name)
-        await self.cycles(8)
+        await ClockCycles(self.dut.i_clk, 8)
         await FallingEdge(self.dut.i_pclk)
         self.dut.i_presetn.value = 1
         await self.release_core()
@@ -101,15 +103,17 @@ class TopEnv:
         self.dut.i_rst_n.value = 0
         self.model.reset()
         self.scheduler.reset()
-        await self.cycles(cycles)
+        await ClockCycles(self.dut.i_clk, cycles)
         await self.release_core()
 
     async def release_core(self):
         await FallingEdge(self.dut.i_clk)
+        self.flush_sinks()
+        self.model.reset()
         self.dut.i_rst_n.value = 1
         self.release_cycle = self.cycle() + 1
         self.first_beat = {}
-        await self.cycles(CLOSED_EDGES)
+        await ClockCycles(self.dut.i_clk, CLOSED_EDGES)
 
     async def apb_reset(self, cycles=4):
         await FallingEdge(self.dut.i_pclk)
@@ -130,7 +134,7 @@ class TopEnv:
         while True:
             await self.edge
             taken = int(top.i_rx_tvalid.value) & int(top.o_rx_tready.value)
-            if not taken:
+            if not taken or not self.dut.i_rst_n.value:
                 continue
             cycle = self.cycle()
             data = int(top.i_rx_tdata.value)
@@ -177,6 +181,15 @@ class TopEnv:
                 rng = random.Random(self.rng.getrandbits(32))
                 self.sinks[port].set_pause_generator(_pauses(rng, ready_share))
 
+    def set_ingress_gaps(self, valid_share, ports=None):
+        for port in ports if ports is not None else range(self.geometry.num_ports):
+            if valid_share >= 1.0:
+                self.sources[port].clear_pause_generator()
+                self.sources[port].pause = False
+            else:
+                rng = random.Random(self.rng.getrandbits(32))
+                self.sources[port].set_pause_generator(_pauses(rng, valid_share))
+
     # Observation nets
     def free_count(self):
         return int(self.top.free_count.value)
@@ -186,6 +199,7 @@ class TopEnv:
         ports = self.geometry.num_ports
         reads = int(checker.reads_r.value)
         links = int(checker.links_r.value)
+        bank_writes = int(checker.bank_writes_r.value)
         return {
             "cycles": int(checker.cycles_r.value),
             "writes": int(checker.writes_r.value),
@@ -194,6 +208,7 @@ class TopEnv:
             "awake_sum": int(checker.awake_sum_r.value),
             "dry_stall": int(checker.dry_stall_r.value),
             "reads": [reads >> (32 * port) & 0xFFFFFFFF for port in range(ports)],
+            "bank_writes": [bank_writes >> (32 * bank) & 0xFFFFFFFF for bank in range(self.geometry.num_banks)],
             "links": {kind: links >> (32 * code) & 0xFFFFFFFF for code, kind in enumerate(LINK_KINDS)},
         }
 
@@ -211,7 +226,10 @@ class TopEnv:
         """Wait until every predicted copy has left and every page is free again."""
         self.scheduler.enabled = True
         await self.wait_for(self.sources_idle, limit, "ingress sources idle")
-        await self.wait_for(self.model.idle, limit, "all predicted copies delivered")
+        waited = 0
+        while not self.model.idle() and waited < limit:
+            await self.cycles(16)
+            waited += 16
         await self.cycles(64)
         self.flush_sinks()
         self.model.check_idle()

@@ -128,6 +128,7 @@ module ism_tb_checker
   logic [31:0] dry_stall_r;
   logic [NUM_PORTS-1:0][31:0] reads_r;
   logic [7:0][31:0] links_r;
+  logic [NUM_BANKS-1:0][31:0] bank_writes_r;
 
   logic [7:0][31:0] links_now;
   logic [31:0] awake_now;
@@ -151,6 +152,7 @@ module ism_tb_checker
       dry_stall_r <= '0;
       reads_r     <= '0;
       links_r     <= '0;
+      bank_writes_r <= '0;
     end else begin
       cycles_r    <= cycles_r + 32'd1;
       writes_r    <= writes_r + 32'(i_bank_write_valid);
@@ -160,6 +162,9 @@ module ism_tb_checker
       dry_stall_r <= dry_stall_r + 32'(i_alloc_stall && (i_alloc_available == '0));
       for (int port = 0; port < NUM_PORTS; port++) begin
         reads_r[port] <= reads_r[port] + 32'(read_taken[port]);
+      end
+      if (i_bank_write_valid) begin
+        bank_writes_r[page_bank(i_bank_write_page)] <= bank_writes_r[page_bank(i_bank_write_page)] + 32'd1;
       end
       for (int kind = 0; kind < 8; kind++) begin
         links_r[kind] <= links_r[kind] + links_now[kind];
