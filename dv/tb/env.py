@@ -13,12 +13,13 @@ from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
 from model import MmuModel, ModelError, geometry_of
 from model.geometry import INIT_CYCLES, LINK_KINDS
 
-from .scheduler import Scheduler
+from .scheduler import Scheduler, line_cycles
 from .traffic import Forwarding, to_axis
 
 CLOCK_PS = 2352
 PCLK_PS = 9870
 CLOSED_EDGES = INIT_CYCLES + 2
+MAC_FIFO_BYTES = 2048
 
 
 class TopEnv:
@@ -168,6 +169,30 @@ class TopEnv:
     # Stimulus
     def send(self, spec):
         self.sources[spec.src].send_nowait(to_axis(spec, self.rng, self.geometry.rx_user_w))
+
+    async def line_rate(self, make_frame, frames, ports=None):
+        """Start frames on each port at line rate, as a MAC that keeps bytes in a FIFO while tready is low."""
+        ports = list(ports if ports is not None else range(self.geometry.num_ports))
+        start = self.cycle()
+        due = {port: start + self.rng.random() * 8 for port in ports}
+        sent = {port: 0 for port in ports}
+        lost = 0
+        while ports:
+            port = min(ports, key=due.get)
+            await self.cycles(max(0, int(due[port]) - self.cycle()))
+            spec = make_frame(port, sent[port])
+            source = self.sources[port]
+            backlog = source.queue_occupancy_bytes + (len(spec.data) if source.active else 0)
+            if backlog + len(spec.data) > MAC_FIFO_BYTES:
+                lost += 1
+                self.log.error("port %d: MAC FIFO overflow at cycle %d (%d bytes waiting)", port, self.cycle(), backlog)
+            else:
+                self.send(spec)
+            sent[port] += 1
+            due[port] += line_cycles(len(spec.data))
+            if sent[port] == frames:
+                ports.remove(port)
+        return lost
 
     def sources_idle(self):
         return all(source.idle() for source in self.sources)
