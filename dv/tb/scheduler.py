@@ -93,7 +93,10 @@ class Scheduler:
                 grant = self.env.model.grant(port, class_id, length, bound, cycle)
                 self.grant_count += 1
                 if self.pace:
-                    self.next_allowed[port] = cycle + line_cycles(length)
+                    # Carry the fraction of a cycle when the grant came on time, so the average is the line rate
+                    due = self.next_allowed[port]
+                    base = due if cycle < due + 1 else cycle
+                    self.next_allowed[port] = base + line_cycles(length)
                 for listener in self.listeners:
                     listener(grant)
 

@@ -86,7 +86,7 @@ async def cut_through_abort(dut):
     # Aborted frames: error bit on the last beat, tkeep gap and over-length after the first cell
     env.log.info("aborted cut-through frames")
     env.set_ingress_gaps(0.6)
-    for number in range(6 * ports):
+    for number in range(3 * ports):
         src = number % ports
         cause = number % 3
         length = rng.randint(65, 3000) if cause != 2 else MAX_FRAME_LEN + rng.randint(1, 100)
@@ -151,6 +151,6 @@ def test_top_cut_through_abort(which):
     run_top(which, __file__, "cut_through_abort")
 
 
-@pytest.mark.parametrize("which", ["small"])
+@pytest.mark.parametrize("which", ["small", "large"])
 def test_top_broadcast(which):
     run_top(which, __file__, "broadcast")

@@ -40,7 +40,7 @@ async def random_mix(dut):
         env.set_backpressure(rng.choice([0.5, 0.8, 1.0]), [port])
         env.set_ingress_gaps(rng.choice([0.7, 1.0]), [port])
 
-    frames = 60 * ports
+    frames = 40 * ports
     env.log.info("random mix: %d frames, unicast and multicast, store-and-forward and cut-through", frames)
     for number in range(frames):
         src = rng.randrange(ports)

@@ -1,0 +1,249 @@
+Top-level test plan
+===================
+
+The top-level tests drive ``ism_top`` through the wrapper ``ism_tb_top``, which
+gives every switch port its own named stream signals for cocotbext-axi. Each
+ingress port has an ``AxiStreamSource`` and each egress port an
+``AxiStreamSink`` with a pause generator for backpressure. The register port
+has a cocotbext-apb master. A scheduler stand-in drives ``i_deq_valid`` and
+``i_deq_class`` by class, with a gate timetable, optional line-rate pacing and
+a limit on grants outstanding per port.
+
+A reference model in ``dv/model`` takes every ingress beat that a monitor sees
+taken and every grant that the scheduler sees, in that order. From the
+specification alone it predicts the discards, the cut-through choice, the
+admission of each copy and every egress frame byte for byte with its
+``tuser``. Each egress frame is matched against the oldest copy of each
+ingress port on the granted queue, so any interleaving of ingress ports is
+accepted and the order of one ingress port is enforced. The export seen at the
+grant (``o_q_head_length`` and ``o_q_head_bound``) is checked against the
+frame that left.
+
+A checker module bound into ``ism_top`` checks these in every cycle:
+
+* ``free_count`` plus the pages allocated since the reset equals
+  ``NUM_PAGES``,
+* no page is allocated while live, freed while free or freed twice in a
+  cycle, and no data write or walker read touches a free page,
+* the ports are closed during a core reset and up to edge 18 after it, and
+  ``o_rx_tready`` is high at edge 20,
+* an offered egress beat stays unchanged until it is taken.
+
+The checker also keeps the access counters that the rate tests read: data
+writes in total and per bank, walker reads per port, link accesses by kind,
+awake banks and stall cycles.
+
+Running the tests
+-----------------
+
+You run the suite with ``make test`` or ``python3 -m pytest dv/tests``. Each
+test file builds ``ism_tb_top`` once per build through the shared runner, so
+the small and the large image are each compiled once per session. Every test
+has a fixed seed derived from its module and test name, and a cycle watchdog
+that fails it when it hangs. Under Verilator every register and memory starts
+from a random value. The testbench holds assertions off until the first core
+reset and turns them on when that reset is released.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 14 10 12
+
+   * - Test
+     - What it checks
+     - Review rows
+     - Builds
+     - Seed
+   * - ``test_top_smoke``
+     - Unicast frames of every length from 1 to 200 bytes back to back, then
+       gapped frames up to 16,383 bytes, with random egress backpressure.
+     - none
+     - small
+     - 248859
+   * - ``test_top_random_mix``
+     - 240 frames, unicast and multicast, store-and-forward and cut-through,
+       green and yellow, with random ``tuser`` on later beats, ingress gaps,
+       egress backpressure and random requests, some on empty queues.
+     - DR-1 (partly)
+     - small
+     - 592197
+   * - ``test_top_ingress_discards``
+     - ``tkeep`` gaps, over-length frames and error bits, store-and-forward
+       and cut-through, and empty port maps. Nothing of a discarded frame
+       leaves, and ``free_count`` returns to ``NUM_PAGES``.
+     - DR-3 (abort part)
+     - small
+     - 44902
+   * - ``test_top_jumbo``
+     - Frames of about 16,383 bytes held on their own queues until the
+       allocations reach every awake bank, then sent.
+     - none
+     - small
+     - 912913
+   * - ``test_top_cut_through``
+     - Cut-through frames from slow writers with an eager scheduler, so the
+       walker follows the writer closely. At least one grant must see the
+       bound flag.
+     - DR-2 (partly)
+     - small
+     - 608161
+   * - ``test_top_cut_through_abort``
+     - Cut-through frames ended by an error bit, a ``tkeep`` gap after the
+       first cell or over-length. Each copy leaves with the cells stored
+       before the bad cell and ``abort`` on its last beat.
+     - DR-3 (abort part)
+     - small
+     - 378511
+   * - ``test_top_broadcast``
+     - Broadcast frames of 1 to 9,000 bytes, with every port released in one
+       cycle, so the copies start and finish on consecutive cycles. The grants
+       must come on consecutive cycles and all pages must return.
+     - DR-4
+     - small, large
+     - 629765
+   * - ``test_top_line_rate_64``
+     - Line-rate sources with 64-byte frames on every port, grants paced at
+       line rate, ``i_tx_tready`` high. No MAC FIFO overflow, the cell rate
+       each way, one data write per stored cell, one data read per cell sent
+       on each port, at most 2 link accesses per delivered cell.
+     - DR-11
+     - small, large
+     - 802505
+   * - ``test_top_line_rate_65``
+     - As above with 65-byte frames, target 0.830 cells per cycle each way.
+     - DR-13 (partly)
+     - large
+     - 469535
+   * - ``test_top_first_beat_latency``
+     - Three scheduled frames per port, then the class 7 gate opens on every
+       port in one cycle, with best-effort traffic behind it in two of four
+       rounds. Grants must come on consecutive cycles from the opening, and
+       each first beat within 20 cycles of its grant.
+     - DR-12 (partly)
+     - small, large
+     - 549246
+   * - ``test_top_core_reset``
+     - Core resets of 3 to 16 cycles in mid-traffic with the stream peers
+       reset. A frame offered from the first cycle after the release is taken
+       at edge 19 or 20, and no old data leaves afterwards.
+     - DR-8
+     - small
+     - 18391
+   * - ``test_top_core_reset_short_pulse``
+     - As above with core resets of 1 and 2 cycles.
+     - DR-8
+     - small
+     - 84461
+   * - ``test_top_apb_reset``
+     - APB resets alone in mid-traffic. The datapath and ``o_irq`` carry on,
+       and later accesses complete.
+     - none
+     - small
+     - 58420
+   * - ``test_top_apb_access_after_reset``
+     - An access whose setup phase is in the first ``i_pclk`` cycle after
+       ``i_presetn`` rises completes.
+     - none
+     - small
+     - 415920
+   * - ``test_top_power_up_state``
+     - Traffic after the power-up reset from a random start state, with the
+       closed-port check active from the first edge of that reset.
+     - DR-9 (partly)
+     - small
+     - 1, 2, 3
+   * - ``test_top_register_errors``
+     - Unmapped and unaligned addresses, and accesses during core reset and
+       initialization, end with ``PSLVERR`` in the first access cycle, read
+       zero, and leave ``o_irq`` low.
+     - none
+     - small
+     - 689205
+   * - ``test_top_register_reset_values``
+     - Reset values of ``ID``, ``BUILD``, ``FREE_PAGES``, ``SHARED_SIZE`` and
+       ``IRQ_ENABLE``, a write with ``PSTRB``, and the wait-state limit.
+     - none
+     - small
+     - 754118
+   * - ``test_top_red_frames``
+     - Red frames (colour 2 and 3) are refused at their first cell for every
+       copy, among green and yellow ones.
+     - none
+     - small
+     - 693848
+
+Known issues
+------------
+
+These tests fail on the current RTL and are marked as expected failures:
+
+* ``test_top_core_reset_short_pulse``: after a core reset of one or two
+  cycles the ports are open at edge 1.
+* ``test_top_register_reset_values``: the register file is not built, and
+  every access ends with ``PSLVERR``.
+* ``test_top_red_frames``: admission is not built, and red frames are
+  forwarded.
+
+Limits of the model and the tests
+---------------------------------
+
+The model knows only the reset settings, because the register file is not
+built. It models the shared threshold and the enqueue backlog with a band in
+which either outcome is accepted, since it cannot see the shared use or the
+backlog, and the random tests stay well below both. The random and rate tests
+use green and yellow frames only, and red frames are tested on their own. An
+egress frame whose bytes match two heads of one queue is taken as the first
+of them. The line-rate rates are measured over a window, which can cut one
+frame per port at each end, so the rate check allows that much below the
+target. The scheduler paces each port to the line rate on average, and a grant
+that comes late is not made up. The power manager is not built, so the 65-byte
+test runs with every bank awake instead of two.
+
+Planned cases
+-------------
+
+These need parts that are not built yet (register file, admission accounts,
+queue flush, leak sweep, scrubber and error injection, power manager).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Row
+     - Planned case
+     - Needs
+   * - R2-1
+     - Multicast with staggered walkers and immediate page reuse, and a lone
+       walker with an injected double-bit link error
+     - Error injection, leak sweep
+   * - R2-2
+     - Leak sweep after a core reset from random page-state contents
+     - Leak sweep
+   * - R2-3
+     - Cut-through multicast with one destination queue at its limit and one
+       with room, the second copy arriving whole
+     - Admission, register file
+   * - R2-4
+     - Uncorrectable link error in a long best-effort frame under congestion,
+       then scheduled queues filled to their reservations, with the third
+       invariant checked
+     - Error injection, admission, register file
+   * - R2-5
+     - Commit that shrinks the pool and grows a reservation under best-effort
+       congestion, checking the pending status and scheduled delivery
+     - Register file, admission
+   * - R2-6
+     - Interleaved frames from two ingress ports on one scheduled queue with
+       overflow, checking that ``INGRESS_SHARED`` returns to 0
+     - Register file, admission
+   * - DR-5, DR-7, DR-10, DR-14
+     - Overload acceptance with scheduled and best-effort traffic from one
+       port, commits under traffic, broadcast storm with counter totals,
+       best-effort share within 2%
+     - Register file, admission, counters
+   * - DR-6, DR-9
+     - Leak sweep under multicast with slow reclaim, scrubber from random
+       memory contents, free-list rebuild
+     - Leak sweep, scrubber, rebuild
