@@ -27,7 +27,9 @@ A checker module bound into ``ism_top`` checks these in every cycle:
   cycle, and no data write or walker read touches a free page,
 * the ports are closed during a core reset and up to edge 18 after it, and
   ``o_rx_tready`` is high at edge 20,
-* an offered egress beat stays unchanged until it is taken.
+* an offered egress beat stays unchanged until it is taken,
+* every grant is handed to its walker (``walk_valid``) within 2 cycles, and
+  no ``walk_valid`` comes without a grant.
 
 The checker also keeps the access counters that the rate tests read: data
 writes in total and per bank, walker reads per port, link accesses by kind,

@@ -38,7 +38,8 @@ module ism_tb_checker
   input logic [NUM_PORTS-1:0][TX_USER_W-1:0] i_tx_tuser,
   input logic [NUM_PORTS-1:0]                i_deq_valid,
   input logic [NUM_PORTS-1:0]                i_deq_ready,
-  input logic [NUM_QUEUES-1:0]               i_q_nonempty
+  input logic [NUM_QUEUES-1:0]               i_q_nonempty,
+  input logic [NUM_PORTS-1:0]                i_walk_valid
 );
 
   localparam int CLOSED_EDGES = INIT_CYCLES + 2;
@@ -172,6 +173,30 @@ module ism_tb_checker
     end
   end
 
+  // Grants not yet handed to their walker, and the grants of the last edge
+  logic [NUM_PORTS-1:0][1:0] walk_pending_r;
+  logic [NUM_PORTS-1:0]      granted_r;
+  logic [NUM_PORTS-1:0]      granted;
+  logic [NUM_PORTS-1:0][1:0] walk_pending_nxt;
+
+  assign granted = i_deq_valid & i_deq_ready;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      walk_pending_nxt[port] = walk_pending_r[port] + 2'(granted[port]) - 2'(i_walk_valid[port]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n || !i_rst_n) begin
+      walk_pending_r <= '0;
+      granted_r      <= '0;
+    end else begin
+      walk_pending_r <= walk_pending_nxt;
+      granted_r      <= granted;
+    end
+  end
+
   // Offered egress beats of the last edge
   logic [NUM_PORTS-1:0]                held_r;
   logic [NUM_PORTS-1:0][   BEAT_W-1:0] held_data_r;
@@ -211,6 +236,14 @@ module ism_tb_checker
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (read_taken[port] && !live_r[i_read_page[port]])
           $error("port %0d reads free page 0x%0h", port, i_read_page[port]);
+      end
+
+      // One walk_valid pulse per grant, at most 2 cycles after it
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_walk_valid[port] && walk_pending_r[port] == 2'd0 && !granted[port])
+          $error("port %0d: walk_valid without a grant", port);
+        if (32'(walk_pending_nxt[port]) > 32'(granted[port]) + 32'(granted_r[port]))
+          $error("port %0d: grant not handed to the walker within 2 cycles", port);
       end
     end
   end
@@ -267,5 +300,6 @@ bind ism_top ism_tb_checker #(
   .i_tx_tuser         (o_tx_tuser),
   .i_deq_valid        (i_deq_valid),
   .i_deq_ready        (o_deq_ready),
-  .i_q_nonempty       (o_q_nonempty)
+  .i_q_nonempty       (o_q_nonempty),
+  .i_walk_valid       (walk_valid)
 );
