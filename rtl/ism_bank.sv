@@ -66,6 +66,10 @@ module ism_bank
   logic       [NUM_BANKS-1:0] memory_enable;
   logic       [NUM_BANKS-1:0] memory_write;
   index_t     [NUM_BANKS-1:0] memory_index;
+  logic       [NUM_BANKS-1:0] memory_enable_r;
+  logic       [NUM_BANKS-1:0] memory_write_r;
+  index_t     [NUM_BANKS-1:0] memory_index_r;
+  cell_data_t                 write_data_r;
   cell_data_t [NUM_BANKS-1:0] memory_rdata;
   logic       [NUM_BANKS-1:0] light_sleep;
 
@@ -95,14 +99,37 @@ module ism_bank
         .WIDTH(CELL_W)
     ) u_sram (
         .i_clk        (i_clk),
-        .i_enable     (memory_enable[bank]),
-        .i_write      (memory_write[bank]),
-        .i_addr       (memory_index[bank]),
-        .i_wdata      (i_write_data),
+        .i_enable     (memory_enable_r[bank]),
+        .i_write      (memory_write_r[bank]),
+        .i_addr       (memory_index_r[bank]),
+        .i_wdata      (write_data_r),
         .o_rdata      (memory_rdata[bank]),
         .i_light_sleep(light_sleep[bank]),
         .i_shutdown   (i_shutdown[bank])
     );
+  end
+
+  // Access the macros a cycle after the arbiter decides, from flops.
+  // Reads and writes take the same extra stage, so bank order is kept.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      memory_enable_r <= '0;
+      memory_write_r  <= '0;
+    end else begin
+      memory_enable_r <= memory_enable;
+      memory_write_r  <= memory_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    memory_index_r <= memory_index;
+  end
+
+  // Hold the write data in one register shared by all banks
+  always_ff @(posedge i_clk) begin
+    if (i_write_valid) begin
+      write_data_r <= i_write_data;
+    end
   end
 
   assign o_light_sleep = light_sleep;
@@ -119,27 +146,39 @@ module ism_bank
     end
   end
 
-  // Remember the source bank of each read
-  logic       [NUM_PORTS-1:0]                read_pending_r;
-  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] read_bank_r;
+  // Read pipeline: grant, macro access, return register
+  if (BANK_READ_LATENCY != 3) begin : g_latency_check
+    $error("ism_bank returns read data in 3 cycles, BANK_READ_LATENCY is %0d", BANK_READ_LATENCY);
+  end
+
+  logic       [NUM_PORTS-1:0]                read_issue_r;
+  logic       [NUM_PORTS-1:0]                read_access_r;
   logic       [NUM_PORTS-1:0]                read_rvalid_r;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] read_bank_r;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] read_source_r;
   cell_data_t [NUM_PORTS-1:0]                read_data_r;
   cell_data_t [NUM_PORTS-1:0]                read_data_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_pending_r <= '0;
-      read_rvalid_r  <= '0;
+      read_issue_r  <= '0;
+      read_access_r <= '0;
+      read_rvalid_r <= '0;
     end else begin
-      read_pending_r <= o_read_ready;
-      read_rvalid_r  <= read_pending_r;
+      read_issue_r  <= o_read_ready;
+      read_access_r <= read_issue_r;
+      read_rvalid_r <= read_access_r;
     end
   end
 
+  // Carry the source bank of each read to its macro output
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (o_read_ready[port]) begin
         read_bank_r[port] <= port_bank[port];
+      end
+      if (read_issue_r[port]) begin
+        read_source_r[port] <= read_bank_r[port];
       end
     end
   end
@@ -149,34 +188,24 @@ module ism_bank
     for (int port = 0; port < NUM_PORTS; port++) begin
       read_data_nxt[port] = '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        read_data_nxt[port] |= read_bank_r[port][bank] ? memory_rdata[bank] : '0;
+        read_data_nxt[port] |= read_source_r[port][bank] ? memory_rdata[bank] : '0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (read_pending_r[port]) begin
+      if (read_access_r[port]) begin
         read_data_r[port] <= read_data_nxt[port];
       end
     end
   end
 
   assign o_read_rvalid = read_rvalid_r;
-  assign o_read_data   = read_data_r;
+  assign o_read_data = read_data_r;
 
   // Report accesses
-  logic [NUM_BANKS-1:0] access_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      access_r <= '0;
-    end else begin
-      access_r <= memory_enable;
-    end
-  end
-
-  assign o_access = access_r;
+  assign o_access = memory_enable_r;
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;
@@ -200,10 +229,17 @@ module ism_bank
   // verilog_format: off
   // Name the write and read handshakes for the checks
   bank_t                 write_bank;
+  bank_t [NUM_PORTS-1:0] read_bank;
   logic  [NUM_PORTS-1:0] read_accept;
 
   assign write_bank  = page_bank(i_write_page);
   assign read_accept = i_read_valid & o_read_ready;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      read_bank[port] = page_bank(i_read_page[port]);
+    end
+  end
 
   // Writes only go to ready banks
   a_write_ready :
@@ -211,13 +247,22 @@ module ism_bank
       i_write_valid |-> o_write_ready[write_bank])
   else $error("%m: write to bank %0d without ready", write_bank);
 
-  // A write issued to a ready bank is performed in that cycle
+  // A write issued to a ready bank is decided in that cycle
   a_write_performed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_write_valid && o_write_ready[write_bank] |->
           memory_enable[write_bank] && memory_write[write_bank] &&
           (memory_index[write_bank] == page_index(i_write_page)))
   else $error("%m: write to a ready bank not performed");
+
+  // The macro takes the write from the registers in the next cycle
+  a_write_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_write_valid && o_write_ready[write_bank] |=>
+          memory_enable_r[$past(write_bank)] && memory_write_r[$past(write_bank)] &&
+          (memory_index_r[$past(write_bank)] == $past(page_index(i_write_page))) &&
+          (write_data_r == $past(i_write_data)))
+  else $error("%m: registered write not performed in the next cycle");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
     // One access per bank per cycle
@@ -231,6 +276,12 @@ module ism_bank
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
         memory_enable[bank] |-> !light_sleep[bank] && !i_shutdown[bank])
     else $error("%m: access to sleeping or shut-down bank %0d", bank);
+
+    // The macro is still awake when the registered access reaches it
+    a_registered_access_awake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        memory_enable_r[bank] |-> !light_sleep[bank] && !i_shutdown[bank])
+    else $error("%m: registered access to sleeping or shut-down bank %0d", bank);
 
     // Writes never wait behind a first or scheduled read
     a_write_ready_cone :
@@ -250,6 +301,14 @@ module ism_bank
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
         o_read_rvalid[port] |-> $past(read_accept[port], BANK_READ_LATENCY))
     else $error("%m: read data of port %0d without a request", port);
+
+    // A read granted while the same page's write waits in the registers returns the new data
+    a_read_after_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        read_accept[port] && memory_enable_r[read_bank[port]] && memory_write_r[read_bank[port]] &&
+            (memory_index_r[read_bank[port]] == read_index[port])
+        |-> ##BANK_READ_LATENCY (o_read_data[port] == $past(write_data_r, BANK_READ_LATENCY)))
+    else $error("%m: read of port %0d missed the write one cycle ahead of it", port);
 
     // A read is granted by one bank only
     a_one_bank :
