@@ -10,32 +10,37 @@ TIME_LIMIT ?= 300
 RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CFLAGS := -O2 -mcx16
 
-# Runs of the message model, one per stimulus set: name and constant overrides
-OWNERSHIP_RUNS := abort_flush link_sweep link_any
-abort_flush_SET := ABORTS=1 FLUSHES=1 LINK_ERRORS=0 SWEEPS=0
-link_sweep_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=0
-link_any_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=0 LINK_ERROR_FRAME=3
+# Runs, each a model with its constants set: model_run and the overrides
+RUNS := ownership_abort_flush ownership_link_sweep ownership_link_any \
+  pipeline_frame_state pipeline_free_list
+ownership_abort_flush_SET := ABORTS=1 FLUSHES=1 LINK_ERRORS=0 SWEEPS=0
+ownership_link_sweep_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=0
+ownership_link_any_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=0 LINK_ERROR_FRAME=3
+pipeline_frame_state_SET := PART=1
+pipeline_free_list_SET := PART=2
 
-.PHONY: all ownership clean $(addprefix ownership_,$(OWNERSHIP_RUNS))
+.PHONY: all ownership pipeline clean $(RUNS)
 
-all: ownership
+all: ownership pipeline
 
-ownership: $(addprefix ownership_,$(OWNERSHIP_RUNS))
+ownership: $(filter ownership_%,$(RUNS))
+
+pipeline: $(filter pipeline_%,$(RUNS))
 
 # Set the run's constants in a copy, then generate, compile and check it
-define ownership_run
-ownership_$(1): $(MODEL_DIR)ownership.m
+define model_run
+$(1): $(MODEL_DIR)$(word 1,$(subst _, ,$(1))).m
 	@mkdir -p $(BUILD)
-	@echo "model: ownership $(1) ($($(1)_SET))"
+	@echo "model: $(1) ($($(1)_SET))"
 	@sed $(foreach kv,$($(1)_SET),-e 's/^  $(word 1,$(subst =, ,$(kv))): [0-9]*;/  $(word 1,$(subst =, ,$(kv))): $(word 2,$(subst =, ,$(kv)));/') \
-	  $(MODEL_DIR)ownership.m > $(BUILD)/ownership_$(1).m
+	  $$< > $(BUILD)/$(1).m
 	@for kv in $($(1)_SET); do \
-	  grep -q "^  $$$${kv%%=*}: $$$${kv#*=};" $(BUILD)/ownership_$(1).m \
+	  grep -q "^  $$$${kv%%=*}: $$$${kv#*=};" $(BUILD)/$(1).m \
 	    || { echo "model: constant $$$${kv%%=*} not found"; exit 1; }; \
 	done
-	@$(MAKE) -s -f $(MODEL_DIR)Makefile BUILD=$(BUILD) check NAME=ownership_$(1)
+	@$(MAKE) -s -f $(MODEL_DIR)Makefile BUILD=$(BUILD) check NAME=$(1)
 endef
-$(foreach run,$(OWNERSHIP_RUNS),$(eval $(call ownership_run,$(run))))
+$(foreach run,$(RUNS),$(eval $(call model_run,$(run))))
 
 # Generate, compile and run one model in the build folder
 .PHONY: check
