@@ -1,0 +1,149 @@
+# Directed tests of the design-review cases
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model.geometry import CELL_BYTES  # noqa: E402
+from tb.review_env import FINISH_MARGIN, ReviewEnv, walker_free_bounds  # noqa: E402
+
+SLOW_READY = 0.12
+
+
+class Background:
+    """Keeps a few ingress ports busy with short unicast frames, so freed pages are taken again at once."""
+
+    def __init__(self, env, sources, destinations, lengths=(64, 512), classes=range(6)):
+        self.env = env
+        self.sources = list(sources)
+        self.destinations = list(destinations)
+        self.lengths = lengths
+        self.classes = list(classes)
+        self.running = False
+        self.sent = 0
+
+    def start(self):
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.running = False
+
+    async def _run(self):
+        env = self.env
+        rng = env.rng
+        while self.running:
+            for port in self.sources:
+                if env.sources[port].count() < 2:
+                    env.send(env.forwarding.unicast(port, rng.choice(self.destinations), rng.randint(*self.lengths),
+                                                    class_id=rng.choice(self.classes)))
+                    self.sent += 1
+            await env.cycles(16)
+
+
+def delivered_on(env, port, streams):
+    return sum(1 for delivery in env.model.deliveries
+               if delivery.copy.port == port and delivery.copy.frame.user.stream in streams)
+
+
+@cocotb.test()
+async def staggered_multicast(dut):
+    env = ReviewEnv(dut, watchdog=250_000)
+    await env.start()
+    ports = env.geometry.num_ports
+    rng = env.rng
+    forwarding = env.forwarding
+    scheduler = env.scheduler
+    scheduler.enabled = True
+
+    # Walks handed out, and slow-port grants by variant
+    walks = []
+    env.pages.walk_listeners.append(walks.append)
+    totals = {"late": [0, 0], "early": [0, 0], "together": [0, 0]}
+    slow_reuse = 0
+
+    variants = ["late", "early", "together", "late", "early", "late"]
+    for round_number, variant in enumerate(variants):
+        slow = round_number % ports
+        fast = (slow + 1 + round_number % (ports - 1)) % ports
+        if fast == slow:
+            fast = (slow + 1) % ports
+        src = (slow + 3) % ports
+        class_id = rng.randrange(8)
+        frames = 3
+        env.log.info("round %d, %s: multicast of 6 to 20 cells from port %d to slow port %d and fast port %d, "
+                     "class %d", round_number, variant, src, slow, fast, class_id)
+
+        # Queue the multicast frames with both destinations held
+        scheduler.hold([slow, fast])
+        specs = [forwarding.frame(src, 1 << slow | 1 << fast, rng.randint(6 * CELL_BYTES - 40, 20 * CELL_BYTES),
+                                  class_id=class_id) for _ in range(frames)]
+        streams = {spec.stream for spec in specs}
+        for spec in specs:
+            env.send(spec)
+        await env.wait_for(env.sources_idle, 20_000, "multicast frames sent")
+        await env.cycles(100)
+
+        # Short frames from the other ports to every port but the slow one, for the whole round
+        others = [port for port in range(ports) if port != src]
+        background = Background(env, others, [port for port in range(ports) if port != slow])
+        background.start()
+        mark = len(walks)
+        frees_before = list(env.pages.frees_by_source)
+        round_start = env.cycle()
+        env.set_backpressure(SLOW_READY, [slow])
+
+        if variant == "late":
+            # Fast copies finish first, so the slow walker is the only copy left at each grant
+            scheduler.release([fast])
+            await env.wait_delivered(lambda: delivered_on(env, fast, streams), frames, 40_000, "fast copies sent")
+            await env.cycles(FINISH_MARGIN + 8)
+            scheduler.release([slow])
+        elif variant == "early":
+            # The slow walker starts first, and the fast copy overtakes it
+            scheduler.release([slow])
+            await env.wait_for(lambda: any(w.port == slow and w.stream in streams for w in walks[mark:]), 20_000,
+                               "first slow grant")
+            scheduler.release([fast])
+        else:
+            scheduler.release([slow, fast])
+        await env.wait_delivered(lambda: delivered_on(env, slow, streams), frames, 120_000, "slow copies sent")
+        background.stop()
+        env.set_backpressure(1.0, [slow])
+
+        await env.drain(limit=60_000)
+
+        # Pages freed by each walker against the lone rule at its grants
+        bounds = walker_free_bounds(env, round_start)
+        frees = [now - before for now, before in zip(env.pages.frees_by_source, frees_before)]
+        slow_grants = [d.grant.cycle for d in env.model.deliveries
+                       if d.copy.port == slow and d.copy.frame.user.stream in streams]
+        fast_done = [d.last_cycle for d in env.model.deliveries
+                     if d.copy.port == fast and d.copy.frame.user.stream in streams]
+        lone = sum(1 for grant, done in zip(slow_grants, fast_done) if done + FINISH_MARGIN < grant)
+        shared = sum(1 for grant, done in zip(slow_grants, fast_done) if done >= grant)
+        totals[variant][0] += lone
+        totals[variant][1] += shared
+        reused = sum(1 for _, source, _, cycle in env.pages.reuse_pages if source == slow and cycle >= round_start)
+        slow_reuse += reused
+        env.log.info("round %d: slow grants lone %d shared %d, walker frees %s within %s, %d pages freed by the "
+                     "slow walker taken again while it sent, %d background frames", round_number, lone, shared,
+                     frees[:ports], bounds, reused, background.sent)
+        if variant == "late" and lone != frames:
+            env.fail(f"round {round_number}: {frames - lone} of {frames} slow grants came before the fast copy "
+                     f"had finished")
+        for port in range(ports):
+            low, high = bounds[port]
+            if not low <= frees[port] <= high:
+                env.fail(f"round {round_number}: walker {port} freed {frees[port]} pages, its lone grants "
+                         f"cover {low} to {high} pages after their heads")
+
+    reuse = env.pages.reuse
+    env.log.info("slow grants by variant [lone, shared]: %s", totals)
+    env.report_pages("staggered multicast")
+    assert totals["early"][1] > 0, "no shared slow grant in the early rounds"
+    assert slow_reuse > 0, "no page freed by a slow lone walker was taken again while it still sent"
+    assert reuse["reclaim"] > 0, "no page freed by reclaim was taken again at once"

@@ -1,0 +1,17 @@
+# Directed tests of the design-review cases
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from tb.bench import run_top  # noqa: E402
+
+TESTS = Path(__file__).resolve().parents[1] / "tb" / "review_tests.py"
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_review_staggered_multicast(which):
+    run_top(which, TESTS, "staggered_multicast")
