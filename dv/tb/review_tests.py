@@ -11,6 +11,7 @@ from model.geometry import CELL_BYTES  # noqa: E402
 from tb.review_env import FINISH_MARGIN, ReviewEnv, walker_free_bounds  # noqa: E402
 
 SLOW_READY = 0.12
+CLOSE_READ = 16
 
 
 class Background:
@@ -147,3 +148,53 @@ async def staggered_multicast(dut):
     assert totals["early"][1] > 0, "no shared slow grant in the early rounds"
     assert slow_reuse > 0, "no page freed by a slow lone walker was taken again while it still sent"
     assert reuse["reclaim"] > 0, "no page freed by reclaim was taken again at once"
+
+
+@cocotb.test()
+async def cut_through_close_walker(dut):
+    env = ReviewEnv(dut, watchdog=200_000)
+    await env.start()
+    ports = env.geometry.num_ports
+    rng = env.rng
+    forwarding = env.forwarding
+    scheduler = env.scheduler
+    scheduler.enabled = True
+
+    # Two slow cut-through writers, one unicast and one multicast, on egress ports nothing else uses
+    writers = {0: 1 << 2, 1: 1 << 3 | 1 << 4}
+    cut_ports = [2, 3, 4]
+    loaders = [port for port in range(ports) if port not in writers]
+    loader_targets = [port for port in range(ports) if port not in cut_ports]
+    bound_grants = []
+    scheduler.listeners.append(lambda grant: grant.port in cut_ports and grant.bound and bound_grants.append(grant))
+    gaps_mark = 0
+
+    for round_number, share in enumerate([0.25, 0.5, 0.85]):
+        env.log.info("round %d: cut-through writers at %.2f of the beats, the other ports loading the write "
+                     "pipeline at full rate", round_number, share)
+        env.set_ingress_gaps(share, list(writers))
+        for number in range(4):
+            for src, port_map in writers.items():
+                env.send(forwarding.frame(src, port_map, rng.randint(6 * CELL_BYTES - 40, 40 * CELL_BYTES),
+                                          class_id=rng.randrange(8), cut_through=True))
+        loader = Background(env, loaders, loader_targets, lengths=(256, 1500))
+        loader.start()
+        await env.wait_for(lambda: all(env.sources[src].idle() for src in writers), 60_000, "cut-through frames sent")
+        loader.stop()
+        await env.drain(limit=60_000)
+
+        # Closest walker read behind the data write of the same page, per cut-through port
+        gaps = env.pages.read_gaps[gaps_mark:]
+        gaps_mark = len(env.pages.read_gaps)
+        closest = {port: min((gap for reader, gap, _ in gaps if reader == port), default=None) for port in cut_ports}
+        env.log.info("round %d: %d grants with the bound flag so far, closest read after write per port %s, "
+                     "%d loader frames", round_number, len(bound_grants), closest, loader.sent)
+        if any(gap is None or gap > CLOSE_READ for gap in closest.values()):
+            env.fail(f"round {round_number}: a walker never came within {CLOSE_READ} cycles of the writer: "
+                     f"{closest}")
+
+    stats = env.model.stats
+    env.log.info("cut-through: %d frames, %d copies sent, %d grants with the bound flag", stats["cut_through_frames"],
+                 stats["delivered"], len(bound_grants))
+    env.report_pages("cut-through close walker")
+    assert len(bound_grants) >= 3 * 4 * 3 // 2, f"only {len(bound_grants)} grants saw the writer active"

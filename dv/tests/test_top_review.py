@@ -15,3 +15,8 @@ TESTS = Path(__file__).resolve().parents[1] / "tb" / "review_tests.py"
 @pytest.mark.parametrize("which", ["small"])
 def test_top_review_staggered_multicast(which):
     run_top(which, TESTS, "staggered_multicast")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_review_cut_through_close_walker(which):
+    run_top(which, TESTS, "cut_through_close_walker")
