@@ -12,6 +12,7 @@ from tb.review_env import FINISH_MARGIN, ReviewEnv, walker_free_bounds  # noqa: 
 
 SLOW_READY = 0.12
 CLOSE_READ = 16
+FINISH_SPREAD = 3
 
 
 class Background:
@@ -198,3 +199,76 @@ async def cut_through_close_walker(dut):
                  stats["delivered"], len(bound_grants))
     env.report_pages("cut-through close walker")
     assert len(bound_grants) >= 3 * 4 * 3 // 2, f"only {len(bound_grants)} grants saw the writer active"
+
+
+def finish_spreads(env, streams):
+    """Per frame, the cycles from the first to the last copy's last beat, and the copies ending at most one cycle
+    after the previous one."""
+    ends = {}
+    for delivery in env.model.deliveries:
+        if delivery.copy.frame.user.stream in streams:
+            ends.setdefault(id(delivery.copy.frame), []).append(delivery.last_cycle)
+    spreads = []
+    for cycles in ends.values():
+        cycles.sort()
+        close = sum(1 for before, after in zip(cycles, cycles[1:]) if after - before <= 1)
+        spreads.append((cycles[-1] - cycles[0], close, len(cycles)))
+    return spreads
+
+
+@cocotb.test()
+async def broadcast_back_to_back(dut):
+    env = ReviewEnv(dut, watchdog=200_000)
+    await env.start()
+    ports = env.geometry.num_ports
+    rng = env.rng
+    forwarding = env.forwarding
+    scheduler = env.scheduler
+    everyone = (1 << ports) - 1
+
+    # Equal-length store-and-forward broadcast queued on every port, then every port released in one cycle
+    for length, frames in [(64, 32), (65, 24), (128, 24)]:
+        class_id = rng.randrange(8)
+        scheduler.enabled = False
+        specs = [forwarding.frame(number % ports, everyone, length, class_id=class_id) for number in range(frames)]
+        for spec in specs:
+            env.send(spec)
+        await env.wait_for(env.sources_idle, 20_000, "broadcast frames sent")
+        await env.cycles(100)
+        grants = []
+        scheduler.listeners = [grants.append]
+        scheduler.enabled = True
+        await env.drain(limit=60_000)
+
+        first = sorted(grant.cycle for grant in grants)[:ports]
+        spreads = finish_spreads(env, {spec.stream for spec in specs})
+        close = sum(pairs for _, pairs, _ in spreads)
+        env.log.info("%d broadcast frames of %d bytes: first grants at %s, %d copies ending within a cycle of the "
+                     "copy before, spread of the last beats per frame %s", frames, length, first, close,
+                     [spread for spread, _, _ in spreads])
+        assert all(copies == ports for _, _, copies in spreads), "a broadcast frame missed a port"
+        assert first == list(range(first[0], first[0] + ports)), f"first grants not on consecutive cycles: {first}"
+        assert spreads[0][0] < FINISH_SPREAD * ports, f"copies of the first frame ended {spreads[0][0]} cycles apart"
+
+    # Cut-through broadcast granted at once, so every walker waits on the writer and ends with it
+    env.log.info("cut-through broadcast behind slow writers, half of the frames ended by the error bit")
+    scheduler.listeners = []
+    scheduler.enabled = True
+    env.set_ingress_gaps(0.5)
+    specs = []
+    for number in range(12):
+        spec = forwarding.frame(number % ports, everyone, rng.randint(130, 700), class_id=rng.randrange(8),
+                                cut_through=True)
+        spec.error = number % 2 == 1
+        specs.append(spec)
+        env.send(spec)
+        await env.wait_for(env.sources_idle, 20_000, "cut-through broadcast frame sent")
+    await env.drain(limit=60_000)
+    env.set_ingress_gaps(1.0)
+    spreads = finish_spreads(env, {spec.stream for spec in specs})
+    close = sum(pairs for _, pairs, _ in spreads)
+    env.log.info("cut-through broadcast: %d copies ending within a cycle of the copy before, spread of the last "
+                 "beats per frame %s", close, [spread for spread, _, _ in spreads])
+    env.report_pages("broadcast back to back")
+    assert env.model.stats.get("delivered_aborted", 0) >= 6 * ports, "aborted broadcast copies missing"
+    assert close >= len(specs), f"only {close} cut-through copies ended within a cycle of another copy"

@@ -20,3 +20,8 @@ def test_top_review_staggered_multicast(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_review_cut_through_close_walker(which):
     run_top(which, TESTS, "cut_through_close_walker")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_review_broadcast_back_to_back(which):
+    run_top(which, TESTS, "broadcast_back_to_back")
