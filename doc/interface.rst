@@ -60,7 +60,7 @@ Maximum frame length        16,383 B Largest value of a port's maximum length
 Maximum cells per frame     256      Cells of a 16,383-byte frame
 Stream ID width             12       Carried through, not interpreted
 ``INIT_CYCLES``             16       Post-reset initialization, core cycles
-``BANK_READ_LATENCY``       2        Data bank read, cycles from grant to data
+``BANK_READ_LATENCY``       3        Data bank read, cycles from grant to data
 ``LINK_READ_LATENCY``       2        Link memory read, cycles from grant to data
 Commit margin               512      Pages kept free of pools by the commit check
 =========================== ======== =========================================
@@ -675,13 +675,13 @@ Stage                                                       Cycles
 Grant register (the walker takes the copy)                  1
 Head-cell read issue, with first-cell priority in its bank  1
 Light-sleep exit of the bank, if it is asleep               1
-Bank read (``BANK_READ_LATENCY``)                           2
+Bank read (``BANK_READ_LATENCY``)                           3
 Cell buffer write                                           1
 Beat register (``o_tx_tdata``)                              1
-Total                                                       7
+Total                                                       8
 =========================================================== ======
 
-The remaining 13 cycles cover waiting for earlier first-cell reads in the same
+The remaining 12 cycles cover waiting for earlier first-cell reads in the same
 bank. Because only one grant happens per cycle and first-cell reads have top
 priority, at most one such read is ahead in normal operation. The head-cell
 read is issued from the copy's cached head page and does not wait for any

@@ -10,7 +10,7 @@ TIME_LIMIT ?= 300
 RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CFLAGS := -O2 -mcx16
 
-# Runs, each a model with its constants set: model_run and the overrides
+# Runs, each a model with its constants set
 RUNS := ownership_abort_flush ownership_link_sweep ownership_link_any \
   pipeline_frame_state pipeline_free_list
 ownership_abort_flush_SET := ABORTS=1 FLUSHES=1 LINK_ERRORS=0 SWEEPS=0
@@ -19,7 +19,35 @@ ownership_link_any_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=0 LINK_ERROR_F
 pipeline_frame_state_SET := PART=1
 pipeline_free_list_SET := PART=2
 
-.PHONY: all ownership pipeline clean $(RUNS)
+# Deliberate bugs, each undoing one rule of the protocol in a copy of a run.
+# The checker must report every one of them.
+MUTANTS := lone_release_walks sweep_above_bump sweep_early enqueue_out_of_order \
+  writer_end_before_init grant_before_init link_before_commit \
+  no_forwarding push_during_pop cut_keeps_pushes free_meets_scan
+lone_release_walks_RUN := ownership_link_any
+lone_release_walks_SED := s/r.stopped := release_fifo\[0\].head_only | /r.stopped := /
+sweep_above_bump_RUN := ownership_link_sweep
+sweep_above_bump_SED := s/if IndexOf(p) < bump\[BankOf(p)\] then/if true then/
+sweep_early_RUN := ownership_link_sweep
+sweep_early_SED := s/sweep = SWEEP_WAIT & in_epoch\[sweep_old\] = 0/sweep = SWEEP_WAIT/
+enqueue_out_of_order_RUN := ownership_link_any
+enqueue_out_of_order_SED := s/return Previous(f) = NO_FRAME | frame/return true | frame/
+writer_end_before_init_RUN := ownership_abort_flush
+writer_end_before_init_SED := s/^    & frame\[f\].initialized//
+grant_before_init_RUN := ownership_link_any
+grant_before_init_SED := s/^  & (!Shared(enqueue_frame) | frame\[enqueue_frame\].initialized)//
+link_before_commit_RUN := ownership_abort_flush
+link_before_commit_SED := s/^    & walker\[q\].linked + 1 < Readable(q)/    \& walker[q].linked < Readable(q) \& walker[q].linked + 1 < CELLS/
+no_forwarding_RUN := pipeline_frame_state
+no_forwarding_SED := s/next1.forward := stage1.valid & stage1.head = stage0.head;/next1.forward := false;/
+push_during_pop_RUN := pipeline_free_list
+push_during_pop_SED := s/return push_count > 0 & !pop\[l\].busy;/return push_count > 0;/
+cut_keeps_pushes_RUN := pipeline_free_list
+cut_keeps_pushes_SED := s/^  while push_count > 0 do/  while false do/
+free_meets_scan_RUN := pipeline_free_list
+free_meets_scan_SED := s/(free < scan_before | (access = ACCESS_SCAN & free = scan_before))/free < scan_before/
+
+.PHONY: all ownership pipeline mutants clean check $(RUNS) $(addprefix mutant_,$(MUTANTS))
 
 all: ownership pipeline
 
@@ -27,23 +55,40 @@ ownership: $(filter ownership_%,$(RUNS))
 
 pipeline: $(filter pipeline_%,$(RUNS))
 
-# Set the run's constants in a copy, then generate, compile and check it
-define model_run
-$(1): $(MODEL_DIR)$(word 1,$(subst _, ,$(1))).m
+mutants: $(addprefix mutant_,$(MUTANTS))
+
+# Write a run's copy of its model with the constants set
+define configure
 	@mkdir -p $(BUILD)
-	@echo "model: $(1) ($($(1)_SET))"
 	@sed $(foreach kv,$($(1)_SET),-e 's/^  $(word 1,$(subst =, ,$(kv))): [0-9]*;/  $(word 1,$(subst =, ,$(kv))): $(word 2,$(subst =, ,$(kv)));/') \
-	  $$< > $(BUILD)/$(1).m
+	  $(MODEL_DIR)$(word 1,$(subst _, ,$(1))).m > $(2)
 	@for kv in $($(1)_SET); do \
-	  grep -q "^  $$$${kv%%=*}: $$$${kv#*=};" $(BUILD)/$(1).m \
+	  grep -q "^  $$$${kv%%=*}: $$$${kv#*=};" $(2) \
 	    || { echo "model: constant $$$${kv%%=*} not found"; exit 1; }; \
 	done
-	@$(MAKE) -s -f $(MODEL_DIR)Makefile BUILD=$(BUILD) check NAME=$(1)
+endef
+
+define model_run
+$(1): $(MODEL_DIR)$(word 1,$(subst _, ,$(1))).m
+	@echo "model: $(1) ($($(1)_SET))"
+	$(call configure,$(1),$(BUILD)/$(1).m)
+	@$(MAKE) -s -f $(MODEL_DIR)Makefile BUILD=$(BUILD) check NAME=$(1) EXPECT=pass
 endef
 $(foreach run,$(RUNS),$(eval $(call model_run,$(run))))
 
-# Generate, compile and run one model in the build folder
-.PHONY: check
+define mutant_run
+mutant_$(1): $(MODEL_DIR)$(word 1,$(subst _, ,$($(1)_RUN))).m
+	@echo "model: mutant $(1) of $($(1)_RUN)"
+	$(call configure,$($(1)_RUN),$(BUILD)/mutant_$(1).base.m)
+	@sed -e '$($(1)_SED)' $(BUILD)/mutant_$(1).base.m > $(BUILD)/mutant_$(1).m
+	@if cmp -s $(BUILD)/mutant_$(1).base.m $(BUILD)/mutant_$(1).m; then \
+	  echo "model: mutant $(1) FAILED, the change does not apply"; exit 1; fi
+	@$(MAKE) -s -f $(MODEL_DIR)Makefile BUILD=$(BUILD) check NAME=mutant_$(1) EXPECT=error
+endef
+$(foreach mutant,$(MUTANTS),$(eval $(call mutant_run,$(mutant))))
+
+# Generate, compile and run one model in the build folder. EXPECT=pass needs
+# no error, EXPECT=error needs an error trace, and a time-out fails either.
 check:
 	@cd $(BUILD) && $(RUMUR) $(RUMUR_FLAGS) $(NAME).m --output $(NAME).c
 	@cd $(BUILD) && $(CC) $(CFLAGS) $(NAME).c -o $(NAME) -lpthread 2> $(NAME).cc.log \
@@ -52,13 +97,16 @@ check:
 	  timeout $(TIME_LIMIT) ./$(NAME) > $(NAME).log 2>&1; status=$$?; \
 	  end=$$(date +%s); \
 	  states=$$(grep -A2 '^State Space Explored' $(NAME).log | grep -o '[0-9]* states' | tail -1); \
-	  if [ $$status -eq 0 ] && grep -q 'No error found' $(NAME).log; then \
-	    echo "model: $(NAME) passed, $$states, $$((end - start)) s"; \
-	  elif [ $$status -eq 124 ]; then \
+	  found=$$(grep -m1 -A2 'error trace for' $(NAME).log | sed -n 3p | sed 's/^[[:space:]]*//'); \
+	  if [ $$status -eq 124 ]; then \
 	    echo "model: $(NAME) FAILED, time limit of $(TIME_LIMIT) s reached"; exit 1; \
+	  elif [ "$(EXPECT)" = pass ] && [ $$status -eq 0 ] && grep -q 'No error found' $(NAME).log; then \
+	    echo "model: $(NAME) passed, $$states, $$((end - start)) s"; \
+	  elif [ "$(EXPECT)" = error ] && [ $$status -eq 1 ] && [ -n "$$found" ]; then \
+	    echo "model: $(NAME) caught, $$((end - start)) s: $$found"; \
 	  else \
 	    echo "model: $(NAME) FAILED, see $(BUILD)/$(NAME).log"; \
-	    grep -m1 -A2 'error trace for' $(NAME).log; exit 1; \
+	    if [ -n "$$found" ]; then echo "  $$found"; fi; exit 1; \
 	  fi
 
 clean:
