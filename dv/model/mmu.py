@@ -111,7 +111,8 @@ class Copy:
     def describe(self):
         length = "?" if self.expected is None else len(self.expected)
         return (f"frame {self.frame.number} from port {self.frame.src} stream 0x{self.frame.user.stream:03x} "
-                f"to queue ({self.port}, {self.class_id}), {length} bytes, abort {int(self.abort)}, {self.verdict.value}")
+                f"to queue ({self.port}, {self.class_id}), {length} bytes, abort {int(self.abort)}, "
+                f"{self.verdict.value}")
 
 
 @dataclass
@@ -357,7 +358,8 @@ class MmuModel:
             recent = [f"{d.copy.describe()} granted at {d.grant.cycle}" for d in self.deliveries
                       if d.copy.queue == queue][-3:]
             self.fail(f"grant at cycle {cycle} on queue ({port}, {class_id}) that holds no copy in the model "
-                      f"({self.eligible[queue]} queued, {self.granted[queue]} granted before, last delivered: {recent})")
+                      f"({self.eligible[queue]} queued, {self.granted[queue]} granted before, "
+                      f"last delivered: {recent})")
         self.granted[queue] += 1
         grant = Grant(port, class_id, length, bound, cycle, idle=not self.grants[port])
         self.grants[port].append(grant)
