@@ -4,7 +4,9 @@ from dataclasses import dataclass
 
 import cocotb
 
-from model.geometry import LEN_W, NUM_CLASSES, STREAM_W, cells_of
+from model.geometry import BEAT_BYTES, CELL_BYTES, LAST_KEEPS, LEN_W, NUM_CLASSES, STREAM_W, cells_of, queue_of, \
+    unpack_tx_user
+from model.mmu import Delivery, MmuModel
 
 from .env import TopEnv
 from .scheduler import Scheduler
@@ -71,6 +73,7 @@ class PageMonitor:
         self.frees_by_source = [0] * self.sources
         self.free_log = []
         self.read_log = []
+        self.alloc_log = []
         self.errors = []
         self.enabled = True
 
@@ -124,6 +127,7 @@ class PageMonitor:
                 bank = int(top.alloc_bank.value)
                 page = bank << self.index_w | (int(top.alloc_index.value) >> (self.index_w * bank) & index_mask)
                 self.events["allocs"] += 1
+                self.alloc_log.append((cycle, page))
                 self.written.pop(page, None)
                 last = self.freed.pop(page, None)
                 if last is not None and cycle - last[1] <= REUSE_WINDOW:
@@ -174,16 +178,105 @@ class PageMonitor:
                         self._walk(port, value >> (walk_w * port) & walk_mask, walk_w)
 
 
+class ReviewModel(MmuModel):
+    """The shared model, with copies whose chain an injected link error breaks."""
+
+    broken = None
+
+    def break_chain(self, stream, cells):
+        # The copies of this frame can read the data of the given number of cells and no more
+        if self.broken is None:
+            self.broken = {}
+        self.broken[stream] = cells
+
+    def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):
+        stream, class_id, _ = unpack_tx_user(tuser[0])
+        cells = (self.broken or {}).get(stream)
+        if cells is None:
+            return super().tx_frame(port, tdata, tkeep, tuser, first_cycle, last_cycle)
+
+        # Beats before the last are a prefix of the frame, the last beat ends with abort and is not compared
+        where = f"egress port {port} frame of stream 0x{stream:03x} with a broken chain, ending at cycle {last_cycle}"
+        if not self.grants[port]:
+            self.fail(f"{where}: no grant outstanding")
+        grant = self.grants[port].popleft()
+        beats = (len(tdata) + BEAT_BYTES - 1) // BEAT_BYTES
+        prefix = bytearray()
+        for beat in range(beats - 1):
+            lanes = range(beat * BEAT_BYTES, (beat + 1) * BEAT_BYTES)
+            if any(not tkeep[lane] for lane in lanes):
+                self.fail(f"{where}: tkeep not all ones on beat {beat} of {beats}")
+            prefix += bytes(tdata[lane] for lane in lanes)
+        last_keep = sum(tkeep[lane] << (lane % BEAT_BYTES) for lane in range((beats - 1) * BEAT_BYTES, len(tdata)))
+        ends = [unpack_tx_user(value)[2] for value in tuser]
+        if last_keep not in LAST_KEEPS:
+            self.fail(f"{where}: tkeep 0x{last_keep:02x} on the last beat")
+        if not ends[-1]:
+            self.fail(f"{where}: last beat without abort")
+        if any(ends[: -BEAT_BYTES]):
+            self.fail(f"{where}: abort before the last beat")
+        queue = self.queues[queue_of(port, class_id)]
+        copy = next((copies[0] for copies in queue.values() if copies and copies[0].frame.user.stream == stream), None)
+        if copy is None:
+            self.fail(f"{where}: the frame is not at the head of queue ({port}, {class_id})")
+        if bytes(prefix) != copy.frame.data[: len(prefix)] or len(prefix) > cells * CELL_BYTES:
+            self.fail(f"{where}: {len(prefix)} bytes before the last beat are not a prefix of the frame within its "
+                      f"first {cells} cells")
+        queue[copy.frame.src].popleft()
+        copy.delivered = True
+        self._release(copy)
+        delivery = Delivery(copy, grant, first_cycle, last_cycle)
+        self.deliveries.append(delivery)
+        self.bump("delivered")
+        self.bump("delivered_broken")
+        return delivery
+
+
+class LinkMemory:
+    """Test access to the link memory macros, by bank and index, for snapshots and error injection."""
+
+    def __init__(self, env):
+        self.env = env
+        self.banks = [env.top.u_link.g_bank[bank].u_bank.u_sram.mem for bank in range(env.geometry.num_banks)]
+
+    def snapshot(self):
+        return [[int(entry.value) for entry in memory] for memory in self.banks]
+
+    def flip_two(self, bank, index):
+        entry = self.banks[bank][index]
+        before = int(entry.value)
+        entry.value = before ^ 0b11
+        return before
+
+
 class ReviewEnv(TopEnv):
-    """The shared environment with a holding scheduler and the page monitor."""
+    """The shared environment with a holding scheduler, the page monitor and the broken-chain model."""
 
     def __init__(self, dut, seed=None, watchdog=None):
         super().__init__(dut, seed=seed, watchdog=watchdog)
 
-        # Retype the running scheduler in place, because the base constructor has already started its loop
+        # Retype the running scheduler and the model in place, because the base constructor has started their users
         self.scheduler.__class__ = ReviewScheduler
+        self.model.__class__ = ReviewModel
         self.pages = PageMonitor(self)
         cocotb.start_soon(self.pages.run())
+
+    async def drain_leaving(self, low, high, limit=20000):
+        """Drain as the shared environment does, with between low and high pages left allocated at the end."""
+        self.scheduler.enabled = True
+        await self.wait_for(self.sources_idle, limit, "ingress sources idle")
+        await self.wait_for(self.model.idle, limit, "every predicted copy sent")
+        await self.cycles(64)
+        self.flush_sinks()
+        self.model.check_idle()
+        pages = self.geometry.num_pages
+        await self.wait_for(lambda: self.free_count() >= pages - high, 4000, f"free_count at {pages - high}")
+        await self.cycles(400)
+        allocated = pages - self.free_count()
+        if not low <= allocated <= high:
+            self.fail(f"{allocated} pages left allocated when idle, expected {low} to {high}")
+        self.log.info("drained at cycle %d with %d pages allocated: %s", self.cycle(), allocated, self.model.stats)
+        return allocated
 
     async def core_reset(self, cycles=8):
         self.pages.reset()

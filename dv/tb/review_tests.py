@@ -8,7 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model.geometry import CELL_BYTES  # noqa: E402
-from tb.review_env import FINISH_MARGIN, ReviewEnv, walker_free_bounds  # noqa: E402
+from tb.review_env import FINISH_MARGIN, LinkMemory, ReviewEnv, walker_free_bounds  # noqa: E402
 
 SLOW_READY = 0.12
 CLOSE_READ = 16
@@ -272,3 +272,86 @@ async def broadcast_back_to_back(dut):
     env.report_pages("broadcast back to back")
     assert env.model.stats.get("delivered_aborted", 0) >= 6 * ports, "aborted broadcast copies missing"
     assert close >= len(specs), f"only {close} cut-through copies ended within a cycle of another copy"
+
+
+@cocotb.test()
+async def link_error_walker(dut):
+    env = ReviewEnv(dut, watchdog=200_000)
+    await env.start()
+    ports = env.geometry.num_ports
+    rng = env.rng
+    forwarding = env.forwarding
+    scheduler = env.scheduler
+    index_bits = (env.geometry.pages_per_bank - 1).bit_length()
+    link = LinkMemory(env)
+    scheduler.enabled = True
+
+    broken_copies = 0
+    reuse_mark = 0
+    for variant in ("lone", "shared"):
+        # Start from a fresh bump region, so the frame's chain writes are the only link writes
+        await env.core_reset()
+        src, first = 1, 4
+        destinations = [first] if variant == "lone" else [first, first + 1]
+        scheduler.hold(destinations)
+        cells = 10
+        spec = forwarding.frame(src, sum(1 << port for port in destinations), cells * CELL_BYTES - 21, class_id=3)
+        before = link.snapshot()
+        mark = len(env.pages.alloc_log)
+        env.send(spec)
+        await env.wait_for(env.sources_idle, 5_000, "frame sent")
+        await env.cycles(100)
+
+        # The frame's pages, whose link entries must be among those written, next to null links of cached pages.
+        # Only the first frame shows this, because later ones write the same chain into the same entries again.
+        pages = [page for _, page in env.pages.alloc_log[mark:]]
+        after = link.snapshot()
+        changed = {(bank, index) for bank in range(len(before)) for index in range(len(before[bank]))
+                   if before[bank][index] != after[bank][index]}
+        entries = [(page >> index_bits, page & ((1 << index_bits) - 1)) for page in pages]
+        env.log.info("%s: frame of %d cells in pages %s, %d link entries written", variant, cells,
+                     [hex(page) for page in pages], len(changed))
+        if len(pages) != cells or (variant == "lone" and not set(entries[:-1]) <= changed):
+            env.fail(f"{variant}: link entries written {sorted(changed)} do not match the frame's pages {entries}")
+
+        # Two bits flipped in the link entry of the fourth cell, then the walkers let go
+        broken = 3
+        bank, index = entries[broken]
+        link.flip_two(bank, index)
+        env.model.break_chain(spec.stream, broken + 1)
+        env.log.info("%s: double-bit error injected in the link of page 0x%x (cell %d), slow walkers on %s", variant,
+                     pages[broken], broken, destinations)
+
+        # Slow walkers with other frames taking freed pages at once, until the broken copies are out
+        background = Background(env, [port for port in range(ports) if port != src],
+                                [port for port in range(ports) if port not in destinations])
+        background.start()
+        env.set_backpressure(SLOW_READY, destinations)
+        scheduler.release(destinations)
+        await env.wait_for(lambda: env.model.stats.get("delivered_broken", 0) >= broken_copies + len(destinations),
+                           20_000, "broken copies sent")
+        broken_copies += len(destinations)
+        reused = {page for page, source, _, _ in env.pages.reuse_pages[reuse_mark:]
+                  if source in destinations and page in pages}
+        reuse_mark = len(env.pages.reuse_pages)
+        env.log.info("%s: pages of the broken frame taken by other frames while its copies were sent: %s", variant,
+                     [hex(page) for page in sorted(reused)])
+        if variant == "lone" and not reused:
+            env.fail("no page that the lone walker freed was taken again before its copy ended")
+        background.stop()
+        env.set_backpressure(1.0, destinations)
+
+        # Pages past the broken link stay allocated, and the broken link's own page may too
+        low, high = cells - 1 - broken, cells - broken
+        allocated = await env.drain_leaving(low, high, limit=60_000)
+
+        # Later traffic over the same ports must be intact and leave the same pages behind
+        for number in range(12 * ports):
+            sender = rng.randrange(ports)
+            env.send(forwarding.frame(sender, forwarding.random_map(0.4), rng.randint(1, 1500),
+                                      class_id=rng.randrange(8), cut_through=rng.random() < 0.3))
+        await env.drain_leaving(allocated, allocated, limit=60_000)
+        env.log.info("%s: %d broken copies sent, %d pages left for the sweep", variant,
+                     env.model.stats.get("delivered_broken", 0), allocated)
+
+    env.report_pages("link error walker")

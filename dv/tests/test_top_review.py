@@ -25,3 +25,8 @@ def test_top_review_cut_through_close_walker(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_review_broadcast_back_to_back(which):
     run_top(which, TESTS, "broadcast_back_to_back")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_review_link_error_walker(which):
+    run_top(which, TESTS, "link_error_walker")
