@@ -65,11 +65,12 @@ Tests
      - small
      - 248859
    * - ``test_top_random_mix``
-     - 240 frames, unicast and multicast, store-and-forward and cut-through,
-       green and yellow, with random ``tuser`` on later beats, ingress gaps,
-       egress backpressure and random requests, some on empty queues.
+     - 240 frames on the small build and 180 on the large, unicast and
+       multicast, store-and-forward and cut-through, green and yellow, with
+       random ``tuser`` on later beats, ingress gaps, egress backpressure and
+       random requests, some on empty queues.
      - DR-1 (partly)
-     - small
+     - small, large
      - 592197
    * - ``test_top_ingress_discards``
      - ``tkeep`` gaps, over-length frames and error bits, store-and-forward

@@ -40,7 +40,8 @@ async def random_mix(dut):
         env.set_backpressure(rng.choice([0.5, 0.8, 1.0]), [port])
         env.set_ingress_gaps(rng.choice([0.7, 1.0]), [port])
 
-    frames = 40 * ports
+    # Fewer frames per port on the large build, whose simulation is slower
+    frames = (40 if ports <= 6 else 15) * ports
     env.log.info("random mix: %d frames, unicast and multicast, store-and-forward and cut-through", frames)
     for number in range(frames):
         src = rng.randrange(ports)
@@ -101,7 +102,7 @@ async def ingress_discards(dut):
     assert stats.get("delivered_aborted", 0) > 0
 
 
-@pytest.mark.parametrize("which", ["small"])
+@pytest.mark.parametrize("which", ["small", "large"])
 def test_top_random_mix(which):
     run_top(which, __file__, "random_mix")
 
