@@ -56,7 +56,6 @@ class PageMonitor:
         self.top = env.top
         geometry = env.geometry
         self.ports = geometry.num_ports
-        self.banks = geometry.num_banks
         self.index_w = (geometry.pages_per_bank - 1).bit_length()
         self.page_w = (geometry.num_banks - 1).bit_length() + self.index_w
         self.port_w = (geometry.num_ports - 1).bit_length()
@@ -65,7 +64,6 @@ class PageMonitor:
         self.walk_listeners = []
         self.written = {}
         self.freed = {}
-        self.write_cycle = {}
         self.read_gaps = []
         self.reuse = {"walker": 0, "reclaim": 0, "walker_in_flight": 0}
         self.reuse_pages = []
@@ -74,14 +72,11 @@ class PageMonitor:
         self.free_log = []
         self.read_log = []
         self.alloc_log = []
-        self.errors = []
-        self.enabled = True
 
     def reset(self):
         # Pages written before a core reset are free afterwards
         self.written.clear()
         self.freed.clear()
-        self.write_cycle.clear()
 
     def source_kind(self, source):
         return "walker" if source < self.ports else "reclaim"
@@ -104,10 +99,6 @@ class PageMonitor:
         for listener in self.walk_listeners:
             listener(walk)
 
-    def fail(self, message):
-        self.errors.append(message)
-        self.env.fail(message)
-
     async def run(self):
         top = self.top
         dut = self.env.dut
@@ -118,7 +109,7 @@ class PageMonitor:
         walk_mask = (1 << walk_w) - 1
         while True:
             await self.env.edge
-            if not self.enabled or not dut.i_rst_n.value:
+            if not dut.i_rst_n.value:
                 continue
             cycle = self.env.cycle()
 
@@ -164,8 +155,8 @@ class PageMonitor:
                         self.events["reads"] += 1
                         written = self.written.get(page)
                         if written is None or written >= cycle:
-                            self.fail(f"cycle {cycle}: port {port} walker reads page 0x{page:x} before its data "
-                                      f"write (written at {written})")
+                            self.env.fail(f"cycle {cycle}: port {port} walker reads page 0x{page:x} before its "
+                                          f"data write (written at {written})")
                         self.read_gaps.append((port, cycle - written, page))
                         self.read_log.append((cycle, port, page))
 
@@ -183,17 +174,22 @@ class ReviewModel(MmuModel):
 
     broken = None
 
-    def break_chain(self, stream, cells):
+    def break_chain(self, stream, cells, copies):
         # The copies of this frame can read the data of the given number of cells and no more
         if self.broken is None:
             self.broken = {}
-        self.broken[stream] = cells
+        self.broken[stream] = [cells, copies]
 
     def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):
         stream, class_id, _ = unpack_tx_user(tuser[0])
-        cells = (self.broken or {}).get(stream)
-        if cells is None:
+        if stream not in (self.broken or {}):
             return super().tx_frame(port, tdata, tkeep, tuser, first_cycle, last_cycle)
+
+        # Forget the frame after its last copy, because stream IDs come round again
+        cells = self.broken[stream][0]
+        self.broken[stream][1] -= 1
+        if not self.broken[stream][1]:
+            del self.broken[stream]
 
         # Beats before the last are a prefix of the frame, the last beat ends with abort and is not compared
         where = f"egress port {port} frame of stream 0x{stream:03x} with a broken chain, ending at cycle {last_cycle}"

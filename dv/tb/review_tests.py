@@ -289,7 +289,7 @@ async def link_error_walker(dut):
     broken_copies = 0
     reuse_mark = 0
     for variant in ("lone", "shared"):
-        # Start from a fresh bump region, so the frame's chain writes are the only link writes
+        # Start from a fresh bump region, where no free writes the free lists
         await env.core_reset()
         src, first = 1, 4
         destinations = [first] if variant == "lone" else [first, first + 1]
@@ -318,7 +318,7 @@ async def link_error_walker(dut):
         broken = 3
         bank, index = entries[broken]
         link.flip_two(bank, index)
-        env.model.break_chain(spec.stream, broken + 1)
+        env.model.break_chain(spec.stream, broken + 1, len(destinations))
         env.log.info("%s: double-bit error injected in the link of page 0x%x (cell %d), slow walkers on %s", variant,
                      pages[broken], broken, destinations)
 
@@ -332,7 +332,7 @@ async def link_error_walker(dut):
                            20_000, "broken copies sent")
         broken_copies += len(destinations)
         reused = {page for page, source, _, _ in env.pages.reuse_pages[reuse_mark:]
-                  if source in destinations and page in pages}
+                  if source in destinations and page in pages[1:]}
         reuse_mark = len(env.pages.reuse_pages)
         env.log.info("%s: pages of the broken frame taken by other frames while its copies were sent: %s", variant,
                      [hex(page) for page in sorted(reused)])
@@ -346,7 +346,7 @@ async def link_error_walker(dut):
         allocated = await env.drain_leaving(low, high, limit=60_000)
 
         # Later traffic over the same ports must be intact and leave the same pages behind
-        for number in range(12 * ports):
+        for _ in range(12 * ports):
             sender = rng.randrange(ports)
             env.send(forwarding.frame(sender, forwarding.random_map(0.4), rng.randint(1, 1500),
                                       class_id=rng.randrange(8), cut_through=rng.random() < 0.3))
