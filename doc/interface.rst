@@ -860,12 +860,13 @@ Code Name                    Access
 ====================== ============ ============ =================================
 Field                  Large        Small        Meaning
 ====================== ============ ============ =================================
-``copy.head``          [51:37]      [48:36]      Head page of the frame
-``copy.length``        [36:23]      [35:22]      Length in bytes, 0 while unknown
-``copy.stream``        [22:11]      [21:10]      Stream ID
-``copy.src_port``      [10:7]       [9:7]        Ingress port
-``copy.cut_through``   [6]          [6]          Cut-through frame
-``copy.shared``        [5]          [5]          Frame has other readers or a writer
+``copy.head``          [52:38]      [49:37]      Head page of the frame
+``copy.length``        [37:24]      [36:23]      Length in bytes, 0 while unknown
+``copy.stream``        [23:12]      [22:11]      Stream ID
+``copy.src_port``      [11:8]       [10:8]       Ingress port
+``copy.cut_through``   [7]          [7]          Cut-through frame
+``copy.shared``        [6]          [6]          Frame has other readers or a writer
+``copy.aborted``       [5]          [5]          Writer ended the frame with an abort
 ``class_id``           [4:2]        [4:2]        Class
 ``scheduled``          [1]          [1]          Class is scheduled at the grant
 ``bound``              [0]          [0]          Writer still active at the grant
