@@ -57,6 +57,12 @@ module ism_queue
   // Queue state
   count_t      [  NUM_QUEUES-1:0] count_r;
   count_t      [  NUM_QUEUES-1:0] count_nxt;
+  logic        [  NUM_QUEUES-1:0] linked_r;
+  logic        [  NUM_QUEUES-1:0] linked_nxt;
+  logic        [  NUM_QUEUES-1:0] single_r;
+  logic        [  NUM_QUEUES-1:0] single_nxt;
+  logic        [  NUM_QUEUES-1:0] queue_granted;
+  logic        [  NUM_QUEUES-1:0] queue_placed;
   page_t       [  NUM_QUEUES-1:0] head_r;
   page_t       [  NUM_QUEUES-1:0] tail_r;
   copy_t       [  NUM_QUEUES-1:0] head_copy_r;
@@ -115,6 +121,7 @@ module ism_queue
   logic                           copy_first;
   logic                           copy_last;
   refcount_t                      copy_count;
+  logic        [  NUM_QUEUES-1:0] copy_queue;
   queue_t                         enqueue_queue;
   logic                           enqueue_linked;
   logic                           enqueue_single;
@@ -186,6 +193,7 @@ module ism_queue
       .o_copy_first  (copy_first),
       .o_copy_last   (copy_last),
       .o_copy_count  (copy_count),
+      .o_copy_queue  (copy_queue),
       .i_copy_take   (fire)
   );
 
@@ -244,13 +252,20 @@ module ism_queue
     end
   end
 
-  assign o_walk_valid = o_deq_ready;
+  assign o_walk_valid   = o_deq_ready;
 
   // Enqueue one copy
-  assign enqueue_queue = queue_of(copy_port, copy_frame.class_id);
-  assign enqueue_linked = (count_r[enqueue_queue] != '0);
-  assign enqueue_single = (count_r[enqueue_queue] == count_t'(1));
-  assign enqueue_tail = tail_r[enqueue_queue];
+  assign enqueue_queue  = queue_of(copy_port, copy_frame.class_id);
+  // Select the copy's queue by the one-hot register from the FIFO, not by a decode of the copy
+  assign enqueue_linked = ((linked_r & copy_queue) != '0);
+  assign enqueue_single = ((single_r & copy_queue) != '0);
+
+  always_comb begin
+    enqueue_tail = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      enqueue_tail |= copy_queue[queue] ? tail_r[queue] : '0;
+    end
+  end
   assign enqueue_shared = (copy_count > refcount_t'(1)) || copy_frame.cut_through;
   assign enqueue_drop = !alloc_valid && pool_empty;
   assign enqueue_state = (copy_first && enqueue_shared) || enqueue_drop;
@@ -429,14 +444,34 @@ module ism_queue
     installed_copy.aborted = install_aborted;
   end
 
+  // Decode the granted queue from the port grant and its class, not from the encoded queue
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+        queue_granted[queue_of(PORT_W'(port), CLASS_W'(class_id))] = o_deq_ready[port] &&
+            (i_deq_class[port] == CLASS_W'(class_id));
+      end
+    end
+  end
+
+  assign queue_placed = place ? copy_queue : '0;
+
   // Update the queues
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       logic granted;
       logic placed;
-      granted               = grant && (grant_queue == QUEUE_W'(queue));
-      placed                = place && (enqueue_queue == QUEUE_W'(queue));
-      count_nxt[queue]      = count_r[queue] + count_t'(placed) - count_t'(granted);
+      granted = queue_granted[queue];
+      placed  = queue_placed[queue];
+
+      // Step the count by selecting a precomputed neighbour, keeping the adder off the decision
+      unique case ({
+        placed, granted
+      })
+        2'b10:   count_nxt[queue] = count_r[queue] + count_t'(1);
+        2'b01:   count_nxt[queue] = count_r[queue] - count_t'(1);
+        default: count_nxt[queue] = count_r[queue];
+      endcase
       head_ready_nxt[queue] = head_ready_r[queue] && !granted;
       head_copy_nxt[queue]  = head_copy_r[queue];
       bound_nxt[queue]      = bound_r[queue];
@@ -462,9 +497,37 @@ module ism_queue
     end
   end
 
+  // Keep empty and single flags beside the counts, so the enqueue decision reads no count
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic granted;
+      logic placed;
+      granted = queue_granted[queue];
+      placed  = queue_placed[queue];
+      unique case ({
+        placed, granted
+      })
+        2'b10: begin
+          linked_nxt[queue] = 1'b1;
+          single_nxt[queue] = !linked_r[queue];
+        end
+        2'b01: begin
+          linked_nxt[queue] = !single_r[queue];
+          single_nxt[queue] = (count_r[queue] == count_t'(2));
+        end
+        default: begin
+          linked_nxt[queue] = linked_r[queue];
+          single_nxt[queue] = single_r[queue];
+        end
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r          <= '0;
+      linked_r         <= '0;
+      single_r         <= '0;
       head_ready_r     <= '0;
       bound_r          <= '0;
       grant_last_r     <= PORT_W'(NUM_PORTS - 1);
@@ -476,6 +539,8 @@ module ism_queue
       drop_count_r     <= '0;
     end else begin
       count_r          <= count_nxt;
+      linked_r         <= linked_nxt;
+      single_r         <= single_nxt;
       head_ready_r     <= head_ready_nxt;
       bound_r          <= bound_nxt;
       grant_op_valid_r <= grant && head_copy_r[grant_queue].shared;
@@ -497,7 +562,7 @@ module ism_queue
     head_copy_r     <= head_copy_nxt;
     grant_op_head_r <= head_copy_r[grant_queue].head;
     grant_op_port_r <= grant_port;
-    f0_fetch_r      <= (count_r[grant_queue] > count_t'(1));
+    f0_fetch_r      <= linked_r[grant_queue] && !single_r[grant_queue];
     f0_queue_r      <= grant_queue;
     f0_port_r       <= grant_port;
     f0_entry_r      <= head_r[grant_queue];
@@ -573,6 +638,16 @@ module ism_queue
     f3_valid_r |-> !head_ready_r[f3_queue_r] && (count_r[f3_queue_r] != '0))
   else $error("%m: head installed twice");
 
+  a_granted_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    queue_granted == (grant ? (NUM_QUEUES'(1) << grant_queue) : '0))
+  else $error("%m: granted queue decode off the grant");
+
+  a_copy_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    copy_valid |-> copy_queue == (NUM_QUEUES'(1) << enqueue_queue))
+  else $error("%m: copy queue select off the copy's port and class");
+
   a_place_into_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     place && !enqueue_linked |-> !head_ready_r[enqueue_queue])
@@ -582,6 +657,11 @@ module ism_queue
     a_count_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r[queue] <= count_t'(NUM_PAGES))
     else $error("%m: queue %0d count overflow", queue);
+
+    a_count_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (linked_r[queue] == (count_r[queue] != '0)) && (single_r[queue] == (count_r[queue] == count_t'(1))))
+    else $error("%m: queue %0d empty or single flag off its count", queue);
   end
 
   // Every entry is queued, in flight to the pool or free

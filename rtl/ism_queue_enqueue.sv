@@ -14,13 +14,14 @@ module ism_queue_enqueue
     output logic   o_frame_ready,
     output logic   o_backlog,
 
-    output logic      o_copy_valid,
-    output frame_t    o_copy_frame,
-    output port_t     o_copy_port,
-    output logic      o_copy_first,
-    output logic      o_copy_last,
-    output refcount_t o_copy_count,
-    input  logic      i_copy_take
+    output logic                       o_copy_valid,
+    output frame_t                     o_copy_frame,
+    output port_t                      o_copy_port,
+    output logic                       o_copy_first,
+    output logic                       o_copy_last,
+    output refcount_t                  o_copy_count,
+    output logic      [NUM_QUEUES-1:0] o_copy_queue,
+    input  logic                       i_copy_take
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -29,42 +30,43 @@ module ism_queue_enqueue
   localparam int MARK_W = (BACKLOG_W > 8) ? BACKLOG_W : 8;
 
   // Frame FIFO
-  frame_t                    fifo_frame_r   [DEPTH];
-  refcount_t                 fifo_count_r   [DEPTH];
-  logic      [    PTR_W-1:0] rd_ptr_r;
-  logic      [    PTR_W-1:0] rd_ptr_nxt;
-  logic      [    PTR_W-1:0] wr_ptr_r;
-  logic      [    PTR_W-1:0] wr_ptr_nxt;
-  logic      [  COUNT_W-1:0] count_r;
-  logic      [  COUNT_W-1:0] count_nxt;
-  logic                      push;
-  logic                      pop;
-  refcount_t                 push_copies;
+  frame_t                     fifo_frame_r   [DEPTH];
+  refcount_t                  fifo_count_r   [DEPTH];
+  logic      [     PTR_W-1:0] rd_ptr_r;
+  logic      [     PTR_W-1:0] rd_ptr_nxt;
+  logic      [     PTR_W-1:0] wr_ptr_r;
+  logic      [     PTR_W-1:0] wr_ptr_nxt;
+  logic      [   COUNT_W-1:0] count_r;
+  logic      [   COUNT_W-1:0] count_nxt;
+  logic                       push;
+  logic                       pop;
+  refcount_t                  push_copies;
 
   // Expansion of the head frame
-  logic                      started_r;
-  logic                      started_nxt;
-  port_map_t                 remaining_r;
-  port_map_t                 remaining_nxt;
-  port_map_t                 current_map;
-  port_map_t                 lowest_bit;
-  port_map_t                 rest_map;
-  port_t                     lowest_port;
-  logic                      load;
+  logic                       started_r;
+  logic                       started_nxt;
+  port_map_t                  remaining_r;
+  port_map_t                  remaining_nxt;
+  port_map_t                  current_map;
+  port_map_t                  lowest_bit;
+  port_map_t                  rest_map;
+  port_t                      lowest_port;
+  logic                       load;
 
   // Output copy register
-  logic                      copy_valid_r;
-  logic                      copy_valid_nxt;
-  frame_t                    copy_frame_r;
-  port_t                     copy_port_r;
-  logic                      copy_first_r;
-  logic                      copy_last_r;
-  refcount_t                 copy_count_r;
+  logic                       copy_valid_r;
+  logic                       copy_valid_nxt;
+  frame_t                     copy_frame_r;
+  port_t                      copy_port_r;
+  logic                       copy_first_r;
+  logic                       copy_last_r;
+  refcount_t                  copy_count_r;
+  logic      [NUM_QUEUES-1:0] copy_queue_r;
 
   // Backlog count in copies
-  logic      [BACKLOG_W-1:0] backlog_r;
-  logic      [BACKLOG_W-1:0] backlog_nxt;
-  logic                      backlog_flag_r;
+  logic      [ BACKLOG_W-1:0] backlog_r;
+  logic      [ BACKLOG_W-1:0] backlog_nxt;
+  logic                       backlog_flag_r;
 
   assign o_frame_ready = (count_r != COUNT_W'(DEPTH));
   assign push = i_frame_valid && o_frame_ready;
@@ -162,6 +164,10 @@ module ism_queue_enqueue
       copy_first_r <= !started_r;
       copy_last_r  <= (rest_map == '0);
       copy_count_r <= fifo_count_r[rd_ptr_r];
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        copy_queue_r[queue] <=
+            (queue_of(lowest_port, fifo_frame_r[rd_ptr_r].class_id) == QUEUE_W'(queue));
+      end
     end
   end
 
@@ -171,6 +177,7 @@ module ism_queue_enqueue
   assign o_copy_first = copy_first_r;
   assign o_copy_last  = copy_last_r;
   assign o_copy_count = copy_count_r;
+  assign o_copy_queue = copy_queue_r;
   assign o_backlog    = backlog_flag_r;
 
   // Assertions
@@ -210,6 +217,13 @@ module ism_queue_enqueue
       copy_port_r
   ))
   else $error("%m: offered copy changed before it was taken");
+
+  a_copy_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    copy_valid_r |-> copy_queue_r == (NUM_QUEUES'(1) << queue_of(
+      copy_port_r, copy_frame_r.class_id
+  )))
+  else $error("%m: copy queue select does not match the copy");
 `endif
 
 endmodule
