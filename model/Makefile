@@ -23,7 +23,7 @@ pipeline_free_list_SET := PART=2
 # The checker must report every one of them.
 MUTANTS := lone_release_walks sweep_above_bump sweep_early enqueue_out_of_order \
   writer_end_before_init grant_before_init link_before_commit \
-  no_forwarding push_during_pop cut_keeps_pushes free_meets_scan
+  no_forwarding push_during_pop cut_keeps_lists cut_keeps_pushes free_meets_scan
 lone_release_walks_RUN := ownership_link_any
 lone_release_walks_SED := s/r.stopped := release_fifo\[0\].head_only | /r.stopped := /
 sweep_above_bump_RUN := ownership_link_sweep
@@ -42,6 +42,8 @@ no_forwarding_RUN := pipeline_frame_state
 no_forwarding_SED := s/next1.forward := stage1.valid & stage1.head = stage0.head;/next1.forward := false;/
 push_during_pop_RUN := pipeline_free_list
 push_during_pop_SED := s/return push_count > 0 & !pop\[l\].busy;/return push_count > 0;/
+cut_keeps_lists_RUN := pipeline_free_list
+cut_keeps_lists_SED := /-- drop both lists/,/^  end;/d
 cut_keeps_pushes_RUN := pipeline_free_list
 cut_keeps_pushes_SED := s/^  while push_count > 0 do/  while false do/
 free_meets_scan_RUN := pipeline_free_list

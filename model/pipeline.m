@@ -846,6 +846,27 @@ begin
   return false;
 end;
 
+function Appearances(page: index_t): 0..LISTS * PAGES_PER_BANK;
+var at: link_t;
+    steps: 0..PAGES_PER_BANK;
+    n: 0..LISTS * PAGES_PER_BANK;
+begin
+  n := 0;
+  for l: list_t do
+    at := list_head[l];
+    steps := 0;
+    while at != NULL_LINK & steps < PAGES_PER_BANK do
+      if at = page then n := n + 1; end;
+      at := link[at];
+      steps := steps + 1;
+    end;
+  end;
+  return n;
+end;
+
+invariant "no page twice on the lists"
+  PART != 2 | forall i: index_t do Appearances(i) <= 1 end;
+
 invariant "lists hold only listed pages"
   PART != 2 | forall l: list_t do ListOk(l) end;
 
