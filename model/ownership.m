@@ -487,6 +487,8 @@ ruleset f: frame_t do
     HandToQueue(f);
   end;
 
+  -- The writer end waits for the frame's init, or it can reach the
+  -- frame-state pipeline while the frame still sits in the enqueue FIFO.
   rule "cut-through writer end"
     CutThrough(f) & frame[f].placed > 0 & frame[f].ended & !frame[f].released
     & frame[f].writer_end = END_NONE
@@ -567,6 +569,8 @@ begin
   enqueue_next := NextQueue(f, 0);
 end;
 
+-- Copies of a shared frame appear only once its init was taken, so no grant
+-- can reach the frame-state pipeline ahead of the init.
 rule "enqueue copy"
   enqueue_busy
   & (!Shared(enqueue_frame) | frame[enqueue_frame].initialized)

@@ -1,0 +1,381 @@
+Protocol models
+===============
+
+Two Murphi models check how pages and frames change hands between the
+allocator, the writer, the queue copies, the walkers, flushes, reclaim and the
+leak sweep. The message model (``model/ownership.m``) follows whole frames
+through every unit, one message at a time, at the smallest size at which
+requests collide. The pipeline model (``model/pipeline.m``) follows the
+frame-state read-modify-write pipeline and the free-list pipeline of one bank
+cycle by cycle. Both start right after a core reset, with every memory
+undefined, so a read of a value that nothing wrote stops the check with an
+error.
+
+Running the models
+------------------
+
+You run every model with ``make -C model``. The models are checked by Debian's
+``rumur``, and the generated C is compiled with ``cc -O2 -mcx16``. Generated
+files, binaries and logs are placed in ``build/model/``, one set per run.
+
+================  ==============================================================
+Target            What it runs
+================  ==============================================================
+``all``           Every run of both models, the default
+``ownership``     The three runs of the message model
+``pipeline``      The frame-state run and the free-list run
+``mutants``       The deliberate bugs described below, each of which must fail
+``<run name>``    One run, for example ``ownership_link_sweep``
+================  ==============================================================
+
+A run passes only when the verifier ends with ``No error found``. An error
+trace, a compile error or a run that reaches the time limit fails it, and the
+make stops. ``THREADS`` sets the verifier threads (1 by default) and
+``TIME_LIMIT`` the limit per run in seconds (300 by default). Each run prints
+its states and wall-clock time, and ``build/model/<run>.log`` holds the full
+output, with the error trace when there is one.
+
+Each run is the model file with some constants set in a copy. Idle records
+(walkers, reclaim chains, requests, stages, queue entries) are undefined with
+Murphi's ``undefine``, so states that differ only in stale fields are not told
+apart.
+
+Message model
+-------------
+
+The message model has 2 ports, one queue per egress port, 2 banks of 2 pages
+and three frames of two cells each. Every unit is a set of rules that takes
+one message at a time, and rules of different units interleave in any order.
+
+=======  ======  ===============  ========  =====================================
+Frame    Port    Kind             Queues    Role
+=======  ======  ===============  ========  =====================================
+F0       0       Store-and-fwd    0 and 1   Multicast, shared frame state
+F1       1       Store-and-fwd    0         Unicast, freed by its walker alone
+F2       1       Cut-through      0         Follows F1 from the same port
+=======  ======  ===============  ========  =====================================
+
+The model holds the page state (allocated, epoch), the link entries with a
+pending flag for a queued chain write and a flag for an uncorrectable entry,
+the frame state and descriptor length at the head page, per-bank bump pointers,
+the enqueue FIFO, the queues, the requests to the frame-state pipeline, the
+walkers, the release FIFO with two reclaim chains, and the sweep. Ghost state
+records the owner of every page and the frame and cell that each page holds.
+
+The frame-state pipeline serves one request at a time, taken from any waiting
+requester in any order (enqueue init, grant, walker finish, writer end and
+flush). A chain write retires at any time after it is issued, in any order, and
+a link read waits while a write to its entry is pending. A lone walker frees a
+page as soon as it holds the page's data and next pointer, which is the
+earliest moment the rules allow and so the most exposed to page reuse.
+
+The stimulus is budgeted per run: one bad cell that aborts the cut-through
+frame, one flush of queue 0, one uncorrectable link entry, and one leak sweep
+under traffic. A cell that finds no free page in any bank may be refused,
+which discards a store-and-forward frame to reclaim and aborts a cut-through
+frame. Once every frame is done, further sweeps run while any page is still
+allocated, so the pages behind a broken chain are always recovered.
+
+=====================================  ========================================================
+Property                               How it is checked
+=====================================  ========================================================
+No page free and live at once          Every free names the frame it frees for, which must own
+                                       the page. A held page must have no owner, and a live page
+                                       must be allocated in the page state.
+No double allocation or free           The page state must be free at allocation and allocated
+                                       at free. The sweep may free only pages of released frames.
+Head page freed last                   No page of a frame is freed after its head page.
+Data                                   A walker checks that each page it reads holds the cell it
+                                       expects of its frame, and that it still owns the page
+                                       whose link it reads.
+Per-queue order                        Frames of one ingress port enter a queue in arrival order.
+                                       Queues and walkers are FIFOs, so delivery keeps it.
+Epoch counts                           The per-epoch frame count equals the frames started in
+                                       that epoch whose head page is not yet free.
+Unexpected messages                    A frame-state request for an entry that holds no live
+                                       frame, a lone answer for a walker that does not wait for
+                                       one, and a release of a free head page are errors.
+Freedom from deadlock                  The verifier reports any state with no enabled rule. The
+                                       only rule enabled in the end state is ``done``, which
+                                       requires every frame released and every page free.
+=====================================  ========================================================
+
+The state graph has no cycle other than the ``done`` rule. Every other rule
+advances a frame, consumes a request or a budget, or frees a leaked page, and
+the sweeps after traffic stop once every page is free. Any path therefore ends
+in the end state or in a stuck state, which the verifier reports.
+
+What the message model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Admission accounts and charges. A refusal stands for the shared pool being
+  full and happens only when no page is free, so the model says nothing about
+  when charges are returned.
+* Bank choice. An allocation takes a held page before the bump region, lowest
+  bank first. The free lists, the cache and their hazards are in the pipeline
+  model.
+* Cycle timing inside the frame-state pipeline and the free port. Both are
+  atomic per request here and are covered by the pipeline model, apart from
+  the free port arbitration.
+* The sweep's wait for the free pipeline to empty, because frees are atomic.
+  The sweep's scan is one step. Under a sweep nothing but the sweep touches a
+  page of the old epoch, so the order of the scan against other rules does
+  not change the outcome.
+* The scrubber, bank power (drain, shutdown, wake), light sleep, scheduling
+  classes, descriptor fields other than the length, and statistics.
+* A reset in mid-traffic. The model starts once from a reset with every memory
+  undefined.
+* A bad cell on a store-and-forward frame, and a flush of queue 1. The first
+  ends the frame as a refusal does, and the second meets only F0's copy, which
+  queue 0 also holds.
+
+The full stimulus set does not finish within the five-minute limit (the
+uncorrectable link on any frame together with a sweep under traffic alone
+passed 7.5 million states at 300 s), so the model runs three times with
+different budgets. The combinations not checked are an abort or flush
+together with an uncorrectable link, a sweep under traffic together with an
+abort or flush, and a sweep under traffic with the uncorrectable link on F1
+or F2.
+
+Pipeline model
+--------------
+
+The pipeline model has two parts, chosen by the constant ``PART``, because the
+two pipelines share no state and a joint run would only multiply their
+states. In both, one rule is one clock cycle, and its parameters are the
+inputs of that cycle.
+
+Frame-state pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+The pipeline has the stage arrangement of ``ism_queue_frame_state``: a
+request is chosen in one cycle, its read of the frame-state table is issued in
+the next, and in the cycle after that the modify stage updates the entry and
+writes it back. The table is a one-read, one-write memory that returns the old
+value when a read meets a write to the same entry. The only bypass is the
+stated same-entry forwarding, which hands the write of the modify stage to the
+operation behind it when that operation read the same entry in the same
+cycle. The lone answer reaches the walker one cycle after the modify stage,
+and releases go into a FIFO of 2 entries that reclaim drains when it is ready.
+
+The run has 2 heads and 2 walker ports. A frame on a head is a multicast
+store-and-forward frame, a unicast cut-through frame or a multicast
+cut-through frame, and a head is used again once reclaim has taken its
+release. Every requester holds its request until it is taken, and the arbiter
+takes any one request or none in each cycle. A walker finishes only after its
+lone answer, and a copy is granted or flushed and a writer end is sent only
+after the frame's init was taken.
+
+A serial reference applies each request when it is taken. The modify stage
+must produce the same frame state, the same lone decision and the same release
+with the same head-only flag. A release with a reference still outstanding,
+a lone answer to a walker that does not wait for one, and a read of an entry
+that was never written are errors. A liveness property requires that from
+every state the pipeline can drain with every frame released.
+
+Free-list pipeline
+~~~~~~~~~~~~~~~~~~
+
+The run has one bank of 4 pages with a bump pointer, a cache of 2 entries, two
+lists threaded through the link bank, a push FIFO of 1 entry and the page
+state. In each cycle the write pipeline may pop the cache head, one allocated
+page may be freed, and the link bank serves at most one access of the list
+port: a bump refill with its null write, a pop read of either list, a push of
+either list, or a step of the rebuild scan. The link arbiter may also serve
+none. A pop read returns two cycles after it is taken, and one pop response
+may be uncorrectable, which cuts the list and starts the rebuild.
+
+Ghost state records where every page is (bump region, cache, list, pop in
+flight, push FIFO, allocated, or lost until the scan finds it). Invariants
+check that each list holds only listed pages, that every listed page is on a
+list, that the cache holds exactly the cached pages, and that the page state
+matches the ghost state. Assertions catch a double allocation, a double free,
+a push of a page that is already free in the bank, and a page still lost when
+the rebuild ends. A liveness property requires that from every state the bank
+can return to the allocation set with a page to give, or has every page
+allocated.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The descriptor read at release, the writer-end notice to walkers and the
+  length fix of queued copies. The message model covers their ordering.
+* The interleaving of the frame-state table over macros. Same-entry hazards
+  do not depend on it.
+* The fixed request priority of the RTL. The model takes requests in any
+  order, which includes it.
+* Other users of the link bank, which appear only as cycles in which the list
+  port is not served, and the free port arbitration between sources.
+* Bank power, the bump reset at wake, and a second uncorrectable pop.
+
+Results
+-------
+
+The figures below were measured by ``make -C model all`` with one verifier
+thread on a machine shared with other jobs.
+
+=========================  ===================================  ===========  ========
+Run                        Stimulus or part                     States       Time
+=========================  ===================================  ===========  ========
+``ownership_abort_flush``  Bad cell on F2, flush of queue 0       2,376,316      80 s
+``ownership_link_sweep``   Uncorrectable link on F0, one sweep    4,814,799     157 s
+                           under traffic
+``ownership_link_any``     Uncorrectable link on any frame        1,404,521      46 s
+``pipeline_frame_state``   Frame-state pipeline                   1,129,339      99 s
+``pipeline_free_list``     Free-list pipeline of one bank           102,835      12 s
+=========================  ===================================  ===========  ========
+
+The whole of ``make -C model all mutants`` took about 10 minutes. Each time
+includes generation and compilation, and it varies with the load on the
+machine (the frame-state run has taken between 58 s and 111 s).
+
+Every run passes. The rules below were needed to get there.
+
+Rules the models forced
+-----------------------
+
+Each counterexample below was found by a run of the model as the interface
+specification then read, and the rule that follows it removed it. Each one
+is written as a case for a directed test.
+
+CE-1, a cut-through frame passes the frame before it
+  :Stimulus: Port 1 sends store-and-forward frame A (2 cells) and then
+    cut-through frame B (2 cells), both to queue 0. A's second cell is placed
+    while the chain write into A's head page is still queued in its link bank,
+    and B's head cell is written.
+  :Expected: A ahead of B in queue 0.
+  :Seen: B enters the enqueue FIFO as soon as its head cell is written, A only
+    once its chain write retires, so B is enqueued first.
+  :Rule: A frame is handed to the enqueue FIFO only after the previous frame of
+    the same ingress port has been handed on or discarded.
+
+CE-2, a writer end reaches an uninitialized frame state
+  :Stimulus: As in CE-1, A waits for its chain write, B's head cell is written,
+    and B's second cell is bad.
+  :Expected: The writer end of B changes the frame state that B's enqueue
+    initialized.
+  :Seen: The writer end is taken by the frame-state pipeline while B has not
+    yet been enqueued, so it reads an entry that holds no frame. The same
+    happens without CE-1 whenever the enqueue FIFO holds a backlog.
+  :Rule: The writer end of a cut-through frame is sent only after the
+    frame-state pipeline has taken the frame's init.
+
+CE-3, a grant overtakes the init of its frame
+  :Stimulus: Port 0's multicast frame F0 is complete. The enqueue stage
+    requests its init and places the first copy on queue 0, and port 0 is
+    granted that copy at once.
+  :Expected: The grant sees reference count 2.
+  :Seen: The grant request is taken before the init and reads an entry that
+    holds no frame.
+  :Rule: The copies of a shared frame become visible to the scheduler only after
+    the frame-state pipeline has taken the frame's init.
+
+CE-4, a push onto a list whose pop is in flight loses the page
+  :Stimulus: With the cache full, page 0 is freed and pushed onto list 0. A pop
+    of list 0 is issued, reading page 0's next pointer, and in the same cycle
+    page 1 is freed into the push FIFO. In the next cycle page 1 is pushed onto
+    list 0.
+  :Expected: Page 1 stays on list 0.
+  :Seen: Page 1's link points at page 0, which is being popped, and the pop
+    response sets the list head to page 0's old next pointer, so page 1 is on no
+    list.
+  :Rule: A push goes only to a list with no pop in flight. When both lists have
+    one, the free waits in the push FIFO.
+
+CE-5, the rebuild scan pushes pages of the list that was not cut
+  :Stimulus: A pop of list 0 (page 0) is in flight, page 1 is pushed onto list 1,
+    and a pop of list 1 is issued in the cycle in which the list 0 response
+    returns uncorrectable.
+  :Expected: After the rebuild every free page is on exactly one list.
+  :Seen: Only list 0 is cut. The scan pushes page 0 onto list 1 while list 1's
+    pop is in flight, and it would push page 1 a second time, since page 1 is
+    free in the page state and still on list 1.
+  :Rule: A cut drops both lists of the bank and squashes their pops in flight.
+    A refill or pop taken in the cycle of the cut is dropped too. The scan finds
+    all of these pages again.
+
+CE-6, a free waiting for its push survives the cut
+  :Stimulus: Page 0 waits in the push FIFO when a pop response returns
+    uncorrectable, and its push is served in the same cycle.
+  :Expected: Page 0 on one list after the rebuild.
+  :Seen: Page 0 is pushed after the lists were dropped, and the scan then finds
+    it free in the page state and pushes it again.
+  :Rule: A cut also drops the frees that wait for a push. They are free in the
+    page state, so the scan finds them.
+
+CE-7, a free in the cycle the scan reads its index is lost
+  :Stimulus: During a rebuild, page 2 is freed in the cycle in which the scan
+    reads the page state of index 2.
+  :Expected: Page 2 on a list when the rebuild ends.
+  :Seen: The page-state read returns the value before the write (allocated), so
+    the scan skips page 2. The free sees that the scan has not passed index 2 and
+    leaves the page to the scan. Page 2 is on no list.
+  :Rule: During a rebuild a free is pushed when its index is below the scan
+    index, or equal to it in a cycle in which the scan reads that index.
+
+Decisions made for the models
+-----------------------------
+
+The interface specification leaves the following open. The models take the choice shown, and
+the RTL must take the same one or prove another safe.
+
+* The writer end of a cut-through frame, and the frame end of a
+  store-and-forward frame, wait until every placed cell's chain write has
+  retired, and the length counts the placed cells. A page placed but not
+  counted would otherwise be left to the sweep after an abort.
+* A flushed copy of an unshared frame has no frame state. The flush hands it
+  to reclaim as a whole frame, with the length from the copy entry.
+* A shared walker finishes only after its lone answer. Without the answer it
+  cannot free behind itself, and a finish could reach the pipeline before its
+  own grant.
+* A lone walker that ends on an uncorrectable link still frees the pages whose
+  data and next pointer it already holds. Only the rest is left to the sweep.
+* The frame-state pipeline takes a request that may release a frame only
+  while the release FIFO has room for it and for every such request in its
+  stages, so the modify stage never stalls.
+* A free goes to the cache only when room remains after the pops in flight and
+  a refill in the same cycle.
+* An allocation takes the cache head as it was at the start of the cycle, so a
+  cut in the same cycle does not take back a page already handed out.
+* A free in the cycle of a cut is left to the scan, which starts at index 0.
+* Refill from the bump region and list pops stop during a rebuild.
+
+Deliberate bugs
+---------------
+
+``make -C model mutants`` checks that the models catch a broken rule. Each
+entry below is a deliberate test bug, applied by ``sed`` to a copy of one run
+in ``build/model/``, and the target fails unless the verifier reports an
+error for every one of them. The models themselves are never changed.
+
+==========================  =========================  ====================================================
+Deliberate bug              Run                        Rule it undoes
+==========================  =========================  ====================================================
+``lone_release_walks``      ``ownership_link_any``     Release of a lone walker's frame frees only the head
+``sweep_above_bump``        ``ownership_link_sweep``   The sweep scans below each bump pointer only
+``sweep_early``             ``ownership_link_sweep``   The sweep waits for the old epoch's frames
+``enqueue_out_of_order``    ``ownership_link_any``     CE-1
+``writer_end_before_init``  ``ownership_abort_flush``  CE-2
+``grant_before_init``       ``ownership_link_any``     CE-3
+``link_before_commit``      ``ownership_abort_flush``  A link entry is read only when ``k > i + 1``
+``no_forwarding``           ``pipeline_frame_state``   Same-entry forwarding
+``push_during_pop``         ``pipeline_free_list``     CE-4
+``cut_keeps_lists``         ``pipeline_free_list``     CE-5
+``cut_keeps_pushes``        ``pipeline_free_list``     CE-6
+``free_meets_scan``         ``pipeline_free_list``     CE-7
+==========================  =========================  ====================================================
+
+Every deliberate bug is reported within a few seconds, the lone release by
+reclaim as a page freed for a frame that does not own it, and the rest as
+the property named in the rule they undo.
+
+Known gaps
+----------
+
+* The message model runs in three parts, and the combinations listed under
+  the message model are not checked.
+* Deadlock freedom of the message model rests on the verifier's stuck-state
+  check and on the argument that its state graph has no other cycle. A
+  liveness property was dropped there to stay within the time limit.
+* The models follow the interface specification and were not compared with
+  the RTL beyond the stage arrangement of the frame-state pipeline.
