@@ -17,6 +17,7 @@ rtl/ism_queue_enqueue.sv
 rtl/ism_queue_frame_state.sv
 rtl/ism_queue_release.sv
 rtl/ism_reclaim.sv
+rtl/ism_reset_sync.sv
 rtl/ism_secded_decode.sv
 rtl/ism_secded_encode.sv
 rtl/ism_sram_1r1w.sv

@@ -54,22 +54,20 @@ module ism_top
   logic core_rst_n;
   logic apb_rst_n;
 
-  ism_sync #(
-      .WIDTH (1),
+  ism_reset_sync #(
       .STAGES(2)
   ) u_core_reset_sync (
-      .i_clk(i_clk),
-      .i_d  (i_rst_n),
-      .o_q  (core_rst_n)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(core_rst_n)
   );
 
-  ism_sync #(
-      .WIDTH (1),
+  ism_reset_sync #(
       .STAGES(2)
   ) u_apb_reset_sync (
-      .i_clk(i_pclk),
-      .i_d  (i_presetn),
-      .o_q  (apb_rst_n)
+      .i_clk  (i_pclk),
+      .i_rst_n(i_presetn),
+      .o_rst_n(apb_rst_n)
   );
 
   // Post-reset initialization
@@ -100,8 +98,8 @@ module ism_top
     end
   end
 
-  // Close every port while the raw reset is low, ahead of the synchronizer
-  assign core_open = init_done_r && i_rst_n;
+  // Open the units once the synchronized reset and the initialization are done
+  assign core_open = init_done_r && core_rst_n;
 
   // Active settings
   settings_t settings;
@@ -146,6 +144,7 @@ module ism_top
   logic          [       NUM_PORTS-1:0]                    rx_tready;
   logic          [       NUM_PORTS-1:0]                    tx_tvalid;
   logic          [      NUM_QUEUES-1:0]                    q_nonempty;
+  logic          [       NUM_PORTS-1:0]                    deq_ready;
 
   // Allocation
   logic          [       NUM_BANKS-1:0]                    alloc_available;
@@ -263,7 +262,7 @@ module ism_top
     );
   end
 
-  assign o_rx_tready = rx_tready & {NUM_PORTS{core_open}};
+  assign o_rx_tready = rx_tready & {NUM_PORTS{core_open && i_rst_n}};
 
   // Write pipeline
   ism_write_pipe u_write_pipe (
@@ -412,7 +411,7 @@ module ism_top
       .o_writer_end_notice(writer_end_notice),
       .i_deq_valid        (i_deq_valid),
       .i_deq_class        (i_deq_class),
-      .o_deq_ready        (o_deq_ready),
+      .o_deq_ready        (deq_ready),
       .o_q_nonempty       (q_nonempty),
       .o_q_head_length    (o_q_head_length),
       .o_q_head_bound     (o_q_head_bound),
@@ -478,10 +477,12 @@ module ism_top
   end
 
   // Show every queue empty while the core is closed
-  assign o_q_nonempty = q_nonempty & {NUM_QUEUES{core_open}};
+  assign o_q_nonempty = q_nonempty & {NUM_QUEUES{core_open && i_rst_n}};
 
-  // Drop egress valid as soon as the raw reset falls, because the stream peers are reset with it
-  assign o_tx_tvalid  = tx_tvalid & {NUM_PORTS{i_rst_n}};
+  // Close the stream and scheduler ports on the reset input itself, so they are closed even
+  // before the first clock edge of a power-up reset
+  assign o_tx_tvalid  = tx_tvalid & {NUM_PORTS{core_rst_n && i_rst_n}};
+  assign o_deq_ready  = deq_ready & {NUM_PORTS{i_rst_n}};
 
   // Reclaim
   ism_reclaim u_reclaim (
