@@ -460,9 +460,11 @@ Clocks and resets
 The core domain (``i_clk``, ``i_rst_n``) holds all the logic, all registers
 and all stream and scheduler ports. The APB domain (``i_pclk``,
 ``i_presetn``) holds only the APB slave and its side of the bridge into the
-core. Each reset input passes through a two-stage synchronizer, so you can
-assert and release it at any time relative to its clock. Reset is synchronous
-and active low inside the block. Memories are never cleared, and your tests
+core. Each reset input passes through a two-stage synchronizer that asserts at
+once and releases on the clock, so you can assert and release it at any time
+relative to its clock, and even a pulse shorter than a cycle resets the domain.
+Behind the synchronizer, reset is synchronous and active low. Internal state
+is cleared at the first rising edge at which the reset input is low. Memories are never cleared, and your tests
 should start from random memory contents.
 
 Core reset

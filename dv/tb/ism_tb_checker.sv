@@ -68,8 +68,9 @@ module ism_tb_checker
     if (!i_rst_n && reset_edges_r != 2'd3) reset_edges_r <= reset_edges_r + 2'd1;
   end
 
+  // The core reset takes effect at the first edge with the input low and releases two edges later
   always_ff @(posedge i_clk) begin
-    sync_r <= {sync_r[0], i_rst_n};
+    sync_r <= i_rst_n ? {sync_r[0], 1'b1} : 2'b00;
     if (!i_rst_n) begin
       edge_r <= '0;
     end else if (edge_r != '1) begin
@@ -77,7 +78,7 @@ module ism_tb_checker
     end
   end
 
-  assign core_rst_n  = sync_r[1];
+  assign core_rst_n  = sync_r[1] && i_rst_n;
   assign edge_number = i_rst_n ? ((edge_r == '1) ? edge_r : edge_r + 6'd1) : '0;
   assign seen_reset  = (reset_edges_r == 2'd3) || (power_up_check && (reset_edges_r != 2'd0 || !i_rst_n));
   assign checking    = (reset_edges_r == 2'd3) && core_rst_n;

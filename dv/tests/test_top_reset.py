@@ -127,7 +127,6 @@ def test_top_core_reset(which):
     run_top(which, __file__, "core_reset_mid_traffic")
 
 
-@pytest.mark.xfail(reason="ports open at edges 1 and 2 after a core reset of 1 or 2 cycles", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_core_reset_short_pulse(which):
     run_top(which, __file__, "core_reset_short_pulse")
