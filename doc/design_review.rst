@@ -28,137 +28,137 @@ that test is in the suite and passes.
      - Data corruption
      - The frame goes to reclaim whole, head included, and reclaim frees the head page last.
      - Top-level multicast test with a small reclaim share and immediate page reuse
-     - Not yet covered
+     - ``test_top_review_staggered_multicast`` (small build, reclaim share at its reset value of 8)
 
    * - DR-2
      - A cut-through walker read the link entry of the writer's newest stored cell before the next cell had written it. It followed the stale pointer and sent data of another frame.
      - Data corruption
      - With ``k`` cells stored, a walker reads the data of cell ``i`` only when ``k > i`` and its link entry only when ``k > i + 1``.
      - Cut-through test with the walker one cell behind the writer and bank writes held off
-     - Not yet covered
+     - ``test_top_review_cut_through_close_walker`` and ``test_top_cut_through`` (small build), and the egress unit test of the read rules
 
    * - DR-3
      - A cut-through frame lost its last copy to a flush, or ended early on an abort, so the writer held the last reference and nothing released the frame. A refused cut-through copy also gave its charges back twice.
      - Loss, wrong count
      - Whoever drops the reference count to zero releases the frame. A removed copy is marked in the write context. Charges are returned once per copy.
      - Flush and abort of cut-through frames in mid-write, with page and account totals checked afterwards
-     - Not yet covered
+     - Abort part: ``test_top_cut_through_abort`` with page totals checked. Flush and charges: not yet covered, flush and admission are not built
 
    * - DR-4
      - Eleven broadcast walkers finished on consecutive cycles. Their read-modify-writes of one reference count overlapped and one decrement was lost. Setting the abort flag could also overwrite the count.
      - Loss, hang
      - The frame state is one array, changed only through one serialized read-modify-write pipeline that forwards updates of the same entry.
      - Broadcast test with copies finishing on consecutive cycles, and a unit test of the frame-state pipeline
-     - Not yet covered
+     - ``test_top_review_broadcast_back_to_back`` and ``test_top_broadcast``, and the frame-state unit test with back-to-back updates of one entry
 
    * - DR-5
      - An ingress port at its limit on best-effort cells had its next scheduled cell refused, although the scheduled queue was within its reservation.
      - Scheduled loss
      - The ingress limit counts shared cells only. Reserved cells are exempt.
      - Overload acceptance test with scheduled and best-effort traffic from the same ingress port
-     - Not yet covered
+     - Not yet covered, admission is not built
 
    * - DR-6
      - A sweep ran while reclaim still held pages of an old frame whose head had been freed, and freed a live page. A frame that spanned an epoch flip had its later pages marked with the new epoch.
      - Data corruption
      - Pages carry their frame's epoch, and a frame stays counted until its head page, always its last, is freed.
      - Leak-sweep test under multicast traffic with slow reclaim and repeated sweeps
-     - Not yet covered
+     - Not yet covered, the leak sweep is not built
 
    * - DR-7
      - A commit lowered a reservation under traffic. The running shared-use count was debited for cells that had been reserved, and it drifted.
      - Wrong count, scheduled loss
      - Shared use is recomputed from every queue's count and reservation by a pipelined adder tree.
      - Commit test that raises and lowers reservations under traffic and checks shared use against the model
-     - Not yet covered
+     - Not yet covered, admission and the register file are not built
 
    * - DR-8
      - After a core reset alone in mid-frame, the MAC went on with the rest of the frame, and its next beat was taken as a first beat with a wrong ``tuser``.
      - Data corruption
      - The streams belong to the core reset domain, their peers are reset with it, and the specification says so.
      - Core reset in mid-traffic with the stream peers reset, and a frame in the first open cycle
-     - Not yet covered
+     - ``test_top_core_reset``, ``test_top_core_reset_short_pulse`` and ``test_top_apb_reset``
 
    * - DR-9
      - After a reset, pages leaving the bump region had an undefined page state, so allocations were refused as double allocations, and the scrubber reported errors on link entries never written. A rebuild also pushed pages that were in the cache.
      - Loss, wrong count
      - A page leaving the bump region has its state written free and its link written null. The scrubber covers entries below the bump pointer only. A rebuild empties the cache first.
      - Tests from random memory contents with the scrubber running, and a free-list rebuild
-     - Not yet covered
+     - Partly: every test starts from random register and memory state. Scrub and rebuild are not built
 
    * - DR-10
      - 64-byte broadcast to 11 ports at line rate needed 4.6 enqueues per cycle against 1, which held ``tready`` low on every port. The statistics needed 11 counter updates per cycle.
      - Loss
      - An enqueue FIFO with a backlog mark above which best-effort copies are refused. A copy-entry pool with its own bump pointer that never sleeps. Per-queue counter deltas in flops.
      - Broadcast storm with scheduled traffic alongside, checking scheduled delivery and counter totals
-     - Not yet covered
+     - Partly: ``test_top_broadcast`` checks delivery of every copy. The backlog refusal and the counters are not built
 
    * - DR-11
      - The descriptor was read three times per copy, 1.26 reads per cycle at 64-byte line rate, all in the macros of the two awake banks.
      - Line rate missed
      - Copy entries carry length and stream ID, the descriptor is read once per frame, memories are interleaved by low index bits, and unicast store-and-forward frames skip the frame-state update.
      - 64-byte line-rate test on all ports with access counts per memory
-     - Not yet covered
+     - ``test_top_line_rate_64`` counts data and link accesses per delivered cell. Accesses to the descriptor and copy memories are not counted
 
    * - DR-12
      - Gates opening on every port at once queued twelve descriptor reads and twelve first-cell reads, and the last port's first beat left about 26 cycles after its grant.
      - Latency target missed
      - The first-cell read is issued at the grant from the cached head page with top priority, and one dequeue per cycle spreads the grants.
      - Overload acceptance test with all gates opening together, latency measured per grant
-     - Not yet covered
+     - ``test_top_first_beat_latency`` (small and large builds, all gates opening together)
 
    * - DR-13
      - At the 65-byte worst case with two banks awake, writes found no spare bank slot, steering left one bank only allocating and the other only freeing, and link traffic rose to 3 accesses per cell.
      - Line rate and link budget missed
      - Wake a bank on bandwidth pressure, prefer the bank with the fullest cache, keep two free lists per bank, and count link accesses by kind.
      - 65-byte line-rate test from two awake banks, and the idle-power test with link accesses per delivered cell
-     - Not yet covered
+     - Partly: ``test_top_line_rate_65`` passes with every bank awake. The two-awake-bank case and the idle-power test need the power manager, which is not built
 
    * - DR-14
      - Deciding every copy against the shared use of the same cycle took about 3.7 ns against a 2.35 ns clock.
      - Timing failure
      - Thresholds use the shared use of a fixed few cycles earlier, and only the per-queue compare and charge is a one-cycle loop.
      - Synthesis of the large build at 425 MHz, and the fairness test within 2%
-     - Not yet covered
+     - ``make synth`` runs and misses 425 MHz (see the README). The fairness test needs admission, which is not built
 
    * - R2-1
      - Walkers A and B read one multicast frame. B finishes while A is past the second page, so A is now the only reader and starts freeing the pages after it. The first pages were not freed, so the release sends the whole frame to reclaim. One of the freed pages has meanwhile been given to another frame, and reclaim follows the chain into that frame and frees its live pages. A lone walker that frees some pages and then meets an uncorrectable link causes the same.
      - Data corruption
      - Whether a walker frees pages behind it is decided once at the grant and recorded in the frame state. Releasing such a frame frees only the head page, also after a link error, and the sweep recovers the rest.
      - Multicast test with staggered walkers and immediate page reuse, and a lone walker with an injected double-bit link error
-     - Not yet covered
+     - ``test_top_review_staggered_multicast`` and ``test_top_review_link_error_walker``
 
    * - R2-2
      - A core reset returns a bank's bump pointer to 0 but leaves an old allocated mark in the page-state memory above it. A sweep that scans the whole bank frees that never-used page into the cache, and later the bump pointer offers the same page again, so two frames share it.
      - Data corruption
      - The sweep scans, in each bank, only indices below that bank's bump pointer.
      - Leak sweep after a core reset, from random page-state contents
-     - Not yet covered
+     - Planned in the test plan, the leak sweep is not built
 
    * - R2-3
      - One copy of a scheduled cut-through multicast frame is refused at its second cell. The refusal aborts the whole frame, so a copy whose queue still had most of its reservation free is sent truncated.
      - Scheduled loss
      - Each copy has its own aborted flag and final cell count. A refusal ends only that copy and the writer goes on for the others. Only an ingress error aborts the whole frame.
      - Cut-through multicast with one destination queue at its limit and one with room, the second copy must arrive whole
-     - Not yet covered
+     - Planned in the test plan, admission is not built
 
    * - R2-4
      - A walker ends a long best-effort frame on an uncorrectable link and returns all its charges, but most of its pages stay allocated until a sweep. Best effort refills the returned charges with new pages, so pages that the reservations count on are gone. Scheduled cells within their reservation are then admitted but find no page, the write pipeline stalls and the MACs lose frames. Discarded and flushed frames open the same gap until reclaim catches up.
      - Scheduled loss
      - Every allocated page that is charged to no queue counts in the shared use until it is freed. The commit check keeps a margin of 512 pages for such pages of scheduled frames.
      - Uncorrectable link error in a long best-effort frame under congestion, then scheduled queues filled to their reservations, with the third invariant checked
-     - Not yet covered
+     - Planned in the test plan, admission is not built
 
    * - R2-5
      - Under traffic, software commits a smaller shared pool and a larger reservation with the same total. The commit applies at once while best effort still holds the pages, so the scheduled queue admits cells within its new reservation that find no page.
      - Scheduled loss
      - A commit that lowers the shared pool is held pending until the shared use, recomputed with the new reservations, fits in the new pool. Meanwhile shared cells are admitted under the smaller of the two pool sizes.
      - Commit test that shrinks the pool and grows a reservation under best-effort congestion, checking the pending status and scheduled delivery
-     - Not yet covered
+     - Planned in the test plan, admission and the register file are not built
 
    * - R2-6
      - A scheduled queue with overflow gets reserved cells from one ingress port and shared cells from another. The first frame leaves first, so by the count rule the shared cells are gone, but the second port's account is never debited. Each repeat adds to that port's account until its best-effort frames are always refused.
      - Loss, wrong count
      - Each copy records its ingress port and the number of cells it charged to that port's shared account, and returns exactly that number when it ends.
      - Interleaved frames from two ingress ports on one scheduled queue with overflow, checking that ``INGRESS_SHARED`` returns to 0
-     - Not yet covered
+     - Planned in the test plan, admission is not built
