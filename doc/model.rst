@@ -22,7 +22,7 @@ files, binaries and logs are placed in ``build/model/``, one set per run.
 Target            What it runs
 ================  ==============================================================
 ``all``           Every run of both models, the default
-``ownership``     The three runs of the message model
+``ownership``     The four runs of the message model
 ``pipeline``      The frame-state run and the free-list run
 ``mutants``       The deliberate bugs described below, each of which must fail
 ``<run name>``    One run, for example ``ownership_link_sweep``
@@ -131,11 +131,12 @@ What the message model leaves out
 
 The full stimulus set does not finish within the five-minute limit (the
 uncorrectable link on any frame together with a sweep under traffic alone
-passed 7.5 million states at 300 s), so the model runs three times with
+passed 7.5 million states at 300 s), so the model runs four times with
 different budgets. The combinations not checked are an abort or flush
-together with an uncorrectable link, a sweep under traffic together with an
-abort or flush, and a sweep under traffic with the uncorrectable link on F1
-or F2.
+together with an uncorrectable link on F0 or F1 (the run on F0 passed, with
+5,832,042 states in 242 s, too close to the limit to keep), a sweep under
+traffic together with an abort or flush, and a sweep under traffic with the
+uncorrectable link on F1 or F2.
 
 Pipeline model
 --------------
@@ -217,17 +218,20 @@ thread on a machine shared with other jobs.
 =========================  ===================================  ===========  ========
 Run                        Stimulus or part                     States       Time
 =========================  ===================================  ===========  ========
-``ownership_abort_flush``  Bad cell on F2, flush of queue 0       2,376,316      80 s
-``ownership_link_sweep``   Uncorrectable link on F0, one sweep    4,814,799     157 s
+``ownership_abort_flush``  Bad cell on F2, flush of queue 0       2,376,316     101 s
+``ownership_link_sweep``   Uncorrectable link on F0, one sweep    4,814,799     191 s
                            under traffic
 ``ownership_link_any``     Uncorrectable link on any frame        1,404,521      46 s
-``pipeline_frame_state``   Frame-state pipeline                   1,129,339      99 s
-``pipeline_free_list``     Free-list pipeline of one bank           102,835      12 s
+``ownership_cut_through``  Bad cell on F2, flush of queue 0,      3,425,859     140 s
+                           uncorrectable link on F2
+``pipeline_frame_state``   Frame-state pipeline                   1,129,339     111 s
+``pipeline_free_list``     Free-list pipeline of one bank           102,835      16 s
 =========================  ===================================  ===========  ========
 
-The whole of ``make -C model all mutants`` took about 10 minutes. Each time
-includes generation and compilation, and it varies with the load on the
-machine (the frame-state run has taken between 58 s and 111 s).
+The whole of ``make -C model all`` took 11.4 minutes, and ``make -C model
+mutants`` 2.2 minutes. Each time includes generation and compilation, and it
+varies with the load on the machine (the frame-state run has taken between
+58 s and 111 s, and ``ownership_link_sweep`` between 157 s and 191 s).
 
 Every run passes. The rules below were needed to get there.
 
@@ -372,7 +376,7 @@ the property named in the rule they undo.
 Known gaps
 ----------
 
-* The message model runs in three parts, and the combinations listed under
+* The message model runs in four parts, and the combinations listed under
   the message model are not checked.
 * Deadlock freedom of the message model rests on the verifier's stuck-state
   check and on the argument that its state graph has no other cycle. A
