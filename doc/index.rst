@@ -6,3 +6,6 @@ Insch-MMU
 
    interface
    design_review
+   test_plan
+   model
+   formal

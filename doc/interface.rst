@@ -612,6 +612,22 @@ the allocation and free observation points.
   released, then frees the pages still marked allocated in the old epoch. In
   each awake bank it scans only indices below that bank's bump pointer.
 
+The model checks of the page ownership protocol (see the model document) fixed
+these further rules. Each was needed to remove a counterexample.
+
+* A frame is handed to the queues only after the previous frame of the same
+  ingress port has been handed on or discarded, so a cut-through frame never
+  passes the store-and-forward frame before it.
+* A cut-through writer end is sent only after the frame state of its frame has
+  been set up, and copies of a shared frame become visible to the scheduler
+  only after that set-up.
+* A free page is pushed only onto a free list with no pop in flight. If both
+  lists of the bank have a pop in flight, the free waits.
+* When an uncorrectable pop cuts a bank's lists, both lists are dropped, pops
+  in flight and frees waiting for a push are dropped with them, and the bank
+  is rebuilt by a scan. During the scan, a free is pushed if its index is
+  below the scan index, or equal to it in the cycle that the scan reads it.
+
 Errors
 ------
 
