@@ -1350,10 +1350,7 @@ expected to fail until they land.
 * Admission. All copies of all cells are admitted, including red frames, and
   no account is kept.
 * Register file. Each APB access ends with ``PSLVERR`` in its first access
-  cycle, all settings have their reset values, and ``o_irq`` stays low. An
-  access whose setup phase falls in the first two ``i_pclk`` cycles after
-  ``i_presetn`` rises never completes, so the test of an access right after
-  an APB reset fails until the register file is in place.
+  cycle, all settings have their reset values, and ``o_irq`` stays low.
 * Power manager. All banks stay awake, and no bank drains or shuts down.
   Light sleep works.
 * Page-state memory, page-count audit, leak sweep and the free-list rebuild.
