@@ -48,8 +48,9 @@ on ASAP7) except the APB register slave.
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority.
 - Egress chain walkers that free pages behind a lone copy and release frames with the head page last.
 
-The interface is specified in `doc/interface.rst`. The design review table is in
-`doc/design_review.rst`.
+The documents are in `doc/`: the interface specification (ports, registers, ordering rules, errors
+and budgets), the design review, the top-level test plan, and the notes on the ownership models and
+the formal proofs. The C register header is in `sw/`.
 
 ## Using it
 
