@@ -23,6 +23,7 @@ MAX_FRAME_LEN = (1 << LEN_W) - 1
 CELL_BYTES = 64
 BEAT_BYTES = 8
 BEATS_PER_CELL = CELL_BYTES // BEAT_BYTES
+FULL_KEEP = (1 << BEAT_BYTES) - 1
 BANK_READ_LATENCY = 3
 LINK_READ_LATENCY = 2
 
@@ -201,6 +202,7 @@ class Env:
         self.last_progress = 0
         self.previous_tx = None
         self.live_heads = set()
+        self.broken_ends = {"filler": 0, "stored": 0}
 
     def random_foreign_page(self):
         while True:
@@ -546,6 +548,7 @@ class Env:
                     self.fail(f"{name}: broken chain ended without abort")
                 if len(frame.beats) > BEATS_PER_CELL * (frame.error_cell + 1) + 1:
                     self.fail(f"{name}: {len(frame.beats)} beats after a link broken at cell {frame.error_cell}")
+                self.check_broken_end(frame, number, data, keep)
                 continue
             if number >= len(expected):
                 self.fail(f"{name}: more than {len(expected)} beats")
@@ -559,6 +562,25 @@ class Env:
                 self.fail(f"{name}: beat {number} data {data:#018x}, expected {chunk:#018x}")
             if final and abort != int(writer_abort):
                 self.fail(f"{name}: last beat abort {abort}, expected {int(writer_abort)}")
+
+    def check_broken_end(self, frame, number, data, keep):
+        """The last beat after a broken link is a beat of a stored cell of the frame or a filler beat."""
+        name = f"frame {frame.number} ({frame.length} bytes)"
+        if keep != FULL_KEEP:
+            self.fail(f"{name}: last beat {number} after a broken link has tkeep {keep:#x}, expected all ones")
+        chunk = int.from_bytes(frame.data[number * BEAT_BYTES:(number + 1) * BEAT_BYTES], "little")
+        # Allow a beat of a stored cell only if its data returned before the beat was loaded
+        cell = number // BEATS_PER_CELL
+        returned = frame.data_return.get(cell)
+        stored = cell <= frame.error_cell and returned is not None and returned <= self.cycle - 2
+        if stored and data == chunk:
+            self.broken_ends["stored"] += 1
+            return
+        if data != 0:
+            kind = "beat of a stored cell or a filler" if stored else "filler beat"
+            self.fail(f"{name}: last beat {number} after a broken link has data {data:#018x}, expected a {kind} "
+                      f"(frame data {chunk:#018x} or zero)")
+        self.broken_ends["filler"] += 1
 
     async def reset(self):
         dut = self.dut
@@ -748,7 +770,36 @@ async def uncorrectable_link(dut):
             result.append(maker.make(maker.random_length(max_cells=6), **random_sharing(maker, {})))
         return result
 
-    await start(dut, "uncorrectable_link", frames)
+    env = await start(dut, "uncorrectable_link", frames)
+    dut._log.info("broken chains ended on %d filler beats and %d beats of stored cells",
+                  env.broken_ends["filler"], env.broken_ends["stored"])
+
+
+@cocotb.test()
+async def uncorrectable_link_filler(dut):
+    """A broken link answered after the stream has sent every stored cell ends the frame on a filler beat."""
+
+    def frames(maker):
+        rng = maker.rng
+        result = []
+        for _ in range(40):
+            length = max(CELL_BYTES + 1, maker.random_length(max_cells=12))
+            options = random_sharing(maker, {})
+            if rng.random() < 0.25:
+                options = dict(cut_through=True, lone=rng.random() < 0.5)
+            options.update(error_cell=rng.randrange(cells_of(length) - 1))
+            result.append(maker.make(length, **options))
+            result.append(maker.make(maker.random_length(max_cells=4), **random_sharing(maker, {})))
+        return result
+
+    # Answer link reads late and drain the stream fast, so the buffer runs dry before the broken link returns
+    env = await start(dut, "uncorrectable_link_filler", frames, p_read=1.0, p_link=0.15,
+                      tready=lambda env: env.rng.random() < 0.9, grant_gap=0)
+    fillers = env.broken_ends["filler"]
+    dut._log.info("broken chains ended on %d filler beats and %d beats of stored cells",
+                  fillers, env.broken_ends["stored"])
+    if fillers == 0:
+        raise CheckError("no broken chain ended on a filler beat")
 
 
 @cocotb.test()

@@ -743,3 +743,80 @@ async def fix_race(dut):
         await bench.drain()
     dut._log.info("done at cycle %d: %d cycles with a fetch and a pending fix, %s", bench.cycle, races, bench.stats)
     assert races > 0, "no fetch met a pending length fix"
+
+
+async def enqueue_copies(bench, copies):
+    """Enqueue unicast and broadcast frames back to back until they hold the given number of copies."""
+    geo = bench.geo
+    frames = []
+    while copies > 0:
+        if copies >= geo.ports and bench.rng.random() < 0.5:
+            dests = list(range(geo.ports))
+        else:
+            dests = [bench.rng.randrange(geo.ports)]
+        frame = bench.new_frame(dests=dests, cut_through=False)
+        assert frame is not None, f"cycle {bench.cycle}: no frame head or copy left for the burst"
+        bench.pending_frame = frame
+        while bench.pending_frame is not None:
+            await bench.step()
+        copies -= len(dests)
+        frames.append(frame)
+    return frames
+
+
+@cocotb.test()
+async def pool_cache_refill(dut):
+    """A burst of copies empties the pool's entry cache while its free lists still hold entries."""
+    bench = Bench(dut, "pool_cache_refill")
+    geo = bench.geo
+    if geo.variant != "formal":
+        dut._log.info("the pool cache cannot be emptied against its lists at the %s size within this test",
+                      geo.variant)
+        return
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    bench.copy_limit = geo.pages
+    gaps = []
+    watching = [True]
+
+    async def watch():
+        # Count cycles with a copy waiting, no entry ready and entries left in the pool
+        while watching[0]:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            if int(dut.copy_valid.value) and not int(dut.alloc_valid.value) and not int(dut.pool_empty.value):
+                gaps.append(bench.cycle)
+
+    watcher = cocotb.start_soon(watch())
+
+    # Take three quarters of the pool, so a quarter stays in the never-used region
+    used = geo.pages * 3 // 4
+    await enqueue_copies(bench, used)
+    dut._log.info("cycle %d: %d copies enqueued, none granted yet", bench.cycle, used)
+
+    # Let the walkers finish every copy, so the freed entries spill past the cache into the lists
+    await bench.drain()
+    pool = dut.u_pool
+    lists = [int(pool.list_count_r[index].value) for index in range(2)]
+    dut._log.info("cycle %d: all copies finished, cache holds %d entries, lists hold %s, %d never used",
+                  bench.cycle, int(pool.count_r.value), lists, geo.pages - int(pool.bump_r.value))
+
+    # Enqueue a burst that outruns the cache and the never-used region while the lists still hold entries
+    bench.schedule_on = False
+    frames = await enqueue_copies(bench, used)
+    for _ in range(40):
+        await bench.step()
+    dut._log.info("cycle %d: burst of %d copies in %d frames enqueued, %d cycles waited on the refill",
+                  bench.cycle, used, len(frames), len(gaps))
+
+    # Check that no copy was dropped and that every copy is granted in order
+    drops = int(dut.drop_count_r.value)
+    assert drops == 0, f"{drops} copies dropped while the pool still held free entries"
+    queued = sum(len(queue) for queue in bench.queues)
+    assert queued == used, f"model holds {queued} copies after the burst, want {used}"
+    await bench.drain()
+    watching[0] = False
+    await watcher
+    assert gaps, "the burst never found the cache empty with entries left in the free lists"
+    dut._log.info("done at cycle %d: refill waits at cycles %s, %s", bench.cycle, gaps[:8], bench.stats)

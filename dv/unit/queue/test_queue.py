@@ -92,11 +92,14 @@ def test_frame_state(testcase):
 
 @pytest.mark.parametrize("size", ["small", "formal"])
 @pytest.mark.parametrize(
-    "testcase", ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "fix_race"]
+    "testcase",
+    ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race"],
 )
 def test_queue(size, testcase):
     if testcase == "pool_exhaustion" and size != "formal":
         pytest.skip("the pool holds 8192 entries at the small size; exhaustion runs at the formal size")
+    if testcase == "pool_cache_refill" and size != "formal":
+        pytest.skip("the pool holds 8192 entries at the small size; the cache refill burst runs at the formal size")
     if testcase == "fix_race" and size == "formal":
         pytest.skip("with two ports every fix is written before a fetch can reach its entry")
     run("ism_queue", size, "queue_tests", testcase, seed=5)
