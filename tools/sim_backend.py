@@ -6,6 +6,9 @@ from pathlib import Path
 import cocotb_tools.config
 from cocotb_tools.runner import Runner, Verilog, VerilatorControlFile
 
+# The simulator that starts every register unknown, for tests that must run in four states
+FOUR_STATE_SIMULATOR = "poppy"
+
 
 class Poppy(Runner):
     supported_gpi_interfaces = {"verilog": ["vpi"]}
