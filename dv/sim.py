@@ -45,6 +45,11 @@ def simulator() -> str:
     return os.environ.get("SIM", "verilator").strip().lower() or "verilator"
 
 
+def four_state_simulator() -> str:
+    """Name of the four-state simulator, as SIM takes it."""
+    return _backend().FOUR_STATE_SIMULATOR
+
+
 def coverage_enabled() -> bool:
     return os.environ.get("COVERAGE", "0") not in ("", "0")
 
@@ -270,12 +275,15 @@ def _runner(name: str):
     if name == "verilator":
         return cocotb_runner.get_runner("verilator")
 
+    return _backend().get_runner(name)
+
+
+def _backend():
     # Other simulators come from the tool folder
     tools = str(ROOT / "tools")
     if tools not in sys.path:
         sys.path.insert(0, tools)
-    backend = importlib.import_module("sim_backend")
-    return backend.get_runner(name)
+    return importlib.import_module("sim_backend")
 
 
 def _version(name: str) -> str:

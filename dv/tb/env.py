@@ -92,10 +92,30 @@ class TopEnv:
     # Resets
     async def start(self):
         self.log.info("start: both resets for 8 cycles on a %s build", self.geometry.name)
+        self.fill_unknown_cell_data()
         await ClockCycles(self.dut.i_clk, 8)
         await FallingEdge(self.dut.i_pclk)
         self.dut.i_presetn.value = 1
         await self.release_core()
+
+    def fill_unknown_cell_data(self):
+        """Give each unknown word of the ingress cell FIFOs a random value, as Verilator's start state does.
+
+        The FIFOs are data storage that no reset clears. The bytes of a cell after the end of its frame are
+        never written and go to the bank unchanged, where a check of the registered write compares them with
+        ==, which an unknown byte fails although its value is never used. Control state stays unknown.
+        """
+        rng = random.Random(f"cell fifo {cocotb.RANDOM_SEED}")
+        filled = 0
+        for port in range(self.geometry.num_ports):
+            fifo = self.top.g_ingress[port].u_ingress.fifo_data_r
+            for index in range(len(fifo)):
+                word = fifo[index]
+                if not word.value.is_resolvable:
+                    word.value = rng.getrandbits(len(word))
+                    filled += 1
+        if filled:
+            self.log.info("start: %d unknown ingress cell FIFO words given random values", filled)
 
     async def core_reset(self, cycles=8):
         self.log.info("core reset at cycle %d for %d cycles", self.cycle(), cycles)
@@ -126,6 +146,26 @@ class TopEnv:
     def edge_after_release(self, cycle):
         return cycle - self.release_cycle + 1
 
+    # Unknown values
+    def core_running(self):
+        """True while the core reset input is high, after the first release."""
+        return self.release_cycle is not None and _is_high(self.dut.i_rst_n)
+
+    def ports_open(self, cycle):
+        """True from the first open edge after a release, where every control output must be known."""
+        return self.core_running() and self.edge_after_release(cycle) > CLOSED_EDGES
+
+    def known(self, cycle, **values):
+        """Return whether all values are known, and fail on an unknown one once the ports are open."""
+        unknown = [name for name, value in values.items() if not value.is_resolvable]
+        if not unknown:
+            return True
+        # Before and during reset and during the initialization, the specification allows unknown outputs
+        if self.ports_open(cycle):
+            shown = ", ".join(f"{name} {values[name]}" for name in unknown)
+            self.fail(f"cycle {cycle}: unknown {shown} at edge {self.edge_after_release(cycle)} after the release")
+        return False
+
     # Monitors
     async def _ingress_monitor(self):
         top = self.top
@@ -134,10 +174,17 @@ class TopEnv:
         user_mask = (1 << user_w) - 1
         while True:
             await self.edge
-            taken = int(top.i_rx_tvalid.value) & int(top.o_rx_tready.value)
-            if not taken or not self.dut.i_rst_n.value:
+            # Take no beat in reset, where tready may still be unknown
+            if not self.core_running():
                 continue
             cycle = self.cycle()
+            valid = top.i_rx_tvalid.value
+            ready = top.o_rx_tready.value
+            if not self.known(cycle, i_rx_tvalid=valid, o_rx_tready=ready):
+                continue
+            taken = int(valid) & int(ready)
+            if not taken:
+                continue
             data = int(top.i_rx_tdata.value)
             keep = int(top.i_rx_tkeep.value)
             last = int(top.i_rx_tlast.value)
@@ -261,6 +308,11 @@ class TopEnv:
         pages = self.geometry.num_pages
         await self.wait_for(lambda: self.free_count() == pages, 4000, f"free_count back at {pages}")
         self.log.info("drained at cycle %d: %s", self.cycle(), self.model.stats)
+
+
+def _is_high(signal):
+    value = signal.value
+    return value.is_resolvable and int(value) == 1
 
 
 def _pauses(rng, ready_share):

@@ -39,7 +39,13 @@ module ism_tb_checker
   input logic [NUM_PORTS-1:0]                i_deq_valid,
   input logic [NUM_PORTS-1:0]                i_deq_ready,
   input logic [NUM_QUEUES-1:0]               i_q_nonempty,
-  input logic [NUM_PORTS-1:0]                i_walk_valid
+  input logic [NUM_PORTS-1:0]                i_walk_valid,
+
+  // Other control outputs, which must be known once the ports open
+  input logic i_irq,
+  input logic i_presetn,
+  input logic i_pready,
+  input logic i_pslverr
 );
 
   localparam int CLOSED_EDGES = INIT_CYCLES + 2;
@@ -259,6 +265,19 @@ module ism_tb_checker
     if (seen_reset && edge_number == 6'(OPEN_CHECK_EDGE) && i_rx_tready != '1)
       $error("rx tready 0x%0h at edge %0d after reset", i_rx_tready, edge_number);
 
+    // Unknown values are allowed before and during reset and the initialization, not once the ports open
+    if (seen_reset && !closed && $isunknown({i_rx_tready, i_tx_tvalid, i_deq_ready, i_q_nonempty, i_irq}))
+      $error("unknown control output at edge %0d: rx_tready %b tx_tvalid %b deq_ready %b q_nonempty %b irq %b",
+             edge_number, i_rx_tready, i_tx_tvalid, i_deq_ready, i_q_nonempty, i_irq);
+
+    if (seen_reset && !closed && i_presetn && $isunknown({i_pready, i_pslverr}))
+      $error("unknown APB output at edge %0d: pready %b pslverr %b", edge_number, i_pready, i_pslverr);
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (seen_reset && !closed && i_tx_tvalid[port] && $isunknown(i_tx_tlast[port]))
+        $error("egress port %0d offers a beat with unknown tlast at edge %0d", port, edge_number);
+    end
+
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (seen_reset && i_rst_n && held_r[port]
           && !(i_tx_tvalid[port] && i_tx_tdata[port] == held_data_r[port] && i_tx_tkeep[port] == held_keep_r[port]
@@ -302,5 +321,9 @@ bind ism_top ism_tb_checker #(
   .i_deq_valid        (i_deq_valid),
   .i_deq_ready        (o_deq_ready),
   .i_q_nonempty       (o_q_nonempty),
-  .i_walk_valid       (walk_valid)
+  .i_walk_valid       (walk_valid),
+  .i_irq              (o_irq),
+  .i_presetn          (i_presetn),
+  .i_pready           (o_pready),
+  .i_pslverr          (o_pslverr)
 );

@@ -73,8 +73,16 @@ class Scheduler:
         while True:
             await self.env.edge
             cycle = self.env.cycle()
-            ready = int(dut.o_deq_ready.value)
-            nonempty = int(dut.o_q_nonempty.value)
+            ready = dut.o_deq_ready.value
+            nonempty = dut.o_q_nonempty.value
+
+            # Take unknown outputs before the first open edge as closed ports
+            if self.env.known(cycle, o_deq_ready=ready, o_q_nonempty=nonempty):
+                ready = int(ready)
+                nonempty = int(nonempty)
+            else:
+                ready = 0
+                nonempty = 0
             granted = self.valid & ready
 
             # Grants of this edge
