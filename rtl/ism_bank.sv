@@ -255,13 +255,14 @@ module ism_bank
           (memory_index[write_bank] == page_index(i_write_page)))
   else $error("%m: write to a ready bank not performed");
 
-  // The macro takes the write from the registers in the next cycle
+  // The macro takes the write from the registers in the next cycle. The data is compared with
+  // case equality because the bytes past the end of a frame are never written and may be unknown.
   a_write_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_write_valid && o_write_ready[write_bank] |=>
           memory_enable_r[$past(write_bank)] && memory_write_r[$past(write_bank)] &&
           (memory_index_r[$past(write_bank)] == $past(page_index(i_write_page))) &&
-          (write_data_r == $past(i_write_data)))
+          (write_data_r === $past(i_write_data)))
   else $error("%m: registered write not performed in the next cycle");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
