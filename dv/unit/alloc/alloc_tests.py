@@ -455,3 +455,73 @@ async def list_refill_rate(dut):
     dut._log.info(f"list refill: {rate:.3f} pages per cycle, {bench.pops - start_pops} pops")
     assert bench.pops > start_pops
     assert rate >= 0.5, f"list refill gave {rate:.3f} pages per cycle"
+
+
+@cocotb.test()
+async def push_during_pop(dut):
+    """CE-4: with the cache full, frees are pushed while list pops are in flight, and every page comes back once."""
+    bench = Bench(dut, ready_chance=0.3)
+    bench.awake = [int(b < 1) for b in range(bench.banks)]
+    await bench.reset()
+    total = awake_pages(bench)
+    bank = 0
+    unit = dut.g_bank[bank].u_bank
+
+    # Use up the bump region and return every page, so the cache is full and the lists hold the rest
+    await bench.drain(limit=total * 3 + 1000)
+    await bench.free_all(limit=total * 4 + 1000)
+    await bench.settle(20)
+    level = field(dut.o_alloc_level.value.to_unsigned(), bank, bench.level_w)
+    dut._log.info(f"cycle {bench.cycle}: cache holds {level} pages, {bench.pushes} pushes so far")
+    assert bench.pushes > 0 and level == 8, f"cache holds {level} pages after every page was freed"
+
+    # Take half of the bank, so there are pages to free
+    while len(bench.live) < total // 2:
+        await bench.step(alloc_policy="fullest")
+
+    # Alternate bursts of frees, which fill the cache and then the push FIFO, with bursts of allocations, which
+    # pop the lists while the FIFO still holds frees
+    pops_at = []
+    near_pop = 0
+    both_wait = 0
+    start = bench.cycle
+    cycles = int(os.environ.get("ALLOC_CYCLES", "3000"))
+    burst_end = start
+    freeing = False
+    while bench.cycle - start < cycles:
+        if bench.cycle >= burst_end:
+            # Keep about half of the bank live, so both bursts find pages
+            freeing = not freeing and len(bench.live) > total // 4
+            burst_end = bench.cycle + (bench.rng.randint(6, 12) if freeing else bench.rng.randint(12, 24))
+        # Allocate now and then, so the cache level hovers at the refill mark and pops go one at a time
+        policy = None if freeing or bench.rng.random() >= 0.4 else "fullest"
+        frees = 2 if freeing else 0
+        for _ in range(frees):
+            if len(bench.free_pending) < bench.sources and bench.freeable():
+                bench.free(bench.rng.choice(bench.freeable()))
+        pops, pushes = bench.pops, bench.pushes
+        await bench.step(alloc_policy=policy)
+
+        # Count pushes with a pop of the bank taken in the two cycles before, whose response is still due
+        if bench.pushes > pushes and any(bench.cycle - cycle <= 2 for cycle in pops_at):
+            near_pop += 1
+        if bench.pops > pops:
+            pops_at = pops_at[-3:] + [bench.cycle]
+        if int(unit.list_pending_r.value) == 3 and int(unit.push_count_r.value):
+            both_wait += 1
+        if (bench.cycle - start) % 1000 == 0:
+            bench.report("progress")
+            dut._log.info(f"{near_pop} pushes within two cycles of a pop, {both_wait} cycles with frees waiting "
+                          "while both lists had a pop in flight")
+
+    # Free everything, then check that each freed page is handed out again exactly once
+    await bench.free_all(limit=total * 4 + 1000)
+    await bench.settle(20)
+    left = await bench.drain(limit=total * 3 + 1000)
+    bench.report("push during pop")
+    dut._log.info(f"{near_pop} pushes within two cycles of a pop, {both_wait} cycles with frees waiting while both "
+                  "lists had a pop in flight")
+    assert left == bench.num_pages - total, f"free count {left} after the drain"
+    assert len(bench.live) == total, f"only {len(bench.live)} of {total} pages came back"
+    assert near_pop > 0, "no push came while a pop was in flight"
+    assert both_wait > 0, "no free waited while both lists had a pop in flight"

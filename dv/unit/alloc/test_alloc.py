@@ -95,6 +95,10 @@ def test_small_list_refill_rate():
     run("small", "list_refill_rate", seed=47)
 
 
+def test_small_push_during_pop():
+    run("small", "push_during_pop", seed=53, env={"ALLOC_CYCLES": "3000"})
+
+
 def test_large_random_traffic():
     run("large", "random_traffic", seed=37, env={"ALLOC_AWAKE": "1", "ALLOC_CYCLES": "5000"})
 

@@ -820,3 +820,209 @@ async def pool_cache_refill(dut):
     await watcher
     assert gaps, "the burst never found the cache empty with entries left in the free lists"
     dut._log.info("done at cycle %d: refill waits at cycles %s, %s", bench.cycle, gaps[:8], bench.stats)
+
+
+# Frame-state operations as the modify stage of ism_queue_frame_state numbers them
+STATE_OPS = {0: "grant", 1: "finish", 2: "writer end", 3: "init", 4: "drop", 5: "release"}
+
+
+class StateWatch:
+    """Follows every frame-state operation in the modify stage against a reference count kept from the bench."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.live = {}
+        self.log = []
+        self.running = False
+        self.counts = {name: 0 for name in STATE_OPS.values()}
+
+    def start(self):
+        self.running = True
+        return cocotb.start_soon(self.run())
+
+    def ops_on(self, head, since=0):
+        return [op for _, op_head, op, _ in self.log[since:] if op_head == head]
+
+    async def run(self):
+        dut = self.dut
+        state = dut.u_frame_state
+        while self.running:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            if not int(dut.i_rst_n.value) or not int(state.s1_valid_r.value):
+                continue
+            op = STATE_OPS[int(state.s1_kind_r.value)]
+            head = int(state.s1_head_r.value)
+            current = int(state.current.value)
+            refcount = current >> 3
+            writing = current >> 2 & 1
+            self.counts[op] += 1
+            self.log.append((self.bench.cycle, head, op, refcount))
+            self.check(op, head, refcount, writing, int(state.s1_refcount_r.value))
+
+    def check(self, op, head, refcount, writing, init_refcount):
+        where = f"cycle {self.bench.cycle}: {op} of the frame at page {head}"
+        if op == "release":
+            return
+        if op == "init":
+            # The reference count the bench expects: one per copy and one for a writer still writing
+            frames = [f for f in self.bench.frames.values() if f.head == head]
+            assert frames, f"{where}: init of a frame the bench never handed over"
+            frame = frames[0]
+            want = frame.copies + int(frame.cut_through)
+            assert init_refcount == want, f"{where}: init with reference count {init_refcount}, want {want}"
+            assert head not in self.live, f"{where}: init of a frame state that is still live"
+            self.live[head] = [want, int(frame.cut_through)]
+            return
+        assert head in self.live, f"{where} reached a frame state that its init had not set up"
+        want_refcount, want_writing = self.live[head]
+        assert (refcount, writing) == (want_refcount, want_writing), \
+            f"{where}: reads reference count {refcount} writing {writing}, want {want_refcount} {want_writing}"
+        if op == "grant":
+            return
+        if op == "writer end":
+            assert want_writing, f"{where}: second writer end"
+            self.live[head][1] = 0
+        self.live[head][0] -= 1
+        if self.live[head] == [0, 0]:
+            del self.live[head]
+
+
+async def hand_over(bench, frame):
+    """Hand one frame to the enqueue FIFO and return the cycle of the handover."""
+    bench.pending_frame = frame
+    while bench.pending_frame is not None:
+        await bench.step()
+    return bench.cycle - 1
+
+
+async def new_frame_when_room(bench, **kwargs):
+    """Step until the bench has a frame head and copy room for a new frame."""
+    while True:
+        frame = bench.new_frame(**kwargs)
+        if frame is not None:
+            return frame
+        await bench.step()
+
+
+@cocotb.test()
+async def writer_end_after_handover(dut):
+    """CE-2: a cut-through writer end in the cycle after its enqueue handover, with the enqueue FIFO backed up."""
+    bench = Bench(dut, "writer_end_after_handover")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    watch = StateWatch(bench)
+    watcher = watch.start()
+    bench.enqueue_on = False
+    rounds = 24
+    backed = 0
+    waits = []
+    for round_index in range(rounds):
+        # Back up the enqueue FIFO with broadcast frames, each of which expands one copy per cycle
+        for _ in range(rng.randint(1, 4)):
+            await hand_over(bench, await new_frame_when_room(bench, dests=list(range(geo.ports)), cut_through=False))
+
+        # Hand over a unicast or multicast cut-through frame, and raise its writer end in the next cycle
+        count = rng.randint(1, geo.ports)
+        frame = await new_frame_when_room(bench, dests=sorted(rng.sample(range(geo.ports), count)), cut_through=True)
+        mark = len(watch.log)
+        handed = await hand_over(bench, frame)
+        ahead = int(dut.u_enqueue.count_r.value)
+        backed += ahead > 1
+        frame.end_at = bench.cycle
+        while frame.end_state != "accepted":
+            await bench.step()
+        waits.append(bench.cycle - 1 - handed)
+
+        # Check that the frame state took the init before the writer end
+        for _ in range(20):
+            if "writer end" in watch.ops_on(frame.head, mark):
+                break
+            await bench.step()
+        ops = watch.ops_on(frame.head, mark)
+        assert "writer end" in ops and "init" in ops[:ops.index("writer end")], \
+            f"round {round_index}: frame-state operations of page {frame.head} in the order {ops}"
+        if round_index % 6 == 5:
+            await bench.drain()
+            dut._log.info("round %d, cycle %d: %d of %d handovers behind a backlog, writer end taken %s cycles "
+                          "after the handover, operations %s", round_index, bench.cycle, backed, round_index + 1,
+                          waits[-6:], watch.counts)
+        bench.enqueue_on = False
+        bench.schedule_on = True
+    await bench.drain()
+    watch.running = False
+    await watcher
+    dut._log.info("done at cycle %d: %d of %d handovers behind a backlog, writer end waits %s, operations %s, %s",
+                  bench.cycle, backed, rounds, waits, watch.counts, bench.stats)
+    assert not watch.live, f"frame states never released: {sorted(watch.live)}"
+    assert backed >= rounds // 2, f"only {backed} of {rounds} cut-through frames found the enqueue FIFO backed up"
+    assert watch.counts["writer end"] == rounds, f"{watch.counts['writer end']} writer ends for {rounds} frames"
+
+
+@cocotb.test()
+async def grant_at_first_ready(dut):
+    """CE-3: the first copy of a shared frame is granted in the first cycle its queue shows it."""
+    bench = Bench(dut, "grant_at_first_ready")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    watch = StateWatch(bench)
+    watcher = watch.start()
+    bench.enqueue_on = False
+    bench.schedule_on = False
+    rounds = 24
+    at_once = 0
+    for round_index in range(rounds):
+        # Multicast store-and-forward or cut-through, its first copy on the lowest port of the map
+        count = rng.randint(2, geo.ports)
+        dests = sorted(rng.sample(range(geo.ports), count))
+        port = dests[0]
+        class_id = rng.randrange(geo.classes)
+        queue = geo.queue_of(port, class_id)
+        frame = await new_frame_when_room(bench, dests=dests, cut_through=rng.random() < 0.3)
+        frame.class_id = class_id
+        mark = len(watch.log)
+        if frame.cut_through:
+            frame.end_at = 10 ** 9
+
+        # Sometimes queue other frames ahead in the enqueue FIFO, on other classes
+        ahead = rng.randint(0, 2)
+        for _ in range(ahead):
+            other = await new_frame_when_room(bench, dests=list(range(geo.ports)), cut_through=False)
+            other.class_id = (class_id + 1) % geo.classes
+            await hand_over(bench, other)
+
+        # Hold a request for the queue while the walker is idle, then hand the frame over
+        assert not bench.queues[queue] and bench.walkers[port].state == "idle"
+        bench.requests[port] = class_id
+        bench.aimed[port] = True
+        await hand_over(bench, frame)
+        first_ready = None
+        while bench.walkers[port].frame is not frame:
+            if first_ready is None and int(dut.o_q_nonempty.value) >> queue & 1:
+                first_ready = bench.cycle
+            await bench.step()
+            assert bench.cycle < WATCHDOG_CYCLES - 100, f"round {round_index}: frame never granted"
+        granted = bench.walkers[port].grant_cycle
+        at_once += granted == first_ready
+
+        # Check that the frame state took the init before the grant, which saw every reference
+        for _ in range(LONE_LATENCY):
+            await bench.step()
+        ops = watch.ops_on(frame.head, mark)
+        assert ops[:2] == ["init", "grant"], f"round {round_index}: frame-state operations of page {frame.head}: {ops}"
+        if frame.cut_through:
+            frame.end_at = bench.cycle
+        await bench.drain()
+        bench.schedule_on = False
+        dut._log.info("round %d: %d copies to port %d class %d, %d frames ahead, queue shown at cycle %s, "
+                      "granted at %d, operations %s", round_index, count, port, class_id, ahead, first_ready,
+                      granted, ops)
+    watch.running = False
+    await watcher
+    dut._log.info("done at cycle %d: %d of %d first copies granted in the first cycle shown, operations %s, %s",
+                  bench.cycle, at_once, rounds, watch.counts, bench.stats)
+    assert not watch.live, f"frame states never released: {sorted(watch.live)}"
+    assert at_once == rounds, f"only {at_once} of {rounds} first copies granted in the first cycle shown"

@@ -93,7 +93,8 @@ def test_frame_state(testcase):
 @pytest.mark.parametrize("size", ["small", "formal"])
 @pytest.mark.parametrize(
     "testcase",
-    ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race"],
+    ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race",
+     "writer_end_after_handover", "grant_at_first_ready"],
 )
 def test_queue(size, testcase):
     if testcase == "pool_exhaustion" and size != "formal":
