@@ -81,9 +81,9 @@ names the run that measured it.
 | Data reads per delivered copy of a cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Link accesses per delivered cell | at most 2 | 0.19 (64-byte), 1.03 (65-byte) | `make test` (`test_top_line_rate_64`, `test_top_line_rate_65`) |
 | Scheduled first beat after a grant at an idle port | at most 20 cycles | 5 cycles worst, gates opening on every port at once | `make test` (`test_top_first_beat_latency`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better | -1193 ps (estimated layout misses the clock by 1339 ps) | `make synth` |
-| Cells, registers, memory macros | | 446,109 cells, 90,095 registers, 304 macros | `make synth` |
-| Area | | 1,082,128 um2 (the two-port memories are black boxes and not counted) | `make synth` |
+| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better | -1365 ps (the estimated layout misses the clock by 1235 ps) | `make synth` |
+| Cells, registers, memory macros | | 446,297 cells, 90,095 registers, 304 macros | `make synth` |
+| Area | | 1,082,153 um2 (the two-port memories are black boxes and not counted) | `make synth` |
 
 The power, admission and fairness targets are not measured, because the units behind them are not
 built yet (see below).
@@ -91,11 +91,14 @@ built yet (see below).
 ## Known issues
 
 - Timing is not met. After two rounds of RTL fixes (registered bank memory inputs, and a shorter
-  enqueue decision in the queue unit) the worst setup slack is -1193 ps. The remaining paths run
-  through the queue unit: the cut-through record lookup into the enqueue decision, the frame-state
-  memory read enable driven from that decision, and the dequeue grant from `i_deq_class`. A
-  registered frame-state read stage reached -840 ps, but it broke a top-level multicast test and
-  was not kept.
+  enqueue decision in the queue unit) the worst setup slack from `make synth` is -1365 ps, and the
+  best figure seen during the fixes was -1193 ps. The failing paths are in the queue unit: the
+  dequeue grant from `i_deq_class` (which arrives at 30% of the cycle) into the grant registers, the
+  cut-through record lookup into the enqueue decision, and the frame-state memory read address driven
+  from that decision. Synthesis relaxes the whole clock around the worst path, so the other slacks are
+  not meaningful until it is fixed. A registered frame-state read stage reached -840 ps in a trial,
+  but it broke a top-level multicast test and was not kept. Synthesis also warns that some per-port
+  arrays of 12 and 6 entries can be indexed past their end by a 4-bit or 3-bit port number.
 - Admission is not built. Every copy is admitted, so red frames are forwarded
   (`test_top_red_frames`, expected to fail), and reservations, the shared pool, alpha thresholds,
   per-ingress limits and the enqueue backlog mark have no effect. The scheduled-loss and fairness
