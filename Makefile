@@ -14,10 +14,10 @@ LINT_WAIVERS := lint/waivers.vlt
 export SIM_JOBS := $(JOBS)
 
 # Pattern targets such as lint-large stay off .PHONY, which would skip their rules
-.PHONY: help lint lint-waivers test elab synth model mutants clean
+.PHONY: help lint lint-waivers test elab synth model formal mutants clean
 
 help:
-	@echo "Targets: lint test elab synth model mutants clean"
+	@echo "Targets: lint test elab synth model formal mutants clean"
 
 # Lint with Verilator and slang, each build on its own
 lint: lint-waivers $(BUILDS:%=lint-%)
@@ -62,6 +62,9 @@ elab: $(BUILDS:%=elab-%)
 
 model:
 	$(MAKE) -C model
+
+formal:
+	$(MAKE) -C formal all
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --ci --jobs $(JOBS)

@@ -64,6 +64,7 @@ You need Verilator 5, slang, Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbe
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make synth` | Synthesis of the large build at 425 MHz, slow corner (not in CI) |
 | `make model` | Murphi models of the page ownership protocol (not in CI) |
+| `make formal` | SymbiYosys proofs on the formal build (not in CI) |
 | `make mutants` | Planted-fault runs of the rows admitted to CI |
 
 The tool-specific parts of the flow are described in `tools/README.rst`.
@@ -84,6 +85,8 @@ names the run that measured it.
 | Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better | -1365 ps (the estimated layout misses the clock by 1235 ps) | `make synth` |
 | Cells, registers, memory macros | | 446,297 cells, 90,095 registers, 304 macros | `make synth` |
 | Area | | 1,082,153 um2 (the two-port memories are black boxes and not counted) | `make synth` |
+| Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
+| Allocator page ownership proof, formal build | proved | bounded proof of 8 cycles passes | `make formal` |
 
 The power, admission and fairness targets are not measured, because the units behind them are not
 built yet (see below).
