@@ -176,14 +176,53 @@ Tests
      - none
      - small
      - 693848
+   * - ``test_top_review_staggered_multicast``
+     - Multicast frames to a slow and a fast port, the slow copy granted
+       before, with and after the fast one, with pages reused at once by other
+       ports. The pages each walker frees are checked against the rule that a
+       walker frees pages behind it only when it was the last copy at its
+       grant.
+     - DR-1, R2-1
+     - small
+     - 330540
+   * - ``test_top_review_cut_through_close_walker``
+     - Slow cut-through writers with an eager scheduler while the other ports
+       load the write pipeline. Every walker read must find its page written.
+     - DR-2
+     - small
+     - 226055
+   * - ``test_top_review_broadcast_back_to_back``
+     - Equal-length broadcast frames released on every port at once, then
+       cut-through broadcast frames whose copies end with their writer.
+     - DR-4
+     - small
+     - 403071
+   * - ``test_top_review_link_error_walker``
+     - A double-bit error written into a link entry ends a lone and a shared
+       walker. The broken copies end with ``abort``, no live page is freed and
+       later traffic is intact.
+     - R2-1
+     - small
+     - 400727
+   * - ``test_top_model_cases``
+     - A store-and-forward frame followed at once by a cut-through frame from
+       the same port to the same queue leave in that order (model
+       counterexample CE-1).
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_four_state``
+     - The smoke test on the four-state simulator. Every control output must
+       be known from the first open edge after reset.
+     - none
+     - small
+     - fixed per test
 
 Known issues
 ------------
 
 These tests fail on the current RTL and are marked as expected failures:
 
-* ``test_top_core_reset_short_pulse``: after a core reset of one or two
-  cycles the ports are open at edge 1.
 * ``test_top_register_reset_values``: the register file is not built, and
   every access ends with ``PSLVERR``.
 * ``test_top_red_frames``: admission is not built, and red frames are
