@@ -76,12 +76,12 @@ names the run that measured it.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
-| Cell rate each way, 64-byte frames on every port | 0.420 per cycle, no loss | 0.422 in, 0.420 out, no loss | `make test` (`test_top_line_rate_64`) |
-| Cell rate each way, 65-byte frames on every port | 0.830 per cycle, no loss | 0.834 in, 0.830 out, no loss | `make test` (`test_top_line_rate_65`) |
+| Cell rate each way, 64-byte frames on every port | 0.420 per cycle, no loss | 0.422 written, 0.420 read, no loss | `make test` (`test_top_line_rate_64`) |
+| Cell rate each way, 65-byte frames on every port | 0.830 per cycle, no loss | 0.834 written, 0.831 read, no loss | `make test` (`test_top_line_rate_65`) |
 | Data writes per stored cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Data reads per delivered copy of a cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
-| Link accesses per delivered cell | at most 2 | 0.19 (64-byte), 1.03 (65-byte) | `make test` (`test_top_line_rate_64`, `test_top_line_rate_65`) |
-| Scheduled first beat after a grant at an idle port | at most 20 cycles | 5 cycles worst, gates opening on every port at once | `make test` (`test_top_first_beat_latency`) |
+| Link accesses per delivered cell | at most 2 | 0.17 (64-byte), 1.03 (65-byte) | `make test` (`test_top_line_rate_64`, `test_top_line_rate_65`) |
+| Scheduled first beat after a grant at an idle port | at most 20 cycles | 6 cycles worst over 144 grants, gates opening on every port at once | `make test` (`test_top_first_beat_latency`) |
 | Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better | -1365 ps (the estimated layout misses the clock by 1235 ps) | `make synth` |
 | Cells, registers, memory macros | | 446,297 cells, 90,095 registers, 304 macros | `make synth` |
 | Area | | 1,082,153 um2 (the two-port memories are black boxes and not counted) | `make synth` |
