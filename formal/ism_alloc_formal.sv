@@ -2,7 +2,10 @@
 
 module ism_alloc_formal
   import ism_pkg::*;
-(
+#(
+    parameter int PROVE_BANK  = NUM_BANKS,
+    parameter bit DEEP_COVERS = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -154,34 +157,235 @@ module ism_alloc_formal
     end
   end
 
-  // Live page counts, moved by the same handshakes as the shadow bits
-  page_count_t                 live_count_r;
-  page_count_t                 live_count_nxt;
-  bank_count_t [NUM_BANKS-1:0] bank_live_r;
-  bank_count_t [NUM_BANKS-1:0] bank_live_nxt;
+  // Free-page holders inside each bank, read through the hierarchy
+  localparam int CACHE_PTR_W = $clog2(FREE_CACHE_DEPTH);
+  localparam int PUSH_DEPTH = 4;
+  localparam int PUSH_PTR_W = $clog2(PUSH_DEPTH);
+  localparam int NUM_LISTS = 2;
+  localparam int HOLDER_W = 6;
 
-  always_comb begin
-    live_count_nxt = live_count_r + page_count_t'(alloc_valid);
-    bank_live_nxt  = bank_live_r;
-    if (alloc_valid) begin
-      bank_live_nxt[i_alloc_bank] = bank_live_r[i_alloc_bank] + bank_count_t'(1);
+  typedef logic [HOLDER_W-1:0] holder_count_t;
+  typedef logic [CACHE_PTR_W-1:0] cache_ptr_t;
+  typedef logic [PUSH_PTR_W-1:0] push_ptr_t;
+
+  function automatic cache_ptr_t cache_distance(cache_ptr_t from, cache_ptr_t to);
+    return to - from;
+  endfunction
+
+  function automatic push_ptr_t push_distance(push_ptr_t from, push_ptr_t to);
+    return to - from;
+  endfunction
+
+  logic          [NUM_BANKS-1:0]                     bank_shape_ok;
+  logic          [NUM_BANKS-1:0]                     read_aligned;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_owner
+    logic        [  FREE_CACHE_DEPTH-1:0][INDEX_W-1:0] cache;
+    logic        [       CACHE_PTR_W-1:0]              cache_head;
+    logic        [       CACHE_PTR_W-1:0]              cache_tail;
+    logic        [     CACHE_LEVEL_W-1:0]              level;
+    logic        [                   1:0]              reserved;
+    bank_count_t                                       bump;
+    index_t      [         NUM_LISTS-1:0]              list_head;
+    bank_count_t [         NUM_LISTS-1:0]              list_count;
+    logic        [         NUM_LISTS-1:0]              list_pending;
+    logic        [ LINK_READ_LATENCY-1:0]              pipe_valid;
+    logic        [ LINK_READ_LATENCY-1:0]              pipe_list;
+    index_t      [        PUSH_DEPTH-1:0]              push_fifo;
+    logic        [        PUSH_PTR_W-1:0]              push_read;
+    logic        [        PUSH_PTR_W-1:0]              push_write;
+    logic        [                   2:0]              push_count;
+    bank_count_t                                       lost;
+
+    assign cache        = u_alloc.g_bank[bank].u_bank.cache_r;
+    assign cache_head   = u_alloc.g_bank[bank].u_bank.cache_head_r;
+    assign cache_tail   = u_alloc.g_bank[bank].u_bank.cache_tail_r;
+    assign level        = u_alloc.g_bank[bank].u_bank.level_r;
+    assign reserved     = u_alloc.g_bank[bank].u_bank.reserved_r;
+    assign bump         = u_alloc.g_bank[bank].u_bank.bump_r;
+    assign list_head    = u_alloc.g_bank[bank].u_bank.list_head_r;
+    assign list_count   = u_alloc.g_bank[bank].u_bank.list_count_r;
+    assign list_pending = u_alloc.g_bank[bank].u_bank.list_pending_r;
+    assign pipe_valid   = u_alloc.g_bank[bank].u_bank.pop_pipe_valid_r;
+    assign pipe_list    = u_alloc.g_bank[bank].u_bank.pop_pipe_list_r;
+    assign push_fifo    = u_alloc.g_bank[bank].u_bank.push_fifo_r;
+    assign push_read    = u_alloc.g_bank[bank].u_bank.push_read_r;
+    assign push_write   = u_alloc.g_bank[bank].u_bank.push_write_r;
+    assign push_count   = u_alloc.g_bank[bank].u_bank.push_count_r;
+    assign lost         = u_alloc.g_bank[bank].u_bank.lost_r;
+
+    // Mirror each list as an array, head first, moved by the bank's own list decisions
+    index_t [NUM_LISTS-1:0][PAGES_PER_BANK-1:0] ghost_r;
+    logic                                       push_accept;
+    logic                                       push_list;
+    logic                                       pop_accept;
+    logic                                       pop_list;
+
+    assign push_accept = u_alloc.g_bank[bank].u_bank.push_accept;
+    assign push_list   = u_alloc.g_bank[bank].u_bank.push_list;
+    assign pop_accept  = u_alloc.g_bank[bank].u_bank.pop_accept;
+    assign pop_list    = u_alloc.g_bank[bank].u_bank.pop_list;
+
+    always_ff @(posedge i_clk) begin
+      for (int list = 0; list < NUM_LISTS; list++) begin
+        if (push_accept && push_list == list[0]) begin
+          ghost_r[list] <= {ghost_r[list][PAGES_PER_BANK-2:0], list_index[bank]};
+        end else if (pop_accept && pop_list == list[0]) begin
+          ghost_r[list] <= {ghost_r[list][0], ghost_r[list][PAGES_PER_BANK-1:1]};
+        end
+      end
     end
-    for (int source = 0; source < NUM_FREE_SOURCES; source++) begin
-      if (free_valid[source] && free_ready[source]) begin
-        live_count_nxt = live_count_nxt - page_count_t'(1);
-        bank_live_nxt[page_bank(i_free_page[source])] =
-            bank_live_nxt[page_bank(i_free_page[source])] - bank_count_t'(1);
+
+    // Check that the links join the mirror entries in order
+    logic links_ok;
+
+    always_comb begin
+      links_ok = 1'b1;
+      for (int list = 0; list < NUM_LISTS; list++) begin
+        if (list_count[list] != '0) begin
+          links_ok &= ghost_r[list][0] == (list_pending[list] ?
+              page_index(link_r[bank][list_head[list]]) : list_head[list]);
+        end
+        for (int step = 1; step < PAGES_PER_BANK; step++) begin
+          if (bank_count_t'(step) < list_count[list]) begin
+            links_ok &= ghost_r[list][step] == page_index(link_r[bank][ghost_r[list][step-1]]);
+          end
+        end
+      end
+    end
+
+    // List every place a free index can sit in the bank
+    localparam int CACHE_BASE = PAGES_PER_BANK;
+    localparam int PUSH_BASE = CACHE_BASE + FREE_CACHE_DEPTH;
+    localparam int PENDING_BASE = PUSH_BASE + PUSH_DEPTH;
+    localparam int CHAIN_BASE = PENDING_BASE + NUM_LISTS;
+    localparam int STAGE_SLOT = CHAIN_BASE + NUM_LISTS * PAGES_PER_BANK;
+    localparam int NUM_SLOTS = STAGE_SLOT + 1;
+
+    logic   [NUM_SLOTS-1:0] slot_valid;
+    index_t [NUM_SLOTS-1:0] slot_index;
+
+    always_comb begin
+      for (int index = 0; index < PAGES_PER_BANK; index++) begin
+        slot_valid[index] = bump <= bank_count_t'(index);
+        slot_index[index] = index_t'(index);
+      end
+      for (int slot = 0; slot < FREE_CACHE_DEPTH; slot++) begin
+        slot_valid[CACHE_BASE+slot] =
+            CACHE_LEVEL_W'(cache_distance(cache_head, cache_ptr_t'(slot))) < level;
+        slot_index[CACHE_BASE+slot] = cache[slot];
+      end
+      for (int slot = 0; slot < PUSH_DEPTH; slot++) begin
+        slot_valid[PUSH_BASE+slot] = 3'(push_distance(push_read, push_ptr_t'(slot))) < push_count;
+        slot_index[PUSH_BASE+slot] = push_fifo[slot];
+      end
+      for (int list = 0; list < NUM_LISTS; list++) begin
+        slot_valid[PENDING_BASE+list] = list_pending[list];
+        slot_index[PENDING_BASE+list] = list_head[list];
+        for (int step = 0; step < PAGES_PER_BANK; step++) begin
+          slot_valid[CHAIN_BASE+list*PAGES_PER_BANK+step] = bank_count_t'(step) < list_count[list];
+          slot_index[CHAIN_BASE+list*PAGES_PER_BANK+step] = ghost_r[list][step];
+        end
+      end
+      slot_valid[STAGE_SLOT] = u_alloc.stage_valid_r &&
+          page_bank(u_alloc.stage_page_r) == bank_t'(bank);
+      slot_index[STAGE_SLOT] = page_index(u_alloc.stage_page_r);
+    end
+
+    // Every index is live or in exactly one place, never both
+    logic distinct;
+    logic free_not_live;
+    logic all_held;
+
+    always_comb begin
+      distinct = 1'b1;
+      for (int first = PAGES_PER_BANK; first < NUM_SLOTS; first++) begin
+        for (int second = 0; second < first; second++) begin
+          if (slot_valid[first] && slot_valid[second] && slot_index[first] == slot_index[second]) begin
+            distinct = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      free_not_live = 1'b1;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_valid[slot] && live_r[{bank_t'(bank), slot_index[slot]}]) begin
+          free_not_live = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      all_held = 1'b1;
+      for (int index = 0; index < PAGES_PER_BANK; index++) begin
+        logic found;
+        found = live_r[bank*PAGES_PER_BANK+index];
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          found |= slot_valid[slot] && slot_index[slot] == index_t'(index);
+        end
+        all_held &= found;
+      end
+    end
+
+    // Count the live pages of the bank
+    bank_count_t live;
+
+    always_comb begin
+      live = '0;
+      for (int index = 0; index < PAGES_PER_BANK; index++) begin
+        live += bank_count_t'(live_r[bank*PAGES_PER_BANK+index]);
+      end
+    end
+
+    // Count the free pages the bank holds
+    holder_count_t held;
+
+    assign held = holder_count_t'(PAGES_PER_BANK) - holder_count_t'(bump) +
+        holder_count_t'(list_count[0]) + holder_count_t'(list_count[1]) +
+        holder_count_t'(level) + holder_count_t'(reserved) + holder_count_t'(push_count) +
+        holder_count_t'(u_alloc.stage_valid_r && page_bank(u_alloc.stage_page_r) == bank_t'(bank));
+
+    // Pointers, levels and the pop pipeline agree
+    always_comb begin
+      bank_shape_ok[bank] = (level <= CACHE_LEVEL_W'(FREE_CACHE_DEPTH)) &&
+          (CACHE_LEVEL_W'(level) + CACHE_LEVEL_W'(reserved) <= CACHE_LEVEL_W'(FREE_CACHE_DEPTH)) &&
+          (cache_tail == cache_head + CACHE_PTR_W'(level)) &&
+          (push_count <= 3'(PUSH_DEPTH)) &&
+          (push_write == push_read + PUSH_PTR_W'(push_count)) &&
+          (bump <= bank_count_t'(PAGES_PER_BANK)) &&
+          (held <= holder_count_t'(PAGES_PER_BANK)) &&
+          (pipe_valid == '0 || bump == bank_count_t'(PAGES_PER_BANK)) &&
+          ((BANK_COUNT_W+1)'(list_count[0]) + (BANK_COUNT_W+1)'(list_count[1]) <=
+              (BANK_COUNT_W+1)'(PAGES_PER_BANK)) &&
+          (reserved == 2'(pipe_valid[0]) + 2'(pipe_valid[1])) &&
+          (!(pipe_valid[0] && pipe_valid[1]) || pipe_list[0] != pipe_list[1]);
+      for (int list = 0; list < NUM_LISTS; list++) begin
+        bank_shape_ok[bank] &= list_pending[list] ==
+            ((pipe_valid[0] && pipe_list[0] == list[0]) || (pipe_valid[1] && pipe_list[1] == list[0]));
+      end
+    end
+
+    // Link reads in flight carry the next pointer of their list head
+    always_comb begin
+      read_aligned[bank] = (read_valid_r[bank] == pipe_valid);
+      for (int stage = 0; stage < LINK_READ_LATENCY; stage++) begin
+        if (pipe_valid[stage]) begin
+          read_aligned[bank] &= read_data_r[bank][stage] ==
+              link_r[bank][list_head[pipe_list[stage]]];
+        end
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_count_r <= '0;
-      bank_live_r  <= '0;
-    end else begin
-      live_count_r <= live_count_nxt;
-      bank_live_r  <= bank_live_nxt;
+  // Count live pages
+  page_count_t live_count;
+
+  always_comb begin
+    live_count = '0;
+    for (int page = 0; page < NUM_PAGES; page++) begin
+      live_count += page_count_t'(live_r[page]);
     end
   end
 
@@ -191,7 +395,7 @@ module ism_alloc_formal
 
   initial reset_seen_r = 1'b0;
 
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     if (!i_rst_n) begin
       reset_seen_r <= 1'b1;
     end
@@ -207,22 +411,113 @@ module ism_alloc_formal
     end
   end
 
+  if (PROVE_BANK == NUM_BANKS) begin : g_total
+    always_comb begin
+      if (checks_on) begin
+        a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
+      end
+    end
+  end
+
+  // Reach the bank paths the checks depend on
   always_comb begin
     if (checks_on) begin
-      if (alloc_valid) begin
-        a_pop_not_live : assert (!live_r[pop_page]);
+      c_pop : cover (alloc_valid);
+      c_free : cover (free_ready != '0);
+      c_cache_full : cover (g_owner[0].level == CACHE_LEVEL_W'(FREE_CACHE_DEPTH));
+    end
+  end
+
+  if (DEEP_COVERS) begin : g_deep_cover
+    always_comb begin
+      if (checks_on) begin
+        c_push_queued : cover (g_owner[0].push_count != '0);
+        c_list_push : cover (g_owner[0].push_accept);
+        c_list_pop : cover (g_owner[0].pop_accept);
+        c_list_refill : cover (u_alloc.g_bank[0].u_bank.response);
       end
-      a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count_r);
     end
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     always_comb begin
       if (checks_on) begin
-        a_bank_total :
-        assert (bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - bank_live_r[bank]);
+        a_bank_no_loss : assert (g_owner[bank].lost == '0);
       end
     end
+
+    // Check ownership on one bank per run, as no other bank touches its pages
+    if (bank == PROVE_BANK || PROVE_BANK == NUM_BANKS) begin : g_owned
+      always_comb begin
+        if (checks_on) begin
+          if (alloc_valid && i_alloc_bank == bank_t'(bank)) begin
+            a_pop_not_live : assert (!live_r[pop_page]);
+          end
+          a_bank_total :
+          assert (bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live);
+          a_bank_held : assert (holder_count_t'(bank_free_count[bank]) == g_owner[bank].held);
+          a_bank_shape : assert (bank_shape_ok[bank]);
+          a_read_aligned : assert (read_aligned[bank]);
+          a_links : assert (g_owner[bank].links_ok);
+          a_distinct : assert (g_owner[bank].distinct);
+          a_free_not_live : assert (g_owner[bank].free_not_live);
+          a_all_held : assert (g_owner[bank].all_held);
+        end
+      end
+
+    end
+  end
+`else
+  // Same checks as concurrent assertions for the simulator
+  a_total_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on)
+      free_count == page_count_t'(NUM_PAGES) - live_count)
+  else $error("%m: free count %0d with %0d live pages", free_count, live_count);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_sim
+    a_pop_not_live_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on)
+        alloc_valid && i_alloc_bank == bank_t'(bank) |-> !live_r[pop_page])
+    else $error("%m: page %0d popped while live", pop_page);
+
+    a_bank_total_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on)
+        bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live)
+    else $error("%m: bank free count %0d with %0d live pages", bank_free_count[bank],
+                g_owner[bank].live);
+
+    a_bank_no_loss_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].lost == '0)
+    else $error("%m: pages lost without a cut");
+
+    a_bank_held_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on)
+        holder_count_t'(bank_free_count[bank]) == g_owner[bank].held)
+    else $error("%m: bank free count differs from the pages it holds");
+
+    a_bank_shape_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on) bank_shape_ok[bank])
+    else $error("%m: bank pointers, levels or pop pipeline disagree");
+
+    a_read_aligned_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on) read_aligned[bank])
+    else $error("%m: link read in flight does not match its list head");
+
+    a_links_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].links_ok)
+    else $error("%m: free list links differ from the list mirror");
+
+    a_distinct_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].distinct)
+    else $error("%m: free index held in two places");
+
+    a_free_not_live_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].free_not_live)
+    else $error("%m: live page held as free");
+
+    a_all_held_sim :
+    assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].all_held)
+    else $error("%m: page neither live nor free");
   end
 `endif
 
