@@ -86,7 +86,7 @@ names the run that measured it.
 | Cells, registers, memory macros | | 446,297 cells, 90,095 registers, 304 macros | `make synth` |
 | Area | | 1,082,153 um2 (the two-port memories are black boxes and not counted) | `make synth` |
 | Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
-| Allocator page ownership proof, formal build | proved | bounded proof of 8 cycles passes | `make formal` |
+| Allocator page ownership proof, formal build | proved without bound | bounded proof of 9 cycles passes; it does not reach the free lists | `make formal` |
 
 The power, admission and fairness targets are not measured, because the units behind them are not
 built yet (see below).
@@ -123,5 +123,7 @@ built yet (see below).
   is held back at the pick for a few cycles until its chain writes are done.
 - No test measures the fairness of the reclaim read round robin (mutant row 21 is waived for that
   reason).
-- The formal proof of the allocator is bounded at 8 cycles, too short to reach a free-list pop. The
-  unbounded proof is open.
+- The formal proof of the allocator is bounded at 9 cycles, too short to reach the free lists, so the
+  two page invariants are proven only for the bump region, the caches and the free arbiter. The
+  unbounded proof (k-induction and PDR) did not finish within five minutes and is open. No other unit
+  has a proof yet.
