@@ -111,7 +111,8 @@ built yet (see below).
   queue flushes, statistics counters, error capture or error injection registers.
 - The power manager is not built. Every bank stays awake, so the idle-power target (at most 4 of 16
   banks awake at 20% load) and the wake-latency step test are not met or measured. Light sleep of
-  idle data banks works. Link memories never enter light sleep.
+  idle data banks is built, but a bank with cached free pages is kept awake, so it rarely engages,
+  and no top-level test measures it. Link memories never enter light sleep.
 - The page-state memory, page-count audit, leak sweep and link scrubber are not built. Pages behind an
   uncorrectable link stay allocated until a sweep exists, and an uncorrectable free-list pop cuts that
   list with no rebuild scan, so its pages are lost until the next reset.
