@@ -1352,7 +1352,7 @@ expected to fail until they land.
 * Register file. Each APB access ends with ``PSLVERR`` in its first access
   cycle, all settings have their reset values, and ``o_irq`` stays low.
 * Power manager. All banks stay awake, and no bank drains or shuts down.
-  Light sleep works.
+  Light sleep of idle data banks is built but not measured at the top level.
 * Page-state memory, page-count audit, leak sweep and the free-list rebuild.
   A free list cut by an uncorrectable pop is dropped, and its pages stay lost
   until the next core reset. Double allocation and double free are not
