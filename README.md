@@ -44,7 +44,8 @@ on ASAP7) except the APB register slave.
 - Store-and-forward and cut-through forwarding, unicast and multicast.
 - Per-bank free lists threaded through the link memory, with prefetched free-page caches and bump
   pointers, so no initialization pass is needed after reset.
-- Link memory with SECDED, inline correction and error counters.
+- Link memory with SECDED, inline correction and error counters (not yet readable, because the
+  register file is not built).
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority.
 - Egress chain walkers that free pages behind a lone copy and release frames with the head page last.
 
