@@ -399,8 +399,10 @@ over all ports, with all copies of the cell decided in the same cycle. The
 accounts are these.
 
 * ``Q``: cells charged to a queue. A cell adds one to ``Q`` of each queue
-  whose copy admits it, and a copy returns all its cells to ``Q`` when it ends
-  (its last beat is taken, it is flushed, or it is refused).
+  whose copy admits it, and a copy returns all its cells to ``Q`` when it ends.
+  A store-and-forward copy ends when its last beat is taken, when it is
+  flushed, or when it is refused. A refused cut-through copy is already queued,
+  so it keeps its charges until its last beat, with ``abort``, is taken.
 * ``R``: reservation of a queue (register ``RESERVATION``). Only queues of
   scheduled classes may have a reservation. The reserved part of a queue is
   ``min(Q, R)``, and the rest is shared.

@@ -273,6 +273,118 @@ package ism_pkg;
     return settings;
   endfunction
 
+  /* verilator lint_off UNUSEDPARAM */
+  // Limits, reset values and interrupt bits are read only by the units that check or raise them
+  // Admission settings, applied together by a commit
+  localparam int SHIFT_W = 4;
+  localparam int SETTING_W = 16;
+  localparam int ALPHA_SHIFT_MIN = -6;
+  localparam int ALPHA_SHIFT_MAX = 3;
+  localparam int COMMIT_MARGIN = 512;
+
+  typedef logic signed [SHIFT_W-1:0] alpha_shift_t;
+  typedef logic [SETTING_W-1:0] setting_t;
+
+  typedef struct packed {
+    logic         scheduled;
+    logic         overflow;
+    alpha_shift_t green_shift;
+    alpha_shift_t yellow_shift;
+  } class_profile_t;
+
+  typedef struct packed {
+    class_profile_t [NUM_CLASSES-1:0] class_profile;
+    setting_t                         shared_size;
+    setting_t [NUM_PORTS-1:0]         ingress_limit;
+    setting_t [NUM_QUEUES-1:0]        reservation;
+  } admit_settings_t;
+
+  // Power settings
+  typedef struct packed {
+    logic [4:0]  min_awake;
+    setting_t    wake_mark;
+    setting_t    drain_mark;
+    logic [23:0] dwell;
+    setting_t    wake_latency;
+    setting_t    pressure_limit;
+    setting_t    pressure_window;
+  } power_settings_t;
+
+  localparam logic [NUM_CLASSES-1:0] RESET_CLASS_OVERFLOW = RESET_CLASS_SCHEDULED;
+  localparam alpha_shift_t RESET_GREEN_SHIFT = 4'sd0;
+  localparam alpha_shift_t RESET_YELLOW_SHIFT = -4'sd2;
+  localparam setting_t RESET_SHARED_SIZE = SETTING_W'(NUM_PAGES - COMMIT_MARGIN);
+  localparam setting_t RESET_INGRESS_LIMIT = SETTING_W'(NUM_PAGES);
+  localparam setting_t RESET_SCRUB_INTERVAL = 16'h0400;
+
+  function automatic admit_settings_t reset_admit_settings();
+    admit_settings_t settings;
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      settings.class_profile[class_id].scheduled = RESET_CLASS_SCHEDULED[class_id];
+      settings.class_profile[class_id].overflow = RESET_CLASS_OVERFLOW[class_id];
+      settings.class_profile[class_id].green_shift = RESET_GREEN_SHIFT;
+      settings.class_profile[class_id].yellow_shift = RESET_YELLOW_SHIFT;
+    end
+    settings.shared_size = RESET_SHARED_SIZE;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      settings.ingress_limit[port] = RESET_INGRESS_LIMIT;
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      settings.reservation[queue] = '0;
+    end
+    return settings;
+  endfunction
+
+  function automatic power_settings_t reset_power_settings();
+    power_settings_t settings;
+    settings.min_awake = 5'd2;
+    settings.wake_mark = 16'h0100;
+    settings.drain_mark = SETTING_W'(PAGES_PER_BANK / 2);
+    settings.dwell = 24'h001000;
+    settings.wake_latency = 16'h0080;
+    settings.pressure_limit = 16'h0010;
+    settings.pressure_window = 16'h0100;
+    return settings;
+  endfunction
+
+  // Charges a copy returns when it ends
+  typedef struct packed {
+    queue_t      queue_id;
+    port_t       src_port;
+    cell_count_t cells;
+    cell_count_t ingress_cells;
+  } charge_t;
+
+  // Admission drop reasons, one per counter
+  typedef enum logic [2:0] {
+    DROP_THRESHOLD = 3'd0,
+    DROP_INGRESS_LIMIT = 3'd1,
+    DROP_BACKLOG = 3'd2,
+    DROP_RED = 3'd3,
+    DROP_COPY_POOL = 3'd4,
+    DROP_FLUSH = 3'd5
+  } drop_reason_e;
+
+  // Interrupt status bits
+  localparam int IRQ_W = 16;
+  localparam int IRQ_WALK_UNCORRECTABLE = 0;
+  localparam int IRQ_LIST_UNCORRECTABLE = 1;
+  localparam int IRQ_RECLAIM_UNCORRECTABLE = 2;
+  localparam int IRQ_SCRUB_UNCORRECTABLE = 3;
+  localparam int IRQ_LINK_CORRECTED = 4;
+  localparam int IRQ_DOUBLE_ALLOC = 5;
+  localparam int IRQ_DOUBLE_FREE = 6;
+  localparam int IRQ_AUDIT_MISMATCH = 7;
+  localparam int IRQ_COMMIT_REFUSED = 8;
+  localparam int IRQ_COMMIT_APPLIED = 9;
+  localparam int IRQ_SWEEP_DONE = 10;
+  localparam int IRQ_SWEEP_BLOCKED = 11;
+  localparam int IRQ_FLUSH_DONE = 12;
+  localparam int IRQ_REBUILD_DONE = 13;
+  localparam int IRQ_COPY_POOL_EMPTY = 14;
+  localparam int IRQ_PAGE_STALL = 15;
+  /* verilator lint_on UNUSEDPARAM */
+
   // Address helpers
   /* verilator lint_off UNUSEDSIGNAL */
   // Each helper reads one field of the page ID and leaves the other bits unused
