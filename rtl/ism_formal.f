@@ -4,6 +4,7 @@ rtl/ism_alloc.sv
 rtl/ism_alloc_bank.sv
 rtl/ism_bank.sv
 rtl/ism_bank_arbiter.sv
+rtl/ism_check_enable.sv
 rtl/ism_clock_gate.sv
 rtl/ism_egress.sv
 rtl/ism_ingress.sv
