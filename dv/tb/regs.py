@@ -124,7 +124,6 @@ def _build_map(geometry):
     queues = geometry.num_queues
     pages = geometry.num_pages
     index_width = geometry.pages_per_bank.bit_length() - 1
-    queue_width = (queues - 1).bit_length()
     build_value = ports | NUM_CLASSES << 8 | banks << 16 | index_width << 24
     registers = []
 
@@ -180,7 +179,7 @@ def _build_map(geometry):
     add("SWEEP_STATUS", 0x0208, RO, _bits("BUSY", "DONE", "BLOCKED", "EPOCH") + (Field("FREED", 16, 16),), group)
     add("AUDIT_STATUS", 0x020C, W1C, _bits("MISMATCH"), group)
     add("AUDIT_ALLOCATED", 0x0210, RO, _value(16), group)
-    add("FLUSH_CTRL", 0x0280, WO, (Field("QUEUE", 0, queue_width), Field("START", 31, 1)), group)
+    add("FLUSH_CTRL", 0x0280, WO, (Field("QUEUE", 0, 7), Field("START", 31, 1)), group)
     add("FLUSH_STATUS", 0x0284, RO, _bits("BUSY", "REFUSED") + (Field("QUEUE", 8, 7), Field("REMOVED", 16, 16)), group)
 
     # Shadow settings, each with an active copy
