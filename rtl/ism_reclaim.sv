@@ -297,44 +297,42 @@ module ism_reclaim
 
   // Assertions
 `ifndef SYNTHESIS
-  // Check only after the first reset, as simulation starts from random state
-  logic checks_on_r;
+  logic checks_on;
 
-  initial checks_on_r = 1'b0;
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on_r <= 1'b1;
-    end
-  end
   a_response_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_link_rvalid == response)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_link_rvalid == response)
   else $error("%m: link response out of step with its read");
 
   a_response_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       response |-> state_r[response_id] == WALK_WAIT)
   else $error("%m: link response for a walk that is not waiting");
 
   a_free_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) booked <= BOOK_W'(FREE_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) booked <= BOOK_W'(FREE_DEPTH))
   else $error("%m: free FIFO booked past its depth");
 
   a_free_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_free_valid && !i_free_ready |=> o_free_valid && $stable(
       o_free_page
   ))
   else $error("%m: free request dropped or changed before it was taken");
 
   a_flight_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) flight_count_r == FLIGHT_W'($countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) flight_count_r == FLIGHT_W'($countones(
       flight_valid_r
   )))
   else $error("%m: reads in flight miscounted");
 
   a_one_intake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !(i_release_valid && o_release_ready && i_discard_valid && o_discard_ready))
   else $error("%m: two chains taken in one cycle");
 `endif
