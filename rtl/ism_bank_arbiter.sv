@@ -179,17 +179,11 @@ module ism_bank_arbiter
   logic checks_on;
 
 `ifndef SYNTHESIS
-  logic checks_on_r;
-
-  initial checks_on_r = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on_r <= 1'b1;
-    end
-  end
-
-  assign checks_on = checks_on_r;
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 `else
   assign checks_on = 1'b1;
 `endif
