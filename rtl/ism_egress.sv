@@ -688,46 +688,44 @@ module ism_egress
   // Assertions
 
 `ifndef SYNTHESIS
-  // Check only after the first reset, as simulation starts from random state
-  logic checks_on_r;
+  logic checks_on;
 
-  initial checks_on_r = 1'b0;
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on_r <= 1'b1;
-    end
-  end
 
 
   a_grant_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_walk_valid |-> o_idle)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_walk_valid |-> o_idle)
   else $error("%m: grant while the walker is busy");
 
   a_grant_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_walk_valid && !i_walk.bound |-> i_walk.copy.length != '0)
   else $error("%m: grant of a frame without bytes");
 
   a_bound_is_cut_through :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_walk_valid && i_walk.bound |-> i_walk.copy.cut_through && i_walk.copy.shared)
   else $error("%m: bound frame that is not a shared cut-through frame");
 
   a_lone_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_lone_valid |-> (i_walk_valid && i_walk.copy.shared)
                      || ((walk_state_r == WALK_RUN) && shared_r && !lone_known_r))
   else $error("%m: lone answer without a shared walk waiting for it");
 
   a_notice_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
     |-> i_writer_end_notice.src_port == src_r)
   else $error("%m: writer end notice from another port");
 
   a_notice_covers_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
     |-> i_writer_end_notice.length != '0
         && last_cell_of(
@@ -737,44 +735,44 @@ module ism_egress
 
   // Cut-through read rules
   a_data_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_read_valid && bound_r && !end_known_r && (issued_r != '0) |-> issued_r < commit_r)
   else $error("%m: data read of a cell the writer has not committed");
 
   a_link_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_link_valid && bound_r && !end_known_r |-> known_r < commit_r)
   else $error("%m: link read of a cell whose successor is not committed");
 
   a_link_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_link_valid && end_known_r |-> known_r <= last_cell)
   else $error("%m: link read past the last cell");
 
   // Request stability
   a_read_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_read_valid && !i_read_ready |=> o_read_valid && $stable(
       o_read_page
   ))
   else $error("%m: data read dropped or changed before acceptance");
 
   a_link_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_link_valid && !i_link_ready |=> o_link_valid && $stable(
       o_link_page
   ))
   else $error("%m: link read dropped or changed before acceptance");
 
   a_free_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_free_valid && !i_free_ready |=> o_free_valid && $stable(
       o_free_page
   ))
   else $error("%m: free dropped or changed before acceptance");
 
   a_finish_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_finish_valid && !i_finish_ready |=> o_finish_valid && $stable(
       {o_finish_head, o_finish_aborted}
   ))
@@ -782,33 +780,33 @@ module ism_egress
 
   // Responses
   a_one_link_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_link_rvalid |-> link_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_link_rvalid |-> link_busy_r)
   else $error("%m: link response without a request");
 
   a_read_return_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_read_rvalid |-> (walk_state_r == WALK_RUN) && (returned_r < issued_r))
   else $error("%m: data response without a request");
 
   // Frees
   a_free_shared_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_free_valid |-> !shared_r || (walk_state_r == WALK_RUN))
   else $error("%m: head page of a shared frame sent to the free port");
 
   a_free_not_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_free_valid && (walk_state_r == WALK_RUN) |-> o_free_page != head_r)
   else $error("%m: head page freed before the rest of the frame");
 
   a_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     free_accept && (walk_state_r == WALK_RUN)
     |-> freed_r != '0 && freed_r < returned_r && freed_r < known_r)
   else $error("%m: free of a page that was freed or not read");
 
   a_free_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     free_accept && (walk_state_r == WALK_RUN) |=> freed_r == $past(
       freed_r
   ) + cell_count_t'(1))
@@ -816,31 +814,31 @@ module ism_egress
 
   // Cell buffer
   a_buffer_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     cell_count_r <= reserved_r && reserved_r <= BUFFER_COUNT_W'(BUFFER_DEPTH))
   else $error("%m: cell buffer overflow");
 
   a_buffer_return_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_read_rvalid |-> cell_count_r < reserved_r || pop)
   else $error("%m: data return without a reserved entry");
 
   a_pop_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) pop |-> head_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) pop |-> head_valid)
   else $error("%m: pop of an empty cell buffer");
 
   a_ring_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (walk_state_r == WALK_RUN) |-> (known_r - retire) <= cell_count_t'(RING_DEPTH))
   else $error("%m: page ring overrun");
 
   a_frames_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) frames_r <= FRAMES_W'(2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) frames_r <= FRAMES_W'(2))
   else $error("%m: more than two frames in the stream");
 
   // Egress stream
   a_tx_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid && $stable(
       {o_tx_tdata, o_tx_tkeep, o_tx_tlast, o_tx_tuser}
   ))
@@ -851,12 +849,12 @@ module ism_egress
   assign keep_gaps = o_tx_tkeep & (o_tx_tkeep + KEEP_W'(1));
 
   a_tx_keep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_tx_tvalid |-> (o_tx_tlast ? (o_tx_tkeep[0] && (keep_gaps == '0)) : (o_tx_tkeep == '1)))
   else $error("%m: tkeep not contiguous from byte 0");
 
   a_tx_abort_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_tx_tvalid && o_tx_tuser.abort |-> o_tx_tlast)
   else $error("%m: abort on a beat other than the last");
 

@@ -2,12 +2,18 @@
 
 import random
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from sim import build, run
+
+RTL = Path(__file__).resolve().parents[3] / "rtl"
+SOURCES = ["dv/unit/egress/egress_waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv"] + [
+    f"rtl/{path.name}" for path in sorted(RTL.glob("ism_egress*.sv"))
+]
 
 # Large build geometry, checked against the port widths at the start of each test
 NUM_PORTS = 12
@@ -886,5 +892,6 @@ async def line_rate_65_paced(dut):
 
 
 def test_egress():
-    image = build("ism_egress", sources=["dv/unit/egress/egress_waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_egress.sv"], build_dir="build/egress")
+    print("egress: building the walker and running every case", flush=True)
+    image = build("ism_egress", sources=SOURCES, build_dir="build/egress")
     run(image, "test_egress")
