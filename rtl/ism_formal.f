@@ -1,5 +1,11 @@
 +define+ISM_BUILD_FORMAL
 rtl/ism_pkg.sv
+rtl/ism_admit.sv
+rtl/ism_admit_candidate.sv
+rtl/ism_admit_charge.sv
+rtl/ism_admit_return.sv
+rtl/ism_admit_sum_tree.sv
+rtl/ism_admit_threshold.sv
 rtl/ism_alloc.sv
 rtl/ism_alloc_bank.sv
 rtl/ism_bank.sv

@@ -1,0 +1,308 @@
+// Admission
+
+module ism_admit
+  import ism_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and status
+    input admit_settings_t                    i_settings,
+    input setting_t                           i_shared_limit,
+    input logic                               i_backlog,
+    input logic            [PAGE_COUNT_W-1:0] i_free_count,
+
+    // Cell
+    input logic      i_cell_valid,
+    input port_t     i_cell_port,
+    input logic      i_cell_first,
+    input logic      i_cell_last,
+    input logic      i_cell_discard,
+    input logic      i_cell_cut_through,
+    input port_map_t i_cell_port_map,
+    input class_t    i_cell_class,
+    input color_e    i_cell_color,
+
+    // Decision
+    output logic                         o_decision_valid,
+    output port_map_t                    o_copies,
+    output port_map_t                    o_refused,
+    output drop_reason_e [NUM_PORTS-1:0] o_refused_reason,
+    output cell_count_t  [NUM_PORTS-1:0] o_ingress_cells,
+
+    // Charge returns
+    input logic    [NUM_PORTS-1:0] i_return_valid,
+    input charge_t [NUM_PORTS-1:0] i_return,
+    input logic                    i_flush_return_valid,
+    input charge_t                 i_flush_return,
+
+    // Uncharged pages
+    input logic        i_uncharged_add_valid,
+    input cell_count_t i_uncharged_add,
+    input logic        i_uncharged_free,
+
+    // Pending commit
+    input  setting_t [NUM_QUEUES-1:0] i_candidate_reservation,
+    output setting_t                  o_candidate_use,
+    output logic                      o_candidate_valid,
+
+    // Status
+    output setting_t                  o_shared_use,
+    output setting_t                  o_uncharged,
+    output setting_t                  o_reserved_use,
+    output setting_t [NUM_QUEUES-1:0] o_queue_depth,
+    output setting_t [ NUM_PORTS-1:0] o_ingress_shared
+);
+
+  localparam int SUM_LATENCY = 4;
+  localparam int SUM_W = SETTING_W + $clog2(NUM_QUEUES + 2);
+  localparam int THRESHOLD_W = SETTING_W + 7;
+  localparam int QUEUE_RELEASE_W = CELL_COUNT_W + 1;
+  localparam int PORT_RELEASE_W = CELL_COUNT_W + $clog2(NUM_PORTS + 2);
+  localparam int INGRESS_W = SETTING_W + 1;
+  localparam int SHARED_LEAVES = NUM_QUEUES + 1;
+
+  typedef logic [PAGE_COUNT_W-1:0] page_count_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // Settings the cells are decided under
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The shared size is taken from i_shared_limit, which a pending commit can lower
+  admit_settings_t                                                           settings_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Accounts and returns
+  setting_t        [   NUM_QUEUES-1:0]                                       queue_depth;
+  logic            [    NUM_PORTS-1:0][      INGRESS_W-1:0]                  ingress_shared;
+  logic            [   NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0]                  queue_release;
+  logic            [    NUM_PORTS-1:0][ PORT_RELEASE_W-1:0]                  port_release;
+  logic            [  NUM_CLASSES-1:0][                1:0][THRESHOLD_W-1:0] threshold;
+  page_count_t                                                               uncharged_r;
+  page_count_t                                                               uncharged_nxt;
+
+  // Sums
+  setting_t        [SHARED_LEAVES-1:0]                                       shared_leaf;
+  setting_t        [   NUM_QUEUES-1:0]                                       reserved_leaf;
+  setting_t        [   NUM_QUEUES-1:0]                                       unused_leaf;
+  sum_t                                                                      shared_use;
+  sum_t                                                                      reserved_use;
+  sum_t                                                                      unused_reserved;
+
+  function automatic setting_t saturate(sum_t value);
+    return (value > sum_t'({SETTING_W{1'b1}})) ? '1 : setting_t'(value);
+  endfunction
+
+  // Register the settings, so a change reaches the thresholds and the charge loop together
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settings_r <= reset_admit_settings();
+    end else begin
+      settings_r <= i_settings;
+    end
+  end
+
+  ism_admit_return #(
+      .QUEUE_RELEASE_W(QUEUE_RELEASE_W),
+      .PORT_RELEASE_W (PORT_RELEASE_W)
+  ) u_return (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_return_valid      (i_return_valid),
+      .i_return            (i_return),
+      .i_flush_return_valid(i_flush_return_valid),
+      .i_flush_return      (i_flush_return),
+      .o_queue_release     (queue_release),
+      .o_port_release      (port_release)
+  );
+
+  ism_admit_charge #(
+      .THRESHOLD_W    (THRESHOLD_W),
+      .QUEUE_RELEASE_W(QUEUE_RELEASE_W),
+      .PORT_RELEASE_W (PORT_RELEASE_W),
+      .INGRESS_W      (INGRESS_W)
+  ) u_charge (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_class_profile   (settings_r.class_profile),
+      .i_ingress_limit   (settings_r.ingress_limit),
+      .i_reservation     (settings_r.reservation),
+      .i_threshold       (threshold),
+      .i_backlog         (i_backlog),
+      .i_cell_valid      (i_cell_valid),
+      .i_cell_port       (i_cell_port),
+      .i_cell_first      (i_cell_first),
+      .i_cell_last       (i_cell_last),
+      .i_cell_discard    (i_cell_discard),
+      .i_cell_cut_through(i_cell_cut_through),
+      .i_cell_port_map   (i_cell_port_map),
+      .i_cell_class      (i_cell_class),
+      .i_cell_color      (i_cell_color),
+      .o_decision_valid  (o_decision_valid),
+      .o_copies          (o_copies),
+      .o_refused         (o_refused),
+      .o_refused_reason  (o_refused_reason),
+      .o_ingress_cells   (o_ingress_cells),
+      .i_queue_release   (queue_release),
+      .i_port_release    (port_release),
+      .o_queue_depth     (queue_depth),
+      .o_ingress_shared  (ingress_shared)
+  );
+
+  // Count pages charged to no queue
+  always_comb begin
+    uncharged_nxt = uncharged_r;
+    if (i_uncharged_add_valid) begin
+      uncharged_nxt = uncharged_nxt + page_count_t'(i_uncharged_add);
+    end
+    if (i_uncharged_free) begin
+      uncharged_nxt = uncharged_nxt - page_count_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uncharged_r <= '0;
+    end else begin
+      uncharged_r <= uncharged_nxt;
+    end
+  end
+
+  // Split every queue into its reserved and shared parts
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      setting_t depth;
+      setting_t reservation;
+      depth = queue_depth[queue];
+      reservation = settings_r.reservation[queue];
+      shared_leaf[queue] = (depth > reservation) ? depth - reservation : '0;
+      reserved_leaf[queue] = (depth > reservation) ? reservation : depth;
+      unused_leaf[queue] = '0;
+      if (settings_r.class_profile[queue%NUM_CLASSES].scheduled) begin
+        unused_leaf[queue] = reservation - reserved_leaf[queue];
+      end
+    end
+    shared_leaf[NUM_QUEUES] = setting_t'(uncharged_r);
+  end
+
+  ism_admit_sum_tree #(
+      .LEAVES (SHARED_LEAVES),
+      .LEAF_W (SETTING_W),
+      .SUM_W  (SUM_W),
+      .LATENCY(SUM_LATENCY)
+  ) u_shared_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_leaf (shared_leaf),
+      .o_sum  (shared_use)
+  );
+
+  ism_admit_sum_tree #(
+      .LEAVES (NUM_QUEUES),
+      .LEAF_W (SETTING_W),
+      .SUM_W  (SUM_W),
+      .LATENCY(SUM_LATENCY)
+  ) u_reserved_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_leaf (reserved_leaf),
+      .o_sum  (reserved_use)
+  );
+
+  ism_admit_sum_tree #(
+      .LEAVES (NUM_QUEUES),
+      .LEAF_W (SETTING_W),
+      .SUM_W  (SUM_W),
+      .LATENCY(SUM_LATENCY)
+  ) u_unused_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_leaf (unused_leaf),
+      .o_sum  (unused_reserved)
+  );
+
+  ism_admit_threshold #(
+      .SUM_W      (SUM_W),
+      .THRESHOLD_W(THRESHOLD_W)
+  ) u_threshold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_shared_use   (shared_use),
+      .i_shared_limit (i_shared_limit),
+      .i_class_profile(i_settings.class_profile),
+      .o_threshold    (threshold)
+  );
+
+  ism_admit_candidate u_candidate (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_queue_depth          (queue_depth),
+      .i_candidate_reservation(i_candidate_reservation),
+      .i_uncharged            (uncharged_r),
+      .o_candidate_use        (o_candidate_use),
+      .o_candidate_valid      (o_candidate_valid)
+  );
+
+  // Drive status
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_ingress_shared[port] = saturate(sum_t'(ingress_shared[port]));
+    end
+  end
+
+  assign o_shared_use   = saturate(shared_use);
+  assign o_reserved_use = saturate(reserved_use);
+  assign o_uncharged    = setting_t'(uncharged_r);
+  assign o_queue_depth  = queue_depth;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic                          checks_on;
+  page_count_t [SUM_LATENCY-1:0] free_count_r;
+  logic        [SUM_LATENCY-1:0] filled_r;
+  logic        [ PAGE_COUNT_W:0] uncharged_wide;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r <= '0;
+    end else begin
+      filled_r <= {filled_r[SUM_LATENCY-2:0], 1'b1};
+    end
+    free_count_r <= {free_count_r[SUM_LATENCY-2:0], i_free_count};
+  end
+
+  assign uncharged_wide = {1'b0, uncharged_r} + (PAGE_COUNT_W + 1)'(i_uncharged_add_valid ? i_uncharged_add : '0);
+
+  a_uncharged_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_uncharged_free |-> uncharged_wide != '0)
+  else $error("%m: uncharged page freed with none counted");
+
+  a_uncharged_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      uncharged_wide <= (PAGE_COUNT_W + 1)'(NUM_PAGES))
+  else $error("%m: more uncharged pages than the buffer holds");
+
+  // The free count is delayed to line up with the pipelined sum of unused reservations
+  a_reserved_pages_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      filled_r[SUM_LATENCY-1] |-> sum_t'(free_count_r[SUM_LATENCY-1]) >= unused_reserved)
+  else $error("%m: fewer free pages than reserved pages not yet used");
+
+  a_copy_taken_or_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_copies & o_refused) == '0)
+  else $error("%m: a copy both taken and refused");
+
+  a_decision_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_decision_valid == $past(
+      i_cell_valid
+  ))
+  else $error("%m: decision not one cycle after its request");
+`endif
+
+endmodule

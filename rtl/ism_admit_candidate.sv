@@ -1,0 +1,94 @@
+// Candidate shared use scan
+
+module ism_admit_candidate
+  import ism_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input setting_t [  NUM_QUEUES-1:0] i_queue_depth,
+    input setting_t [  NUM_QUEUES-1:0] i_candidate_reservation,
+    input logic     [PAGE_COUNT_W-1:0] i_uncharged,
+
+    output setting_t o_candidate_use,
+    output logic     o_candidate_valid
+);
+
+  localparam int TOTAL_W = SETTING_W + QUEUE_W + 1;
+
+  typedef logic [TOTAL_W-1:0] total_t;
+
+  queue_t   index_r;
+  queue_t   index_nxt;
+  logic     last;
+  setting_t depth_r;
+  setting_t reservation_r;
+  logic     sample_last_r;
+  setting_t term;
+  total_t   total_r;
+  total_t   total_nxt;
+  total_t   pass_total;
+  setting_t use_r;
+  setting_t use_nxt;
+  logic     valid_r;
+
+  // Step through the queues, one a cycle
+  assign last = (index_r == queue_t'(NUM_QUEUES - 1));
+  assign index_nxt = last ? '0 : index_r + queue_t'(1);
+
+  // Add the sampled queue's shared part
+  always_comb begin
+    term = (depth_r > reservation_r) ? depth_r - reservation_r : '0;
+    pass_total = total_r + total_t'(term);
+    total_nxt = sample_last_r ? '0 : pass_total;
+    use_nxt = use_r;
+    if (sample_last_r) begin
+      pass_total = pass_total + total_t'(i_uncharged);
+      use_nxt = (pass_total > total_t'({SETTING_W{1'b1}})) ? '1 : setting_t'(pass_total);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_r <= '0;
+      depth_r <= '0;
+      reservation_r <= '0;
+      sample_last_r <= 1'b0;
+      total_r <= '0;
+      use_r <= '0;
+      valid_r <= 1'b0;
+    end else begin
+      index_r <= index_nxt;
+      depth_r <= i_queue_depth[index_r];
+      reservation_r <= i_candidate_reservation[index_r];
+      sample_last_r <= last;
+      total_r <= total_nxt;
+      use_r <= use_nxt;
+      valid_r <= sample_last_r;
+    end
+  end
+
+  assign o_candidate_use   = use_r;
+  assign o_candidate_valid = valid_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  a_index_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) int'(index_r) < NUM_QUEUES)
+  else $error("%m: scan index outside the queues");
+
+  a_valid_at_pass_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_candidate_valid |-> index_r == queue_t'(1 % NUM_QUEUES))
+  else $error("%m: candidate use reported away from the end of a pass");
+`endif
+
+endmodule

@@ -1,0 +1,341 @@
+// Admission decision and charge loop
+
+module ism_admit_charge
+  import ism_pkg::*;
+#(
+    parameter int THRESHOLD_W = SETTING_W + 7,
+    parameter int QUEUE_RELEASE_W = CELL_COUNT_W + 1,
+    parameter int PORT_RELEASE_W = CELL_COUNT_W + 4,
+    parameter int INGRESS_W = SETTING_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings that the cell is decided under
+    input class_profile_t [NUM_CLASSES-1:0]                       i_class_profile,
+    input setting_t       [  NUM_PORTS-1:0]                       i_ingress_limit,
+    input setting_t       [ NUM_QUEUES-1:0]                       i_reservation,
+    input logic           [NUM_CLASSES-1:0][1:0][THRESHOLD_W-1:0] i_threshold,
+    input logic                                                   i_backlog,
+
+    // Cell
+    input logic      i_cell_valid,
+    input port_t     i_cell_port,
+    input logic      i_cell_first,
+    input logic      i_cell_last,
+    input logic      i_cell_discard,
+    input logic      i_cell_cut_through,
+    input port_map_t i_cell_port_map,
+    input class_t    i_cell_class,
+    input color_e    i_cell_color,
+
+    // Decision
+    output logic                         o_decision_valid,
+    output port_map_t                    o_copies,
+    output port_map_t                    o_refused,
+    output drop_reason_e [NUM_PORTS-1:0] o_refused_reason,
+    output cell_count_t  [NUM_PORTS-1:0] o_ingress_cells,
+
+    // Registered returns of ended copies
+    input logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] i_queue_release,
+    input logic [ NUM_PORTS-1:0][ PORT_RELEASE_W-1:0] i_port_release,
+
+    // Accounts
+    output setting_t [NUM_QUEUES-1:0]                o_queue_depth,
+    output logic     [ NUM_PORTS-1:0][INGRESS_W-1:0] o_ingress_shared
+);
+
+  localparam int COLOR_SELECT_GREEN = 0;
+  localparam int COLOR_SELECT_YELLOW = 1;
+
+  typedef logic [INGRESS_W-1:0] ingress_t;
+  typedef logic [THRESHOLD_W-1:0] threshold_t;
+
+  // Frame context per ingress port
+  port_map_t    [ NUM_PORTS-1:0]                live_r;
+  port_map_t    [ NUM_PORTS-1:0]                live_nxt;
+  logic         [ NUM_PORTS-1:0]                cut_r;
+  logic         [ NUM_PORTS-1:0]                cut_nxt;
+  class_t       [ NUM_PORTS-1:0]                class_r;
+  class_t       [ NUM_PORTS-1:0]                class_nxt;
+  logic         [ NUM_PORTS-1:0]                yellow_r;
+  logic         [ NUM_PORTS-1:0]                yellow_nxt;
+  cell_count_t  [ NUM_PORTS-1:0][NUM_PORTS-1:0] queue_cells_r;
+  cell_count_t  [ NUM_PORTS-1:0][NUM_PORTS-1:0] queue_cells_nxt;
+  cell_count_t  [ NUM_PORTS-1:0][NUM_PORTS-1:0] ingress_cells_r;
+  cell_count_t  [ NUM_PORTS-1:0][NUM_PORTS-1:0] ingress_cells_nxt;
+
+  // Accounts
+  setting_t     [NUM_QUEUES-1:0]                depth_r;
+  setting_t     [NUM_QUEUES-1:0]                depth_nxt;
+  logic         [NUM_QUEUES-1:0]                depth_credit;
+  setting_t     [NUM_QUEUES-1:0]                depth_debit;
+  ingress_t     [ NUM_PORTS-1:0]                shared_r;
+  ingress_t     [ NUM_PORTS-1:0]                shared_nxt;
+  ingress_t     [ NUM_PORTS-1:0]                shared_credit;
+  ingress_t     [ NUM_PORTS-1:0]                shared_debit;
+
+  // Cell view
+  logic                                         cell_cut;
+  class_t                                       cell_class;
+  logic                                         cell_yellow;
+  logic                                         cell_red;
+  logic                                         cell_backlog;
+  logic                                         class_scheduled;
+  logic                                         class_overflow;
+  threshold_t                                   threshold;
+  logic                                         port_open;
+  port_map_t                                    candidates;
+  cell_count_t  [ NUM_PORTS-1:0]                prior_queue_cells;
+  cell_count_t  [ NUM_PORTS-1:0]                prior_ingress_cells;
+
+  // Copies of the cell
+  setting_t     [ NUM_PORTS-1:0]                copy_depth;
+  setting_t     [ NUM_PORTS-1:0]                copy_reservation;
+  port_map_t                                    copy_below;
+  port_map_t                                    copy_under;
+  port_map_t                                    take;
+  port_map_t                                    refuse;
+  port_map_t                                    refund;
+  drop_reason_e [ NUM_PORTS-1:0]                reason;
+  cell_count_t  [ NUM_PORTS-1:0]                queue_cells_after;
+  cell_count_t  [ NUM_PORTS-1:0]                ingress_cells_after;
+  ingress_t                                     ingress_charged;
+  ingress_t                                     ingress_refunded;
+
+  // Decision outputs
+  logic                                         decision_valid_r;
+  port_map_t                                    copies_r;
+  port_map_t                                    refused_r;
+  drop_reason_e [ NUM_PORTS-1:0]                reason_r;
+  cell_count_t  [ NUM_PORTS-1:0]                report_cells_r;
+  cell_count_t  [ NUM_PORTS-1:0]                report_cells_nxt;
+
+  // Take frame attributes from the first cell, later cells reuse them
+  always_comb begin
+    cell_cut = i_cell_first ? i_cell_cut_through : cut_r[i_cell_port];
+    cell_class = i_cell_first ? i_cell_class : class_r[i_cell_port];
+    cell_yellow = i_cell_first ? (i_cell_color == COLOR_YELLOW) : yellow_r[i_cell_port];
+    cell_red = i_cell_first && (i_cell_color != COLOR_GREEN) && (i_cell_color != COLOR_YELLOW);
+    class_scheduled = i_class_profile[cell_class].scheduled;
+    class_overflow = i_class_profile[cell_class].overflow;
+    cell_backlog = i_cell_first && i_backlog && !class_scheduled;
+    threshold = i_threshold[cell_class][cell_yellow?COLOR_SELECT_YELLOW : COLOR_SELECT_GREEN];
+    port_open = shared_r[i_cell_port] < ingress_t'(i_ingress_limit[i_cell_port]);
+  end
+
+  // Select the surviving copies and their charges so far
+  always_comb begin
+    candidates = '0;
+    if (i_cell_valid) begin
+      candidates = i_cell_first ? i_cell_port_map : (live_r[i_cell_port] & i_cell_port_map);
+    end
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      prior_queue_cells[copy]   = i_cell_first ? '0 : queue_cells_r[i_cell_port][copy];
+      prior_ingress_cells[copy] = i_cell_first ? '0 : ingress_cells_r[i_cell_port][copy];
+    end
+  end
+
+  // Decide every copy against its queue
+  always_comb begin
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      logic admit;
+      logic shared_ok;
+      copy_depth[copy] = depth_r[queue_of(port_t'(copy), cell_class)];
+      copy_reservation[copy] = i_reservation[queue_of(port_t'(copy), cell_class)];
+      copy_below[copy] = copy_depth[copy] < copy_reservation[copy];
+      copy_under[copy] = threshold_t'(copy_depth[copy]) < threshold;
+
+      shared_ok = copy_under[copy] && port_open && (!class_scheduled || class_overflow);
+      admit = !cell_red && ((class_scheduled && copy_below[copy]) || (!cell_backlog && shared_ok));
+      take[copy] = candidates[copy] && !i_cell_discard && admit;
+      refuse[copy] = candidates[copy] && !i_cell_discard && !admit;
+
+      // Store-and-forward copies that end here hand back what they hold
+      refund[copy] = !cell_cut && candidates[copy] && (refuse[copy] || i_cell_discard);
+
+      if (cell_red) begin
+        reason[copy] = DROP_RED;
+      end else if (cell_backlog) begin
+        reason[copy] = DROP_BACKLOG;
+      end else if (!copy_under[copy] || (class_scheduled && !class_overflow)) begin
+        reason[copy] = DROP_THRESHOLD;
+      end else begin
+        reason[copy] = DROP_INGRESS_LIMIT;
+      end
+
+      queue_cells_after[copy] = prior_queue_cells[copy] + cell_count_t'(take[copy]);
+      ingress_cells_after[copy] =
+          prior_ingress_cells[copy] + cell_count_t'(take[copy] && !copy_below[copy]);
+      report_cells_nxt[copy] = candidates[copy] ? ingress_cells_after[copy] : '0;
+    end
+  end
+
+  // Sum the cell's change to the ingress account
+  always_comb begin
+    ingress_charged  = '0;
+    ingress_refunded = '0;
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      ingress_charged = ingress_charged + ingress_t'(take[copy] && !copy_below[copy]);
+      ingress_refunded = ingress_refunded + (refund[copy] ? ingress_t'(prior_ingress_cells[copy]) : '0);
+    end
+  end
+
+  // Update queue depths
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic hit;
+      hit = i_cell_valid && (cell_class == class_t'(queue % NUM_CLASSES));
+      depth_credit[queue] = hit && take[queue/NUM_CLASSES];
+      depth_debit[queue] = setting_t'(i_queue_release[queue]);
+      if (hit && refund[queue/NUM_CLASSES]) begin
+        depth_debit[queue] = depth_debit[queue] + setting_t'(prior_queue_cells[queue/NUM_CLASSES]);
+      end
+      depth_nxt[queue] = depth_r[queue] + setting_t'(depth_credit[queue]) - depth_debit[queue];
+    end
+  end
+
+  // Update ingress accounts
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic hit;
+      hit = i_cell_valid && (i_cell_port == port_t'(port));
+      shared_credit[port] = hit ? ingress_charged : '0;
+      shared_debit[port] = ingress_t'(i_port_release[port]) + (hit ? ingress_refunded : '0);
+      shared_nxt[port] = shared_r[port] + shared_credit[port] - shared_debit[port];
+    end
+  end
+
+  // Keep the frame context of the cell's port
+  always_comb begin
+    live_nxt = live_r;
+    cut_nxt = cut_r;
+    class_nxt = class_r;
+    yellow_nxt = yellow_r;
+    queue_cells_nxt = queue_cells_r;
+    ingress_cells_nxt = ingress_cells_r;
+    if (i_cell_valid) begin
+      live_nxt[i_cell_port] = (i_cell_last || i_cell_discard) ? '0 : take;
+      cut_nxt[i_cell_port] = cell_cut;
+      class_nxt[i_cell_port] = cell_class;
+      yellow_nxt[i_cell_port] = cell_yellow;
+      queue_cells_nxt[i_cell_port] = queue_cells_after;
+      ingress_cells_nxt[i_cell_port] = ingress_cells_after;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+      cut_r <= '0;
+      class_r <= '0;
+      yellow_r <= '0;
+      queue_cells_r <= '0;
+      ingress_cells_r <= '0;
+      depth_r <= '0;
+      shared_r <= '0;
+      decision_valid_r <= 1'b0;
+      copies_r <= '0;
+      refused_r <= '0;
+      reason_r <= {NUM_PORTS{DROP_THRESHOLD}};
+      report_cells_r <= '0;
+    end else begin
+      live_r <= live_nxt;
+      cut_r <= cut_nxt;
+      class_r <= class_nxt;
+      yellow_r <= yellow_nxt;
+      queue_cells_r <= queue_cells_nxt;
+      ingress_cells_r <= ingress_cells_nxt;
+      depth_r <= depth_nxt;
+      shared_r <= shared_nxt;
+      decision_valid_r <= i_cell_valid;
+      copies_r <= take;
+      refused_r <= refuse;
+      for (int copy = 0; copy < NUM_PORTS; copy++) begin
+        reason_r[copy] <= refuse[copy] ? reason[copy] : DROP_THRESHOLD;
+      end
+      report_cells_r <= report_cells_nxt;
+    end
+  end
+
+  assign o_decision_valid = decision_valid_r;
+  assign o_copies = copies_r;
+  assign o_refused = refused_r;
+  assign o_refused_reason = reason_r;
+  assign o_ingress_cells = report_cells_r;
+  assign o_queue_depth = depth_r;
+  assign o_ingress_shared = shared_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  logic [NUM_QUEUES-1:0] depth_underflow;
+  logic [NUM_QUEUES-1:0] depth_overflow;
+  logic [ NUM_PORTS-1:0] shared_underflow;
+  logic [ NUM_PORTS-1:0] shared_overflow;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      depth_underflow[queue] = ({1'b0, depth_r[queue]} + (SETTING_W + 1)'(depth_credit[queue]))
+          < {1'b0, depth_debit[queue]};
+      depth_overflow[queue] = (depth_r[queue] == '1) && depth_credit[queue]
+          && (depth_debit[queue] == '0);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      shared_underflow[port] = ({1'b0, shared_r[port]} + {1'b0, shared_credit[port]})
+          < {1'b0, shared_debit[port]};
+      shared_overflow[port] = ({1'b0, shared_r[port]} + {1'b0, shared_credit[port]})
+          > ({1'b0, {INGRESS_W{1'b1}}} + {1'b0, shared_debit[port]});
+    end
+  end
+
+  a_port_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_cell_valid |-> int'(i_cell_port) < NUM_PORTS)
+  else $error("%m: cell from a port outside the build");
+
+  a_depth_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) depth_underflow == '0)
+  else $error("%m: queue depth returned below zero");
+
+  a_depth_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) depth_overflow == '0)
+  else $error("%m: queue depth overflow");
+
+  a_shared_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) shared_underflow == '0)
+  else $error("%m: ingress shared count returned below zero");
+
+  a_shared_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) shared_overflow == '0)
+  else $error("%m: ingress shared count overflow");
+
+  a_decision_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_decision_valid == $past(
+      i_cell_valid
+  ))
+  else $error("%m: decision not one cycle after its request");
+
+  a_take_or_refuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (copies_r & refused_r) == '0)
+  else $error("%m: a copy both taken and refused");
+
+  a_refused_survivor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (refuse & ~candidates) == '0 && (take & ~candidates) == '0)
+  else $error("%m: a decision for a copy that no longer survives");
+
+  a_frame_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_cell_valid && i_cell_first |-> live_r[i_cell_port] == '0)
+  else $error("%m: a frame started before the previous frame of its port ended");
+`endif
+
+endmodule

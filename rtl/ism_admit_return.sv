@@ -1,0 +1,109 @@
+// Charge return staging
+
+module ism_admit_return
+  import ism_pkg::*;
+#(
+    parameter int QUEUE_RELEASE_W = CELL_COUNT_W + 1,
+    parameter int PORT_RELEASE_W  = CELL_COUNT_W + 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Walker finishes, one per egress port, and flush
+    input logic    [NUM_PORTS-1:0] i_return_valid,
+    input charge_t [NUM_PORTS-1:0] i_return,
+    input logic                    i_flush_return_valid,
+    input charge_t                 i_flush_return,
+
+    // Sums per queue and per ingress port, applied in the next cycle
+    output logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] o_queue_release,
+    output logic [ NUM_PORTS-1:0][ PORT_RELEASE_W-1:0] o_port_release
+);
+
+  typedef logic [QUEUE_RELEASE_W-1:0] queue_release_t;
+  typedef logic [PORT_RELEASE_W-1:0] port_release_t;
+
+  queue_release_t [NUM_QUEUES-1:0] queue_release_r;
+  queue_release_t [NUM_QUEUES-1:0] queue_release_nxt;
+  port_release_t  [ NUM_PORTS-1:0] port_release_r;
+  port_release_t  [ NUM_PORTS-1:0] port_release_nxt;
+
+  // Sum cells per queue, where only the port's own walker and the flush can meet
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      queue_release_nxt[queue] = '0;
+      if (i_return_valid[queue/NUM_CLASSES] && (i_return[queue/NUM_CLASSES].queue_id == queue_t'(queue))) begin
+        queue_release_nxt[queue] = queue_release_t'(i_return[queue/NUM_CLASSES].cells);
+      end
+      if (i_flush_return_valid && (i_flush_return.queue_id == queue_t'(queue))) begin
+        queue_release_nxt[queue] = queue_release_nxt[queue] + queue_release_t'(i_flush_return.cells);
+      end
+    end
+  end
+
+  // Sum ingress cells per source port
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_release_nxt[port] = '0;
+      for (int walker = 0; walker < NUM_PORTS; walker++) begin
+        if (i_return_valid[walker] && (i_return[walker].src_port == port_t'(port))) begin
+          port_release_nxt[port] = port_release_nxt[port] + port_release_t'(i_return[walker].ingress_cells);
+        end
+      end
+      if (i_flush_return_valid && (i_flush_return.src_port == port_t'(port))) begin
+        port_release_nxt[port] = port_release_nxt[port] + port_release_t'(i_flush_return.ingress_cells);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_release_r <= '0;
+      port_release_r  <= '0;
+    end else begin
+      queue_release_r <= queue_release_nxt;
+      port_release_r  <= port_release_nxt;
+    end
+  end
+
+  assign o_queue_release = queue_release_r;
+  assign o_port_release  = port_release_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  logic [NUM_PORTS-1:0] walker_foreign;
+  logic [NUM_PORTS-1:0] walker_bad_port;
+
+  always_comb begin
+    for (int walker = 0; walker < NUM_PORTS; walker++) begin
+      walker_foreign[walker] = i_return_valid[walker]
+          && (int'(i_return[walker].queue_id) / NUM_CLASSES != walker);
+      walker_bad_port[walker] = i_return_valid[walker]
+          && (int'(i_return[walker].src_port) >= NUM_PORTS);
+    end
+  end
+
+  a_walker_own_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) walker_foreign == '0)
+  else $error("%m: walker returned charges of a queue of another port");
+
+  a_walker_source_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) walker_bad_port == '0)
+  else $error("%m: return from a source port outside the build");
+
+  a_flush_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_flush_return_valid |-> int'(i_flush_return.queue_id) < NUM_QUEUES
+      && int'(i_flush_return.src_port) < NUM_PORTS)
+  else $error("%m: flush return outside the build");
+`endif
+
+endmodule
