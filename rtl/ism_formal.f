@@ -1,5 +1,6 @@
 +define+ISM_BUILD_FORMAL
 rtl/ism_pkg.sv
+rtl/ism_csr_pkg.sv
 rtl/ism_admit.sv
 rtl/ism_admit_candidate.sv
 rtl/ism_admit_charge.sv
@@ -12,6 +13,12 @@ rtl/ism_bank.sv
 rtl/ism_bank_arbiter.sv
 rtl/ism_check_enable.sv
 rtl/ism_clock_gate.sv
+rtl/ism_csr.sv
+rtl/ism_csr_apb.sv
+rtl/ism_csr_bridge.sv
+rtl/ism_csr_regs.sv
+rtl/ism_csr_settings.sv
+rtl/ism_csr_sum.sv
 rtl/ism_egress.sv
 rtl/ism_ingress.sv
 rtl/ism_link.sv
