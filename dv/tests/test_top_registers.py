@@ -10,20 +10,33 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb.bench import run_top  # noqa: E402
-from tb.env import TopEnv  # noqa: E402
+from tb.env import CLOCK_PS, PCLK_PS, TopEnv  # noqa: E402
+from tb.regs import RegisterMap, Registers  # noqa: E402
 
 ID = 0x0000
-BUILD = 0x0004
 FREE_PAGES = 0x0014
 IRQ_ENABLE = 0x0044
-SHARED_SIZE = 0x1020
-ID_VALUE = 0x49534D01
-BUILD_VALUES = {"large": 0x0B10080C, "small": 0x0A080806}
-UNMAPPED = [0x0002, 0x0030, 0x004C, 0x0288, 0x104C, 0x5000, 0xC000, 0xFFFC]
-PORT_COUNTERS = 0x4000
-PORT_STRIDE = 0x20
-MAPPED_WAIT_LIMIT_PCLK = 6
-MAPPED_WAIT_LIMIT_CLK = 8
+UNMAPPED = [0x0002, 0x0028, 0x002C, 0x0030, 0x004C, 0x00A0, 0x0110, 0x01BC, 0x0214, 0x0288, 0x104C, 0x1100,
+            0x2000, 0x3400, 0x4018, 0x401C, 0x5000, 0x8054, 0x807C, 0xC000, 0xFFFC]
+UNALIGNED = [0x0001, 0x0003, 0x0042, 0x1021, 0x4402, 0x8003]
+MAPPED_WAIT_LIMIT = (6 * PCLK_PS + 8 * CLOCK_PS) // PCLK_PS
+
+
+def unmapped_addresses(register_map):
+    """Fixed gaps and unaligned addresses, and the first entry past the build's count of every block."""
+    addresses = list(UNMAPPED) + list(UNALIGNED)
+    for register in register_map.registers:
+        if register.count > 1:
+            addresses.append(register.offset + register.stride * register.count)
+    addresses = [address for address in dict.fromkeys(addresses) if not register_map.is_mapped(address)]
+    return addresses
+
+
+def expected_reset(register_map, register, index):
+    """Reset value, or None for a register that moves on an idle block and is checked by rule."""
+    if register.group == "bank counters" or register.name in ("BANK_LIGHT_SLEEP",):
+        return None
+    return register.reset_value(index)
 
 
 class WaitCounter:
@@ -55,8 +68,9 @@ async def error_responses(dut):
     apb = env.apb
 
     # Unmapped and unaligned addresses end with PSLVERR in the first access cycle
-    env.log.info("unmapped and unaligned accesses")
-    for address in UNMAPPED + [PORT_COUNTERS + PORT_STRIDE * env.geometry.num_ports]:
+    addresses = unmapped_addresses(RegisterMap(env.geometry))
+    env.log.info("%d unmapped and unaligned addresses", len(addresses))
+    for address in addresses:
         data = await apb.read(address, error_expected=True)
         assert int.from_bytes(data, "little") == 0, f"read of 0x{address:04x} returned data"
         await apb.write(address, 0xFFFFFFFF, error_expected=True)
@@ -79,32 +93,51 @@ async def error_responses(dut):
 
 @cocotb.test()
 async def reset_values(dut):
-    env = TopEnv(dut, watchdog=50_000)
+    env = TopEnv(dut, watchdog=400_000)
     await env.start()
-    counter = WaitCounter(dut)
-    apb = env.apb
-    apb.timeout_max = 64
+    regs = Registers(env)
+    register_map = regs.map
     geometry = env.geometry
+    wrong = []
 
-    # Mapped registers complete without an error and show their reset values
-    expected = {
-        ID: ID_VALUE,
-        BUILD: BUILD_VALUES[geometry.name],
-        FREE_PAGES: geometry.num_pages,
-        SHARED_SIZE: geometry.num_pages - 512,
-        IRQ_ENABLE: 0,
-    }
-    for address, value in expected.items():
-        data = int.from_bytes(await apb.read(address), "little")
-        env.log.info("register 0x%04x reads 0x%08x, expected 0x%08x", address, data, value)
-        assert data == value, f"register 0x{address:04x} reads 0x{data:08x}, expected 0x{value:08x}"
+    # Read every mapped word once, counters low word first
+    env.log.info("reading %d mapped words of the %s build", len(register_map.by_address), geometry.name)
+    values = {}
+    for register, index, address in register_map.entries():
+        response = await regs.read_address(address)
+        if response.error:
+            wrong.append(f"{register.name}[{index}] at 0x{address:04x} ended with PSLVERR")
+            if len(wrong) >= 8:
+                break
+            continue
+        values[(register.name, index)] = response.data
+        expected = expected_reset(register_map, register, index)
+        if expected is not None and response.data != expected:
+            wrong.append(f"{register.name}[{index}] at 0x{address:04x} reads 0x{response.data:08x}, "
+                         f"expected 0x{expected:08x}")
+    env.log.info("%d words read, %d wrong", len(values), len(wrong))
+    assert not wrong, "\n".join(wrong)
 
-    # A write takes effect, byte lanes follow PSTRB
-    await apb.write(IRQ_ENABLE, 0x0000FFFF, strb=0x1)
-    data = int.from_bytes(await apb.read(IRQ_ENABLE), "little")
-    assert data == 0xFF, f"IRQ_ENABLE reads 0x{data:08x} after a write of lane 0"
-    limit = MAPPED_WAIT_LIMIT_PCLK + MAPPED_WAIT_LIMIT_CLK
-    assert max(counter.waits) <= limit, f"wait states {counter.waits}"
+    # Light sleep only of awake banks, and every bank counter below the cycles since the release
+    awake = values[("BANK_AWAKE", 0)]
+    light_sleep = values[("BANK_LIGHT_SLEEP", 0)]
+    assert light_sleep & ~awake == 0, f"banks 0x{light_sleep:x} in light sleep, awake 0x{awake:x}"
+    elapsed = env.cycle() - env.release_cycle
+    for register in register_map.registers:
+        if register.group == "bank counters":
+            for index in range(register.count):
+                value = values[(register.name, index)]
+                assert value <= elapsed, f"{register.name}[{index}] reads {value} after {elapsed} cycles"
+    for bank in range(geometry.num_banks):
+        total = sum(await regs.read_counter(name, bank)
+                    for name in ("CYCLES_ACTIVE", "CYCLES_LIGHT_SLEEP", "CYCLES_OFF", "CYCLES_WAKING"))
+        elapsed = env.cycle() - env.release_cycle
+        assert elapsed // 2 < total <= elapsed, f"bank {bank} counts {total} cycles in all after {elapsed}"
+
+    # Every mapped access completes within the wait-state limit
+    waits = [transfer.waits for transfer in regs.transfers]
+    env.log.info("wait states of mapped accesses: at most %d, limit %d", max(waits), MAPPED_WAIT_LIMIT)
+    assert max(waits) <= MAPPED_WAIT_LIMIT, f"wait states {max(waits)} above {MAPPED_WAIT_LIMIT}"
 
 
 @pytest.mark.parametrize("which", ["small"])
@@ -112,7 +145,8 @@ def test_top_register_errors(which):
     run_top(which, __file__, "error_responses")
 
 
-@pytest.mark.xfail(reason="register file not in the RTL yet: every access ends with PSLVERR", strict=False)
-@pytest.mark.parametrize("which", ["small"])
+@pytest.mark.xfail(reason="register file not in the RTL yet: every access ends with PSLVERR; BANK_AWAKE will also "
+                          "show every bank until the power manager is built", strict=False)
+@pytest.mark.parametrize("which", ["small", "large"])
 def test_top_register_reset_values(which):
     run_top(which, __file__, "reset_values")
