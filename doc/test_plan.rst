@@ -158,18 +158,44 @@ Tests
      - small
      - 1, 2, 3
    * - ``test_top_register_errors``
-     - Unmapped and unaligned addresses, and accesses during core reset and
-       initialization, end with ``PSLVERR`` in the first access cycle, read
-       zero, and leave ``o_irq`` low.
+     - Every unmapped and unaligned address of the map, including the first
+       entry past the build's count of each block, and accesses during core
+       reset, end with ``PSLVERR`` in the first access cycle, read zero, and
+       leave ``o_irq`` low.
      - none
      - small
      - 689205
    * - ``test_top_register_reset_values``
-     - Reset values of ``ID``, ``BUILD``, ``FREE_PAGES``, ``SHARED_SIZE`` and
-       ``IRQ_ENABLE``, a write with ``PSTRB``, and the wait-state limit.
+     - Every mapped word reads its reset value with no error and within the
+       wait-state limit. Bank residency counters and ``BANK_LIGHT_SLEEP`` move
+       on an idle block and are checked against the cycles since the release.
+     - none
+     - small, large
+     - fixed per test
+   * - ``test_top_register_access``
+     - Six cases. ``access_types``: RW read back with reserved bits zero, RO
+       writes ignored, WO reads zero, W1C through ``IRQ_SET``, WC on a 48-bit
+       bank counter and on ``RX_NO_DESTINATION``. ``byte_lanes``: all 16
+       ``PSTRB`` patterns, and clear and command bits in an unstrobed lane.
+       ``commit_checks``: a commit within 256 cycles, each refusal reason
+       alone, ``APPLIED``, the commit interrupts, and ``o_irq`` within 4
+       cycles of ``IRQ_SET``, ``IRQ_ENABLE`` and a clear. ``commit_pending``:
+       a commit that lowers ``SHARED_SIZE`` below a held queue stays pending,
+       shadow writes end with ``PSLVERR``, ``APPLY`` is refused busy,
+       ``CANCEL`` drops it, and it applies once the queue drains.
+       ``apb_reset_mid_access`` and ``core_reset_mid_access``: a reset of one
+       domain in each cycle of an access, then an access from the first cycle
+       after the reset.
      - none
      - small
-     - 754118
+     - fixed per test
+   * - ``test_sw_header``
+     - Offsets, strides, field masks and shifts and the reset values of the C
+       header against the register tables of the interface specification,
+       for both builds. No simulator.
+     - none
+     - large, small
+     - none
    * - ``test_top_red_frames``
      - Red frames (colour 2 and 3) are refused at their first cell for every
        copy, among green and yellow ones.
@@ -223,8 +249,12 @@ Known issues
 
 These tests fail on the current RTL and are marked as expected failures:
 
-* ``test_top_register_reset_values``: the register file is not built, and
-  every access ends with ``PSLVERR``.
+* ``test_top_register_reset_values`` and the six cases of
+  ``test_top_register_access``: the register file is not built, and every
+  access ends with ``PSLVERR``. Until the power manager is built,
+  ``BANK_AWAKE`` will also show every bank instead of its reset value 0x3.
+* ``test_header_unbuilt_registers`` in ``test_sw_header``: the header gives
+  no mask for ``AUDIT_ALLOCATED`` [15:0], a register of the page-count audit.
 * ``test_top_red_frames``: admission is not built, and red frames are
   forwarded.
 
@@ -237,7 +267,14 @@ which either outcome is accepted, since it cannot see the shared use or the
 backlog, and the random tests stay well below both. The random and rate tests
 use green and yellow frames only, and red frames are tested on their own. An
 egress frame whose bytes match two heads of one queue is taken as the first
-of them. The line-rate rates are measured over a window, which can cut one
+of them. The register tests cannot force the end of the
+post-reset initialization to be seen, because it lasts about 4 ``i_pclk``
+cycles, which is the window in which an access can end either way. They
+check that no access fails after a completed one and that every access
+issued more than 4 ``i_pclk`` cycles after the initialization completes. The
+WC tests reach only the bank counters and ``RX_NO_DESTINATION``, and the W1C
+test of ``AUDIT_STATUS`` only writes a zero register, because the other
+events cannot be raised on a clean block. The line-rate rates are measured over a window, which can cut one
 frame per port at each end, so the rate check allows that much below the
 target. The scheduler paces each port to the line rate on average, and a grant
 that comes late is not made up. The power manager is not built, so the 65-byte
