@@ -201,19 +201,15 @@ module ism_ingress
 
 `ifndef SYNTHESIS
 
-  // Hold the checks off until the first reset, as nothing is defined before it
+  // Hold the checks off in reset and until the first reset, as nothing is defined before it
   logic reset_seen;
   logic check_off;
 
-  initial begin
-    reset_seen = 1'b0;
-  end
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(reset_seen)
+  );
 
   assign check_off = !i_rst_n || !reset_seen;
 

@@ -5,9 +5,11 @@ from pathlib import Path
 
 import pytest
 
-sys.path.insert(0, str(Path(__file__).resolve().parent))
+from sim import build as build_image, run as run_image
 
-from write_runner import run  # noqa: E402
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+SOURCES = ["dv/unit/write/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_ingress.sv"]
 
 
 @pytest.mark.parametrize(
@@ -22,4 +24,7 @@ from write_runner import run  # noqa: E402
     ],
 )
 def test_ingress(testcase, seed):
-    run("ism_ingress", ["ism_ingress.sv"], "large", "ingress_tests", testcase, seed, "INGRESS_SEED")
+    print(f"ingress: running {testcase} on the large size, seed {seed}", flush=True)
+    image = build_image("ism_ingress", sources=SOURCES, build_dir="build/ingress")
+    run_image(image, "ingress_tests", testcase=testcase, seed=seed, extra_env={"INGRESS_SEED": seed})
+    print(f"ingress: {testcase} passed", flush=True)

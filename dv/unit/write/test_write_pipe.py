@@ -5,11 +5,14 @@ from pathlib import Path
 
 import pytest
 
-sys.path.insert(0, str(Path(__file__).resolve().parent))
+from sim import build as build_image, run as run_image
 
-from write_runner import run  # noqa: E402
-
-SOURCES = sorted(path.name for path in (Path(__file__).resolve().parents[3] / "rtl").glob("ism_write_*.sv"))
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+SOURCES = ["dv/unit/write/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv"] + [
+    f"rtl/{path.name}" for path in sorted((HERE.parents[2] / "rtl").glob("ism_write_*.sv"))
+]
+DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_FORMAL": 1}}
 
 
 @pytest.mark.parametrize(
@@ -24,4 +27,7 @@ SOURCES = sorted(path.name for path in (Path(__file__).resolve().parents[3] / "r
     ],
 )
 def test_write_pipe(variant, testcase, seed):
-    run("ism_write_pipe", SOURCES, variant, "write_pipe_tests", testcase, seed, "WRITE_SEED")
+    print(f"write: running {testcase} on the {variant} size, seed {seed}", flush=True)
+    image = build_image("ism_write_pipe", sources=SOURCES, defines=DEFINES[variant], build_dir="build/write_pipe")
+    run_image(image, "write_pipe_tests", testcase=testcase, seed=seed, extra_env={"WRITE_SEED": seed})
+    print(f"write: {testcase} passed", flush=True)
