@@ -22,12 +22,16 @@ rtl/ism_egress.sv
 rtl/ism_ingress.sv
 rtl/ism_link.sv
 rtl/ism_link_bank.sv
+rtl/ism_power.sv
 rtl/ism_queue.sv
 rtl/ism_queue_copy_pool.sv
 rtl/ism_queue_copy_store.sv
 rtl/ism_queue_cut_through.sv
 rtl/ism_queue_enqueue.sv
 rtl/ism_queue_frame_state.sv
+rtl/ism_queue_grant.sv
+rtl/ism_queue_heads.sv
+rtl/ism_queue_place.sv
 rtl/ism_queue_release.sv
 rtl/ism_reclaim.sv
 rtl/ism_reset_sync.sv
@@ -36,5 +40,10 @@ rtl/ism_secded_encode.sv
 rtl/ism_sram_1r1w.sv
 rtl/ism_sram_1rw.sv
 rtl/ism_sync.sv
+rtl/ism_write_admit.sv
+rtl/ism_write_alloc.sv
+rtl/ism_write_context.sv
+rtl/ism_write_hold.sv
+rtl/ism_write_pick.sv
 rtl/ism_write_pipe.sv
 rtl/ism_top.sv

@@ -1,0 +1,404 @@
+// Write pipeline frame context and cut-through writers
+
+module ism_write_context
+  import ism_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lookup by the allocation stage, with this cycle's update applied
+    input  port_t       i_lookup_port,
+    output logic        o_lookup_drop,
+    output logic        o_lookup_ct,
+    output logic        o_lookup_writer_active,
+    output page_t       o_lookup_head,
+    output page_t       o_lookup_prev,
+    output cell_count_t o_lookup_placed,
+    output port_map_t   o_lookup_copies,
+    output logic        o_lookup_epoch,
+
+    // Context update of the last fired cell
+    input logic      i_update_valid,
+    input port_t     i_update_port,
+    input page_t     i_update_page,
+    input logic      i_update_place,
+    input logic      i_update_first,
+    input logic      i_update_last,
+    input logic      i_update_bad,
+    input logic      i_update_empty,
+    input logic      i_update_ct_start,
+    input logic      i_update_ct_end,
+    input length_t   i_update_length,
+    input port_map_t i_update_copies,
+    input logic      i_update_epoch,
+
+    // Chain writes issued and done
+    input logic  i_chain_valid,
+    input port_t i_chain_tag,
+    input logic  i_chain_done,
+    input port_t i_chain_done_tag,
+
+    // Frames taken by the queue unit
+    input logic  i_enqueue_accept,
+    input port_t i_enqueue_port,
+    input logic  i_enqueue_cut_through,
+
+    // Port status
+    output logic [NUM_PORTS-1:0] o_pending_zero,
+    output logic [NUM_PORTS-1:0] o_writer_active,
+    output logic [NUM_PORTS-1:0] o_end_armed,
+
+    // Cut-through writers
+    output writer_state_t [NUM_PORTS-1:0] o_writer_state,
+    output logic                          o_writer_end_valid,
+    output writer_end_t                   o_writer_end,
+    input  logic                          i_writer_end_ready
+);
+
+  localparam int PENDING_W = 8;
+  localparam int CELL_SHIFT = $clog2(CELL_BYTES);
+
+  typedef logic [PENDING_W-1:0] pending_t;
+
+  // Port selects
+  logic        [NUM_PORTS-1:0] lookup_select;
+  logic        [NUM_PORTS-1:0] update_select;
+  logic        [NUM_PORTS-1:0] enqueue_select;
+  logic        [NUM_PORTS-1:0] release_select;
+
+  // Frame context
+  page_t                       head_r          [NUM_PORTS];
+  page_t                       head_nxt        [NUM_PORTS];
+  page_t                       prev_r          [NUM_PORTS];
+  page_t                       prev_nxt        [NUM_PORTS];
+  cell_count_t                 placed_r        [NUM_PORTS];
+  cell_count_t                 placed_nxt      [NUM_PORTS];
+  port_map_t                   copies_r        [NUM_PORTS];
+  port_map_t                   copies_nxt      [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] epoch_r;
+  logic        [NUM_PORTS-1:0] epoch_nxt;
+  logic        [NUM_PORTS-1:0] drop_r;
+  logic        [NUM_PORTS-1:0] drop_nxt;
+  logic        [NUM_PORTS-1:0] ct_r;
+  logic        [NUM_PORTS-1:0] ct_nxt;
+
+  // Chain write counts
+  pending_t                    pending_r       [NUM_PORTS];
+  pending_t                    pending_nxt     [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] pending_zero;
+  logic        [NUM_PORTS-1:0] chain_issue;
+  logic        [NUM_PORTS-1:0] chain_retire;
+  logic        [NUM_PORTS-1:0] chain_issue_r;
+
+  // Cut-through writer
+  logic        [NUM_PORTS-1:0] ws_active_r;
+  logic        [NUM_PORTS-1:0] ws_active_nxt;
+  page_t                       ws_head_r       [NUM_PORTS];
+  page_t                       ws_head_nxt     [NUM_PORTS];
+  cell_count_t                 ws_committed_r  [NUM_PORTS];
+  cell_count_t                 ws_committed_nxt[NUM_PORTS];
+  cell_count_t                 ct_cells_r      [NUM_PORTS];
+  cell_count_t                 ct_cells_nxt    [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] end_armed_r;
+  logic        [NUM_PORTS-1:0] end_armed_nxt;
+  logic        [NUM_PORTS-1:0] ct_queued_r;
+  logic        [NUM_PORTS-1:0] ct_queued_nxt;
+  logic        [NUM_PORTS-1:0] end_aborted_r;
+  logic        [NUM_PORTS-1:0] end_aborted_nxt;
+  length_t                     end_length_r    [NUM_PORTS];
+  length_t                     end_length_nxt  [NUM_PORTS];
+
+  // Writer end output
+  logic        [NUM_PORTS-1:0] end_request;
+  logic        [NUM_PORTS-1:0] end_upper;
+  logic        [NUM_PORTS-1:0] end_grant;
+  logic        [NUM_PORTS-1:0] end_mask_r;
+  logic        [NUM_PORTS-1:0] end_mask_nxt;
+  logic                        end_load;
+  logic                        end_valid_r;
+  logic                        end_valid_nxt;
+  writer_end_t                 end_out_r;
+  writer_end_t                 end_out_nxt;
+
+  // Decode port numbers, so that no port number reads or writes past the last port
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      lookup_select[port] = (i_lookup_port == PORT_W'(port));
+      update_select[port] = i_update_valid && (i_update_port == PORT_W'(port));
+      enqueue_select[port] = i_enqueue_accept && i_enqueue_cut_through
+          && (i_enqueue_port == PORT_W'(port));
+      release_select[port] = end_valid_r && i_writer_end_ready
+          && (end_out_r.src_port == PORT_W'(port));
+    end
+  end
+
+  // Apply the update to the frame context
+  always_comb begin
+    head_nxt   = head_r;
+    prev_nxt   = prev_r;
+    placed_nxt = placed_r;
+    copies_nxt = copies_r;
+    epoch_nxt  = epoch_r;
+    drop_nxt   = drop_r;
+    ct_nxt     = ct_r;
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (update_select[port]) begin
+        // Place the cell
+        if (i_update_place) begin
+          prev_nxt[port] = i_update_page;
+          if (i_update_first) begin
+            head_nxt[port]   = i_update_page;
+            placed_nxt[port] = CELL_COUNT_W'(1);
+            copies_nxt[port] = i_update_copies;
+            epoch_nxt[port]  = i_update_epoch;
+            ct_nxt[port]     = i_update_ct_start;
+          end else begin
+            placed_nxt[port] = placed_r[port] + CELL_COUNT_W'(1);
+          end
+        end
+
+        // Drop a frame with no copy left
+        if (i_update_empty && !i_update_last) begin
+          drop_nxt[port] = 1'b1;
+        end
+
+        // Close the frame
+        if (i_update_last) begin
+          drop_nxt[port] = 1'b0;
+          ct_nxt[port]   = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Read the context of the cell's port
+  always_comb begin
+    o_lookup_drop          = 1'b0;
+    o_lookup_ct            = 1'b0;
+    o_lookup_writer_active = 1'b0;
+    o_lookup_head          = '0;
+    o_lookup_prev          = '0;
+    o_lookup_placed        = '0;
+    o_lookup_copies        = '0;
+    o_lookup_epoch         = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (lookup_select[port]) begin
+        o_lookup_drop          = drop_nxt[port];
+        o_lookup_ct            = ct_nxt[port];
+        o_lookup_writer_active = ws_active_nxt[port];
+        o_lookup_head          = head_nxt[port];
+        o_lookup_prev          = prev_nxt[port];
+        o_lookup_placed        = placed_nxt[port];
+        o_lookup_copies        = copies_nxt[port];
+        o_lookup_epoch         = epoch_nxt[port];
+      end
+    end
+  end
+
+  // Count outstanding chain writes. The late issue bit is registered before it is
+  // added, and counts as outstanding while it waits there.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      chain_issue[port] = i_chain_valid && (i_chain_tag == PORT_W'(port));
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      chain_retire[port] = i_chain_done && (i_chain_done_tag == PORT_W'(port));
+      pending_nxt[port]  = pending_r[port] + PENDING_W'(chain_issue_r[port])
+          - PENDING_W'(chain_retire[port]);
+      pending_zero[port] = (pending_r[port] == '0) && !chain_issue_r[port];
+    end
+  end
+
+  assign o_pending_zero = pending_zero;
+
+  // Publish the placed count once every chain write issued before it is done
+  always_comb begin
+    ws_active_nxt    = ws_active_r;
+    ws_head_nxt      = ws_head_r;
+    ws_committed_nxt = ws_committed_r;
+    ct_cells_nxt     = ct_cells_r;
+    end_armed_nxt    = end_armed_r;
+    ct_queued_nxt    = ct_queued_r;
+    end_aborted_nxt  = end_aborted_r;
+    end_length_nxt   = end_length_r;
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (ws_active_r[port] && pending_zero[port]) begin
+        ws_committed_nxt[port] = ct_cells_r[port];
+      end
+
+      // Release the writer once its end is taken
+      if (release_select[port]) begin
+        ws_active_nxt[port] = 1'b0;
+      end
+
+      if (end_load && end_grant[port]) begin
+        end_armed_nxt[port] = 1'b0;
+      end
+
+      if (enqueue_select[port]) begin
+        ct_queued_nxt[port] = 1'b1;
+      end
+
+      if (update_select[port]) begin
+        // Start a writer
+        if (i_update_ct_start) begin
+          ws_active_nxt[port]    = 1'b1;
+          ws_head_nxt[port]      = i_update_page;
+          ws_committed_nxt[port] = '0;
+          ct_cells_nxt[port]     = CELL_COUNT_W'(1);
+          ct_queued_nxt[port]    = 1'b0;
+        end else if (i_update_place && ct_r[port]) begin
+          ct_cells_nxt[port] = ct_cells_r[port] + CELL_COUNT_W'(1);
+        end
+
+        // End it on the last cell, good or bad. Every cell placed before a bad one is full.
+        if (i_update_ct_end) begin
+          end_armed_nxt[port]   = 1'b1;
+          end_aborted_nxt[port] = i_update_bad;
+          if (i_update_bad) begin
+            end_length_nxt[port] = length_t'(ct_cells_r[port]) << CELL_SHIFT;
+          end else begin
+            end_length_nxt[port] = i_update_length;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_writer_state[port].active    = ws_active_r[port];
+      o_writer_state[port].head      = ws_head_r[port];
+      o_writer_state[port].committed = ws_committed_r[port];
+    end
+  end
+
+  assign o_writer_active = ws_active_r;
+  assign o_end_armed     = end_armed_r;
+
+  // Send a writer end once its cells are committed and its frame is in the queue unit
+  assign end_request     = end_armed_r & pending_zero & ct_queued_r;
+  assign end_upper       = end_request & end_mask_r;
+  assign end_load        = (end_request != '0) && (!end_valid_r || i_writer_end_ready);
+
+  always_comb begin
+    if (end_upper != '0) begin
+      end_grant = end_upper & (~end_upper + NUM_PORTS'(1));
+    end else begin
+      end_grant = end_request & (~end_request + NUM_PORTS'(1));
+    end
+  end
+
+  always_comb begin
+    end_mask_nxt  = end_mask_r;
+    end_valid_nxt = end_valid_r && !i_writer_end_ready;
+    end_out_nxt   = end_out_r;
+    if (end_load) begin
+      end_mask_nxt         = ~((end_grant << 1) - NUM_PORTS'(1));
+      end_valid_nxt        = 1'b1;
+      end_out_nxt.src_port = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (end_grant[port]) begin
+          end_out_nxt.head     = ws_head_r[port];
+          end_out_nxt.src_port = PORT_W'(port);
+          end_out_nxt.length   = end_length_r[port];
+          end_out_nxt.aborted  = end_aborted_r[port];
+        end
+      end
+    end
+  end
+
+  assign o_writer_end_valid = end_valid_r;
+  assign o_writer_end       = end_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_issue_r <= '0;
+      drop_r        <= '0;
+      ct_r          <= '0;
+      ws_active_r   <= '0;
+      end_armed_r   <= '0;
+      ct_queued_r   <= '0;
+      end_mask_r    <= '0;
+      end_valid_r   <= 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        pending_r[port]      <= '0;
+        ws_committed_r[port] <= '0;
+        ws_head_r[port]      <= '0;
+        ct_cells_r[port]     <= '0;
+      end
+    end else begin
+      chain_issue_r  <= chain_issue;
+      drop_r         <= drop_nxt;
+      ct_r           <= ct_nxt;
+      ws_active_r    <= ws_active_nxt;
+      end_armed_r    <= end_armed_nxt;
+      ct_queued_r    <= ct_queued_nxt;
+      end_mask_r     <= end_mask_nxt;
+      end_valid_r    <= end_valid_nxt;
+      pending_r      <= pending_nxt;
+      ws_committed_r <= ws_committed_nxt;
+      ws_head_r      <= ws_head_nxt;
+      ct_cells_r     <= ct_cells_nxt;
+    end
+  end
+
+  // Frame data fields carry no reset
+  always_ff @(posedge i_clk) begin
+    head_r        <= head_nxt;
+    prev_r        <= prev_nxt;
+    placed_r      <= placed_nxt;
+    copies_r      <= copies_nxt;
+    epoch_r       <= epoch_nxt;
+    end_aborted_r <= end_aborted_nxt;
+    end_length_r  <= end_length_nxt;
+    end_out_r     <= end_out_nxt;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  a_writer_end_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_writer_end_valid && !i_writer_end_ready |=> o_writer_end_valid && $stable(
+      o_writer_end
+  ))
+  else $error("%m: writer end changed before it was taken");
+
+  // A writer starts, a cycle after its first cell fired, on a port whose last writer has ended
+  a_writer_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_update_ct_start |-> (update_select & (ws_active_r | end_armed_r)) == '0)
+  else $error("%m: cut-through frame started over an unfinished writer");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
+    a_pending_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !(pending_r[port] == '1 && chain_issue_r[port]))
+    else $error("%m: chain write count overflow");
+
+    a_done_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      chain_retire[port] |-> pending_r[port] != '0 || chain_issue_r[port])
+    else $error("%m: chain done with no write outstanding");
+
+    a_committed_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      ws_active_r[port] |-> ws_committed_r[port] <= ct_cells_r[port])
+    else $error("%m: committed count ahead of placed cells");
+  end
+`endif
+
+endmodule
