@@ -1,0 +1,777 @@
+# Admission unit tests
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from admit_model import (
+    COMMIT_MARGIN,
+    DROP_BACKLOG,
+    DROP_INGRESS_LIMIT,
+    DROP_RED,
+    DROP_THRESHOLD,
+    SETTING_MAX,
+    AdmitModel,
+    Cell,
+    Charge,
+    reset_settings,
+    share_target,
+)
+
+CLOCK_NS = 10
+SETTING_W = 16
+CELL_COUNT_W = 9
+REASON_W = 3
+PROFILE_W = 10
+STATUS_LATENCY = 4
+SETTLE_CYCLES = 24
+PAGES = {12: 32768, 6: 8192, 2: 32}
+
+
+def field(value, item, width):
+    return (value >> (item * width)) & ((1 << width) - 1)
+
+
+def pack(values, width):
+    word = 0
+    for item, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (item * width)
+    return word
+
+
+class Traffic:
+    """One frame in progress per ingress port, cells interleaved across ports."""
+
+    def __init__(self, rng, make_frame, load=1.0, ports=None):
+        self.rng = rng
+        self.make_frame = make_frame
+        self.load = load
+        self.ports = ports
+        self.active = {}
+
+    def next_cell(self, bench):
+        if self.rng.random() >= self.load:
+            return None
+        ports = self.ports if self.ports is not None else range(bench.ports)
+        port = self.rng.choice(list(ports))
+        frame = self.active.get(port)
+        if frame is None:
+            frame = self.make_frame(port)
+            if frame is None:
+                return None
+            frame["index"] = 0
+            self.active[port] = frame
+        index = frame["index"]
+        discard = frame.get("discard_at") == index
+        last = index == frame["cells"] - 1 or discard
+        cell = Cell(
+            port=port,
+            first=index == 0,
+            last=last,
+            port_map=frame["port_map"],
+            klass=frame["klass"],
+            color=frame.get("color", 0),
+            cut_through=frame.get("cut", False),
+            discard=discard,
+        )
+        frame["index"] += 1
+        if last:
+            del self.active[port]
+        return cell
+
+    def idle(self):
+        return not self.active
+
+
+class Bench:
+    """Drives ism_admit as the write pipeline, walkers, flush and reclaim would, and checks it."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rng = random.Random(int(os.environ.get("ADMIT_SEED", "1")))
+        self.ports = len(dut.o_copies)
+        self.queues = len(dut.o_queue_depth) // SETTING_W
+        self.classes = self.queues // self.ports
+        self.pages = PAGES[self.ports]
+        self.port_w = len(dut.i_cell_port)
+        self.queue_w = max(1, (self.queues - 1).bit_length())
+        self.charge_w = len(dut.i_flush_return)
+        self.model = AdmitModel(self.ports, self.classes, self.pages)
+        self.settings = reset_settings(self.ports, self.classes, self.pages)
+        self.shared_limit = self.settings.shared_size
+        self.candidate = list(self.settings.reservation)
+        self.backlog = False
+        self.cycle_count = 0
+
+        # Environment
+        self.walkers = [deque() for _ in range(self.ports)]
+        self.return_chance = 0.3
+        self.flush_chance = 0.0
+        self.reclaim_chance = 1.0
+        self.frames = {}
+        self.frame_of_port = {}
+        self.next_frame = 0
+        self.uncharged_adds = deque()
+        self.driven_uncharged = 0
+        self.allocated = 0
+        self.check_reserve = True
+
+        # Results
+        self.refusals = {}
+        self.taken = [0] * self.queues
+        self.band_cases = 0
+        self.depth_history = deque(maxlen=self.queues + 4)
+        self.candidate_pulses = []
+        self.candidate_checks = 0
+
+    # Driving
+    def charge_word(self, charge):
+        cells_w = CELL_COUNT_W
+        word = charge.queue
+        word = (word << self.port_w) | charge.src_port
+        word = (word << cells_w) | charge.cells
+        return (word << cells_w) | charge.ingress_cells
+
+    def settings_word(self, settings):
+        word = 0
+        offset = 0
+        word |= pack(settings.reservation, SETTING_W)
+        offset += self.queues * SETTING_W
+        word |= pack(settings.ingress_limit, SETTING_W) << offset
+        offset += self.ports * SETTING_W
+        word |= (settings.shared_size & SETTING_MAX) << offset
+        offset += SETTING_W
+        profiles = []
+        for profile in settings.profiles:
+            value = (int(profile.scheduled) << 9) | (int(profile.overflow) << 8)
+            value |= (profile.green & 0xF) << 4 | (profile.yellow & 0xF)
+            profiles.append(value)
+        word |= pack(profiles, PROFILE_W) << offset
+        return word
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.i_cell_valid.value = 0
+        dut.i_cell_port.value = 0
+        dut.i_cell_first.value = 0
+        dut.i_cell_last.value = 0
+        dut.i_cell_discard.value = 0
+        dut.i_cell_cut_through.value = 0
+        dut.i_cell_port_map.value = 0
+        dut.i_cell_class.value = 0
+        dut.i_cell_color.value = 0
+        dut.i_return_valid.value = 0
+        dut.i_return.value = 0
+        dut.i_flush_return_valid.value = 0
+        dut.i_flush_return.value = 0
+        dut.i_uncharged_add_valid.value = 0
+        dut.i_uncharged_add.value = 0
+        dut.i_uncharged_free.value = 0
+        dut.i_backlog.value = 0
+        dut.i_settings.value = self.settings_word(self.settings)
+        dut.i_shared_limit.value = self.shared_limit
+        dut.i_candidate_reservation.value = pack(self.candidate, SETTING_W)
+        dut.i_free_count.value = self.pages - self.allocated
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        self.idle_inputs()
+        dut.i_rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        self.model.reset()
+        self.active = self.settings.copy()
+        self.active_limit = self.shared_limit
+        # The ports of the block stay closed for initialization after reset
+        for _ in range(SETTLE_CYCLES):
+            await self.cycle()
+
+    # One clock edge
+    async def cycle(self, cell=None):
+        dut = self.dut
+        decided = self.active
+        decided_limit = self.active_limit
+        backlog = self.backlog and cell is not None
+
+        # Options of the cell from the state before the edge
+        options = {}
+        if cell is not None:
+            _, options = self.model.options(decided, decided_limit, backlog, cell)
+            dut.i_cell_valid.value = 1
+            dut.i_cell_port.value = cell.port
+            dut.i_cell_first.value = int(cell.first)
+            dut.i_cell_last.value = int(cell.last)
+            dut.i_cell_discard.value = int(cell.discard)
+            dut.i_cell_cut_through.value = int(cell.cut_through)
+            dut.i_cell_port_map.value = cell.port_map
+            dut.i_cell_class.value = cell.klass
+            dut.i_cell_color.value = cell.color
+        else:
+            dut.i_cell_valid.value = 0
+        dut.i_backlog.value = int(self.backlog)
+
+        # Walker finishes and flush
+        returns = []
+        valid = 0
+        words = [0] * self.ports
+        for walker, pending in enumerate(self.walkers):
+            if pending and self.rng.random() < self.return_chance:
+                charge, frame = pending.popleft()
+                valid |= 1 << walker
+                words[walker] = self.charge_word(charge)
+                returns.append(charge)
+                self.copy_done(frame)
+        dut.i_return_valid.value = valid
+        dut.i_return.value = pack(words, self.charge_w)
+        flush = None
+        busy = [walker for walker, pending in enumerate(self.walkers) if pending]
+        if busy and self.rng.random() < self.flush_chance:
+            pending = self.walkers[self.rng.choice(busy)]
+            index = self.rng.randrange(len(pending))
+            charge, frame = pending[index]
+            del pending[index]
+            flush = charge
+            returns.append(charge)
+            self.copy_done(frame)
+        dut.i_flush_return_valid.value = int(flush is not None)
+        dut.i_flush_return.value = self.charge_word(flush) if flush else 0
+
+        # Uncharged pages, one add a cycle, and frees by reclaim
+        add = self.uncharged_adds.popleft() if self.uncharged_adds else None
+        dut.i_uncharged_add_valid.value = int(add is not None)
+        dut.i_uncharged_add.value = add or 0
+        if add:
+            self.driven_uncharged += add
+        free = self.driven_uncharged > 0 and self.rng.random() < self.reclaim_chance
+        dut.i_uncharged_free.value = int(free)
+        if free:
+            self.driven_uncharged -= 1
+            self.allocated -= 1
+        free_count = self.pages - self.allocated
+        dut.i_free_count.value = free_count
+        latest = self.settings.copy()
+        dut.i_settings.value = self.settings_word(latest)
+        dut.i_shared_limit.value = self.shared_limit
+        dut.i_candidate_reservation.value = pack(self.candidate, SETTING_W)
+
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        self.cycle_count += 1
+
+        # Decision
+        assert int(dut.o_decision_valid.value) == int(cell is not None), f"cycle {self.cycle_count}: decision valid"
+        copies = int(dut.o_copies.value)
+        refused = int(dut.o_refused.value)
+        reasons = int(dut.o_refused_reason.value)
+        reported = int(dut.o_ingress_cells.value)
+        chosen = {}
+        for copy, allowed in options.items():
+            taken = bool(copies >> copy & 1)
+            was_refused = bool(refused >> copy & 1)
+            reason = field(reasons, copy, REASON_W) if was_refused else None
+            if cell.discard:
+                assert not taken and not was_refused, f"cycle {self.cycle_count}: discard cell decided"
+            else:
+                assert taken != was_refused, f"cycle {self.cycle_count}: copy {copy} taken {taken} refused {was_refused}"
+            outcome = (taken, reason)
+            assert outcome in allowed, (
+                f"cycle {self.cycle_count}: copy {copy} of {cell} gave {outcome}, model allows {allowed}"
+            )
+            if len(allowed) > 1:
+                self.band_cases += 1
+            chosen[copy] = taken
+            if was_refused:
+                self.refusals[reason] = self.refusals.get(reason, 0) + 1
+        others = ~sum(1 << copy for copy in options) & ((1 << self.ports) - 1)
+        assert copies & others == 0 and refused & others == 0, f"cycle {self.cycle_count}: decision for a dead copy"
+
+        ended, refunded, expected_cells = self.model.step(
+            decided, latest, decided_limit, backlog, cell, chosen, self.model_returns(returns), add, free
+        )
+        for copy in range(self.ports):
+            want = expected_cells.get(copy, 0) if copy in options else 0
+            got = field(reported, copy, CELL_COUNT_W)
+            assert got == want, f"cycle {self.cycle_count}: copy {copy} ingress cells {got}, model {want}"
+        if cell is not None:
+            self.track_frame(cell, chosen, copies, ended, refunded)
+
+        self.check_status(free_count, latest)
+        self.active = latest
+        self.active_limit = self.shared_limit
+
+    def model_returns(self, returns):
+        return [Charge(charge.queue, charge.src_port, charge.cells, charge.ingress_cells) for charge in returns]
+
+    # Frames and pages of the environment
+    def track_frame(self, cell, chosen, copies, ended, refunded):
+        if cell.first:
+            frame = {"pages": 0, "alive": set(chosen), "walking": 0, "ended": False}
+            self.frames[self.next_frame] = frame
+            self.frame_of_port[cell.port] = self.next_frame
+            self.next_frame += 1
+        key = self.frame_of_port[cell.port]
+        frame = self.frames[key]
+        if copies:
+            frame["pages"] += 1
+            self.allocated += 1
+        for copy, taken in chosen.items():
+            if taken:
+                self.taken[self.model.queue_of(copy, cell.klass)] += 1
+        for copy, charge in ended:
+            frame["alive"].discard(copy)
+            frame["walking"] += 1
+            self.walkers[copy].append((charge, key))
+        for copy, _ in refunded:
+            frame["alive"].discard(copy)
+        if cell.last:
+            frame["ended"] = True
+        self.maybe_release(key)
+
+    def copy_done(self, key):
+        self.frames[key]["walking"] -= 1
+        self.maybe_release(key)
+
+    def maybe_release(self, key):
+        frame = self.frames[key]
+        if frame["walking"] == 0 and (frame["ended"] or not frame["alive"]) and not frame.get("released"):
+            frame["released"] = True
+            if frame["pages"]:
+                self.uncharged_adds.append(frame["pages"])
+        if frame.get("released") and frame["ended"] and frame["walking"] == 0:
+            del self.frames[key]
+
+    # Accounts and status
+    def check_status(self, free_count, latest):
+        dut = self.dut
+        model = self.model
+        depth = int(dut.o_queue_depth.value)
+        for queue in range(self.queues):
+            got = field(depth, queue, SETTING_W)
+            assert got == model.depth[queue], f"cycle {self.cycle_count}: queue {queue} depth {got}, model {model.depth[queue]}"
+        shared = int(dut.o_ingress_shared.value)
+        for port in range(self.ports):
+            got = field(shared, port, SETTING_W)
+            want = min(model.ingress[port], SETTING_MAX)
+            assert got == want, f"cycle {self.cycle_count}: port {port} ingress shared {got}, model {want}"
+        assert int(dut.o_uncharged.value) == model.uncharged, f"cycle {self.cycle_count}: uncharged"
+        want_use = min(model.use_history[-1 - STATUS_LATENCY], SETTING_MAX)
+        assert int(dut.o_shared_use.value) == want_use, (
+            f"cycle {self.cycle_count}: shared use {int(dut.o_shared_use.value)}, model {want_use}"
+        )
+        want_reserved = min(model.reserved_history[-1 - STATUS_LATENCY], SETTING_MAX)
+        assert int(dut.o_reserved_use.value) == want_reserved, f"cycle {self.cycle_count}: reserved use"
+
+        # Best effort never holds a reserved page
+        if self.check_reserve:
+            unused = model.unused_reserved(latest)
+            assert free_count >= unused, f"cycle {self.cycle_count}: {free_count} free pages under {unused} reserved"
+
+        # Candidate use against the range its scan could have seen
+        self.depth_history.append((tuple(model.depth), model.uncharged, tuple(self.candidate)))
+        if int(dut.o_candidate_valid.value):
+            self.candidate_pulses.append(self.cycle_count)
+            self.check_candidate(int(dut.o_candidate_use.value))
+
+    def check_candidate(self, got):
+        history = list(self.depth_history)
+        if len(history) < self.queues + 3 or len({entry[2] for entry in history}) != 1:
+            return
+        low = high = 0
+        for queue in range(self.queues):
+            terms = [max(entry[0][queue] - entry[2][queue], 0) for entry in history]
+            low += min(terms)
+            high += max(terms)
+        low += min(entry[1] for entry in history)
+        high += max(entry[1] for entry in history)
+        assert min(low, SETTING_MAX) <= got <= min(high, SETTING_MAX), (
+            f"cycle {self.cycle_count}: candidate use {got} outside {low} to {high}"
+        )
+        self.candidate_checks += 1
+
+    # Helpers for tests
+    async def run(self, traffic, cycles):
+        for _ in range(cycles):
+            await self.cycle(traffic.next_cell(self) if traffic else None)
+
+    async def finish_frames(self, traffic, limit=20000):
+        load = traffic.load
+        traffic.load = 1.0
+        spins = 0
+        while not traffic.idle():
+            port = next(iter(traffic.active))
+            saved = traffic.ports
+            traffic.ports = [port]
+            await self.cycle(traffic.next_cell(self))
+            traffic.ports = saved
+            spins += 1
+            assert spins < limit, "frames never finished"
+        traffic.load = load
+
+    async def drain(self, limit=40000):
+        """End all traffic, return every charge and free every page, then expect empty accounts."""
+        self.return_chance = 1.0
+        self.reclaim_chance = 1.0
+        spins = 0
+        while any(self.walkers) or self.uncharged_adds or self.driven_uncharged or self.frames:
+            await self.cycle()
+            spins += 1
+            assert spins < limit, f"drain stuck: frames {self.frames}"
+        for _ in range(STATUS_LATENCY + 4):
+            await self.cycle()
+        model = self.model
+        assert all(depth == 0 for depth in model.depth), "queue depth left after drain"
+        assert all(count == 0 for count in model.ingress), "ingress shared left after drain"
+        assert model.uncharged == 0 and self.allocated == 0, "pages left after drain"
+        assert int(self.dut.o_shared_use.value) == 0 and int(self.dut.o_reserved_use.value) == 0
+        self.dut._log.info("drained: every charge returned once, accounts at zero")
+
+    def commit(self, settings):
+        """Apply settings as the register file would, checking the commit rule first."""
+        total = sum(settings.reservation) + settings.shared_size + COMMIT_MARGIN
+        assert total <= self.pages, "commit check would refuse these settings"
+        self.settings = settings
+        self.shared_limit = settings.shared_size
+
+    def report(self, name):
+        names = {DROP_THRESHOLD: "threshold", DROP_INGRESS_LIMIT: "ingress", DROP_BACKLOG: "backlog", DROP_RED: "red"}
+        counts = ", ".join(f"{names[reason]} {count}" for reason, count in sorted(self.refusals.items()))
+        self.dut._log.info(
+            f"{name}: {self.cycle_count} cycles, {sum(self.taken)} copy cells taken, refusals: {counts or 'none'}, "
+            f"{self.band_cases} copy decisions inside the shared-use band"
+        )
+
+
+def unicast(bench, port_map, klass, cells=1, color=0):
+    def make(port):
+        return {"cells": cells, "port_map": port_map, "klass": klass, "color": color}
+
+    return make
+
+
+def best_effort_class(bench):
+    return 0
+
+
+def scheduled_class(bench):
+    return bench.classes - 1
+
+
+@cocotb.test()
+async def fair_share(dut):
+    """N congested best-effort queues settle near alpha S / (1 + N alpha)."""
+    bench = Bench(dut)
+    await bench.reset()
+    cases = [(0, 1), (-1, 1), (2, 1), (0, 2), (0, 4), (0, 8), (-2, 4), (1, 2)]
+    cases = [(shift, count) for shift, count in cases if count <= bench.ports]
+    shared_size = 2048
+    for shift, congested in cases:
+        settings = bench.settings.copy()
+        settings.shared_size = shared_size
+        for profile in settings.profiles:
+            profile.green = shift
+        bench.commit(settings)
+        klass = best_effort_class(bench)
+        queues = [bench.model.queue_of(port, klass) for port in range(congested)]
+        bench.return_chance = 0.25 / congested
+
+        def make(port):
+            return {"cells": 1, "port_map": 1 << bench.rng.randrange(congested), "klass": klass}
+
+        traffic = Traffic(bench.rng, make)
+        target = share_target(shift, congested, shared_size)
+        await bench.run(traffic, int(target * congested * 1.6) + 1500)
+        total = [0] * congested
+        window = 4000
+        for _ in range(window):
+            await bench.cycle(traffic.next_cell(bench))
+            for index, queue in enumerate(queues):
+                total[index] += bench.model.depth[queue]
+        for index, queue in enumerate(queues):
+            average = total[index] / window
+            error = (average - target) / target
+            dut._log.info(f"fair share: shift {shift}, {congested} queues, queue {queue} average {average:.1f}, "
+                          f"target {target:.1f}, error {100 * error:+.2f}%")
+            assert abs(error) <= 0.02, f"queue {queue} settled at {average:.1f} against {target:.1f}"
+        await bench.drain()
+    bench.report("fair_share")
+
+
+@cocotb.test()
+async def scheduled_reservation(dut):
+    """Scheduled queues take every cell within R, and above R only with overflow."""
+    bench = Bench(dut)
+    await bench.reset()
+    klass = scheduled_class(bench)
+    for overflow in (False, True):
+        settings = bench.settings.copy()
+        settings.shared_size = 256
+        settings.profiles[klass].overflow = overflow
+        settings.reservation[bench.model.queue_of(1, klass)] = 40
+        settings.reservation[bench.model.queue_of(2, klass)] = 8
+        bench.commit(settings)
+        bench.return_chance = 0.0
+        traffic = Traffic(bench.rng, unicast(bench, 0b110, klass, cells=4), ports=[0, 3])
+        await bench.run(traffic, 400)
+        await bench.finish_frames(traffic)
+        wide = bench.model.depth[bench.model.queue_of(1, klass)]
+        narrow = bench.model.depth[bench.model.queue_of(2, klass)]
+        dut._log.info(f"scheduled: overflow {overflow}, depths {wide} and {narrow} for reservations 40 and 8")
+        if overflow:
+            assert wide > 40 and narrow > 8, "overflow class stayed within its reservation"
+        else:
+            assert wide == 40 and narrow == 8, "class without overflow left its reservation"
+        await bench.drain()
+    bench.report("scheduled_reservation")
+
+
+@cocotb.test()
+async def ingress_limit(dut):
+    """The ingress limit refuses shared cells only, never reserved ones."""
+    bench = Bench(dut)
+    await bench.reset()
+    scheduled = scheduled_class(bench)
+    settings = bench.settings.copy()
+    settings.shared_size = 1024
+    settings.ingress_limit[0] = 20
+    settings.reservation[bench.model.queue_of(1, scheduled)] = 60
+    bench.commit(settings)
+    bench.return_chance = 0.02
+
+    def make(port):
+        if bench.rng.random() < 0.5:
+            return {"cells": 3, "port_map": 0b10, "klass": scheduled}
+        return {"cells": 3, "port_map": 0b1100, "klass": 0}
+
+    traffic = Traffic(bench.rng, make, ports=[0])
+    await bench.run(traffic, 1500)
+    await bench.finish_frames(traffic)
+    assert bench.refusals.get(DROP_INGRESS_LIMIT, 0) > 0, "ingress limit never refused"
+    bench.report("ingress_limit")
+    await bench.drain()
+
+
+@cocotb.test()
+async def colors_and_backlog(dut):
+    """Red frames are refused at their first cell, yellow cells meet a lower threshold, and the backlog
+    refuses best-effort copies of frames that start while it is high."""
+    bench = Bench(dut)
+    await bench.reset()
+    scheduled = scheduled_class(bench)
+    settings = bench.settings.copy()
+    settings.shared_size = 512
+    settings.reservation[bench.model.queue_of(2, scheduled)] = 64
+    for profile in settings.profiles:
+        profile.green = 0
+        profile.yellow = -2
+    bench.commit(settings)
+    bench.return_chance = 0.1
+
+    def make(port):
+        klass = bench.rng.choice([0, scheduled])
+        return {
+            "cells": bench.rng.randint(1, 4),
+            "port_map": bench.rng.randint(1, 7) if klass == 0 else 0b100,
+            "klass": klass,
+            "color": bench.rng.choice([0, 1, 1, 2, 3]),
+        }
+
+    traffic = Traffic(bench.rng, make)
+    for step in range(6):
+        bench.backlog = step % 2 == 1
+        await bench.run(traffic, 500)
+    bench.backlog = False
+    await bench.finish_frames(traffic)
+    for reason in (DROP_RED, DROP_BACKLOG, DROP_THRESHOLD):
+        assert bench.refusals.get(reason, 0) > 0, f"reason {reason} never seen"
+    bench.report("colors_and_backlog")
+    await bench.drain()
+
+
+@cocotb.test()
+async def multicast_refusals(dut):
+    """Copies of multicast frames are refused at different cells, store-and-forward and cut-through,
+    with discards returning the charges once."""
+    bench = Bench(dut)
+    await bench.reset()
+    settings = bench.settings.copy()
+    settings.shared_size = 600
+    for klass, profile in enumerate(settings.profiles):
+        profile.green = [-1, 0, 1, 2][klass % 4]
+    bench.commit(settings)
+    bench.return_chance = 0.05
+    full = (1 << bench.ports) - 1
+
+    def make(port):
+        cells = bench.rng.randint(2, 12)
+        frame = {
+            "cells": cells,
+            "port_map": bench.rng.randint(1, full),
+            "klass": bench.rng.randrange(bench.classes - 2),
+            "cut": bench.rng.random() < 0.4,
+        }
+        if bench.rng.random() < 0.2:
+            frame["discard_at"] = bench.rng.randrange(cells)
+        return frame
+
+    traffic = Traffic(bench.rng, make)
+    await bench.run(traffic, 4000)
+    await bench.finish_frames(traffic)
+    bench.report("multicast_refusals")
+    await bench.drain()
+
+
+@cocotb.test()
+async def walker_returns_together(dut):
+    """Every walker returns in the same cycle, with the flush return alongside."""
+    bench = Bench(dut)
+    await bench.reset()
+    settings = bench.settings.copy()
+    settings.shared_size = 4000 if bench.pages > 8000 else 2000
+    bench.commit(settings)
+    bench.return_chance = 0.0
+    full = (1 << bench.ports) - 1
+    traffic = Traffic(bench.rng, lambda port: {"cells": bench.rng.randint(1, 6), "port_map": full, "klass": 1})
+    await bench.run(traffic, 300)
+    await bench.finish_frames(traffic)
+    assert all(len(pending) >= 3 for pending in bench.walkers), "walkers not loaded"
+    bench.return_chance = 1.0
+    bench.flush_chance = 1.0
+    await bench.run(None, 3)
+    bench.report("walker_returns_together")
+    await bench.drain()
+
+
+@cocotb.test()
+async def settings_under_traffic(dut):
+    """Reservations raised and lowered and the shared size lowered under traffic, as commits do."""
+    bench = Bench(dut)
+    await bench.reset()
+    scheduled = [bench.classes - 2, bench.classes - 1]
+    bench.return_chance = 0.08
+    bench.flush_chance = 0.02
+    full = (1 << bench.ports) - 1
+
+    def make(port):
+        klass = bench.rng.randrange(bench.classes)
+        return {
+            "cells": bench.rng.randint(1, 8),
+            "port_map": bench.rng.randint(1, full),
+            "klass": klass,
+            "cut": bench.rng.random() < 0.3,
+            "color": bench.rng.choice([0, 0, 1]),
+        }
+
+    traffic = Traffic(bench.rng, make)
+    pending = None
+    for step in range(24):
+        if pending is None:
+            settings = bench.settings.copy()
+            for queue in range(bench.queues):
+                settings.reservation[queue] = 0
+                if queue % bench.classes in scheduled and bench.rng.random() < 0.5:
+                    settings.reservation[queue] = bench.rng.choice([0, 4, 16, 40, 100])
+            room = bench.pages - COMMIT_MARGIN - sum(settings.reservation)
+            settings.shared_size = bench.rng.randint(room // 8, min(room, 3000))
+            if settings.shared_size < bench.settings.shared_size:
+                pending = settings
+                bench.shared_limit = settings.shared_size
+            else:
+                bench.commit(settings)
+        if pending is not None:
+            candidate = bench.model.shared_use(pending)
+            if candidate <= pending.shared_size:
+                bench.commit(pending)
+                pending = None
+        await bench.run(traffic, 250)
+    if pending is not None:
+        bench.commit(pending)
+    await bench.finish_frames(traffic)
+    bench.report("settings_under_traffic")
+    await bench.drain()
+
+
+@cocotb.test()
+async def candidate_use(dut):
+    """The scan of shared use under a pending commit's reservations, still and under traffic."""
+    bench = Bench(dut)
+    await bench.reset()
+    scheduled = bench.classes - 1
+    settings = bench.settings.copy()
+    settings.shared_size = 1500
+    bench.commit(settings)
+    bench.candidate = [0] * bench.queues
+    for port in range(bench.ports):
+        bench.candidate[bench.model.queue_of(port, scheduled)] = 5 * (port + 1)
+    bench.return_chance = 0.0
+    traffic = Traffic(bench.rng, lambda port: {"cells": 2, "port_map": bench.rng.randint(1, 7), "klass": scheduled})
+    await bench.run(traffic, 300)
+    await bench.finish_frames(traffic)
+    await bench.run(None, 3 * bench.queues)
+    still = bench.model.shared_use(bench.settings.copy()) - bench.model.uncharged
+    expected = sum(max(depth - reserve, 0) for depth, reserve in zip(bench.model.depth, bench.candidate))
+    got = int(dut.o_candidate_use.value)
+    dut._log.info(f"candidate use {got}, expected {expected}, shared use under the active reservations {still}")
+    assert got == expected + bench.model.uncharged
+    gaps = {b - a for a, b in zip(bench.candidate_pulses, bench.candidate_pulses[1:])}
+    assert gaps == {bench.queues}, f"scan pulses {gaps} apart"
+    bench.return_chance = 0.2
+    await bench.run(traffic, 1500)
+    await bench.finish_frames(traffic)
+    assert bench.candidate_checks > 10
+    bench.report("candidate_use")
+    await bench.drain()
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random frames, settings and returns from a random start state."""
+    bench = Bench(dut)
+    await bench.reset()
+    cycles = int(os.environ.get("ADMIT_CYCLES", "6000"))
+    scheduled = {bench.classes - 2, bench.classes - 1}
+    settings = bench.settings.copy()
+    for klass, profile in enumerate(settings.profiles):
+        profile.green = bench.rng.randint(-6, 3)
+        profile.yellow = bench.rng.randint(-6, profile.green)
+        profile.overflow = klass in scheduled and bench.rng.random() < 0.5
+    for queue in range(bench.queues):
+        if queue % bench.classes in scheduled:
+            settings.reservation[queue] = bench.rng.choice([0, 8, 30])
+    for port in range(bench.ports):
+        settings.ingress_limit[port] = bench.rng.choice([40, 200, bench.pages])
+    room = bench.pages - COMMIT_MARGIN - sum(settings.reservation)
+    settings.shared_size = min(room, bench.rng.randint(300, 2000))
+    bench.commit(settings)
+    bench.return_chance = 0.1
+    bench.flush_chance = 0.03
+    bench.reclaim_chance = 0.7
+    full = (1 << bench.ports) - 1
+
+    def make(port):
+        cells = bench.rng.randint(1, 10)
+        frame = {
+            "cells": cells,
+            "port_map": bench.rng.choice([1 << bench.rng.randrange(bench.ports), bench.rng.randint(1, full)]),
+            "klass": bench.rng.randrange(bench.classes),
+            "color": bench.rng.choice([0, 0, 0, 1, 1, 2]),
+            "cut": bench.rng.random() < 0.3,
+        }
+        if bench.rng.random() < 0.1:
+            frame["discard_at"] = bench.rng.randrange(cells)
+        return frame
+
+    traffic = Traffic(bench.rng, make, load=0.9)
+    for _ in range(cycles // 500):
+        bench.backlog = bench.rng.random() < 0.2
+        await bench.run(traffic, 500)
+    bench.backlog = False
+    await bench.finish_frames(traffic)
+    bench.report("random_traffic")
+    await bench.drain()
