@@ -56,808 +56,88 @@ module ism_egress
     output tx_user_t              o_tx_tuser
 );
 
-  localparam int BUFFER_DEPTH = 4;
-  localparam int BUFFER_PTR_W = $clog2(BUFFER_DEPTH);
-  localparam int BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
-  localparam int RING_DEPTH = 8;
-  localparam int RING_PTR_W = $clog2(RING_DEPTH);
-  localparam int CELL_SHIFT = $clog2(CELL_BYTES);
-  localparam int KEEP_SHIFT = $clog2(KEEP_W);
-  localparam int FRAMES_W = 2;
-
-  typedef enum logic [1:0] {
-    WALK_IDLE      = 2'd0,
-    WALK_RUN       = 2'd1,
-    WALK_FREE_HEAD = 2'd2,
-    WALK_FINISH    = 2'd3
-  } walk_state_e;
-
-  function automatic cell_count_t last_cell_of(length_t length_m1);
-    return cell_count_t'(length_m1 >> CELL_SHIFT);
-  endfunction
-
-  function automatic logic [KEEP_W-1:0] last_keep_of(logic [KEEP_SHIFT-1:0] last_byte);
-    logic [KEEP_W-1:0] keep;
-    for (int byte_index = 0; byte_index < KEEP_W; byte_index++) begin
-      keep[byte_index] = (byte_index <= int'(last_byte));
-    end
-    return keep;
-  endfunction
-
-  // Walk registers
-
-  walk_state_e   walk_state_r;
-  walk_state_e   walk_state_nxt;
-  logic          tag_r;
-  logic          tag_nxt;
-  page_t         head_r;
-  page_t         head_nxt;
-  port_t         src_r;
-  port_t         src_nxt;
-  stream_t       stream_r;
-  stream_t       stream_nxt;
-  class_t        class_r;
-  class_t        class_nxt;
-  logic          scheduled_r;
-  logic          scheduled_nxt;
-  logic          shared_r;
-  logic          shared_nxt;
-  logic          bound_r;
-  logic          bound_nxt;
-  logic          end_known_r;
-  logic          end_known_nxt;
-  length_t       length_m1_r;
-  length_t       length_m1_nxt;
-  logic          writer_aborted_r;
-  logic          writer_aborted_nxt;
-  logic          error_r;
-  logic          error_nxt;
-  logic          lone_known_r;
-  logic          lone_known_nxt;
-  logic          lone_r;
-  logic          lone_nxt;
-  cell_count_t   commit_r;
-  cell_count_t   commit_nxt;
-  writer_state_t writer_r;
-  writer_state_t writer_select;
-  cell_count_t   known_r;
-  cell_count_t   known_nxt;
-  cell_count_t   issued_r;
-  cell_count_t   issued_nxt;
-  cell_count_t   returned_r;
-  cell_count_t   returned_nxt;
-  cell_count_t   freed_r;
-  cell_count_t   freed_nxt;
-  logic          link_busy_r;
-  logic          link_busy_nxt;
-  page_t         link_page_r;
-  page_t         link_page_nxt;
-  page_t         ring_r             [RING_DEPTH];
-
-  logic          walk_start;
-  logic          grant_notice;
-  length_t       start_length;
-  logic          notice_match;
-  logic          writer_match;
-  cell_count_t   last_cell;
-  cell_count_t   final_cells;
-  cell_count_t   free_end;
-  cell_count_t   retire;
-  logic          ring_room;
-  logic          link_limit_ok;
-  logic          read_accept;
-  logic          link_accept;
-  logic          link_ok;
-  logic          free_accept;
-  logic          run_free_valid;
-  logic          reads_done;
-  logic          frees_done;
-  logic          walk_done;
-  logic          buffer_room;
-
-  // Walk control
-
-  assign walk_start = i_walk_valid && (walk_state_r == WALK_IDLE);
-
-  // A writer end in the grant cycle gives the final length and abort flag,
-  // whether or not the queue has already cleared the bound flag for it.
-  assign grant_notice = i_writer_end_notify && i_walk.copy.cut_through
-                      && (i_writer_end_notice.head == i_walk.copy.head);
-  assign start_length = grant_notice ? i_writer_end_notice.length : i_walk.copy.length;
-
-  assign notice_match = i_writer_end_notify && (i_writer_end_notice.head == head_r);
-  assign writer_match = writer_r.active && (writer_r.head == head_r);
-
-  assign last_cell = last_cell_of(length_m1_r);
-  assign final_cells = error_r ? known_r : last_cell + cell_count_t'(1);
-  assign free_end = error_r ? known_r - cell_count_t'(1) : last_cell + cell_count_t'(1);
-
-  // Keep every page until its data read has gone out and, for a lone walker,
-  // until it is freed. The head slot counts as freed from the start, so its
-  // read must hold it too, or a deep link prefetch would overwrite it.
-  assign retire = ((lone_known_r && !lone_r) || (issued_r < freed_r)) ? issued_r : freed_r;
-  assign ring_room = (known_r - retire) < cell_count_t'(RING_DEPTH);
-
-  // Read the link of cell i only once cell i + 1 is committed
-  assign link_limit_ok = end_known_r ? (known_r <= last_cell) : (known_r < commit_r);
-
-  assign o_link_valid = (walk_state_r == WALK_RUN) && !link_busy_r && !error_r
-                      && link_limit_ok && ring_room;
-  assign o_link_page = link_page_r;
-  assign o_link_scheduled = scheduled_r;
-
-  // Data of cell i follows its page, which is known only once cell i is committed
-  assign o_read_valid = (walk_state_r == WALK_RUN) && (issued_r < known_r) && buffer_room;
-  assign o_read_page = ring_r[issued_r[RING_PTR_W-1:0]];
-
-  always_comb begin
-    if (issued_r == '0) begin
-      o_read_prio = READ_PRIO_FIRST;
-    end else if (scheduled_r) begin
-      o_read_prio = READ_PRIO_SCHEDULED;
-    end else begin
-      o_read_prio = READ_PRIO_BEST_EFFORT;
-    end
-  end
-
-  // Free a page behind a lone walker once it has the data and next pointer
-  assign run_free_valid = lone_known_r && lone_r && (freed_r < returned_r)
-                        && ((freed_r + cell_count_t'(1) < known_r)
-                            || (end_known_r && !error_r && (freed_r == last_cell)));
-
-  assign o_free_valid = ((walk_state_r == WALK_RUN) && run_free_valid)
-                      || (walk_state_r == WALK_FREE_HEAD);
-  assign o_free_page = (walk_state_r == WALK_FREE_HEAD) ? head_r : ring_r[freed_r[RING_PTR_W-1:0]];
-
-  assign o_finish_valid = (walk_state_r == WALK_FINISH);
-  assign o_finish_head = head_r;
-  assign o_finish_aborted = error_r || writer_aborted_r;
-
-  assign read_accept = o_read_valid && i_read_ready;
-  assign link_accept = o_link_valid && i_link_ready;
-  assign link_ok = i_link_rvalid && !i_link_uncorrectable;
-  assign free_accept = o_free_valid && i_free_ready;
-
-  assign reads_done = (end_known_r || error_r) && (issued_r == final_cells)
-                    && (returned_r == issued_r) && !link_busy_r;
-  assign frees_done = !lone_r || (freed_r >= free_end);
-  assign walk_done = lone_known_r && reads_done && frees_done;
-
-  always_comb begin
-    walk_state_nxt     = walk_state_r;
-    tag_nxt            = tag_r;
-    head_nxt           = head_r;
-    src_nxt            = src_r;
-    stream_nxt         = stream_r;
-    class_nxt          = class_r;
-    scheduled_nxt      = scheduled_r;
-    shared_nxt         = shared_r;
-    bound_nxt          = bound_r;
-    end_known_nxt      = end_known_r;
-    length_m1_nxt      = length_m1_r;
-    writer_aborted_nxt = writer_aborted_r;
-    error_nxt          = error_r;
-    lone_known_nxt     = lone_known_r;
-    lone_nxt           = lone_r;
-    commit_nxt         = commit_r;
-    known_nxt          = known_r;
-    issued_nxt         = issued_r;
-    returned_nxt       = returned_r;
-    freed_nxt          = freed_r;
-    link_busy_nxt      = link_busy_r;
-    link_page_nxt      = link_page_r;
-
-    case (walk_state_r)
-      WALK_IDLE: begin
-        // Take the grant and start from the cached head page
-        if (walk_start) begin
-          walk_state_nxt = WALK_RUN;
-          tag_nxt = !tag_r;
-          head_nxt = i_walk.copy.head;
-          src_nxt = i_walk.copy.src_port;
-          stream_nxt = i_walk.copy.stream;
-          class_nxt = i_walk.class_id;
-          scheduled_nxt = i_walk.scheduled;
-          shared_nxt = i_walk.copy.shared;
-          bound_nxt = i_walk.bound;
-          end_known_nxt = !i_walk.bound || grant_notice;
-          length_m1_nxt = start_length - LEN_W'(1);
-          writer_aborted_nxt = i_walk.copy.aborted || (grant_notice && i_writer_end_notice.aborted);
-          error_nxt = 1'b0;
-          lone_known_nxt = !i_walk.copy.shared || i_lone_valid;
-          lone_nxt = !i_walk.copy.shared || i_lone;
-          commit_nxt = '0;
-          known_nxt = cell_count_t'(1);
-          issued_nxt = '0;
-          returned_nxt = '0;
-          freed_nxt = cell_count_t'(1);
-          link_busy_nxt = 1'b0;
-          link_page_nxt = i_walk.copy.head;
-        end
-      end
-
-      WALK_RUN: begin
-        // Count reads, returns and frees
-        if (read_accept) begin
-          issued_nxt = issued_r + cell_count_t'(1);
-        end
-        if (i_read_rvalid) begin
-          returned_nxt = returned_r + cell_count_t'(1);
-        end
-        if (free_accept) begin
-          freed_nxt = freed_r + cell_count_t'(1);
-        end
-
-        // Follow the chain one link at a time
-        if (link_accept) begin
-          link_busy_nxt = 1'b1;
-        end
-        if (i_link_rvalid) begin
-          link_busy_nxt = 1'b0;
-        end
-        if (link_ok) begin
-          known_nxt     = known_r + cell_count_t'(1);
-          link_page_nxt = i_link_next;
-        end
-        if (i_link_rvalid && i_link_uncorrectable) begin
-          error_nxt = 1'b1;
-        end
-
-        // Take the lone answer of a shared copy
-        if (i_lone_valid && !lone_known_r) begin
-          lone_known_nxt = 1'b1;
-          lone_nxt       = i_lone;
-        end
-
-        // Track the writer until its end notice
-        if (bound_r && !end_known_r) begin
-          if (writer_match) begin
-            commit_nxt = writer_r.committed;
-          end
-          if (notice_match) begin
-            end_known_nxt      = 1'b1;
-            length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
-            writer_aborted_nxt = i_writer_end_notice.aborted;
-          end
-        end
-
-        // Return the head once the rest is done
-        if (walk_done) begin
-          walk_state_nxt = shared_r ? WALK_FINISH : WALK_FREE_HEAD;
-        end
-      end
-
-      WALK_FREE_HEAD: begin
-        if (i_free_ready) begin
-          walk_state_nxt = WALK_IDLE;
-        end
-      end
-
-      WALK_FINISH: begin
-        if (i_finish_ready) begin
-          walk_state_nxt = WALK_IDLE;
-        end
-      end
-
-      default: begin
-        walk_state_nxt = WALK_IDLE;
-      end
-    endcase
-  end
-
-  // Pick the source port's writer state, whose port count need not be a power of two
-  always_comb begin
-    writer_select = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (src_r == PORT_W'(port)) begin
-        writer_select = i_writer_state[port];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_state_r     <= WALK_IDLE;
-      tag_r            <= 1'b0;
-      head_r           <= '0;
-      src_r            <= '0;
-      stream_r         <= '0;
-      class_r          <= '0;
-      scheduled_r      <= 1'b0;
-      shared_r         <= 1'b0;
-      bound_r          <= 1'b0;
-      end_known_r      <= 1'b0;
-      length_m1_r      <= '0;
-      writer_aborted_r <= 1'b0;
-      error_r          <= 1'b0;
-      lone_known_r     <= 1'b0;
-      lone_r           <= 1'b0;
-      commit_r         <= '0;
-      writer_r         <= '0;
-      known_r          <= '0;
-      issued_r         <= '0;
-      returned_r       <= '0;
-      freed_r          <= '0;
-      link_busy_r      <= 1'b0;
-      link_page_r      <= '0;
-    end else begin
-      walk_state_r     <= walk_state_nxt;
-      tag_r            <= tag_nxt;
-      head_r           <= head_nxt;
-      src_r            <= src_nxt;
-      stream_r         <= stream_nxt;
-      class_r          <= class_nxt;
-      scheduled_r      <= scheduled_nxt;
-      shared_r         <= shared_nxt;
-      bound_r          <= bound_nxt;
-      end_known_r      <= end_known_nxt;
-      length_m1_r      <= length_m1_nxt;
-      writer_aborted_r <= writer_aborted_nxt;
-      error_r          <= error_nxt;
-      lone_known_r     <= lone_known_nxt;
-      lone_r           <= lone_nxt;
-      commit_r         <= commit_nxt;
-      writer_r         <= writer_select;
-      known_r          <= known_nxt;
-      issued_r         <= issued_nxt;
-      returned_r       <= returned_nxt;
-      freed_r          <= freed_nxt;
-      link_busy_r      <= link_busy_nxt;
-      link_page_r      <= link_page_nxt;
-    end
-  end
-
-  // Page ring, slot = cell index modulo its depth
-  always_ff @(posedge i_clk) begin
-    if (walk_start) begin
-      ring_r[0] <= i_walk.copy.head;
-    end
-    if (link_ok && (walk_state_r == WALK_RUN)) begin
-      ring_r[known_r[RING_PTR_W-1:0]] <= i_link_next;
-    end
-  end
-
-  // Cell buffer
-
-  cell_data_t                      cell_data_r    [BUFFER_DEPTH];
-  logic       [  BUFFER_DEPTH-1:0] cell_tag_r;
-  logic       [  BUFFER_DEPTH-1:0] cell_tag_nxt;
-  logic       [  BUFFER_PTR_W-1:0] write_ptr_r;
-  logic       [  BUFFER_PTR_W-1:0] write_ptr_nxt;
-  logic       [  BUFFER_PTR_W-1:0] read_ptr_r;
-  logic       [  BUFFER_PTR_W-1:0] read_ptr_nxt;
-  logic       [BUFFER_COUNT_W-1:0] cell_count_r;
-  logic       [BUFFER_COUNT_W-1:0] cell_count_nxt;
-  logic       [BUFFER_COUNT_W-1:0] reserved_r;
-  logic       [BUFFER_COUNT_W-1:0] reserved_nxt;
-  logic                            pop;
-
-  // One entry is reserved per accepted read, so a return always finds room
-  assign buffer_room = reserved_r < BUFFER_COUNT_W'(BUFFER_DEPTH);
-
-  always_comb begin
-    cell_tag_nxt   = cell_tag_r;
-    write_ptr_nxt  = write_ptr_r;
-    read_ptr_nxt   = read_ptr_r;
-    cell_count_nxt = cell_count_r;
-    reserved_nxt   = reserved_r;
-
-    if (i_read_rvalid) begin
-      cell_tag_nxt[write_ptr_r] = tag_r;
-      write_ptr_nxt = write_ptr_r + BUFFER_PTR_W'(1);
-    end
-    if (pop) begin
-      read_ptr_nxt = read_ptr_r + BUFFER_PTR_W'(1);
-    end
-
-    cell_count_nxt = cell_count_r + BUFFER_COUNT_W'(i_read_rvalid) - BUFFER_COUNT_W'(pop);
-    reserved_nxt   = reserved_r + BUFFER_COUNT_W'(read_accept) - BUFFER_COUNT_W'(pop);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cell_tag_r   <= '0;
-      write_ptr_r  <= '0;
-      read_ptr_r   <= '0;
-      cell_count_r <= '0;
-      reserved_r   <= '0;
-    end else begin
-      cell_tag_r   <= cell_tag_nxt;
-      write_ptr_r  <= write_ptr_nxt;
-      read_ptr_r   <= read_ptr_nxt;
-      cell_count_r <= cell_count_nxt;
-      reserved_r   <= reserved_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_read_rvalid) begin
-      cell_data_r[write_ptr_r] <= i_read_data;
-    end
-  end
-
-  // Frame information for the stream
-
-  // The walker moves on to the next grant while the previous frame drains,
-  // so the stream keeps a copy of the previous walk's final information.
-  logic                   prev_end_known_r;
-  logic                   prev_writer_aborted_r;
-  logic                   prev_error_r;
-  length_t                prev_length_m1_r;
-  stream_t                prev_stream_r;
-  class_t                 prev_class_r;
-  logic    [FRAMES_W-1:0] frames_r;
-  logic    [FRAMES_W-1:0] frames_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prev_end_known_r      <= 1'b0;
-      prev_writer_aborted_r <= 1'b0;
-      prev_error_r          <= 1'b0;
-      prev_length_m1_r      <= '0;
-      prev_stream_r         <= '0;
-      prev_class_r          <= '0;
-    end else if (walk_start) begin
-      prev_end_known_r      <= end_known_r;
-      prev_writer_aborted_r <= writer_aborted_r;
-      prev_error_r          <= error_r;
-      prev_length_m1_r      <= length_m1_r;
-      prev_stream_r         <= stream_r;
-      prev_class_r          <= class_r;
-    end
-  end
-
-  // Beat converter
-
-  logic                         open_r;
-  logic                         open_nxt;
-  logic                         out_tag_r;
-  logic                         out_tag_nxt;
-  cell_count_t                  out_cell_r;
-  cell_count_t                  out_cell_nxt;
-  logic        [BEAT_IDX_W-1:0] out_beat_r;
-  logic        [BEAT_IDX_W-1:0] out_beat_nxt;
-  logic                         discard_r;
-  logic                         discard_nxt;
-  logic                         discard_tag_r;
-  logic                         discard_tag_nxt;
-
-  logic                         tx_valid_r;
-  logic                         tx_valid_nxt;
-  logic        [    BEAT_W-1:0] tx_data_r;
-  logic        [    KEEP_W-1:0] tx_keep_r;
-  logic                         tx_last_r;
-  tx_user_t                     tx_user_r;
-
-  logic                         head_valid;
-  logic                         head_tag;
-  logic                         head_drop;
-  logic                         head_mine;
-  logic                         frame_tag;
-  logic                         frame_current;
-  logic                         sel_end_known;
-  logic                         sel_writer_aborted;
-  logic                         sel_error;
-  length_t                      sel_length_m1;
-  stream_t                      sel_stream;
-  class_t                       sel_class;
-  logic                         at_last_beat;
-  logic                         more_cells;
-  logic                         load_ok;
-  logic                         beat_emit;
-  logic                         beat_filler;
-  logic                         beat_last;
-  logic                         beat_abort;
-  logic        [    BEAT_W-1:0] beat_data;
-  logic        [    KEEP_W-1:0] beat_keep;
-
-  assign head_valid = (cell_count_r != '0);
-  assign head_tag = cell_tag_r[read_ptr_r];
-  assign head_drop = head_valid && discard_r && (head_tag == discard_tag_r);
-  assign head_mine = head_valid && !head_drop && (!open_r || (head_tag == out_tag_r));
-
-  // Select the information of the frame at the output
-  assign frame_tag = open_r ? out_tag_r : head_tag;
-  assign frame_current = (frame_tag == tag_r);
-  assign sel_end_known = frame_current ? end_known_r : prev_end_known_r;
-  assign sel_writer_aborted = frame_current ? writer_aborted_r : prev_writer_aborted_r;
-  assign sel_error = frame_current ? error_r : prev_error_r;
-  assign sel_length_m1 = frame_current ? length_m1_r : prev_length_m1_r;
-  assign sel_stream = frame_current ? stream_r : prev_stream_r;
-  assign sel_class = frame_current ? class_r : prev_class_r;
-
-  assign at_last_beat = (out_cell_r == last_cell_of(
-      sel_length_m1
-  )) && (out_beat_r == sel_length_m1[CELL_SHIFT-1:KEEP_SHIFT]);
-
-  // A frame of unknown length is always the current walk's, and a cell is
-  // not its last once the writer has committed the next one.
-  assign more_cells = (out_cell_r + cell_count_t'(1)) < commit_r;
-
-  assign load_ok = !tx_valid_r || i_tx_tready;
-
-  always_comb begin
-    beat_emit   = 1'b0;
-    beat_filler = 1'b0;
-    beat_last   = 1'b0;
-    beat_abort  = 1'b0;
-    pop         = 1'b0;
-
-    if (head_drop) begin
-      pop = 1'b1;
-    end else if (sel_error && (head_mine || open_r)) begin
-      // End a frame with a broken chain on its next beat
-      beat_emit   = load_ok;
-      beat_filler = !head_mine;
-      beat_last   = 1'b1;
-      beat_abort  = 1'b1;
-      pop         = load_ok && head_mine;
-    end else if (head_mine && (sel_end_known || more_cells)) begin
-      beat_emit  = load_ok;
-      beat_last  = sel_end_known && at_last_beat;
-      beat_abort = beat_last && sel_writer_aborted;
-      pop        = load_ok && (beat_last || (out_beat_r == BEAT_IDX_W'(BEATS_PER_CELL - 1)));
-    end
-  end
-
-  assign beat_data = beat_filler ? '0 : cell_data_r[read_ptr_r][out_beat_r*BEAT_W+:BEAT_W];
-  assign beat_keep = (beat_last && !sel_error) ? last_keep_of(sel_length_m1[KEEP_SHIFT-1:0]) : '1;
-
-  always_comb begin
-    open_nxt        = open_r;
-    out_tag_nxt     = out_tag_r;
-    out_cell_nxt    = out_cell_r;
-    out_beat_nxt    = out_beat_r;
-    discard_nxt     = discard_r;
-    discard_tag_nxt = discard_tag_r;
-    frames_nxt      = frames_r;
-    tx_valid_nxt    = tx_valid_r && !i_tx_tready;
-
-    // Leave discard at the first cell of the next frame
-    if (discard_r && head_valid && (head_tag != discard_tag_r)) begin
-      discard_nxt = 1'b0;
-    end
-
-    // Step through the frame
-    if (beat_emit) begin
-      tx_valid_nxt = 1'b1;
-      if (beat_last) begin
-        open_nxt     = 1'b0;
-        out_cell_nxt = '0;
-        out_beat_nxt = '0;
-        if (sel_error) begin
-          discard_nxt     = 1'b1;
-          discard_tag_nxt = frame_tag;
-        end
-      end else begin
-        open_nxt    = 1'b1;
-        out_tag_nxt = frame_tag;
-        if (out_beat_r == BEAT_IDX_W'(BEATS_PER_CELL - 1)) begin
-          out_beat_nxt = '0;
-          out_cell_nxt = out_cell_r + cell_count_t'(1);
-        end else begin
-          out_beat_nxt = out_beat_r + BEAT_IDX_W'(1);
-        end
-      end
-    end
-
-    // Count frames between grant and last beat
-    frames_nxt = frames_r + FRAMES_W'(walk_start) - FRAMES_W'(beat_emit && beat_last);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r        <= 1'b0;
-      out_tag_r     <= 1'b0;
-      out_cell_r    <= '0;
-      out_beat_r    <= '0;
-      discard_r     <= 1'b0;
-      discard_tag_r <= 1'b0;
-      frames_r      <= '0;
-      tx_valid_r    <= 1'b0;
-    end else begin
-      open_r        <= open_nxt;
-      out_tag_r     <= out_tag_nxt;
-      out_cell_r    <= out_cell_nxt;
-      out_beat_r    <= out_beat_nxt;
-      discard_r     <= discard_nxt;
-      discard_tag_r <= discard_tag_nxt;
-      frames_r      <= frames_nxt;
-      tx_valid_r    <= tx_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (beat_emit) begin
-      tx_data_r <= beat_data;
-      tx_keep_r <= beat_keep;
-      tx_last_r <= beat_last;
-      tx_user_r <= '{stream: sel_stream, class_id: sel_class, abort: beat_abort};
-    end
-  end
-
-  assign o_tx_tvalid = tx_valid_r;
-  assign o_tx_tdata = tx_data_r;
-  assign o_tx_tkeep = tx_keep_r;
-  assign o_tx_tlast = tx_last_r;
-  assign o_tx_tuser = tx_user_r;
-
-  // A new walk needs the previous frame's information slot to be free
-  assign o_idle = i_open && (walk_state_r == WALK_IDLE) && (frames_r <= FRAMES_W'(1));
-
-  // Assertions
-
-`ifndef SYNTHESIS
-  logic checks_on;
-
-  ism_check_enable u_check_enable (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_enable(checks_on)
+  logic        buffer_room;
+  logic        stream_room;
+  logic        walk_start;
+  logic        walk_tag;
+  logic        walk_end_known;
+  logic        walk_writer_aborted;
+  logic        walk_error;
+  length_t     walk_length_m1;
+  stream_t     walk_stream;
+  class_t      walk_class;
+  cell_count_t walk_commit;
+
+  // Follow the chain and issue reads and frees
+  ism_egress_walk u_walk (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_open              (i_open),
+      .o_idle              (o_idle),
+      .i_walk_valid        (i_walk_valid),
+      .i_walk              (i_walk),
+      .i_lone_valid        (i_lone_valid),
+      .i_lone              (i_lone),
+      .i_writer_state      (i_writer_state),
+      .i_writer_end_notify (i_writer_end_notify),
+      .i_writer_end_notice (i_writer_end_notice),
+      .o_read_valid        (o_read_valid),
+      .o_read_page         (o_read_page),
+      .o_read_prio         (o_read_prio),
+      .i_read_ready        (i_read_ready),
+      .i_read_rvalid       (i_read_rvalid),
+      .o_link_valid        (o_link_valid),
+      .o_link_page         (o_link_page),
+      .o_link_scheduled    (o_link_scheduled),
+      .i_link_ready        (i_link_ready),
+      .i_link_rvalid       (i_link_rvalid),
+      .i_link_next         (i_link_next),
+      .i_link_uncorrectable(i_link_uncorrectable),
+      .o_free_valid        (o_free_valid),
+      .o_free_page         (o_free_page),
+      .i_free_ready        (i_free_ready),
+      .o_finish_valid      (o_finish_valid),
+      .o_finish_head       (o_finish_head),
+      .o_finish_aborted    (o_finish_aborted),
+      .i_finish_ready      (i_finish_ready),
+      .i_buffer_room       (buffer_room),
+      .i_stream_room       (stream_room),
+      .o_walk_start        (walk_start),
+      .o_tag               (walk_tag),
+      .o_end_known         (walk_end_known),
+      .o_writer_aborted    (walk_writer_aborted),
+      .o_error             (walk_error),
+      .o_length_m1         (walk_length_m1),
+      .o_stream            (walk_stream),
+      .o_class             (walk_class),
+      .o_commit            (walk_commit)
   );
 
-
-
-  a_grant_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_walk_valid |-> o_idle)
-  else $error("%m: grant while the walker is busy");
-
-  a_grant_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_walk_valid && !i_walk.bound |-> i_walk.copy.length != '0)
-  else $error("%m: grant of a frame without bytes");
-
-  a_bound_is_cut_through :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_walk_valid && i_walk.bound |-> i_walk.copy.cut_through && i_walk.copy.shared)
-  else $error("%m: bound frame that is not a shared cut-through frame");
-
-  a_lone_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_lone_valid |-> (i_walk_valid && i_walk.copy.shared)
-                     || ((walk_state_r == WALK_RUN) && shared_r && !lone_known_r))
-  else $error("%m: lone answer without a shared walk waiting for it");
-
-  a_notice_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
-    |-> i_writer_end_notice.src_port == src_r)
-  else $error("%m: writer end notice from another port");
-
-  a_notice_covers_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
-    |-> i_writer_end_notice.length != '0
-        && last_cell_of(
-      i_writer_end_notice.length - LEN_W'(1)
-  ) + cell_count_t'(1) >= known_r)
-  else $error("%m: writer end shorter than the cells already read");
-
-  // Cut-through read rules
-  a_data_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_read_valid && bound_r && !end_known_r && (issued_r != '0) |-> issued_r < commit_r)
-  else $error("%m: data read of a cell the writer has not committed");
-
-  a_link_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_link_valid && bound_r && !end_known_r |-> known_r < commit_r)
-  else $error("%m: link read of a cell whose successor is not committed");
-
-  a_link_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_link_valid && end_known_r |-> known_r <= last_cell)
-  else $error("%m: link read past the last cell");
-
-  // Request stability
-  a_read_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_read_valid && !i_read_ready |=> o_read_valid && $stable(
-      o_read_page
-  ))
-  else $error("%m: data read dropped or changed before acceptance");
-
-  a_link_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_link_valid && !i_link_ready |=> o_link_valid && $stable(
-      o_link_page
-  ))
-  else $error("%m: link read dropped or changed before acceptance");
-
-  a_free_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
-      o_free_page
-  ))
-  else $error("%m: free dropped or changed before acceptance");
-
-  a_finish_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_finish_valid && !i_finish_ready |=> o_finish_valid && $stable(
-      {o_finish_head, o_finish_aborted}
-  ))
-  else $error("%m: finish dropped or changed before acceptance");
-
-  // Responses
-  a_one_link_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_link_rvalid |-> link_busy_r)
-  else $error("%m: link response without a request");
-
-  a_read_return_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_read_rvalid |-> (walk_state_r == WALK_RUN) && (returned_r < issued_r))
-  else $error("%m: data response without a request");
-
-  // Frees
-  a_free_shared_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_free_valid |-> !shared_r || (walk_state_r == WALK_RUN))
-  else $error("%m: head page of a shared frame sent to the free port");
-
-  a_free_not_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_free_valid && (walk_state_r == WALK_RUN) |-> o_free_page != head_r)
-  else $error("%m: head page freed before the rest of the frame");
-
-  a_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    free_accept && (walk_state_r == WALK_RUN)
-    |-> freed_r != '0 && freed_r < returned_r && freed_r < known_r)
-  else $error("%m: free of a page that was freed or not read");
-
-  a_free_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    free_accept && (walk_state_r == WALK_RUN) |=> freed_r == $past(
-      freed_r
-  ) + cell_count_t'(1))
-  else $error("%m: free pointer did not step by one");
-
-  // Cell buffer
-  a_buffer_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    cell_count_r <= reserved_r && reserved_r <= BUFFER_COUNT_W'(BUFFER_DEPTH))
-  else $error("%m: cell buffer overflow");
-
-  a_buffer_return_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_read_rvalid |-> cell_count_r < reserved_r || pop)
-  else $error("%m: data return without a reserved entry");
-
-  a_pop_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) pop |-> head_valid)
-  else $error("%m: pop of an empty cell buffer");
-
-  a_ring_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    (walk_state_r == WALK_RUN) |-> (known_r - retire) <= cell_count_t'(RING_DEPTH))
-  else $error("%m: page ring overrun");
-
-  a_frames_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) frames_r <= FRAMES_W'(2))
-  else $error("%m: more than two frames in the stream");
-
-  // Egress stream
-  a_tx_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid && $stable(
-      {o_tx_tdata, o_tx_tkeep, o_tx_tlast, o_tx_tuser}
-  ))
-  else $error("%m: stream beat dropped or changed under backpressure");
-
-  logic [KEEP_W-1:0] keep_gaps;
-
-  assign keep_gaps = o_tx_tkeep & (o_tx_tkeep + KEEP_W'(1));
-
-  a_tx_keep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_tx_tvalid |-> (o_tx_tlast ? (o_tx_tkeep[0] && (keep_gaps == '0)) : (o_tx_tkeep == '1)))
-  else $error("%m: tkeep not contiguous from byte 0");
-
-  a_tx_abort_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_tx_tvalid && o_tx_tuser.abort |-> o_tx_tlast)
-  else $error("%m: abort on a beat other than the last");
-
-`endif
+  // Buffer the returned cells and cut them into beats
+  ism_egress_stream u_stream (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_walk_start         (walk_start),
+      .i_walk_tag           (walk_tag),
+      .i_walk_end_known     (walk_end_known),
+      .i_walk_writer_aborted(walk_writer_aborted),
+      .i_walk_error         (walk_error),
+      .i_walk_length_m1     (walk_length_m1),
+      .i_walk_stream        (walk_stream),
+      .i_walk_class         (walk_class),
+      .i_walk_commit        (walk_commit),
+      .i_read_valid         (o_read_valid),
+      .i_read_ready         (i_read_ready),
+      .i_read_rvalid        (i_read_rvalid),
+      .i_read_data          (i_read_data),
+      .o_buffer_room        (buffer_room),
+      .o_stream_room        (stream_room),
+      .o_tx_tvalid          (o_tx_tvalid),
+      .i_tx_tready          (i_tx_tready),
+      .o_tx_tdata           (o_tx_tdata),
+      .o_tx_tkeep           (o_tx_tkeep),
+      .o_tx_tlast           (o_tx_tlast),
+      .o_tx_tuser           (o_tx_tuser)
+  );
 
 endmodule

@@ -20,6 +20,8 @@ rtl/ism_csr_regs.sv
 rtl/ism_csr_settings.sv
 rtl/ism_csr_sum.sv
 rtl/ism_egress.sv
+rtl/ism_egress_stream.sv
+rtl/ism_egress_walk.sv
 rtl/ism_ingress.sv
 rtl/ism_link.sv
 rtl/ism_link_bank.sv

@@ -1,0 +1,557 @@
+// Egress chain walker
+
+module ism_egress_walk
+  import ism_pkg::*;
+(
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_open,
+    output logic o_idle,
+
+    // Grant
+    input logic  i_walk_valid,
+    input walk_t i_walk,
+    input logic  i_lone_valid,
+    input logic  i_lone,
+
+    // Cut-through writers
+    input writer_state_t [NUM_PORTS-1:0] i_writer_state,
+    input logic                          i_writer_end_notify,
+    input writer_end_t                   i_writer_end_notice,
+
+    // Data reads
+    output logic       o_read_valid,
+    output page_t      o_read_page,
+    output read_prio_e o_read_prio,
+    input  logic       i_read_ready,
+    input  logic       i_read_rvalid,
+
+    // Link reads
+    output logic  o_link_valid,
+    output page_t o_link_page,
+    output logic  o_link_scheduled,
+    input  logic  i_link_ready,
+    input  logic  i_link_rvalid,
+    input  page_t i_link_next,
+    input  logic  i_link_uncorrectable,
+
+    // Page frees
+    output logic  o_free_valid,
+    output page_t o_free_page,
+    input  logic  i_free_ready,
+
+    // Finish of a shared copy
+    output logic  o_finish_valid,
+    output page_t o_finish_head,
+    output logic  o_finish_aborted,
+    input  logic  i_finish_ready,
+
+    // Room in the cell buffer and the stream
+    input logic i_buffer_room,
+    input logic i_stream_room,
+
+    // Walk state for the stream
+    output logic        o_walk_start,
+    output logic        o_tag,
+    output logic        o_end_known,
+    output logic        o_writer_aborted,
+    output logic        o_error,
+    output length_t     o_length_m1,
+    output stream_t     o_stream,
+    output class_t      o_class,
+    output cell_count_t o_commit
+);
+
+  localparam int RING_DEPTH = 8;
+  localparam int RING_PTR_W = $clog2(RING_DEPTH);
+  localparam int CELL_SHIFT = $clog2(CELL_BYTES);
+
+  typedef enum logic [1:0] {
+    WALK_IDLE      = 2'd0,
+    WALK_RUN       = 2'd1,
+    WALK_FREE_HEAD = 2'd2,
+    WALK_FINISH    = 2'd3
+  } walk_state_e;
+
+  function automatic cell_count_t last_cell_of(length_t length_m1);
+    return cell_count_t'(length_m1 >> CELL_SHIFT);
+  endfunction
+
+
+  // Walk registers
+
+  walk_state_e   walk_state_r;
+  walk_state_e   walk_state_nxt;
+  logic          tag_r;
+  logic          tag_nxt;
+  page_t         head_r;
+  page_t         head_nxt;
+  port_t         src_r;
+  port_t         src_nxt;
+  stream_t       stream_r;
+  stream_t       stream_nxt;
+  class_t        class_r;
+  class_t        class_nxt;
+  logic          scheduled_r;
+  logic          scheduled_nxt;
+  logic          shared_r;
+  logic          shared_nxt;
+  logic          bound_r;
+  logic          bound_nxt;
+  logic          end_known_r;
+  logic          end_known_nxt;
+  length_t       length_m1_r;
+  length_t       length_m1_nxt;
+  logic          writer_aborted_r;
+  logic          writer_aborted_nxt;
+  logic          error_r;
+  logic          error_nxt;
+  logic          lone_known_r;
+  logic          lone_known_nxt;
+  logic          lone_r;
+  logic          lone_nxt;
+  cell_count_t   commit_r;
+  cell_count_t   commit_nxt;
+  writer_state_t writer_r;
+  writer_state_t writer_select;
+  cell_count_t   known_r;
+  cell_count_t   known_nxt;
+  cell_count_t   issued_r;
+  cell_count_t   issued_nxt;
+  cell_count_t   returned_r;
+  cell_count_t   returned_nxt;
+  cell_count_t   freed_r;
+  cell_count_t   freed_nxt;
+  logic          link_busy_r;
+  logic          link_busy_nxt;
+  page_t         link_page_r;
+  page_t         link_page_nxt;
+  page_t         ring_r             [RING_DEPTH];
+
+  logic          walk_start;
+  logic          grant_notice;
+  length_t       start_length;
+  logic          notice_match;
+  logic          writer_match;
+  cell_count_t   last_cell;
+  cell_count_t   final_cells;
+  cell_count_t   free_end;
+  cell_count_t   retire;
+  logic          ring_room;
+  logic          link_limit_ok;
+  logic          read_accept;
+  logic          link_accept;
+  logic          link_ok;
+  logic          free_accept;
+  logic          run_free_valid;
+  logic          reads_done;
+  logic          frees_done;
+  logic          walk_done;
+
+  // Walk control
+
+  assign walk_start = i_walk_valid && (walk_state_r == WALK_IDLE);
+
+  // A writer end in the grant cycle gives the final length and abort flag,
+  // whether or not the queue has already cleared the bound flag for it.
+  assign grant_notice = i_writer_end_notify && i_walk.copy.cut_through
+                      && (i_writer_end_notice.head == i_walk.copy.head);
+  assign start_length = grant_notice ? i_writer_end_notice.length : i_walk.copy.length;
+
+  assign notice_match = i_writer_end_notify && (i_writer_end_notice.head == head_r);
+  assign writer_match = writer_r.active && (writer_r.head == head_r);
+
+  assign last_cell = last_cell_of(length_m1_r);
+  assign final_cells = error_r ? known_r : last_cell + cell_count_t'(1);
+  assign free_end = error_r ? known_r - cell_count_t'(1) : last_cell + cell_count_t'(1);
+
+  // Keep every page until its data read has gone out and, for a lone walker,
+  // until it is freed. The head slot counts as freed from the start, so its
+  // read must hold it too, or a deep link prefetch would overwrite it.
+  assign retire = ((lone_known_r && !lone_r) || (issued_r < freed_r)) ? issued_r : freed_r;
+  assign ring_room = (known_r - retire) < cell_count_t'(RING_DEPTH);
+
+  // Read the link of cell i only once cell i + 1 is committed
+  assign link_limit_ok = end_known_r ? (known_r <= last_cell) : (known_r < commit_r);
+
+  assign o_link_valid = (walk_state_r == WALK_RUN) && !link_busy_r && !error_r
+                      && link_limit_ok && ring_room;
+  assign o_link_page = link_page_r;
+  assign o_link_scheduled = scheduled_r;
+
+  // Data of cell i follows its page, which is known only once cell i is committed
+  assign o_read_valid = (walk_state_r == WALK_RUN) && (issued_r < known_r) && i_buffer_room;
+  assign o_read_page = ring_r[issued_r[RING_PTR_W-1:0]];
+
+  always_comb begin
+    if (issued_r == '0) begin
+      o_read_prio = READ_PRIO_FIRST;
+    end else if (scheduled_r) begin
+      o_read_prio = READ_PRIO_SCHEDULED;
+    end else begin
+      o_read_prio = READ_PRIO_BEST_EFFORT;
+    end
+  end
+
+  // Free a page behind a lone walker once it has the data and next pointer
+  assign run_free_valid = lone_known_r && lone_r && (freed_r < returned_r)
+                        && ((freed_r + cell_count_t'(1) < known_r)
+                            || (end_known_r && !error_r && (freed_r == last_cell)));
+
+  assign o_free_valid = ((walk_state_r == WALK_RUN) && run_free_valid)
+                      || (walk_state_r == WALK_FREE_HEAD);
+  assign o_free_page = (walk_state_r == WALK_FREE_HEAD) ? head_r : ring_r[freed_r[RING_PTR_W-1:0]];
+
+  assign o_finish_valid = (walk_state_r == WALK_FINISH);
+  assign o_finish_head = head_r;
+  assign o_finish_aborted = error_r || writer_aborted_r;
+
+  assign read_accept = o_read_valid && i_read_ready;
+  assign link_accept = o_link_valid && i_link_ready;
+  assign link_ok = i_link_rvalid && !i_link_uncorrectable;
+  assign free_accept = o_free_valid && i_free_ready;
+
+  assign reads_done = (end_known_r || error_r) && (issued_r == final_cells)
+                    && (returned_r == issued_r) && !link_busy_r;
+  assign frees_done = !lone_r || (freed_r >= free_end);
+  assign walk_done = lone_known_r && reads_done && frees_done;
+
+  always_comb begin
+    walk_state_nxt     = walk_state_r;
+    tag_nxt            = tag_r;
+    head_nxt           = head_r;
+    src_nxt            = src_r;
+    stream_nxt         = stream_r;
+    class_nxt          = class_r;
+    scheduled_nxt      = scheduled_r;
+    shared_nxt         = shared_r;
+    bound_nxt          = bound_r;
+    end_known_nxt      = end_known_r;
+    length_m1_nxt      = length_m1_r;
+    writer_aborted_nxt = writer_aborted_r;
+    error_nxt          = error_r;
+    lone_known_nxt     = lone_known_r;
+    lone_nxt           = lone_r;
+    commit_nxt         = commit_r;
+    known_nxt          = known_r;
+    issued_nxt         = issued_r;
+    returned_nxt       = returned_r;
+    freed_nxt          = freed_r;
+    link_busy_nxt      = link_busy_r;
+    link_page_nxt      = link_page_r;
+
+    case (walk_state_r)
+      WALK_IDLE: begin
+        // Take the grant and start from the cached head page
+        if (walk_start) begin
+          walk_state_nxt = WALK_RUN;
+          tag_nxt = !tag_r;
+          head_nxt = i_walk.copy.head;
+          src_nxt = i_walk.copy.src_port;
+          stream_nxt = i_walk.copy.stream;
+          class_nxt = i_walk.class_id;
+          scheduled_nxt = i_walk.scheduled;
+          shared_nxt = i_walk.copy.shared;
+          bound_nxt = i_walk.bound;
+          end_known_nxt = !i_walk.bound || grant_notice;
+          length_m1_nxt = start_length - LEN_W'(1);
+          writer_aborted_nxt = i_walk.copy.aborted || (grant_notice && i_writer_end_notice.aborted);
+          error_nxt = 1'b0;
+          lone_known_nxt = !i_walk.copy.shared || i_lone_valid;
+          lone_nxt = !i_walk.copy.shared || i_lone;
+          commit_nxt = '0;
+          known_nxt = cell_count_t'(1);
+          issued_nxt = '0;
+          returned_nxt = '0;
+          freed_nxt = cell_count_t'(1);
+          link_busy_nxt = 1'b0;
+          link_page_nxt = i_walk.copy.head;
+        end
+      end
+
+      WALK_RUN: begin
+        // Count reads, returns and frees
+        if (read_accept) begin
+          issued_nxt = issued_r + cell_count_t'(1);
+        end
+        if (i_read_rvalid) begin
+          returned_nxt = returned_r + cell_count_t'(1);
+        end
+        if (free_accept) begin
+          freed_nxt = freed_r + cell_count_t'(1);
+        end
+
+        // Follow the chain one link at a time
+        if (link_accept) begin
+          link_busy_nxt = 1'b1;
+        end
+        if (i_link_rvalid) begin
+          link_busy_nxt = 1'b0;
+        end
+        if (link_ok) begin
+          known_nxt     = known_r + cell_count_t'(1);
+          link_page_nxt = i_link_next;
+        end
+        if (i_link_rvalid && i_link_uncorrectable) begin
+          error_nxt = 1'b1;
+        end
+
+        // Take the lone answer of a shared copy
+        if (i_lone_valid && !lone_known_r) begin
+          lone_known_nxt = 1'b1;
+          lone_nxt       = i_lone;
+        end
+
+        // Track the writer until its end notice
+        if (bound_r && !end_known_r) begin
+          if (writer_match) begin
+            commit_nxt = writer_r.committed;
+          end
+          if (notice_match) begin
+            end_known_nxt      = 1'b1;
+            length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
+            writer_aborted_nxt = i_writer_end_notice.aborted;
+          end
+        end
+
+        // Return the head once the rest is done
+        if (walk_done) begin
+          walk_state_nxt = shared_r ? WALK_FINISH : WALK_FREE_HEAD;
+        end
+      end
+
+      WALK_FREE_HEAD: begin
+        if (i_free_ready) begin
+          walk_state_nxt = WALK_IDLE;
+        end
+      end
+
+      WALK_FINISH: begin
+        if (i_finish_ready) begin
+          walk_state_nxt = WALK_IDLE;
+        end
+      end
+
+      default: begin
+        walk_state_nxt = WALK_IDLE;
+      end
+    endcase
+  end
+
+  // Pick the source port's writer state, whose port count need not be a power of two
+  always_comb begin
+    writer_select = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (src_r == PORT_W'(port)) begin
+        writer_select = i_writer_state[port];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_state_r     <= WALK_IDLE;
+      tag_r            <= 1'b0;
+      head_r           <= '0;
+      src_r            <= '0;
+      stream_r         <= '0;
+      class_r          <= '0;
+      scheduled_r      <= 1'b0;
+      shared_r         <= 1'b0;
+      bound_r          <= 1'b0;
+      end_known_r      <= 1'b0;
+      length_m1_r      <= '0;
+      writer_aborted_r <= 1'b0;
+      error_r          <= 1'b0;
+      lone_known_r     <= 1'b0;
+      lone_r           <= 1'b0;
+      commit_r         <= '0;
+      writer_r         <= '0;
+      known_r          <= '0;
+      issued_r         <= '0;
+      returned_r       <= '0;
+      freed_r          <= '0;
+      link_busy_r      <= 1'b0;
+      link_page_r      <= '0;
+    end else begin
+      walk_state_r     <= walk_state_nxt;
+      tag_r            <= tag_nxt;
+      head_r           <= head_nxt;
+      src_r            <= src_nxt;
+      stream_r         <= stream_nxt;
+      class_r          <= class_nxt;
+      scheduled_r      <= scheduled_nxt;
+      shared_r         <= shared_nxt;
+      bound_r          <= bound_nxt;
+      end_known_r      <= end_known_nxt;
+      length_m1_r      <= length_m1_nxt;
+      writer_aborted_r <= writer_aborted_nxt;
+      error_r          <= error_nxt;
+      lone_known_r     <= lone_known_nxt;
+      lone_r           <= lone_nxt;
+      commit_r         <= commit_nxt;
+      writer_r         <= writer_select;
+      known_r          <= known_nxt;
+      issued_r         <= issued_nxt;
+      returned_r       <= returned_nxt;
+      freed_r          <= freed_nxt;
+      link_busy_r      <= link_busy_nxt;
+      link_page_r      <= link_page_nxt;
+    end
+  end
+
+  // Page ring, slot = cell index modulo its depth
+  always_ff @(posedge i_clk) begin
+    if (walk_start) begin
+      ring_r[0] <= i_walk.copy.head;
+    end
+    if (link_ok && (walk_state_r == WALK_RUN)) begin
+      ring_r[known_r[RING_PTR_W-1:0]] <= i_link_next;
+    end
+  end
+
+  // A new walk needs the previous frame's information slot to be free
+  assign o_idle           = i_open && (walk_state_r == WALK_IDLE) && i_stream_room;
+
+  assign o_walk_start     = walk_start;
+  assign o_tag            = tag_r;
+  assign o_end_known      = end_known_r;
+  assign o_writer_aborted = writer_aborted_r;
+  assign o_error          = error_r;
+  assign o_length_m1      = length_m1_r;
+  assign o_stream         = stream_r;
+  assign o_class          = class_r;
+  assign o_commit         = commit_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  a_grant_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_walk_valid |-> o_idle)
+  else $error("%m: grant while the walker is busy");
+
+  a_grant_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_walk_valid && !i_walk.bound |-> i_walk.copy.length != '0)
+  else $error("%m: grant of a frame without bytes");
+
+  a_bound_is_cut_through :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_walk_valid && i_walk.bound |-> i_walk.copy.cut_through && i_walk.copy.shared)
+  else $error("%m: bound frame that is not a shared cut-through frame");
+
+  a_lone_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_lone_valid |-> (i_walk_valid && i_walk.copy.shared)
+                     || ((walk_state_r == WALK_RUN) && shared_r && !lone_known_r))
+  else $error("%m: lone answer without a shared walk waiting for it");
+
+  a_notice_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
+    |-> i_writer_end_notice.src_port == src_r)
+  else $error("%m: writer end notice from another port");
+
+  a_notice_covers_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
+    |-> i_writer_end_notice.length != '0
+        && last_cell_of(
+      i_writer_end_notice.length - LEN_W'(1)
+  ) + cell_count_t'(1) >= known_r)
+  else $error("%m: writer end shorter than the cells already read");
+
+  // Cut-through read rules
+  a_data_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_read_valid && bound_r && !end_known_r && (issued_r != '0) |-> issued_r < commit_r)
+  else $error("%m: data read of a cell the writer has not committed");
+
+  a_link_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_link_valid && bound_r && !end_known_r |-> known_r < commit_r)
+  else $error("%m: link read of a cell whose successor is not committed");
+
+  a_link_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_link_valid && end_known_r |-> known_r <= last_cell)
+  else $error("%m: link read past the last cell");
+
+  // Request stability
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_read_valid && !i_read_ready |=> o_read_valid && $stable(
+      o_read_page
+  ))
+  else $error("%m: data read dropped or changed before acceptance");
+
+  a_link_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_link_valid && !i_link_ready |=> o_link_valid && $stable(
+      o_link_page
+  ))
+  else $error("%m: link read dropped or changed before acceptance");
+
+  a_free_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
+      o_free_page
+  ))
+  else $error("%m: free dropped or changed before acceptance");
+
+  a_finish_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_finish_valid && !i_finish_ready |=> o_finish_valid && $stable(
+      {o_finish_head, o_finish_aborted}
+  ))
+  else $error("%m: finish dropped or changed before acceptance");
+
+  // Responses
+  a_one_link_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_link_rvalid |-> link_busy_r)
+  else $error("%m: link response without a request");
+
+  a_read_return_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_read_rvalid |-> (walk_state_r == WALK_RUN) && (returned_r < issued_r))
+  else $error("%m: data response without a request");
+
+  // Frees
+  a_free_shared_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_free_valid |-> !shared_r || (walk_state_r == WALK_RUN))
+  else $error("%m: head page of a shared frame sent to the free port");
+
+  a_free_not_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_free_valid && (walk_state_r == WALK_RUN) |-> o_free_page != head_r)
+  else $error("%m: head page freed before the rest of the frame");
+
+  a_free_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    free_accept && (walk_state_r == WALK_RUN)
+    |-> freed_r != '0 && freed_r < returned_r && freed_r < known_r)
+  else $error("%m: free of a page that was freed or not read");
+
+  a_free_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    free_accept && (walk_state_r == WALK_RUN) |=> freed_r == $past(
+      freed_r
+  ) + cell_count_t'(1))
+  else $error("%m: free pointer did not step by one");
+
+
+  a_ring_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (walk_state_r == WALK_RUN) |-> (known_r - retire) <= cell_count_t'(RING_DEPTH))
+  else $error("%m: page ring overrun");
+`endif
+
+endmodule
