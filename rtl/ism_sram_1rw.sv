@@ -19,6 +19,16 @@ module ism_sram_1rw #(
   logic [WIDTH-1:0] rdata_r;
   logic             shutdown_r;
 
+`ifndef SYNTHESIS
+  function automatic logic [WIDTH-1:0] lost_word();
+`ifdef VERILATOR
+    return WIDTH'({(WIDTH + 31) / 32{$urandom}});
+`else
+    return 'x;
+`endif
+  endfunction
+`endif
+
   always_ff @(posedge i_clk) begin
     shutdown_r <= i_shutdown;
     if (i_enable && !i_light_sleep && !i_shutdown) begin
@@ -29,11 +39,16 @@ module ism_sram_1rw #(
       end
     end
 `ifndef SYNTHESIS
-    // Scramble the contents on entry to shutdown, as the macro loses them
+    // Lose the contents and the read register at shutdown, and give unknown data for a read while
+    // off. Verilator has no unknown value, so it gets random data there instead.
     if (i_shutdown && !shutdown_r) begin
       for (int entry = 0; entry < DEPTH; entry++) begin
-        mem[entry] <= WIDTH'({(WIDTH + 31) / 32{$urandom}});
+        mem[entry] <= lost_word();
       end
+      rdata_r <= lost_word();
+    end
+    if (i_enable && i_shutdown && !i_write) begin
+      rdata_r <= lost_word();
     end
 `endif
   end
@@ -54,10 +69,15 @@ module ism_sram_1rw #(
     end
   end
 
-  a_no_access_asleep :
+  a_no_access_light_sleep :
   assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)
-    i_enable |-> !i_light_sleep && !i_shutdown)
-  else $error("%m: access while in light sleep or shut down");
+    i_enable |-> !i_light_sleep)
+  else $error("%m: access while in light sleep");
+
+  a_no_access_shutdown :
+  assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)
+    i_enable |-> !i_shutdown)
+  else $error("%m: access to a shut-down macro");
 
   a_known_controls :
   assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES) !$isunknown(
