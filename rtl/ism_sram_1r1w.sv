@@ -17,10 +17,15 @@ module ism_sram_1r1w #(
   logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
-  // Read before write on a same-address collision
   always_ff @(posedge i_clk) begin
     if (i_read_enable) begin
       rdata_r <= mem[i_read_addr];
+`ifndef SYNTHESIS
+      // Return random data for a read of the word being written, because the macros leave it undefined
+      if (i_write_enable && (i_write_addr == i_read_addr)) begin
+        rdata_r <= WIDTH'({(WIDTH + 31) / 32{$urandom}});
+      end
+`endif
     end
     if (i_write_enable) begin
       mem[i_write_addr] <= i_write_data;

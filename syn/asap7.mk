@@ -10,7 +10,11 @@ SYNTH_CELL_LIBS := \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYNTH_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
+SYNTH_MACRO_LIBS := \
+	$(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
+	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib \
+	$(ASAP7_LIB_DIR)/fakeregfile_64x64.lib \
+	$(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
 
 # Cells the platform keeps out of synthesis
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -18,9 +22,30 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_BUILD := large
 SYNTH_SDC := syn/ism_top.sdc
 
-# The single-port wrapper is replaced by its macro mapping
-SYNTH_SWAP := rtl/ism_sram_1rw.sv=syn/macros/ism_sram_1rw.sv
+# Both memory wrappers are replaced by their macro mappings
+SYNTH_SWAP := \
+	rtl/ism_sram_1rw.sv=syn/macros/ism_sram_1rw.sv \
+	rtl/ism_sram_1r1w.sv=syn/macros/ism_sram_1r1w.sv
+SYNTH_BLACKBOXES :=
 
-# The platform has no two-port macro deep enough for the frame state (2048 words), so the
-# two-port wrapper stays a black box with no area; tools/README.rst gives the timing at its pins
-SYNTH_BLACKBOXES := ism_sram_1r1w
+# Check the mapped wrappers and the behavioural ones against a reference in simulation, with
+# behavioural models of the macros, before synthesis takes the mapped ones
+MEMORY_CHECK_DIR := $(BUILD_DIR)/synth/memories
+MEMORY_CHECK_SOURCES := syn/macros/check/ism_sram_1r1w_check.sv syn/macros/check/ism_sram_1rw_check.sv \
+	syn/macros/check/ism_sram_check_tb.sv
+MEMORY_MODELS := syn/macros/models/fakeram7_2048x39.sv syn/macros/models/fakeregfile_128x64.sv \
+	syn/macros/models/fakeregfile_64x64.sv syn/macros/models/fakeregfile_32x46.sv
+
+.PHONY: synth-memories
+synth-memories:
+	@mkdir -p $(MEMORY_CHECK_DIR)
+	@echo "synth: checking the mapped memory wrappers in $(MEMORY_CHECK_DIR)/mapped"
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --top-module ism_sram_check_tb \
+		-Mdir $(MEMORY_CHECK_DIR)/mapped syn/macros/ism_sram_1r1w.sv syn/macros/ism_sram_1rw.sv $(MEMORY_MODELS) \
+		$(MEMORY_CHECK_SOURCES) > $(MEMORY_CHECK_DIR)-mapped.log 2>&1 || { tail -20 $(MEMORY_CHECK_DIR)-mapped.log; exit 1; }
+	$(MEMORY_CHECK_DIR)/mapped/Vism_sram_check_tb
+	@echo "synth: checking the behavioural memory wrappers in $(MEMORY_CHECK_DIR)/behavioural"
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --top-module ism_sram_check_tb \
+		-Mdir $(MEMORY_CHECK_DIR)/behavioural rtl/ism_sram_1r1w.sv rtl/ism_sram_1rw.sv \
+		$(MEMORY_CHECK_SOURCES) > $(MEMORY_CHECK_DIR)-behavioural.log 2>&1 || { tail -20 $(MEMORY_CHECK_DIR)-behavioural.log; exit 1; }
+	$(MEMORY_CHECK_DIR)/behavioural/Vism_sram_check_tb
