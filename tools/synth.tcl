@@ -47,6 +47,45 @@ write_netlist $netlist
 
 puts "== report_results"
 report_results
+
+# Group the named cells by unit instance under the top and by the instance below that, with the
+# index of a generate loop replaced by a star, so that each loop of instances forms one group
+set groups [dict create]
+set top_cells {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set parts [split $name .]
+  if {[llength $parts] < 2} {
+    if {![string match _* $name]} {
+      lappend top_cells $cell
+    }
+    continue
+  }
+  set key ""
+  set level 0
+  foreach part [lrange $parts 0 end-1] {
+    regsub {\[\d+\]$} $part {[*]} part
+    set key [expr {$key eq "" ? $part : "$key.$part"}]
+    if {[string match u_* $part]} {
+      incr level
+      dict lappend groups $key $cell
+      if {$level == 2} {
+        break
+      }
+    }
+  }
+}
+
+puts "== report_units"
+puts "unit (top)"
+report_checks -to [concat $top_cells [get_ports o_*]] -format end
+foreach key [lsort [dict keys $groups]] {
+  puts "unit $key"
+  report_checks -to [dict get $groups $key] -format end
+}
+
+puts "== report_endpoints"
+report_checks -path_count 20 -format end
 puts "== report_checks"
 report_checks -path_count 5
 puts "== report_design_area"
