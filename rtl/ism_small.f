@@ -26,7 +26,6 @@ rtl/ism_ingress.sv
 rtl/ism_link.sv
 rtl/ism_link_bank.sv
 rtl/ism_power.sv
-rtl/ism_power.sv
 rtl/ism_queue.sv
 rtl/ism_queue_copy_pool.sv
 rtl/ism_queue_copy_store.sv
