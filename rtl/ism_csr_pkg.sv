@@ -7,6 +7,8 @@ package ism_csr_pkg;
   typedef logic [APB_ADDR_W-1:0] address_t;
   typedef logic [APB_DATA_W-1:0] word_t;
 
+  /* verilator lint_off UNUSEDPARAM */
+  // Offsets and bits are read only by the register file modules, which a build may leave out
   // Identification
   localparam word_t ID_VALUE = 32'h49534D01;
   localparam word_t BUILD_VALUE = {8'(INDEX_W), 8'(NUM_BANKS), 8'(NUM_CLASSES), 8'(NUM_PORTS)};
@@ -82,6 +84,7 @@ package ism_csr_pkg;
   localparam int REASON_PORT = 3;
   localparam int REASON_POWER = 4;
   localparam int REASON_BUSY = 5;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Every setting behind the commit, shadow and active copies alike
   typedef struct packed {
