@@ -49,94 +49,76 @@ module ism_queue
     input  logic     i_release_ready
 );
 
-  localparam int MACRO_W = BANK_W;
-  localparam int DROP_COUNT_W = 32;
+  // Queue heads
+  logic        [  NUM_QUEUES-1:0] head_ready;
+  logic        [  NUM_QUEUES-1:0] head_installing;
+  logic        [  NUM_QUEUES-1:0] head_arriving;
+  copy_t       [  NUM_QUEUES-1:0] head_copy;
+  logic        [  NUM_QUEUES-1:0] head_bound;
+  logic        [  NUM_QUEUES-1:0] head_fetch;
+  page_t       [  NUM_QUEUES-1:0] head_entry;
+  page_t       [  NUM_QUEUES-1:0] tail;
+  logic        [  NUM_QUEUES-1:0] linked_next;
+  logic        [  NUM_QUEUES-1:0] single_next;
 
-  typedef logic [PAGE_COUNT_W-1:0] count_t;
-
-  // Queue state
-  count_t      [  NUM_QUEUES-1:0] count_r;
-  count_t      [  NUM_QUEUES-1:0] count_nxt;
-  logic        [  NUM_QUEUES-1:0] linked_r;
-  logic        [  NUM_QUEUES-1:0] linked_nxt;
-  logic        [  NUM_QUEUES-1:0] single_r;
-  logic        [  NUM_QUEUES-1:0] single_nxt;
-  logic        [  NUM_QUEUES-1:0] queue_granted;
-  logic        [  NUM_QUEUES-1:0] queue_placed;
-  page_t       [  NUM_QUEUES-1:0] head_r;
-  page_t       [  NUM_QUEUES-1:0] tail_r;
-  copy_t       [  NUM_QUEUES-1:0] head_copy_r;
-  copy_t       [  NUM_QUEUES-1:0] head_copy_nxt;
-  logic        [  NUM_QUEUES-1:0] head_ready_r;
-  logic        [  NUM_QUEUES-1:0] head_ready_nxt;
-  logic        [  NUM_QUEUES-1:0] bound_r;
-  logic        [  NUM_QUEUES-1:0] bound_nxt;
-
-  // Dequeue
-  queue_t      [   NUM_PORTS-1:0] port_queue;
-  logic        [   NUM_PORTS-1:0] eligible;
-  logic        [   NUM_PORTS-1:0] enqueue_block;
+  // Grant
   logic                           grant_enable;
-  logic                           grant_any;
-  port_t                          grant_port;
-  port_t                          grant_last_r;
   logic                           grant;
+  logic        [  NUM_QUEUES-1:0] grant_queues;
   queue_t                         grant_queue;
+  port_t                          grant_port;
+  page_t                          grant_head;
+  logic                           grant_shared;
+  logic                           grant_fetch;
+  page_t                          grant_entry;
 
   // Grant operation for the frame state
   logic                           grant_op_valid_r;
   page_t                          grant_op_head_r;
   port_t                          grant_op_port_r;
 
-  // Head fetch pipeline
-  logic                           f0_valid_r;
-  logic                           f0_fetch_r;
-  queue_t                         f0_queue_r;
-  port_t                          f0_port_r;
-  page_t                          f0_entry_r;
-  logic                           f1_valid_r;
-  logic                           f1_fetch_r;
-  queue_t                         f1_queue_r;
-  port_t                          f1_port_r;
-  page_t                          f1_entry_r;
-  logic                           f2_valid_r;
-  queue_t                         f2_queue_r;
-  port_t                          f2_port_r;
-  page_t                          f2_entry_r;
-  logic                           f3_valid_r;
-  queue_t                         f3_queue_r;
-  port_t                          f3_port_r;
-  page_t                          f3_entry_r;
+  // Head fetch
+  logic                           fetch_next_valid;
+  page_t                          fetch_next_entry;
   page_t                          fetched_next;
+  logic                           fetch_copy_valid;
+  page_t                          fetch_copy_entry;
   copy_t                          fetched_copy;
-  copy_t                          installed_copy;
+  logic                           install_valid;
+  port_t                          install_port;
   length_t                        install_length;
   logic                           install_aborted;
   logic                           install_bound;
+  logic                           entry_free_valid;
+  page_t                          entry_free;
 
-  // Enqueue
+  // Enqueue FIFO output
   logic                           copy_valid;
   frame_t                         copy_frame;
   port_t                          copy_port;
   logic                           copy_first;
   logic                           copy_last;
   refcount_t                      copy_count;
-  logic        [  NUM_QUEUES-1:0] copy_queue;
-  queue_t                         enqueue_queue;
-  logic                           enqueue_linked;
-  logic                           enqueue_single;
-  page_t                          enqueue_tail;
-  copy_t                          enqueue_copy;
-  logic                           enqueue_shared;
-  logic                           enqueue_drop;
-  logic                           enqueue_state;
-  logic                           state_ok;
-  logic                           desc_ok;
-  logic                           record_ok;
-  logic                           memory_ok;
+  logic        [  NUM_QUEUES-1:0] copy_queues;
+  logic                           copy_take;
+
+  // Placement
   logic                           fire;
   logic                           place;
-  logic        [DROP_COUNT_W-1:0] drop_count_r;
+  logic                           enqueue_drop;
+  logic                           enqueue_pending;
+  logic                           enqueue_shared;
+  frame_t                         enqueue_frame;
+  port_t                          enqueue_port;
+  logic                           enqueue_first;
+  logic                           enqueue_last;
+  refcount_t                      enqueue_refcount;
+  logic        [  NUM_QUEUES-1:0] enqueue_queues;
+  logic                           enqueue_linked;
+  page_t                          enqueue_tail;
+  copy_t                          enqueue_copy;
+  logic        [  NUM_QUEUES-1:0] enqueue_blocked;
+  logic        [  NUM_QUEUES-1:0] enqueue_heading;
 
   // Pool
   logic                           alloc_valid;
@@ -160,7 +142,7 @@ module ism_queue
   logic                           fix_grant;
 
   // Cut-through records
-  logic        [   NUM_PORTS-1:0] port_busy;
+  logic        [   NUM_PORTS-1:0] port_busy_next;
   logic                           notify;
   writer_end_t                    notice;
   logic                           end_state_valid;
@@ -193,100 +175,132 @@ module ism_queue
       .o_copy_first  (copy_first),
       .o_copy_last   (copy_last),
       .o_copy_count  (copy_count),
-      .o_copy_queue  (copy_queue),
-      .i_copy_take   (fire)
+      .o_copy_queue  (copy_queues),
+      .i_copy_take   (copy_take)
   );
 
-  // Pick one requesting port round robin
-  assign grant_enable = i_open && pool_room;
+  // Look up, then place one copy
+  ism_queue_place u_place (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_copy_valid    (copy_valid),
+      .i_copy_frame    (copy_frame),
+      .i_copy_port     (copy_port),
+      .i_copy_first    (copy_first),
+      .i_copy_last     (copy_last),
+      .i_copy_count    (copy_count),
+      .i_copy_queues   (copy_queues),
+      .o_copy_take     (copy_take),
+      .i_linked_next   (linked_next),
+      .i_single_next   (single_next),
+      .i_tail          (tail),
+      .i_port_busy_next(port_busy_next),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc_entry   (alloc_entry),
+      .i_pool_empty    (pool_empty),
+      .i_link_free     (link_free),
+      .i_store_free    (store_free),
+      .i_state_ready   (state_enqueue_ready),
+      .i_end_desc_valid(end_desc_valid),
+      .i_end_desc_macro(end_desc_page[BANK_W-1:0]),
+      .o_fire          (fire),
+      .o_place         (place),
+      .o_drop          (enqueue_drop),
+      .o_state_pending (enqueue_pending),
+      .o_shared        (enqueue_shared),
+      .o_frame         (enqueue_frame),
+      .o_port          (enqueue_port),
+      .o_first         (enqueue_first),
+      .o_last          (enqueue_last),
+      .o_refcount      (enqueue_refcount),
+      .o_queues        (enqueue_queues),
+      .o_linked        (enqueue_linked),
+      .o_tail          (enqueue_tail),
+      .o_copy          (enqueue_copy),
+      .o_blocked       (enqueue_blocked),
+      .o_heading       (enqueue_heading)
+  );
 
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      port_queue[port] = queue_of(PORT_W'(port), i_deq_class[port]);
-      enqueue_block[port] = copy_valid && enqueue_single && (copy_port == PORT_W'(port)) &&
-          (copy_frame.class_id == i_deq_class[port]);
-      eligible[port] = i_deq_valid[port] && i_walker_idle[port] &&
-          head_ready_r[port_queue[port]] && !enqueue_block[port];
-    end
-  end
+  // Dequeue grants. A head counts as arriving for the choice from the copy
+  // about to be placed, not from its fire, to keep the fire off the choice.
+  assign grant_enable  = i_open && pool_room;
+  assign head_arriving = head_installing | enqueue_heading;
 
-  always_comb begin
-    logic [2*NUM_PORTS-1:0] doubled;
-    logic                   found;
-    doubled    = {eligible, eligible};
-    grant_port = '0;
-    found      = 1'b0;
-    for (int index = 0; index < 2 * NUM_PORTS; index++) begin
-      if (doubled[index] && (index > int'(grant_last_r)) && !found) begin
-        found      = 1'b1;
-        grant_port = PORT_W'(index % NUM_PORTS);
-      end
-    end
-    grant_any = found;
-  end
+  ism_queue_grant u_grant (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (grant_enable),
+      .i_class_scheduled(i_settings.class_scheduled),
+      .i_deq_valid      (i_deq_valid),
+      .i_deq_class      (i_deq_class),
+      .o_deq_ready      (o_deq_ready),
+      .i_head_ready     (head_ready),
+      .i_head_arriving  (head_arriving),
+      .i_head_blocked   (enqueue_blocked),
+      .i_head_copy      (head_copy),
+      .i_head_bound     (head_bound),
+      .i_head_fetch     (head_fetch),
+      .i_head_entry     (head_entry),
+      .i_notify         (notify),
+      .i_notice         (notice),
+      .i_walker_idle    (i_walker_idle),
+      .o_walk_valid     (o_walk_valid),
+      .o_walk           (o_walk),
+      .o_grant_valid    (grant),
+      .o_grant_queues   (grant_queues),
+      .o_grant_queue    (grant_queue),
+      .o_grant_port     (grant_port),
+      .o_grant_head     (grant_head),
+      .o_grant_shared   (grant_shared),
+      .o_grant_fetch    (grant_fetch),
+      .o_grant_entry    (grant_entry)
+  );
 
-  assign grant = grant_enable && grant_any;
-  assign grant_queue = port_queue[grant_port];
-
-  always_comb begin
-    o_deq_ready = '0;
-    if (grant) begin
-      o_deq_ready[grant_port] = 1'b1;
-    end
-  end
-
-  // Hand the cached head to the walker, with the final length if its writer ends now
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      logic ending;
-      ending = notify && bound_r[port_queue[port]] &&
-          (head_copy_r[port_queue[port]].src_port == notice.src_port);
-      o_walk[port].copy = head_copy_r[port_queue[port]];
-      if (ending) begin
-        o_walk[port].copy.length  = notice.length;
-        o_walk[port].copy.aborted = notice.aborted;
-      end
-      o_walk[port].class_id  = i_deq_class[port];
-      o_walk[port].scheduled = i_settings.class_scheduled[i_deq_class[port]];
-      o_walk[port].bound     = bound_r[port_queue[port]] && !ending;
-    end
-  end
-
-  assign o_walk_valid   = o_deq_ready;
-
-  // Enqueue one copy
-  assign enqueue_queue  = queue_of(copy_port, copy_frame.class_id);
-  // Select the copy's queue by the one-hot register from the FIFO, not by a decode of the copy
-  assign enqueue_linked = ((linked_r & copy_queue) != '0);
-  assign enqueue_single = ((single_r & copy_queue) != '0);
-
-  always_comb begin
-    enqueue_tail = '0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      enqueue_tail |= copy_queue[queue] ? tail_r[queue] : '0;
-    end
-  end
-  assign enqueue_shared = (copy_count > refcount_t'(1)) || copy_frame.cut_through;
-  assign enqueue_drop = !alloc_valid && pool_empty;
-  assign enqueue_state = (copy_first && enqueue_shared) || enqueue_drop;
-  assign enqueue_copy = '{
-          head: copy_frame.head,
-          length: copy_frame.length,
-          stream: copy_frame.stream,
-          src_port: copy_frame.src_port,
-          cut_through: copy_frame.cut_through,
-          shared: enqueue_shared,
-          aborted: 1'b0
-      };
-
-  assign state_ok = !enqueue_state || state_enqueue_ready;
-  assign desc_ok = !copy_first || !end_desc_valid ||
-      (end_desc_page[MACRO_W-1:0] != copy_frame.head[MACRO_W-1:0]);
-  assign record_ok = !copy_first || !copy_frame.cut_through || !port_busy[copy_frame.src_port];
-  assign memory_ok = enqueue_drop ||
-      (alloc_valid && (!enqueue_linked || (link_free && store_free)));
-  assign fire = copy_valid && state_ok && desc_ok && record_ok && memory_ok;
-  assign place = fire && !enqueue_drop;
+  // Queue state and head fetch
+  ism_queue_heads u_heads (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_port_max_length (i_settings.port_max_length),
+      .i_grant_valid     (grant),
+      .i_grant_queues    (grant_queues),
+      .i_grant_queue     (grant_queue),
+      .i_grant_port      (grant_port),
+      .i_grant_fetch     (grant_fetch),
+      .i_grant_entry     (grant_entry),
+      .i_place_valid     (place),
+      .i_place_queues    (enqueue_queues),
+      .i_place_linked    (enqueue_linked),
+      .i_place_copy      (enqueue_copy),
+      .i_place_entry     (alloc_entry),
+      .i_notify          (notify),
+      .i_notice          (notice),
+      .o_fetch_next_valid(fetch_next_valid),
+      .o_fetch_next_entry(fetch_next_entry),
+      .i_fetched_next    (fetched_next),
+      .o_fetch_copy_valid(fetch_copy_valid),
+      .o_fetch_copy_entry(fetch_copy_entry),
+      .i_fetched_copy    (fetched_copy),
+      .o_install_valid   (install_valid),
+      .o_install_port    (install_port),
+      .i_install_length  (install_length),
+      .i_install_aborted (install_aborted),
+      .i_install_bound   (install_bound),
+      .o_free_valid      (entry_free_valid),
+      .o_free_entry      (entry_free),
+      .o_head_ready      (head_ready),
+      .o_head_installing (head_installing),
+      .o_head_copy       (head_copy),
+      .o_head_bound      (head_bound),
+      .o_head_fetch      (head_fetch),
+      .o_head_entry      (head_entry),
+      .o_tail            (tail),
+      .o_linked_next     (linked_next),
+      .o_single_next     (single_next),
+      .o_q_nonempty      (o_q_nonempty),
+      .o_q_head_length   (o_q_head_length),
+      .o_q_head_bound    (o_q_head_bound),
+      .i_pool_free_count (pool_free_count)
+  );
 
   // Pool of copy entries
   ism_queue_copy_pool u_pool (
@@ -296,8 +310,8 @@ module ism_queue
       .o_alloc_entry(alloc_entry),
       .o_empty      (pool_empty),
       .i_alloc_take (place),
-      .i_free_valid (f1_valid_r),
-      .i_free_entry (f1_entry_r),
+      .i_free_valid (entry_free_valid),
+      .i_free_entry (entry_free),
       .o_free_room  (pool_room),
       .o_mem_valid  (pool_mem_valid),
       .o_mem_write  (pool_mem_write),
@@ -312,8 +326,8 @@ module ism_queue
   ism_queue_copy_store u_store (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_fetch_next_valid(f0_valid_r && f0_fetch_r),
-      .i_fetch_next_entry(f0_entry_r),
+      .i_fetch_next_valid(fetch_next_valid),
+      .i_fetch_next_entry(fetch_next_entry),
       .o_fetch_next      (fetched_next),
       .i_pool_valid      (pool_mem_valid),
       .i_pool_write      (pool_mem_write),
@@ -325,8 +339,8 @@ module ism_queue
       .o_link_free       (link_free),
       .i_link_valid      (place && enqueue_linked),
       .i_link_next       (alloc_entry),
-      .i_fetch_copy_valid(f2_valid_r),
-      .i_fetch_copy_entry(f2_entry_r),
+      .i_fetch_copy_valid(fetch_copy_valid),
+      .i_fetch_copy_entry(fetch_copy_entry),
       .o_fetch_copy      (fetched_copy),
       .i_fix_valid       (fix_valid),
       .i_fix_entry       (fix_entry),
@@ -342,14 +356,14 @@ module ism_queue
   ism_queue_cut_through u_cut_through (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_copy_valid      (fire && copy_frame.cut_through),
-      .i_copy_first      (copy_first),
-      .i_copy_last       (copy_last),
+      .i_copy_valid      (fire && enqueue_frame.cut_through),
+      .i_copy_first      (enqueue_first),
+      .i_copy_last       (enqueue_last),
       .i_copy_tracked    (place && enqueue_linked),
-      .i_copy_port       (copy_port),
+      .i_copy_port       (enqueue_port),
       .i_copy_entry      (alloc_entry),
-      .i_copy_frame      (copy_frame),
-      .o_port_busy       (port_busy),
+      .i_copy_frame      (enqueue_frame),
+      .o_port_busy_next  (port_busy_next),
       .i_writer_end_valid(i_writer_end_valid),
       .i_writer_end      (i_writer_end),
       .o_writer_end_ready(o_writer_end_ready),
@@ -362,9 +376,9 @@ module ism_queue
       .o_desc_valid      (end_desc_valid),
       .o_desc_page       (end_desc_page),
       .o_desc            (end_desc),
-      .i_install_valid   (f3_valid_r),
+      .i_install_valid   (install_valid),
       .i_install_copy    (fetched_copy),
-      .i_install_port    (f3_port_r),
+      .i_install_port    (install_port),
       .o_install_length  (install_length),
       .o_install_aborted (install_aborted),
       .o_install_bound   (install_bound),
@@ -377,35 +391,48 @@ module ism_queue
   assign o_writer_end_notify = notify;
   assign o_writer_end_notice = notice;
 
+  // Register a shared grant for the frame state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_op_valid_r <= 1'b0;
+    end else begin
+      grant_op_valid_r <= grant && grant_shared;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    grant_op_head_r <= grant_head;
+    grant_op_port_r <= grant_port;
+  end
+
   // Frame-state pipeline
   ism_queue_frame_state u_frame_state (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_grant_valid(grant_op_valid_r),
-      .i_grant_head(grant_op_head_r),
-      .i_grant_port(grant_op_port_r),
-      .o_lone_valid(o_walk_lone_valid),
-      .o_lone(o_walk_lone),
-      .i_writer_valid(end_state_valid),
-      .i_writer_head(end_state_head),
-      .i_writer_aborted(end_state_aborted),
-      .o_writer_ready(end_state_ready),
-      .i_enqueue_pending(copy_valid && enqueue_state),
-      .i_enqueue_valid(fire && enqueue_state),
-      .i_enqueue_init(copy_first && enqueue_shared),
-      .i_enqueue_direct(!enqueue_shared),
-      .i_enqueue_head(copy_frame.head),
-      .i_enqueue_refcount (copy_count + refcount_t'(copy_frame.cut_through) -
-                         refcount_t'(enqueue_drop)),
-      .i_enqueue_writing(copy_frame.cut_through),
-      .o_enqueue_ready(state_enqueue_ready),
-      .i_finish_valid(i_finish_valid),
-      .i_finish_head(i_finish_head),
-      .i_finish_aborted(i_finish_aborted),
-      .o_finish_ready(o_finish_ready),
-      .i_release_room(request_room),
-      .o_release_valid(request_valid),
-      .o_release_head(request_head),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_grant_valid      (grant_op_valid_r),
+      .i_grant_head       (grant_op_head_r),
+      .i_grant_port       (grant_op_port_r),
+      .o_lone_valid       (o_walk_lone_valid),
+      .o_lone             (o_walk_lone),
+      .i_writer_valid     (end_state_valid),
+      .i_writer_head      (end_state_head),
+      .i_writer_aborted   (end_state_aborted),
+      .o_writer_ready     (end_state_ready),
+      .i_enqueue_pending  (enqueue_pending),
+      .i_enqueue_valid    (fire && enqueue_pending),
+      .i_enqueue_init     (enqueue_first && enqueue_shared),
+      .i_enqueue_direct   (!enqueue_shared),
+      .i_enqueue_head     (enqueue_frame.head),
+      .i_enqueue_refcount (enqueue_refcount),
+      .i_enqueue_writing  (enqueue_frame.cut_through),
+      .o_enqueue_ready    (state_enqueue_ready),
+      .i_finish_valid     (i_finish_valid),
+      .i_finish_head      (i_finish_head),
+      .i_finish_aborted   (i_finish_aborted),
+      .o_finish_ready     (o_finish_ready),
+      .i_release_room     (request_room),
+      .o_release_valid    (request_valid),
+      .o_release_head     (request_head),
       .o_release_head_only(request_head_only)
   );
 
@@ -416,16 +443,16 @@ module ism_queue
       .i_end_write_valid(end_desc_valid),
       .i_end_write_page(end_desc_page),
       .i_end_write_desc(end_desc),
-      .i_frame_write_valid(fire && copy_first),
-      .i_frame_write_page(copy_frame.head),
+      .i_frame_write_valid(fire && enqueue_first),
+      .i_frame_write_page(enqueue_frame.head),
       .i_frame_write_desc(
       '{
-          length: copy_frame.length,
-          class_id: copy_frame.class_id,
-          color: copy_frame.color,
-          stream: copy_frame.stream,
-          src_port: copy_frame.src_port,
-          epoch: copy_frame.epoch
+          length: enqueue_frame.length,
+          class_id: enqueue_frame.class_id,
+          color: enqueue_frame.color,
+          stream: enqueue_frame.stream,
+          src_port: enqueue_frame.src_port,
+          epoch: enqueue_frame.epoch
       }
       ),
       .i_request_valid(request_valid),
@@ -437,251 +464,25 @@ module ism_queue
       .i_release_ready(i_release_ready)
   );
 
-  // Install a fetched head with its current length
-  always_comb begin
-    installed_copy         = fetched_copy;
-    installed_copy.length  = install_length;
-    installed_copy.aborted = install_aborted;
-  end
-
-  // Decode the granted queue from the port grant and its class, not from the encoded queue
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
-        queue_granted[queue_of(PORT_W'(port), CLASS_W'(class_id))] = o_deq_ready[port] &&
-            (i_deq_class[port] == CLASS_W'(class_id));
-      end
-    end
-  end
-
-  assign queue_placed = place ? copy_queue : '0;
-
-  // Update the queues
-  always_comb begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      logic granted;
-      logic placed;
-      granted = queue_granted[queue];
-      placed  = queue_placed[queue];
-
-      // Step the count by selecting a precomputed neighbour, keeping the adder off the decision
-      unique case ({
-        placed, granted
-      })
-        2'b10:   count_nxt[queue] = count_r[queue] + count_t'(1);
-        2'b01:   count_nxt[queue] = count_r[queue] - count_t'(1);
-        default: count_nxt[queue] = count_r[queue];
-      endcase
-      head_ready_nxt[queue] = head_ready_r[queue] && !granted;
-      head_copy_nxt[queue]  = head_copy_r[queue];
-      bound_nxt[queue]      = bound_r[queue];
-
-      // Give a bound head its final length
-      if (notify && bound_r[queue] && (head_copy_r[queue].src_port == notice.src_port)) begin
-        head_copy_nxt[queue].length  = notice.length;
-        head_copy_nxt[queue].aborted = notice.aborted;
-        bound_nxt[queue]             = 1'b0;
-      end
-
-      if (placed && !enqueue_linked) begin
-        head_copy_nxt[queue]  = enqueue_copy;
-        head_ready_nxt[queue] = 1'b1;
-        bound_nxt[queue]      = copy_frame.cut_through;
-      end
-
-      if (f3_valid_r && (f3_queue_r == QUEUE_W'(queue))) begin
-        head_copy_nxt[queue]  = installed_copy;
-        head_ready_nxt[queue] = 1'b1;
-        bound_nxt[queue]      = install_bound;
-      end
-    end
-  end
-
-  // Keep empty and single flags beside the counts, so the enqueue decision reads no count
-  always_comb begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      logic granted;
-      logic placed;
-      granted = queue_granted[queue];
-      placed  = queue_placed[queue];
-      unique case ({
-        placed, granted
-      })
-        2'b10: begin
-          linked_nxt[queue] = 1'b1;
-          single_nxt[queue] = !linked_r[queue];
-        end
-        2'b01: begin
-          linked_nxt[queue] = !single_r[queue];
-          single_nxt[queue] = (count_r[queue] == count_t'(2));
-        end
-        default: begin
-          linked_nxt[queue] = linked_r[queue];
-          single_nxt[queue] = single_r[queue];
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r          <= '0;
-      linked_r         <= '0;
-      single_r         <= '0;
-      head_ready_r     <= '0;
-      bound_r          <= '0;
-      grant_last_r     <= PORT_W'(NUM_PORTS - 1);
-      grant_op_valid_r <= 1'b0;
-      f0_valid_r       <= 1'b0;
-      f1_valid_r       <= 1'b0;
-      f2_valid_r       <= 1'b0;
-      f3_valid_r       <= 1'b0;
-      drop_count_r     <= '0;
-    end else begin
-      count_r          <= count_nxt;
-      linked_r         <= linked_nxt;
-      single_r         <= single_nxt;
-      head_ready_r     <= head_ready_nxt;
-      bound_r          <= bound_nxt;
-      grant_op_valid_r <= grant && head_copy_r[grant_queue].shared;
-      f0_valid_r       <= grant;
-      f1_valid_r       <= f0_valid_r;
-      f2_valid_r       <= f1_valid_r && f1_fetch_r;
-      f3_valid_r       <= f2_valid_r;
-      if (grant) begin
-        grant_last_r <= grant_port;
-      end
-      if (fire && enqueue_drop && (drop_count_r != '1)) begin
-        drop_count_r <= drop_count_r + DROP_COUNT_W'(1);
-      end
-    end
-  end
-
-  // Queue pointers and pipeline data
-  always_ff @(posedge i_clk) begin
-    head_copy_r     <= head_copy_nxt;
-    grant_op_head_r <= head_copy_r[grant_queue].head;
-    grant_op_port_r <= grant_port;
-    f0_fetch_r      <= linked_r[grant_queue] && !single_r[grant_queue];
-    f0_queue_r      <= grant_queue;
-    f0_port_r       <= grant_port;
-    f0_entry_r      <= head_r[grant_queue];
-    f1_fetch_r      <= f0_fetch_r;
-    f1_queue_r      <= f0_queue_r;
-    f1_port_r       <= f0_port_r;
-    f1_entry_r      <= f0_entry_r;
-    f2_queue_r      <= f1_queue_r;
-    f2_port_r       <= f1_port_r;
-    f2_entry_r      <= fetched_next;
-    f3_queue_r      <= f2_queue_r;
-    f3_port_r       <= f2_port_r;
-    f3_entry_r      <= f2_entry_r;
-    if (place) begin
-      tail_r[enqueue_queue] <= alloc_entry;
-      if (!enqueue_linked) begin
-        head_r[enqueue_queue] <= alloc_entry;
-      end
-    end
-    if (f3_valid_r) begin
-      head_r[f3_queue_r] <= f3_entry_r;
-    end
-  end
-
-  // Exports
-  always_comb begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      o_q_nonempty[queue]   = (count_r[queue] != '0);
-      o_q_head_bound[queue] = head_ready_r[queue] && bound_r[queue];
-      if (!head_ready_r[queue]) begin
-        o_q_head_length[queue] = LEN_W'(MAX_FRAME_LEN);
-      end else if (bound_r[queue]) begin
-        o_q_head_length[queue] = i_settings.port_max_length[head_copy_r[queue].src_port];
-      end else begin
-        o_q_head_length[queue] = head_copy_r[queue].length;
-      end
-    end
-  end
-
   // Assertions
 `ifndef SYNTHESIS
-  // Start checking at the first reset, because state is random before it
-  bit checks_on;
+  logic checks_on;
 
-  initial checks_on = 1'b0;
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on <= 1'b1;
-    end
-  end
-
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(o_deq_ready))
-  else $error("%m: more than one grant in a cycle");
-
-  a_grant_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_deq_ready != '0) |-> i_open)
-  else $error("%m: grant while closed");
-
-  a_grant_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    grant |-> (count_r[grant_queue] != '0) && head_ready_r[grant_queue])
-  else $error("%m: grant of an empty queue");
-
-  a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    grant |-> i_deq_valid[grant_port] && i_walker_idle[grant_port])
-  else $error("%m: grant without a request or an idle walker");
-
-  a_install_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    f3_valid_r |-> !head_ready_r[f3_queue_r] && (count_r[f3_queue_r] != '0))
-  else $error("%m: head installed twice");
-
-  a_granted_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    queue_granted == (grant ? (NUM_QUEUES'(1) << grant_queue) : '0))
-  else $error("%m: granted queue decode off the grant");
-
-  a_copy_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    copy_valid |-> copy_queue == (NUM_QUEUES'(1) << enqueue_queue))
-  else $error("%m: copy queue select off the copy's port and class");
-
-  a_place_into_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    place && !enqueue_linked |-> !head_ready_r[enqueue_queue])
-  else $error("%m: new head placed over a cached one");
-
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue_checks
-    a_count_bounded :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r[queue] <= count_t'(NUM_PAGES))
-    else $error("%m: queue %0d count overflow", queue);
-
-    a_count_flags :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      (linked_r[queue] == (count_r[queue] != '0)) && (single_r[queue] == (count_r[queue] == count_t'(1))))
-    else $error("%m: queue %0d empty or single flag off its count", queue);
-  end
-
-  // Every entry is queued, in flight to the pool or free
-  logic [PAGE_COUNT_W+QUEUE_W-1:0] entries_used;
-
-  always_comb begin
-    entries_used = (PAGE_COUNT_W + QUEUE_W)'(f0_valid_r) + (PAGE_COUNT_W + QUEUE_W)'(f1_valid_r);
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      entries_used = entries_used + (PAGE_COUNT_W + QUEUE_W)'(count_r[queue]);
-    end
-  end
-
-  a_entries_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    entries_used + (PAGE_COUNT_W + QUEUE_W)'(pool_free_count) ==
-        (PAGE_COUNT_W + QUEUE_W)'(NUM_PAGES))
-  else $error("%m: copy entries lost or duplicated");
+  a_grant_not_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (grant_queues & enqueue_blocked) == '0)
+  else $error("%m: grant of a lone head while a copy is linked behind it");
 
   // Each frame handed to the frame state is released once
   logic [NUM_PAGES-1:0] live_r;
+  logic                 tracked;
+
+  assign tracked = fire && enqueue_first && (enqueue_shared || enqueue_drop);
 
   // The simulation-only map of live frames is wider than the replication limit
   /* verilator lint_off WIDTHCONCAT */
@@ -689,8 +490,8 @@ module ism_queue
     if (!i_rst_n) begin
       live_r <= '0;
     end else begin
-      if (fire && copy_first && (enqueue_shared || enqueue_drop)) begin
-        live_r[copy_frame.head] <= 1'b1;
+      if (tracked) begin
+        live_r[enqueue_frame.head] <= 1'b1;
       end
       if (o_release_valid && i_release_ready) begin
         live_r[o_release.head] <= 1'b0;
@@ -700,9 +501,8 @@ module ism_queue
   /* verilator lint_on WIDTHCONCAT */
 
   a_live_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    fire && copy_first && (enqueue_shared || enqueue_drop) |-> !live_r[copy_frame.head])
-  else $error("%m: frame %0d tracked again before its release", copy_frame.head);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) tracked |-> !live_r[enqueue_frame.head])
+  else $error("%m: frame %0d tracked again before its release", enqueue_frame.head);
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -235,16 +235,13 @@ module ism_queue_copy_pool
 
   // Assertions
 `ifndef SYNTHESIS
-  // Start checking at the first reset, because state is random before it
-  bit checks_on;
+  logic checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on <= 1'b1;
-    end
-  end
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
   a_cache_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r <= COUNT_W'(CACHE_DEPTH))

@@ -17,7 +17,7 @@ module ism_queue_cut_through
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_t                 i_copy_frame,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic   [NUM_PORTS-1:0] o_port_busy,
+    output logic   [NUM_PORTS-1:0] o_port_busy_next,
 
     // Writer end
     input  logic        i_writer_end_valid,
@@ -214,28 +214,25 @@ module ism_queue_cut_through
     end
   end
 
-  assign o_port_busy     = record_valid_r;
-  assign o_notify        = notify_r;
-  assign o_notice        = notice_r;
-  assign o_state_valid   = state_pending_r;
-  assign o_state_head    = notice_r.head;
-  assign o_state_aborted = notice_r.aborted;
-  assign o_desc_valid    = notify_r;
-  assign o_desc_page     = notice_r.head;
-  assign o_desc          = record_desc_r[notice_r.src_port];
+  assign o_port_busy_next = record_valid_nxt;
+  assign o_notify         = notify_r;
+  assign o_notice         = notice_r;
+  assign o_state_valid    = state_pending_r;
+  assign o_state_head     = notice_r.head;
+  assign o_state_aborted  = notice_r.aborted;
+  assign o_desc_valid     = notify_r;
+  assign o_desc_page      = notice_r.head;
+  assign o_desc           = record_desc_r[notice_r.src_port];
 
   // Assertions
 `ifndef SYNTHESIS
-  // Start checking at the first reset, because state is random before it
-  bit checks_on;
+  logic checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on <= 1'b1;
-    end
-  end
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
   a_record_free_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -42,13 +42,16 @@ module ism_queue_frame_state
     output logic  o_release_head_only
 );
 
-  localparam int MACRO_W = BANK_W;
-  localparam int NUM_MACROS = NUM_BANKS;
-  localparam int ROW_W = PAGE_W - MACRO_W;
+  // Several frame states share one memory word, because the two-port macros are shallow
   localparam int STATE_W = $bits(frame_state_t);
+  localparam int LANES = 8;
+  localparam int LANE_W = $clog2(LANES);
+  localparam int WORDS = NUM_PAGES / LANES;
+  localparam int WORD_ADDR_W = PAGE_W - LANE_W;
+  localparam int WORD_W = LANES * STATE_W;
 
-  typedef logic [MACRO_W-1:0] macro_t;
-  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [WORD_ADDR_W-1:0] word_addr_t;
+  typedef frame_state_t [LANES-1:0] word_t;
 
   typedef enum logic [2:0] {
     OP_GRANT,
@@ -60,50 +63,62 @@ module ism_queue_frame_state
   } op_e;
 
   // Operation chosen this cycle
-  logic                                       op_valid;
-  op_e                                        op_kind;
-  page_t                                      op_head;
-  port_t                                      op_port;
-  logic                                       op_aborted;
-  logic                                       op_reads;
-  logic                                       op_writes;
-  logic                                       finish_slot;
-  logic         [ NUM_PORTS-1:0]              finish_pick;
-  port_t                                      finish_port;
-  logic                                       finish_any;
-  port_t                                      finish_last_r;
+  logic                         op_valid;
+  op_e                          op_kind;
+  page_t                        op_head;
+  port_t                        op_port;
+  logic                         op_aborted;
+  logic                         op_access;
+  logic                         finish_slot;
+  logic         [NUM_PORTS-1:0] finish_pick;
+  port_t                        finish_port;
+  logic                         finish_any;
+  port_t                        finish_last_r;
 
   // Read stage
-  logic                                       s1_valid_r;
-  op_e                                        s1_kind_r;
-  page_t                                      s1_head_r;
-  port_t                                      s1_port_r;
-  logic                                       s1_aborted_r;
-  refcount_t                                  s1_refcount_r;
-  logic                                       s1_writing_r;
-  logic                                       s1_forward_r;
-  macro_t                                     s1_macro_r;
-  logic                                       s1_writes_r;
+  logic                         s0_valid_r;
+  op_e                          s0_kind_r;
+  page_t                        s0_head_r;
+  port_t                        s0_port_r;
+  logic                         s0_aborted_r;
+  refcount_t                    s0_refcount_r;
+  logic                         s0_writing_r;
+  logic                         s0_access_r;
 
   // Modify stage
-  frame_state_t                               current;
-  frame_state_t                               updated;
-  logic                                       release_now;
-  logic                                       lone_now;
-  frame_state_t                               written_r;
-  logic                                       underflow;
+  logic                         s1_valid_r;
+  op_e                          s1_kind_r;
+  page_t                        s1_head_r;
+  port_t                        s1_port_r;
+  logic                         s1_aborted_r;
+  refcount_t                    s1_refcount_r;
+  logic                         s1_writing_r;
+  logic                         s1_access_r;
+  logic                         s1_near_r;
+  logic                         s1_far_r;
+  word_t                        base_word;
+  word_t                        modified_word;
+  frame_state_t                 current;
+  frame_state_t                 updated;
+  logic                         release_now;
+  logic                         lone_now;
+  logic                         underflow;
+
+  // Write stage, and the word written at the last edge
+  logic                         s2_write_r;
+  word_addr_t                   s2_addr_r;
+  word_t                        s2_word_r;
+  word_t                        s3_word_r;
 
   // Outputs
-  logic                                       release_valid_r;
-  page_t                                      release_head_r;
-  logic                                       release_head_only_r;
-  logic         [ NUM_PORTS-1:0]              lone_valid_r;
-  logic                                       lone_r;
+  logic                         release_valid_r;
+  page_t                        release_head_r;
+  logic                         release_head_only_r;
+  logic         [NUM_PORTS-1:0] lone_valid_r;
+  logic                         lone_r;
 
   // Memory
-  logic         [NUM_MACROS-1:0]              read_enable;
-  logic         [NUM_MACROS-1:0]              write_enable;
-  logic         [NUM_MACROS-1:0][STATE_W-1:0] read_data;
+  logic         [   WORD_W-1:0] read_data;
 
   // Pick the finishing walker round robin
   always_comb begin
@@ -171,43 +186,63 @@ module ism_queue_frame_state
     end
   end
 
-  assign op_reads  = op_valid && (op_kind != OP_INIT) && (op_kind != OP_RELEASE);
-  assign op_writes = op_valid && (op_kind != OP_RELEASE);
+  // Every operation but a direct release rewrites its whole word, an init included
+  assign op_access = (op_kind != OP_RELEASE);
 
-  // Issue the read
-  always_comb begin
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      read_enable[macro] = op_reads && (op_head[MACRO_W-1:0] == MACRO_W'(macro));
-    end
-  end
-
+  // Register the operation, which then drives the read address
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s0_valid_r    <= 1'b0;
       s1_valid_r    <= 1'b0;
+      s2_write_r    <= 1'b0;
       finish_last_r <= PORT_W'(NUM_PORTS - 1);
     end else begin
-      s1_valid_r <= op_valid;
+      s0_valid_r <= op_valid;
+      s1_valid_r <= s0_valid_r;
+      s2_write_r <= s1_valid_r && s1_access_r;
       if (finish_pick != '0) begin
         finish_last_r <= finish_port;
       end
     end
   end
 
-  // Forward the write made this cycle to the next operation on the same entry
   always_ff @(posedge i_clk) begin
-    s1_kind_r     <= op_kind;
-    s1_head_r     <= op_head;
-    s1_port_r     <= op_port;
-    s1_aborted_r  <= op_aborted;
-    s1_refcount_r <= i_enqueue_refcount;
-    s1_writing_r  <= i_enqueue_writing;
-    s1_macro_r    <= op_head[MACRO_W-1:0];
-    s1_writes_r   <= op_writes;
-    s1_forward_r  <= s1_valid_r && s1_writes_r && (s1_head_r == op_head);
+    s0_kind_r     <= op_kind;
+    s0_head_r     <= op_head;
+    s0_port_r     <= op_port;
+    s0_aborted_r  <= op_aborted;
+    s0_refcount_r <= i_enqueue_refcount;
+    s0_writing_r  <= i_enqueue_writing;
+    s0_access_r   <= op_access;
   end
 
-  // Modify
-  assign current = s1_forward_r ? written_r : frame_state_t'(read_data[s1_macro_r]);
+  // Flag the words still on their way into memory when this read is made.
+  // A read that meets the write of its word gets the old value, so both the
+  // word being modified and the word being written must be forwarded.
+  always_ff @(posedge i_clk) begin
+    s1_kind_r <= s0_kind_r;
+    s1_head_r <= s0_head_r;
+    s1_port_r <= s0_port_r;
+    s1_aborted_r <= s0_aborted_r;
+    s1_refcount_r <= s0_refcount_r;
+    s1_writing_r <= s0_writing_r;
+    s1_access_r <= s0_access_r;
+    s1_near_r     <= s1_valid_r && s1_access_r && (s1_head_r[PAGE_W-1:LANE_W] == s0_head_r[PAGE_W-1:LANE_W]);
+    s1_far_r <= s2_write_r && (s2_addr_r == s0_head_r[PAGE_W-1:LANE_W]);
+  end
+
+  // Modify the newest copy of the word
+  always_comb begin
+    if (s1_near_r) begin
+      base_word = s2_word_r;
+    end else if (s1_far_r) begin
+      base_word = s3_word_r;
+    end else begin
+      base_word = word_t'(read_data);
+    end
+  end
+
+  assign current = base_word[s1_head_r[LANE_W-1:0]];
 
   always_comb begin
     updated     = current;
@@ -245,27 +280,30 @@ module ism_queue_frame_state
     endcase
   end
 
-  // Write back
   always_comb begin
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      write_enable[macro] = s1_valid_r && s1_writes_r && (s1_macro_r == MACRO_W'(macro));
-    end
+    modified_word                        = base_word;
+    modified_word[s1_head_r[LANE_W-1:0]] = updated;
   end
 
-  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_macro
-    ism_sram_1r1w #(
-        .DEPTH(PAGES_PER_BANK),
-        .WIDTH(STATE_W)
-    ) u_state (
-        .i_clk         (i_clk),
-        .i_read_enable (read_enable[macro]),
-        .i_read_addr   (op_head[PAGE_W-1:MACRO_W]),
-        .o_read_data   (read_data[macro]),
-        .i_write_enable(write_enable[macro]),
-        .i_write_addr  (s1_head_r[PAGE_W-1:MACRO_W]),
-        .i_write_data  (updated)
-    );
+  // Write the whole word back from a register
+  always_ff @(posedge i_clk) begin
+    s2_addr_r <= s1_head_r[PAGE_W-1:LANE_W];
+    s2_word_r <= modified_word;
+    s3_word_r <= s2_word_r;
   end
+
+  ism_sram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_state (
+      .i_clk         (i_clk),
+      .i_read_enable (s0_valid_r && s0_access_r),
+      .i_read_addr   (s0_head_r[PAGE_W-1:LANE_W]),
+      .o_read_data   (read_data),
+      .i_write_enable(s2_write_r),
+      .i_write_addr  (s2_addr_r),
+      .i_write_data  (s2_word_r)
+  );
 
   // Register the results
   always_ff @(posedge i_clk) begin
@@ -281,7 +319,6 @@ module ism_queue_frame_state
   end
 
   always_ff @(posedge i_clk) begin
-    written_r           <= updated;
     release_head_r      <= s1_head_r;
     release_head_only_r <= updated.lone && (s1_kind_r != OP_RELEASE);
     lone_r              <= lone_now;
@@ -295,16 +332,13 @@ module ism_queue_frame_state
 
   // Assertions
 `ifndef SYNTHESIS
-  // Start checking at the first reset, because state is random before it
-  bit checks_on;
+  logic checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on <= 1'b1;
-    end
-  end
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
   a_refcount_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) s1_valid_r |-> !underflow)

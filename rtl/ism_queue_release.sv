@@ -38,8 +38,8 @@ module ism_queue_release
   localparam int OUT_PTR_W = $clog2(OUTPUT_DEPTH);
   localparam int OUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
 
-  // Three requests may be in flight in the frame-state pipeline when room is granted
-  localparam int ROOM_MARK = REQUEST_DEPTH - 3;
+  // Four requests may be in flight in the frame-state pipeline when room is granted
+  localparam int ROOM_MARK = REQUEST_DEPTH - 4;
 
   typedef logic [MACRO_W-1:0] macro_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -195,16 +195,13 @@ module ism_queue_release
 
   // Assertions
 `ifndef SYNTHESIS
-  // Start checking at the first reset, because state is random before it
-  bit checks_on;
+  logic checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on <= 1'b1;
-    end
-  end
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
   a_request_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

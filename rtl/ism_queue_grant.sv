@@ -1,0 +1,228 @@
+// Dequeue grants
+
+module ism_queue_grant
+  import ism_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_enable,
+    input logic [NUM_CLASSES-1:0] i_class_scheduled,
+
+    // Scheduler
+    input  logic [NUM_PORTS-1:0]              i_deq_valid,
+    input  logic [NUM_PORTS-1:0][CLASS_W-1:0] i_deq_class,
+    output logic [NUM_PORTS-1:0]              o_deq_ready,
+
+    // Queue heads
+    input logic  [NUM_QUEUES-1:0] i_head_ready,
+    input logic  [NUM_QUEUES-1:0] i_head_arriving,
+    input logic  [NUM_QUEUES-1:0] i_head_blocked,
+    input copy_t [NUM_QUEUES-1:0] i_head_copy,
+    input logic  [NUM_QUEUES-1:0] i_head_bound,
+    input logic  [NUM_QUEUES-1:0] i_head_fetch,
+    input page_t [NUM_QUEUES-1:0] i_head_entry,
+
+    // Writer end notice
+    input logic        i_notify,
+    // The notice is matched to a head by its source port, so its head is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input writer_end_t i_notice,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Walkers
+    input  logic  [NUM_PORTS-1:0] i_walker_idle,
+    output logic  [NUM_PORTS-1:0] o_walk_valid,
+    output walk_t [NUM_PORTS-1:0] o_walk,
+
+    // Grant taken this cycle
+    output logic                    o_grant_valid,
+    output logic   [NUM_QUEUES-1:0] o_grant_queues,
+    output queue_t                  o_grant_queue,
+    output port_t                   o_grant_port,
+    output page_t                   o_grant_head,
+    output logic                    o_grant_shared,
+    output logic                    o_grant_fetch,
+    output page_t                   o_grant_entry
+);
+
+  typedef logic [NUM_CLASSES-1:0] class_map_t;
+
+  // Requests and choice, registered
+  logic       [NUM_PORTS-1:0]              request_valid_r;
+  logic       [NUM_PORTS-1:0][CLASS_W-1:0] request_class_r;
+  logic       [NUM_PORTS-1:0]              offer_r;
+  port_t                                   offer_port_r;
+  logic       [NUM_PORTS-1:0]              eligible;
+  logic                                    choice_any;
+  port_t                                   choice_port;
+
+  // Per-port view of its own queues
+  class_map_t [NUM_PORTS-1:0]              class_ready;
+  class_map_t [NUM_PORTS-1:0]              class_soon;
+  logic       [NUM_PORTS-1:0]              port_ready;
+  copy_t      [NUM_PORTS-1:0]              port_copy;
+  logic       [NUM_PORTS-1:0]              port_bound;
+  logic       [NUM_PORTS-1:0]              port_fetch;
+  page_t      [NUM_PORTS-1:0]              port_entry;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+        queue_t queue;
+        queue                       = queue_of(PORT_W'(port), CLASS_W'(class_id));
+        class_ready[port][class_id] = i_head_ready[queue] && !i_head_blocked[queue];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+        queue_t queue;
+        queue                      = queue_of(PORT_W'(port), CLASS_W'(class_id));
+        class_soon[port][class_id] = i_head_ready[queue] || i_head_arriving[queue];
+      end
+    end
+  end
+
+  // Choose next cycle's port from the registered requests. A head that arrives
+  // this cycle counts as ready, so a held request is granted in the first
+  // cycle that its queue shows a frame.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      eligible[port] = request_valid_r[port] && class_soon[port][request_class_r[port]] &&
+          i_walker_idle[port] && !offer_r[port];
+    end
+  end
+
+  always_comb begin
+    logic [2*NUM_PORTS-1:0] doubled;
+    logic                   found;
+    doubled     = {eligible, eligible};
+    choice_port = '0;
+    found       = 1'b0;
+    for (int index = 0; index < 2 * NUM_PORTS; index++) begin
+      if (doubled[index] && (index > int'(offer_port_r)) && !found) begin
+        found       = 1'b1;
+        choice_port = PORT_W'(index % NUM_PORTS);
+      end
+    end
+    choice_any = found;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_valid_r <= '0;
+      offer_r         <= '0;
+      offer_port_r    <= PORT_W'(NUM_PORTS - 1);
+    end else begin
+      request_valid_r <= i_deq_valid;
+      offer_r         <= '0;
+      if (choice_any) begin
+        offer_r[choice_port] <= 1'b1;
+        offer_port_r         <= choice_port;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    request_class_r <= i_deq_class;
+  end
+
+  // Ready only on the chosen port, from its own class and queues
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_ready[port] = class_ready[port][i_deq_class[port]];
+      o_deq_ready[port] = offer_r[port] && i_enable && i_deq_valid[port] && i_walker_idle[port] &&
+          port_ready[port];
+    end
+  end
+
+  // Hand each port its own head, with the final length if its writer ends now
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      queue_t queue;
+      logic   ending;
+      queue = queue_of(PORT_W'(port), i_deq_class[port]);
+      port_copy[port] = i_head_copy[queue];
+      port_bound[port] = i_head_bound[queue];
+      port_fetch[port] = i_head_fetch[queue];
+      port_entry[port] = i_head_entry[queue];
+      ending = i_notify && port_bound[port] && (port_copy[port].src_port == i_notice.src_port);
+      o_walk[port].copy = port_copy[port];
+      if (ending) begin
+        o_walk[port].copy.length  = i_notice.length;
+        o_walk[port].copy.aborted = i_notice.aborted;
+      end
+      o_walk[port].class_id  = i_deq_class[port];
+      o_walk[port].scheduled = i_class_scheduled[i_deq_class[port]];
+      o_walk[port].bound     = port_bound[port] && !ending;
+    end
+  end
+
+  assign o_walk_valid = o_deq_ready;
+
+  // Decode the granted queue from each port's own ready and class
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+        o_grant_queues[queue_of(PORT_W'(port), CLASS_W'(class_id))] = o_deq_ready[port] &&
+            (i_deq_class[port] == CLASS_W'(class_id));
+      end
+    end
+  end
+
+  // Select the granted head by the registered choice, not by the grant
+  always_comb begin
+    o_grant_head   = '0;
+    o_grant_shared = 1'b0;
+    o_grant_fetch  = 1'b0;
+    o_grant_entry  = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (offer_r[port]) begin
+        o_grant_head |= port_copy[port].head;
+        o_grant_shared |= port_copy[port].shared;
+        o_grant_fetch |= port_fetch[port];
+        o_grant_entry |= port_entry[port];
+      end
+    end
+  end
+
+  assign o_grant_valid = (o_deq_ready != '0);
+  assign o_grant_port  = offer_port_r;
+  assign o_grant_queue = queue_of(offer_port_r, i_deq_class[offer_port_r]);
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  a_one_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(offer_r))
+  else $error("%m: more than one port chosen");
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(o_deq_ready))
+  else $error("%m: more than one grant in a cycle");
+
+  a_grant_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_deq_ready != '0) |-> i_enable)
+  else $error("%m: grant while closed or without pool room");
+
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_grant_valid |-> i_deq_valid[o_grant_port] && i_walker_idle[o_grant_port] && offer_r[o_grant_port])
+  else $error("%m: grant without a request, an idle walker or the choice");
+
+  a_granted_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_grant_queues == (o_grant_valid ? (NUM_QUEUES'(1) << o_grant_queue) : '0))
+  else $error("%m: granted queue decode off the grant");
+`endif
+
+endmodule

@@ -1,0 +1,353 @@
+// Queue heads, tails, counts and the head fetch
+
+module ism_queue_heads
+  import ism_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input length_t [NUM_PORTS-1:0] i_port_max_length,
+
+    // Grant
+    input logic                    i_grant_valid,
+    input logic   [NUM_QUEUES-1:0] i_grant_queues,
+    input queue_t                  i_grant_queue,
+    input port_t                   i_grant_port,
+    input logic                    i_grant_fetch,
+    input page_t                   i_grant_entry,
+
+    // Placement of an enqueued copy
+    input logic                   i_place_valid,
+    input logic  [NUM_QUEUES-1:0] i_place_queues,
+    input logic                   i_place_linked,
+    input copy_t                  i_place_copy,
+    input page_t                  i_place_entry,
+
+    // Writer end notice
+    input logic        i_notify,
+    // The notice is matched to a head by its source port, so its head is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input writer_end_t i_notice,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Head fetch through the copy store
+    output logic  o_fetch_next_valid,
+    output page_t o_fetch_next_entry,
+    input  page_t i_fetched_next,
+    output logic  o_fetch_copy_valid,
+    output page_t o_fetch_copy_entry,
+    input  copy_t i_fetched_copy,
+
+    // Install lookup in the cut-through records
+    output logic    o_install_valid,
+    output port_t   o_install_port,
+    input  length_t i_install_length,
+    input  logic    i_install_aborted,
+    input  logic    i_install_bound,
+
+    // Entry of a granted copy, back to the pool
+    output logic  o_free_valid,
+    output page_t o_free_entry,
+
+    // Queue state for grants and placements
+    output logic  [NUM_QUEUES-1:0] o_head_ready,
+    output logic  [NUM_QUEUES-1:0] o_head_installing,
+    output copy_t [NUM_QUEUES-1:0] o_head_copy,
+    output logic  [NUM_QUEUES-1:0] o_head_bound,
+    output logic  [NUM_QUEUES-1:0] o_head_fetch,
+    output page_t [NUM_QUEUES-1:0] o_head_entry,
+    output page_t [NUM_QUEUES-1:0] o_tail,
+    output logic  [NUM_QUEUES-1:0] o_linked_next,
+    output logic  [NUM_QUEUES-1:0] o_single_next,
+
+    // Exports
+    output logic    [NUM_QUEUES-1:0] o_q_nonempty,
+    output length_t [NUM_QUEUES-1:0] o_q_head_length,
+    output logic    [NUM_QUEUES-1:0] o_q_head_bound,
+
+    // Free entries, read only by the conservation check
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PAGE_COUNT_W-1:0] i_pool_free_count
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  typedef logic [PAGE_COUNT_W-1:0] count_t;
+
+  // Queue state
+  count_t [NUM_QUEUES-1:0] count_r;
+  count_t [NUM_QUEUES-1:0] count_nxt;
+  logic   [NUM_QUEUES-1:0] linked_r;
+  logic   [NUM_QUEUES-1:0] linked_nxt;
+  logic   [NUM_QUEUES-1:0] single_r;
+  logic   [NUM_QUEUES-1:0] single_nxt;
+  page_t  [NUM_QUEUES-1:0] head_r;
+  page_t  [NUM_QUEUES-1:0] tail_r;
+  copy_t  [NUM_QUEUES-1:0] head_copy_r;
+  copy_t  [NUM_QUEUES-1:0] head_copy_nxt;
+  logic   [NUM_QUEUES-1:0] head_ready_r;
+  logic   [NUM_QUEUES-1:0] head_ready_nxt;
+  logic   [NUM_QUEUES-1:0] bound_r;
+  logic   [NUM_QUEUES-1:0] bound_nxt;
+  logic   [NUM_QUEUES-1:0] installing;
+
+  // Head fetch pipeline
+  logic                    f0_valid_r;
+  logic                    f0_fetch_r;
+  queue_t                  f0_queue_r;
+  port_t                   f0_port_r;
+  page_t                   f0_entry_r;
+  logic                    f1_valid_r;
+  logic                    f1_fetch_r;
+  queue_t                  f1_queue_r;
+  port_t                   f1_port_r;
+  page_t                   f1_entry_r;
+  logic                    f2_valid_r;
+  queue_t                  f2_queue_r;
+  port_t                   f2_port_r;
+  page_t                   f2_entry_r;
+  logic                    f3_valid_r;
+  queue_t                  f3_queue_r;
+  port_t                   f3_port_r;
+  page_t                   f3_entry_r;
+  copy_t                   installed_copy;
+
+  // Fetch the granted head's successor, then its payload
+  assign o_fetch_next_valid = f0_valid_r && f0_fetch_r;
+  assign o_fetch_next_entry = f0_entry_r;
+  assign o_fetch_copy_valid = f2_valid_r;
+  assign o_fetch_copy_entry = f2_entry_r;
+  assign o_install_valid    = f3_valid_r;
+  assign o_install_port     = f3_port_r;
+  assign o_free_valid       = f1_valid_r;
+  assign o_free_entry       = f1_entry_r;
+
+  // Install a fetched head with its current length
+  always_comb begin
+    installed_copy         = i_fetched_copy;
+    installed_copy.length  = i_install_length;
+    installed_copy.aborted = i_install_aborted;
+  end
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      installing[queue] = f3_valid_r && (f3_queue_r == QUEUE_W'(queue));
+    end
+  end
+
+  // Update the queues
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic granted;
+      logic placed;
+      granted = i_grant_queues[queue];
+      placed  = i_place_valid && i_place_queues[queue];
+
+      // Step the count by selecting a precomputed neighbour, keeping the adder off the decision
+      unique case ({
+        placed, granted
+      })
+        2'b10:   count_nxt[queue] = count_r[queue] + count_t'(1);
+        2'b01:   count_nxt[queue] = count_r[queue] - count_t'(1);
+        default: count_nxt[queue] = count_r[queue];
+      endcase
+      head_ready_nxt[queue] = head_ready_r[queue] && !granted;
+      head_copy_nxt[queue]  = head_copy_r[queue];
+      bound_nxt[queue]      = bound_r[queue];
+
+      // Give a bound head its final length
+      if (i_notify && bound_r[queue] && (head_copy_r[queue].src_port == i_notice.src_port)) begin
+        head_copy_nxt[queue].length  = i_notice.length;
+        head_copy_nxt[queue].aborted = i_notice.aborted;
+        bound_nxt[queue]             = 1'b0;
+      end
+
+      if (placed && !i_place_linked) begin
+        head_copy_nxt[queue]  = i_place_copy;
+        head_ready_nxt[queue] = 1'b1;
+        bound_nxt[queue]      = i_place_copy.cut_through;
+      end
+
+      if (installing[queue]) begin
+        head_copy_nxt[queue]  = installed_copy;
+        head_ready_nxt[queue] = 1'b1;
+        bound_nxt[queue]      = i_install_bound;
+      end
+
+    end
+  end
+
+  assign o_head_installing = installing;
+
+  // Keep empty and single flags beside the counts, so the enqueue lookup reads no count
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic granted;
+      logic placed;
+      granted = i_grant_queues[queue];
+      placed  = i_place_valid && i_place_queues[queue];
+      unique case ({
+        placed, granted
+      })
+        2'b10: begin
+          linked_nxt[queue] = 1'b1;
+          single_nxt[queue] = !linked_r[queue];
+        end
+        2'b01: begin
+          linked_nxt[queue] = !single_r[queue];
+          single_nxt[queue] = (count_r[queue] == count_t'(2));
+        end
+        default: begin
+          linked_nxt[queue] = linked_r[queue];
+          single_nxt[queue] = single_r[queue];
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r      <= '0;
+      linked_r     <= '0;
+      single_r     <= '0;
+      head_ready_r <= '0;
+      bound_r      <= '0;
+      f0_valid_r   <= 1'b0;
+      f1_valid_r   <= 1'b0;
+      f2_valid_r   <= 1'b0;
+      f3_valid_r   <= 1'b0;
+    end else begin
+      count_r      <= count_nxt;
+      linked_r     <= linked_nxt;
+      single_r     <= single_nxt;
+      head_ready_r <= head_ready_nxt;
+      bound_r      <= bound_nxt;
+      f0_valid_r   <= i_grant_valid;
+      f1_valid_r   <= f0_valid_r;
+      f2_valid_r   <= f1_valid_r && f1_fetch_r;
+      f3_valid_r   <= f2_valid_r;
+    end
+  end
+
+  // Queue pointers and pipeline data
+  always_ff @(posedge i_clk) begin
+    head_copy_r <= head_copy_nxt;
+    f0_fetch_r  <= i_grant_fetch;
+    f0_queue_r  <= i_grant_queue;
+    f0_port_r   <= i_grant_port;
+    f0_entry_r  <= i_grant_entry;
+    f1_fetch_r  <= f0_fetch_r;
+    f1_queue_r  <= f0_queue_r;
+    f1_port_r   <= f0_port_r;
+    f1_entry_r  <= f0_entry_r;
+    f2_queue_r  <= f1_queue_r;
+    f2_port_r   <= f1_port_r;
+    f2_entry_r  <= i_fetched_next;
+    f3_queue_r  <= f2_queue_r;
+    f3_port_r   <= f2_port_r;
+    f3_entry_r  <= f2_entry_r;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (i_place_valid && i_place_queues[queue]) begin
+        tail_r[queue] <= i_place_entry;
+        if (!i_place_linked) begin
+          head_r[queue] <= i_place_entry;
+        end
+      end
+    end
+    if (f3_valid_r) begin
+      head_r[f3_queue_r] <= f3_entry_r;
+    end
+  end
+
+  assign o_head_ready  = head_ready_r;
+  assign o_head_copy   = head_copy_r;
+  assign o_head_bound  = bound_r;
+  assign o_head_entry  = head_r;
+  assign o_tail        = tail_r;
+  assign o_linked_next = linked_nxt;
+  assign o_single_next = single_nxt;
+  assign o_head_fetch  = linked_r & ~single_r;
+
+  // Exports
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      o_q_nonempty[queue]   = (count_r[queue] != '0);
+      o_q_head_bound[queue] = head_ready_r[queue] && bound_r[queue];
+      if (!head_ready_r[queue]) begin
+        o_q_head_length[queue] = LEN_W'(MAX_FRAME_LEN);
+      end else if (bound_r[queue]) begin
+        o_q_head_length[queue] = i_port_max_length[head_copy_r[queue].src_port];
+      end else begin
+        o_q_head_length[queue] = head_copy_r[queue].length;
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  a_grant_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_grant_valid |-> (count_r[i_grant_queue] != '0) && head_ready_r[i_grant_queue])
+  else $error("%m: grant of an empty queue");
+
+  a_install_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    f3_valid_r |-> !head_ready_r[f3_queue_r] && (count_r[f3_queue_r] != '0))
+  else $error("%m: head installed twice");
+
+  a_place_into_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_place_valid && !i_place_linked |-> ((head_ready_r & i_place_queues) == '0))
+  else $error("%m: new head placed over a cached one");
+
+  a_place_one_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_place_valid |-> $onehot(
+      i_place_queues
+  ))
+  else $error("%m: placement into other than one queue");
+
+  a_place_linked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_place_valid |-> i_place_linked == ((linked_r & i_place_queues) != '0))
+  else $error("%m: placement with a stale empty flag");
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue_checks
+    a_count_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r[queue] <= count_t'(NUM_PAGES))
+    else $error("%m: queue %0d count overflow", queue);
+
+    a_count_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (linked_r[queue] == (count_r[queue] != '0)) && (single_r[queue] == (count_r[queue] == count_t'(1))))
+    else $error("%m: queue %0d empty or single flag off its count", queue);
+
+    a_no_grant_and_place_single :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_grant_queues[queue] && i_place_valid && i_place_queues[queue] |-> !single_r[queue])
+    else $error("%m: queue %0d granted its only copy while a copy was linked behind it", queue);
+  end
+
+  // Every entry is queued, in flight to the pool or free
+  logic [PAGE_COUNT_W+QUEUE_W-1:0] entries_used;
+
+  always_comb begin
+    entries_used = (PAGE_COUNT_W + QUEUE_W)'(f0_valid_r) + (PAGE_COUNT_W + QUEUE_W)'(f1_valid_r);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      entries_used = entries_used + (PAGE_COUNT_W + QUEUE_W)'(count_r[queue]);
+    end
+  end
+
+  a_entries_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    entries_used + (PAGE_COUNT_W + QUEUE_W)'(i_pool_free_count) ==
+        (PAGE_COUNT_W + QUEUE_W)'(NUM_PAGES))
+  else $error("%m: copy entries lost or duplicated");
+`endif
+
+endmodule
