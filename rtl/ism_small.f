@@ -35,9 +35,6 @@ rtl/ism_queue_frame_state.sv
 rtl/ism_queue_grant.sv
 rtl/ism_queue_heads.sv
 rtl/ism_queue_place.sv
-rtl/ism_queue_grant.sv
-rtl/ism_queue_heads.sv
-rtl/ism_queue_place.sv
 rtl/ism_queue_release.sv
 rtl/ism_reclaim.sv
 rtl/ism_reset_sync.sv
