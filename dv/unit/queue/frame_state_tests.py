@@ -10,6 +10,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from queue_model import Geometry, field, join
 
 WATCHDOG_CYCLES = 20000
+# Cycles from an operation's acceptance to its lone answer or release
+ANSWER_LATENCY = 3
+# Frame states in one memory word
+LANES = 8
 
 
 class Frame:
@@ -23,7 +27,7 @@ class Frame:
 
 
 class Bench:
-    """Drives the pipeline one cycle at a time and checks its answers two cycles later."""
+    """Drives the pipeline one cycle at a time and checks its answers three cycles later."""
 
     def __init__(self, dut, seed):
         self.dut = dut
@@ -43,7 +47,9 @@ class Bench:
         self.grant_rate = 0.3
         self.ops = 0
         self.same_entry_pairs = 0
+        self.same_word_pairs = 0
         self.last_head = None
+        self.before_last_head = None
 
     async def reset(self):
         dut = self.dut
@@ -177,7 +183,7 @@ class Bench:
         elif may_finish:
             assert all(job is None for job in self.finishing), f"cycle {self.cycle}: waiting finish not taken"
 
-        due = self.cycle + 2
+        due = self.cycle + ANSWER_LATENCY
         if grant is not None:
             head, port = grant
             frame = self.frames[head]
@@ -216,6 +222,10 @@ class Bench:
         self.ops += 1
         if head == self.last_head:
             self.same_entry_pairs += 1
+        recent = [h for h in (self.last_head, self.before_last_head) if h is not None]
+        if any(h != head and h // LANES == head // LANES for h in recent):
+            self.same_word_pairs += 1
+        self.before_last_head = self.last_head
         self.last_head = head
 
     def decrement(self, frame, due):
@@ -331,3 +341,21 @@ async def one_entry_back_to_back(dut):
         assert head not in bench.frames, f"round {round_index}: frame not released"
         assert bench.released.count(head) == round_index + 1, f"round {round_index}: releases {bench.released}"
     dut._log.info("done: %d rounds, %d releases", 8, len(bench.released))
+
+
+@cocotb.test()
+async def word_neighbours(dut):
+    """Frames whose states share memory words, updated one and two cycles apart."""
+    bench = Bench(dut, seed_of("word_neighbours"))
+    bench.free_heads = [LANES * word + lane for word in (0, 1) for lane in range(LANES)][:12]
+    bench.grant_rate = 0.4
+    await bench.reset()
+    for cycle in range(3000):
+        await bench.step()
+        if cycle % 1000 == 999:
+            dut._log.info("cycle %d: %d operations, %d on a word updated one or two operations before, %d releases",
+                          bench.cycle, bench.ops, bench.same_word_pairs, len(bench.released))
+    await bench.drain()
+    assert bench.same_word_pairs > 200, "too few updates of neighbours in one word"
+    dut._log.info("done: %d operations, %d on a shared word, %d back to back on one entry, %d releases", bench.ops,
+                  bench.same_word_pairs, bench.same_entry_pairs, len(bench.released))

@@ -11,6 +11,8 @@ from queue_model import MAX_FRAME_LEN, Geometry, cells_of, field, join
 
 WATCHDOG_CYCLES = 40000
 LONE_LATENCY = 8
+# Cycles from a new request to its earliest grant, because the port is chosen a cycle ahead
+GRANT_LAG = 2
 STALL_LIMIT = 300
 DEBUG_QUEUE = int(os.environ["QUEUE_DEBUG"]) if os.environ.get("QUEUE_DEBUG") else None
 DEBUG_FROM = int(os.environ.get("QUEUE_DEBUG_FROM", "0"))
@@ -87,6 +89,7 @@ class Bench:
         self.release_rate = 0.8
         self.open = 1
         self.hold_walkers = False
+        self.walk_delays = [1, 2, 5, 12, 30, 60]
         self.last_grant = 0
         self.class_scheduled = self.rng.randrange(1 << geo.classes)
         self.max_length = [9000 + 37 * port for port in range(geo.ports)]
@@ -183,8 +186,11 @@ class Bench:
         if self.pending_frame is not None:
             dut.i_enqueue_frame.value = self.frame_word(self.pending_frame)
 
-        # Writer end, oldest first
+        # Writer end, oldest first, with requests raised a cycle early so that a grant can meet the notice
         if self.pending_end is None:
+            for frame in self.frames.values():
+                if frame.end_state == "waiting" and frame.end_at == self.cycle + 1:
+                    self.aim_at(frame)
             waiting = [f for f in self.frames.values() if f.end_state == "waiting" and f.end_at <= self.cycle]
             if waiting:
                 self.pending_end = min(waiting, key=lambda f: f.end_at)
@@ -360,7 +366,10 @@ class Bench:
         self.ct_open[frame.src] = None
         self.expect_notify = (frame, self.cycle + 1)
         self.check_due(frame)
-        # Aim requests at the notice cycle for queues headed by this frame
+        self.aim_at(frame)
+
+    def aim_at(self, frame):
+        """Request every queue that this frame heads, from a port whose walker is idle."""
         for port in frame.dests:
             queue = self.geo.queue_of(port, frame.class_id)
             if self.queues[queue] and self.queues[queue][0] is frame and self.walkers[port].state == "idle":
@@ -436,7 +445,7 @@ class Bench:
         walker.frame = frame
         walker.grant_cycle = self.cycle
         walker.lone_seen = False
-        delay = self.rng.choice([1, 2, 5, 12, 30, 60])
+        delay = self.rng.choice(self.walk_delays)
         walker.finish_at = 10 ** 9 if self.hold_walkers else self.cycle + delay
         self.requests[port] = None
         self.aimed[port] = False
@@ -475,12 +484,13 @@ class Bench:
     def debug(self, queue):
         dut = self.dut
         geo = self.geo
-        count = field(int(dut.count_r.value), queue, geo.page_w + 1)
-        ready = int(dut.head_ready_r.value) >> queue & 1
-        copy = geo.copy.unpack(field(int(dut.head_copy_r.value), queue, geo.copy.width))
+        heads = dut.u_heads
+        count = field(int(heads.count_r.value), queue, geo.page_w + 1)
+        ready = int(heads.head_ready_r.value) >> queue & 1
+        copy = geo.copy.unpack(field(int(heads.head_copy_r.value), queue, geo.copy.width))
         dut._log.info("cycle %d queue %d: count %d ready %d head %s place %s enq_q %s fire %s drop %s f3 %s/%s",
-                      self.cycle, queue, count, ready, copy, dut.place.value, dut.enqueue_queue.value,
-                      dut.fire.value, dut.enqueue_drop.value, dut.f3_valid_r.value, dut.f3_queue_r.value)
+                      self.cycle, queue, count, ready, copy, dut.place.value, dut.enqueue_queues.value,
+                      dut.fire.value, dut.enqueue_drop.value, heads.f3_valid_r.value, heads.f3_queue_r.value)
         state = dut.u_frame_state
         dut._log.info("cycle %d state: grant %s writer %s pending %s room %s finish %s/%s walkers %s",
                       self.cycle, state.i_grant_valid.value, state.i_writer_valid.value,
@@ -522,14 +532,14 @@ class Bench:
                 ports.append(port)
         start = self.cycle
         granted = []
-        for _ in range(len(ports) + 3):
+        for _ in range(len(ports) + GRANT_LAG + 3):
             before = self.stats["grants"]
             await self.step()
             if self.stats["grants"] > before:
                 granted.append(self.cycle - 1)
         assert len(granted) == len(ports), f"cycle {start}: gates opened on {ports}, grants at {granted}"
-        assert granted == list(range(start, start + len(ports))), \
-            f"cycle {start}: grants not on consecutive cycles: {granted}"
+        assert granted == list(range(start + GRANT_LAG, start + GRANT_LAG + len(ports))), \
+            f"cycle {start}: grants not on consecutive cycles from cycle {start + GRANT_LAG}: {granted}"
         for port in ports:
             self.aimed[port] = False
         return len(ports)
@@ -597,9 +607,9 @@ async def broadcast_finish_burst(dut):
             await bench.step()
         bench.hold_walkers = True
         if round_index == 5:
-            # The writer ends first and the scheduler asks in the notice cycle
+            # The writer ends first and the scheduler, asking a cycle ahead, is granted in the notice cycle
             notified = bench.stats["notify_grants"]
-            frame.end_at = bench.cycle
+            frame.end_at = bench.cycle + 1
             while frame.end_state != "accepted":
                 await bench.step()
             for _ in range(geo.ports + 4):
@@ -693,7 +703,7 @@ async def pool_exhaustion(dut):
                 frame.releasable = True
         for _ in range(80):
             await bench.step()
-        count = int(dut.drop_count_r.value)
+        count = int(dut.u_place.drop_count_r.value)
         assert count == drops, f"round {round_index}: drop count {count}, want {drops}"
         dut._log.info("round %d: %d copies placed, %d dropped", round_index, placed, drops)
         await bench.drain()
@@ -735,7 +745,7 @@ async def fix_race(dut):
             bench.aimed[port] = True
         for _ in range(geo.ports + 8):
             await bench.step()
-            fetch = int(dut.f2_valid_r.value)
+            fetch = int(dut.u_heads.f2_valid_r.value)
             fix = int(dut.u_cut_through.o_fix_valid.value)
             races += fetch and fix
         for port in range(geo.ports):
@@ -785,7 +795,7 @@ async def pool_cache_refill(dut):
         while watching[0]:
             await FallingEdge(dut.i_clk)
             await ReadOnly()
-            if int(dut.copy_valid.value) and not int(dut.alloc_valid.value) and not int(dut.pool_empty.value):
+            if int(dut.u_place.valid_r.value) and not int(dut.alloc_valid.value) and not int(dut.pool_empty.value):
                 gaps.append(bench.cycle)
 
     watcher = cocotb.start_soon(watch())
@@ -811,7 +821,7 @@ async def pool_cache_refill(dut):
                   bench.cycle, used, len(frames), len(gaps))
 
     # Check that no copy was dropped and that every copy is granted in order
-    drops = int(dut.drop_count_r.value)
+    drops = int(dut.u_place.drop_count_r.value)
     assert drops == 0, f"{drops} copies dropped while the pool still held free entries"
     queued = sum(len(queue) for queue in bench.queues)
     assert queued == used, f"model holds {queued} copies after the burst, want {used}"
@@ -1026,3 +1036,71 @@ async def grant_at_first_ready(dut):
                   bench.cycle, at_once, rounds, watch.counts, bench.stats)
     assert not watch.live, f"frame states never released: {sorted(watch.live)}"
     assert at_once == rounds, f"only {at_once} of {rounds} first copies granted in the first cycle shown"
+
+
+@cocotb.test()
+async def enqueue_behind_grant(dut):
+    """Copies enqueued back to back on one queue while its head is requested all the time."""
+    bench = Bench(dut, "enqueue_behind_grant")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.enqueue_on = False
+    bench.walk_delays = [1, 2]
+    seen = dict(back_to_back=0, with_grant=0, held=0)
+    watching = [True]
+
+    async def watch():
+        # Count the meetings that the enqueue lookup must forward or hold off
+        while watching[0]:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            if not int(dut.i_rst_n.value):
+                continue
+            placed = int(dut.enqueue_queues.value) if int(dut.place.value) else 0
+            if placed and int(dut.copy_take.value) and int(dut.copy_queues.value) == placed:
+                seen["back_to_back"] += 1
+            if placed & int(dut.grant_queues.value):
+                seen["with_grant"] += 1
+            if int(dut.enqueue_blocked.value) & int(dut.u_heads.head_ready_r.value):
+                seen["held"] += 1
+
+    watcher = cocotb.start_soon(watch())
+
+    def aim(port, class_id):
+        bench.requests[port] = class_id
+        bench.aimed[port] = True
+
+    for round_index in range(6):
+        port = rng.randrange(geo.ports)
+        class_id = rng.randrange(geo.classes)
+
+        # Mostly unicast to the port, some multicast and cut-through, with short gaps, and other ports at random
+        bench.schedule_on = True
+        for _ in range(40):
+            dests = [port]
+            if rng.random() < 0.3:
+                dests = sorted({port, *rng.sample(range(geo.ports), rng.randint(1, geo.ports))})
+            frame = bench.new_frame(dests=dests, cut_through=rng.random() < 0.3)
+            while frame is None:
+                aim(port, class_id)
+                await bench.step()
+                frame = bench.new_frame(dests=dests, cut_through=False)
+            frame.class_id = class_id
+            bench.pending_frame = frame
+            while bench.pending_frame is not None:
+                aim(port, class_id)
+                await bench.step()
+            for _ in range(rng.choice([0, 0, 1, 3])):
+                aim(port, class_id)
+                await bench.step()
+        bench.aimed[port] = False
+        await bench.drain()
+        dut._log.info("round %d, port %d class %d, cycle %d: %s, %s", round_index, port, class_id, bench.cycle, seen,
+                      bench.stats)
+    watching[0] = False
+    await watcher
+    dut._log.info("done at cycle %d: %s, %s", bench.cycle, seen, bench.stats)
+    assert seen["back_to_back"] > 0, "no copy looked up while the copy before it was placed on the same queue"
+    assert seen["with_grant"] > 0, "no copy placed on a queue in the cycle its head was granted"
+    assert seen["held"] > 0, "no grant held off a lone head while a copy was placed behind it"
