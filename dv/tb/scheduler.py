@@ -8,6 +8,10 @@ CLOCK_MHZ = 425
 LINE_GBPS = 10
 WIRE_OVERHEAD = 20
 
+# Edges from the first edge that sees a new request to its earliest grant, because the block chooses the port a
+# cycle ahead from registered requests
+GRANT_LEAD = 2
+
 
 def line_cycles(length):
     # Core cycles that a frame of this length takes on a 10 Gb/s line, preamble and gap included
@@ -52,7 +56,8 @@ class Scheduler:
         self.next_allowed = [0] * self.ports
 
     def _choose(self, port, cycle, nonempty):
-        if cycle < self.next_allowed[port]:
+        # Raise a paced request early enough that its earliest grant falls on the due cycle
+        if cycle + GRANT_LEAD < self.next_allowed[port]:
             return None
         outstanding = len(self.env.model.grants[port])
         if outstanding >= self.max_outstanding or (self.idle_only and outstanding):
