@@ -283,26 +283,49 @@ high, and it dequeues the head copy of queue ``(p, i_deq_class[p])``. Every
 grant leads to one frame on egress port ``p``, whatever happens to the
 queue afterwards.
 
+The block chooses the port that may be granted one cycle ahead. It registers
+the requests at every edge, picks one port in the next cycle from those
+registered requests, the walker states and the queue heads, and registers
+that choice. In the cycle after that, ``o_deq_ready`` can be high only on the
+chosen port. A new request is therefore granted at the earliest at the third
+rising edge at which it is held. A queue head that arrives counts for the
+choice in the cycle it arrives, so a request that has been held for two edges
+can be granted in the first cycle in which its queue shows ``o_q_nonempty``.
+
 These rules apply to the handshake:
 
 * ``o_deq_ready[p]`` is meaningful only while ``i_deq_valid[p]`` is high. It
-  can depend combinationally on ``i_deq_valid`` and ``i_deq_class`` of every
-  port in the same cycle. The scheduler must not derive ``i_deq_valid`` or
-  ``i_deq_class`` from ``o_deq_ready`` in the same cycle.
+  depends combinationally only on ``i_deq_valid[p]`` and ``i_deq_class[p]``
+  of the same port and on registered state. The scheduler must not derive
+  ``i_deq_valid`` or ``i_deq_class`` from ``o_deq_ready`` in the same cycle.
 * Unlike an AXI valid, a request may be raised, dropped or changed to another
-  class in any cycle. Only a cycle with both signals high is a grant.
+  class in any cycle. Only a cycle with both signals high is a grant. The
+  choice is made for the class requested in the cycle before. A chosen port
+  that changes its class is granted if the queue of the new class can be
+  granted, and a chosen port that drops its request is not granted, so that
+  cycle passes without a grant.
 * At most one grant happens per cycle over all ports. When several ports can
-  be granted in a cycle, a round robin over port numbers picks one. The port
-  after the last granted one has the highest priority.
+  be chosen in a cycle, a round robin over port numbers picks one. The port
+  after the last chosen one has the highest priority, and the port chosen for
+  a cycle is not chosen for the cycle after it.
 * ``o_deq_ready[p]`` is high only when the core is open, the egress port can
-  start a frame, the requested queue shows ``o_q_nonempty``, and that queue is
-  not being flushed.
+  start a frame, the requested queue shows ``o_q_nonempty`` with its head copy
+  loaded, and that queue is not being flushed.
+* A request whose queue empties is not an error and is not granted. It may be
+  held, and it is granted once the queue shows a frame again and the port is
+  chosen. Flushes are not built yet. When they are, ``o_deq_ready`` will be low
+  for a queue from the cycle its flush takes effect, also on a port that was
+  chosen in the cycle before, and a request held on that queue is treated as
+  on an empty queue.
+* While a copy is being enqueued behind the only copy of a queue,
+  ``o_deq_ready`` is low for that queue. This lasts one cycle, or longer if
+  the enqueue has to wait.
 * The egress port can start a frame while it still sends the previous one. Its
   first beat then follows the previous frame's ``tlast``.
 
 When the scheduler raises requests on every port in one cycle, every requested
 queue shows ``o_q_nonempty`` and every egress port is idle, the ports are
-granted on consecutive cycles, one per cycle, starting in that cycle. A port
+granted on consecutive cycles, one per cycle, starting two cycles later. A port
 is idle when the last beat of its previous frame has been taken and no grant
 is outstanding on it.
 
@@ -333,7 +356,9 @@ the frame is then sent with its final length.
 
 After a grant on a queue, the export of that queue can describe the granted
 frame for up to 4 more cycles while the next copy is loaded, and
-``o_deq_ready`` stays low for that queue in that time. ``o_q_nonempty`` rises
+``o_deq_ready`` stays low for that queue in that time. Copies enqueued back to
+back on one queue are placed one per cycle, and a copy placed on an empty
+queue shows in its export from the next cycle. ``o_q_nonempty`` rises
 only when the head copy can be granted, and falls when the last copy is
 granted or flushed. When ``o_q_nonempty`` is low, ``o_q_head_length`` and
 ``o_q_head_bound`` are don't care.
@@ -687,11 +712,13 @@ For a grant of a scheduled-class copy at an idle egress port, with
 ``i_tx_tready`` held high from the grant on, the first beat of the frame must
 be taken within 20 cycles of the grant. You measure the latency as the number
 of rising edges from the edge that takes the grant to the edge that takes the
-first beat. The stages add up as follows.
+first beat. The stages add up as follows. The port is chosen in the cycle
+before the grant, so the choice adds nothing to this latency.
 
 =========================================================== ======
 Stage                                                       Cycles
 =========================================================== ======
+Port choice, in the cycle before the grant                  0
 Grant register (the walker takes the copy)                  1
 Head-cell read issue, with first-cell priority in its bank  1
 Light-sleep exit of the bank, if it is asleep               1
