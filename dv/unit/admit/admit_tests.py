@@ -678,7 +678,7 @@ async def settings_under_traffic(dut):
                 if queue % bench.classes in scheduled and bench.rng.random() < 0.5:
                     settings.reservation[queue] = bench.rng.choice([0, 4, 16, 40, 100])
             room = bench.pages - COMMIT_MARGIN - sum(settings.reservation)
-            settings.shared_size = bench.rng.randint(room // 8, min(room, 3000))
+            settings.shared_size = bench.rng.randint(min(room // 8, 1000), min(room, 3000))
             if settings.shared_size < bench.settings.shared_size:
                 pending = settings
                 bench.shared_limit = settings.shared_size
