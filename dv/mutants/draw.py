@@ -11,8 +11,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+REMOVED = ROOT / "dv" / "mutants" / "removed.tsv"
 FILELIST = ROOT / "rtl" / "ism_large.f"
-NOT_UNITS = {"ism_pkg", "ism_sram_1rw", "ism_sram_1r1w", "ism_sync", "ism_clock_gate"}
+NOT_UNITS = {"ism_sram_1rw", "ism_sram_1r1w", "ism_sync", "ism_clock_gate", "ism_check_enable"}
 COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "test"]
 HEADER = [
     "# Deliberate test bugs: each row is a one-line fault that the named test must catch.",
@@ -101,7 +102,8 @@ def unit_files() -> list[Path]:
     files = []
     for line in FILELIST.read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line and not line.startswith("+") and Path(line).stem not in NOT_UNITS:
+        stem = Path(line).stem
+        if line and not line.startswith("+") and stem not in NOT_UNITS and not stem.endswith("_pkg"):
             files.append(ROOT / line)
     return files
 
@@ -190,24 +192,30 @@ def replace_line(line: str, new: str) -> str:
     return indent + new + comment + "\n"
 
 
-def read_table() -> list[dict]:
-    if not TABLE.is_file():
+def read_table(path: Path = TABLE, columns: list[str] = COLUMNS) -> list[dict]:
+    if not path.is_file():
         return []
     rows = []
-    for line in TABLE.read_text().splitlines():
+    for line in path.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
         values = line.split("\t")
         if values[0] == "id":
             continue
-        rows.append(dict(zip(COLUMNS, values)))
+        rows.append(dict(zip(columns, values)))
     return rows
+
+
+def read_removed() -> list[dict]:
+    return read_table(REMOVED, COLUMNS + ["reason"])
 
 
 def main() -> int:
     parser = argparse.ArgumentParser(description="Draw RTL mutants into the table")
     parser.add_argument("--count", type=int, default=30, help="rows to draw, half in control logic")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--kind", choices=["control", "data"], help="draw all rows of this kind")
+    parser.add_argument("--units", help="comma-separated units to draw from, as in the unit column")
     args = parser.parse_args()
 
     rows = read_table()
@@ -216,9 +224,13 @@ def main() -> int:
         return 1
 
     # Gather lines not drawn before
+    removed = read_removed()
     used = {(row["file"], int(row["line"])) for row in rows}
     pools: dict[str, dict[str, tuple[Path, int, str]]] = {"control": {}, "data": {}}
+    units = set(args.units.split(",")) if args.units else None
     for path in unit_files():
+        if units is not None and test_for(path)[0] not in units:
+            continue
         if not path.is_file():
             print(f"draw: missing {path.relative_to(ROOT)}")
             return 1
@@ -231,9 +243,14 @@ def main() -> int:
                 pools[kind][f"{relative}:{number}"] = (path, number, text)
     print(f"draw: {len(pools['control'])} control and {len(pools['data'])} data lines to draw from")
 
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    # Number on from every row ever drawn, removed ones included
+    next_id = max((int(row["id"]) for row in rows + removed), default=0) + 1
     added = []
-    for kind, share in (("control", args.count - args.count // 2), ("data", args.count // 2)):
+    if args.kind:
+        shares = ((args.kind, args.count),)
+    else:
+        shares = (("control", args.count - args.count // 2), ("data", args.count // 2))
+    for kind, share in shares:
         taken = 0
         for key in shuffled(sorted(pools[kind]), len(pools[kind])):
             if taken == share:
