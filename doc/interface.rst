@@ -872,7 +872,14 @@ signals are high.
      - The granted copy, layout below
    * - ``bank_awake``
      - ``NUM_BANKS``
-     - Banks powered (not shut down)
+     - Banks powered (not shut down), waking banks included
+   * - ``bank_waking``
+     - ``NUM_BANKS``
+     - Banks powering up. A waking bank takes no data or link access.
+   * - ``bank_draining``
+     - ``NUM_BANKS``
+     - Banks draining. A draining bank is powered and read, but no page of
+       it is allocated.
    * - ``alloc_available``
      - ``NUM_BANKS``
      - Bank can give a page in this cycle
@@ -966,7 +973,10 @@ domain and reach the APB side through a request and acknowledge handshake.
   access that starts within 4 ``i_pclk`` cycles of the assertion or of the end
   of initialization can end either way.
 * Writes honour ``PSTRB``. A byte lane whose strobe is low is not written, and
-  a command or clear bit in that lane has no effect.
+  a command or clear bit in that lane has no effect. A write with every strobe
+  low changes nothing. A write to a WC register clears the byte lanes whose
+  strobe is high, except a 48-bit counter, which any write with a strobe high
+  clears whole.
 * Reserved bits read as zero and ignore writes. Writes to read-only registers
   are ignored without an error. Write-only registers read as zero.
 * ``PPROT`` is ignored.
@@ -1286,12 +1296,12 @@ Offset Name                Type Reset      Description
 0x0200 ``SWEEP_CTRL``      WO   0          Bit 0 ``START`` starts a sweep,
                                            ignored while one runs
 0x0204 ``SWEEP_TIMEOUT``   RW   0x00100000 Cycles a sweep waits for the old
-                                           epoch's frames
+                                           epoch's frames, [31:0]
 0x0208 ``SWEEP_STATUS``    RO   0          Sweep state, below
 0x020C ``AUDIT_STATUS``    W1C  0          Bit 0 ``MISMATCH``, sticky
 0x0210 ``AUDIT_ALLOCATED`` RO   0          Pages marked allocated, [15:0]
-0x0280 ``FLUSH_CTRL``      WO   0          Queue number in the low bits, bit
-                                           31 ``START``
+0x0280 ``FLUSH_CTRL``      WO   0          Queue number in [6:0], bit 31
+                                           ``START``
 0x0284 ``FLUSH_STATUS``    RO   0          Flush state, below
 ====== =================== ==== ========== =====================================
 
