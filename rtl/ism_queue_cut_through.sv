@@ -77,9 +77,16 @@ module ism_queue_cut_through
   // Lookup and fixes
   port_t                                      install_src;
   logic                                       install_match;
+  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] fix_candidate;
+  logic                                       fix_keep;
   logic                                       fix_found;
   port_t                                      fix_src;
   port_t                                      fix_dest;
+  logic                                       fix_valid_r;
+  port_t                                      fix_src_r;
+  port_t                                      fix_dest_r;
+  page_t                                      fix_entry_r;
+  copy_t                                      fix_copy_r;
 
   assign end_port = i_writer_end.src_port;
   assign o_writer_end_ready = record_valid_r[end_port] && record_complete_r[end_port] &&
@@ -97,15 +104,28 @@ module ism_queue_cut_through
   assign o_install_aborted = (install_match && record_ended_r[install_src]) ?
       record_aborted_r[install_src] : i_install_copy.aborted;
 
-  // Pick one queued copy to fix
+  // Offer the copies still to fix, leaving out one installed or fixed now
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        fix_candidate[src][dest] = record_valid_r[src] && record_ended_r[src] && record_mask_r[src][dest] &&
+            !(i_install_valid && install_match && (install_src == PORT_W'(src)) &&
+              (i_install_port == PORT_W'(dest))) &&
+            !(fix_valid_r && i_fix_grant && (fix_src_r == PORT_W'(src)) && (fix_dest_r == PORT_W'(dest)));
+      end
+    end
+  end
+
+  // Pick the next fix a cycle ahead, keeping the offered one until it is written
+  assign fix_keep = fix_valid_r && !i_fix_grant && fix_candidate[fix_src_r][fix_dest_r];
+
   always_comb begin
     fix_found = 1'b0;
     fix_src   = '0;
     fix_dest  = '0;
     for (int src = 0; src < NUM_PORTS; src++) begin
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
-        if (!fix_found && record_valid_r[src] && record_ended_r[src] &&
-            record_mask_r[src][dest]) begin
+        if (!fix_found && fix_candidate[src][dest]) begin
           fix_found = 1'b1;
           fix_src   = PORT_W'(src);
           fix_dest  = PORT_W'(dest);
@@ -114,9 +134,20 @@ module ism_queue_cut_through
     end
   end
 
-  assign o_fix_valid = fix_found;
-  assign o_fix_entry = record_entry_r[fix_src][fix_dest];
-  assign o_fix_copy = '{
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_valid_r <= 1'b0;
+    end else begin
+      fix_valid_r <= fix_keep || fix_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!fix_keep) begin
+      fix_src_r <= fix_src;
+      fix_dest_r <= fix_dest;
+      fix_entry_r <= record_entry_r[fix_src][fix_dest];
+      fix_copy_r <= '{
           head: record_head_r[fix_src],
           length: record_desc_r[fix_src].length,
           stream: record_desc_r[fix_src].stream,
@@ -125,6 +156,12 @@ module ism_queue_cut_through
           shared: 1'b1,
           aborted: record_aborted_r[fix_src]
       };
+    end
+  end
+
+  assign o_fix_valid = fix_valid_r;
+  assign o_fix_entry = fix_entry_r;
+  assign o_fix_copy  = fix_copy_r;
 
   // Update records
   always_comb begin
@@ -156,8 +193,8 @@ module ism_queue_cut_through
       record_mask_nxt[install_src][i_install_port] = 1'b0;
     end
 
-    if (fix_found && i_fix_grant) begin
-      record_mask_nxt[fix_src][fix_dest] = 1'b0;
+    if (fix_valid_r && i_fix_grant) begin
+      record_mask_nxt[fix_src_r][fix_dest_r] = 1'b0;
     end
 
     // Free a record once every queued copy has its length
@@ -251,6 +288,11 @@ module ism_queue_cut_through
     i_writer_end_valid && record_valid_r[end_port] && record_complete_r[end_port] &&
         !record_ended_r[end_port] |-> record_head_r[end_port] == i_writer_end.head)
   else $error("%m: writer end does not match the frame of its port");
+
+  a_fix_of_queued_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    fix_valid_r |-> record_valid_r[fix_src_r] && record_ended_r[fix_src_r] && record_mask_r[fix_src_r][fix_dest_r])
+  else $error("%m: length fix offered for a copy that needs none");
 
   a_notify_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) notify_r |=> !notify_r)
