@@ -1,9 +1,11 @@
 # Reference model of the memory manager
 
 from .geometry import LARGE, SMALL, Geometry, RxUser, cells_of, geometry_of, pack_rx_user, queue_of
-from .mmu import Delivery, Grant, MmuModel, ModelError, Verdict
+from .admission import ClassProfile, Settings, Verdict
+from .mmu import Delivery, Grant, MmuModel, ModelError
 
 __all__ = [
+    "ClassProfile",
     "LARGE",
     "SMALL",
     "Delivery",
@@ -12,6 +14,7 @@ __all__ = [
     "MmuModel",
     "ModelError",
     "RxUser",
+    "Settings",
     "Verdict",
     "cells_of",
     "geometry_of",

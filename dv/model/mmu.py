@@ -3,56 +3,34 @@
 import logging
 from collections import deque
 from dataclasses import dataclass, field
-from enum import Enum
 
+from .admission import (
+    BACKLOG_SLACK,
+    DECISION_LAG,
+    RED_COLORS,
+    Accounts,
+    Band,
+    Charge,
+    Settings,
+    SettingsTimeline,
+    Verdict,
+    combine,
+)
 from .geometry import (
     BEAT_BYTES,
     BEATS_PER_CELL,
     CELL_BYTES,
     LAST_KEEPS,
-    MAX_FRAME_LEN,
+    NUM_CLASSES,
     RxUser,
     cells_of,
     queue_of,
     unpack_tx_user,
 )
 
-SPEED_10G = 4
-RED_COLORS = (2, 3)
-SCHEDULED_CLASSES = (6, 7)
-GREEN_SHIFT = 0
-YELLOW_SHIFT = -2
-BACKLOG_MARK = 64
-
-# Tolerances of the admission model, in cells and cycles
-SHARED_SLACK = 256
-UNCHARGED_WINDOW = 4096
-BACKLOG_SLACK = 16
-
 
 class ModelError(AssertionError):
     pass
-
-
-class Verdict(Enum):
-    ADMIT = "admit"
-    REFUSE = "refuse"
-    EITHER = "either"
-
-
-@dataclass
-class Settings:
-    max_length: list
-    speed: list
-    scheduled: tuple = SCHEDULED_CLASSES
-    overflow: tuple = SCHEDULED_CLASSES
-    green_shift: int = GREEN_SHIFT
-    yellow_shift: int = YELLOW_SHIFT
-    backlog_mark: int = BACKLOG_MARK
-
-    @classmethod
-    def reset_values(cls, num_ports):
-        return cls(max_length=[MAX_FRAME_LEN] * num_ports, speed=[SPEED_10G] * num_ports)
 
 
 @dataclass
@@ -70,6 +48,10 @@ class Frame:
     ended: bool = False
     ended_copies: bool = False
     copies: list = field(default_factory=list)
+    pending: list = field(default_factory=list)
+    charges: list = field(default_factory=list)
+    pages_low: int = 0
+    pages_high: int = 0
 
     @property
     def cells_seen(self):
@@ -83,7 +65,10 @@ class Copy:
     class_id: int
     verdict: Verdict = Verdict.ADMIT
     refused_cell: int | None = None
-    charged: int = 0
+    open_cell: int | None = None
+    reason: str = ""
+    charge: Charge | None = None
+    check: tuple | None = None
     expected: bytes | None = None
     abort: bool = False
     delivered: bool = False
@@ -92,21 +77,32 @@ class Copy:
     def queue(self):
         return queue_of(self.port, self.class_id)
 
+    @property
+    def charged(self):
+        return self.charge.cells if self.charge else 0
+
     def accepts(self, data, stream, abort):
-        if self.expected is None or stream != self.frame.user.stream:
+        frame = self.frame
+        if stream != frame.user.stream:
             return False
-        if data == self.expected and abort == self.abort:
+        if self.expected is not None and data == self.expected and abort == self.abort:
             return True
 
-        # A cut-through copy with an open verdict may be cut at any later cell
-        if self.optional and self.frame.cut_through and abort and data:
-            return len(data) % CELL_BYTES == 0 and len(data) <= len(self.expected) \
-                and data == self.expected[: len(data)]
-        return False
+        # A cut-through copy with an open decision may be cut at that cell or a later one
+        if not (frame.cut_through and self.open_cell is not None and abort and data):
+            return False
+        cells = len(data) // CELL_BYTES
+        last = min(cell for cell in (self.refused_cell, frame.bad_cell, frame.cells_seen) if cell is not None)
+        return len(data) % CELL_BYTES == 0 and max(1, self.open_cell) <= cells <= last \
+            and data == bytes(frame.data[: len(data)])
 
     @property
     def optional(self):
-        return self.verdict is Verdict.EITHER
+        # The copy may never show: a store-and-forward copy with an open decision, or a cut-through one open at its
+        # first cell
+        if self.verdict is not Verdict.EITHER:
+            return False
+        return not self.frame.cut_through or self.open_cell == 0
 
     def describe(self):
         length = "?" if self.expected is None else len(self.expected)
@@ -139,13 +135,20 @@ class MmuModel:
     def __init__(self, geometry, log=None):
         self.geometry = geometry
         self.log = log or logging.getLogger("model")
-        self.settings = Settings.reset_values(geometry.num_ports)
         self.stats = {}
+        self.refused = []
+        self.held = frozenset()
         self.deliveries = []
         self.errors = []
+        self.allocated_pages = None
+        self.timeline = SettingsTimeline(Settings.reset_values(geometry))
         self.reset()
 
-    # Core reset abandons every frame in the block
+    @property
+    def settings(self):
+        return self.timeline.active
+
+    # Core reset abandons every frame in the block and returns every setting to its reset value
     def reset(self):
         ports = self.geometry.num_ports
         self.rx = [None] * ports
@@ -153,12 +156,25 @@ class MmuModel:
         self.eligible = [0] * self.geometry.num_queues
         self.granted = [0] * self.geometry.num_queues
         self.grants = [deque() for _ in range(ports)]
-        self.charged = [0] * self.geometry.num_queues
-        self.uncharged = deque()
-        self.backlog = 0
+        self.accounts = Accounts(self.geometry)
+        self.accounts.allocated = self.allocated_pages
+        self.timeline = SettingsTimeline(Settings.reset_values(self.geometry))
+        self.backlog = [0, 0]
         self.backlog_cycle = 0
+        self.backlog_history = deque()
+        self.decision_cache = {}
+        self.decision_cycle = None
+        self.cell_copies = 0
+        self.single_candidate = True
+        self.now = 0
+        self.version = getattr(self, "version", 0) + 1
         self.frame_number = getattr(self, "frame_number", 0)
         self.recent = {}
+
+    def set_page_source(self, allocated):
+        """Give the model a function that returns the allocated pages seen at the current edge."""
+        self.allocated_pages = allocated
+        self.accounts.allocated = allocated
 
     def bump(self, name, amount=1):
         self.stats[name] = self.stats.get(name, 0) + amount
@@ -168,8 +184,32 @@ class MmuModel:
         self.log.error("model: %s", message)
         raise ModelError(message)
 
+    # Settings
+    def commit(self, settings, cycle):
+        """Start applying new settings, as a write of COMMIT.APPLY at this cycle that the check accepts."""
+        self.timeline.start(settings, cycle)
+        self.version += 1
+
+    def commit_applied(self, cycle):
+        """The commit is known to be applied by this cycle."""
+        self.timeline.applied(cycle)
+        self.timeline.candidates(cycle)
+        self.version += 1
+
+    def commit_cancelled(self):
+        self.timeline.cancel()
+        self.version += 1
+
+    def commit_held(self, cycle):
+        """Whether a commit that lowers the shared size must still be pending, its shared use above the new size."""
+        commit = self.timeline.commit
+        if commit is None or not commit.lowers:
+            return False
+        return self.accounts.shared_use(commit.new.reservation, cycle).low > commit.new.shared_size
+
     # Ingress beats in the order the monitor saw them taken
     def rx_beat(self, port, cycle, data, keep, last, user):
+        self.now = cycle
         frame = self.rx[port]
         if frame is None:
             self.frame_number += 1
@@ -190,14 +230,15 @@ class MmuModel:
             self._mark_bad(frame, cell, "over_length")
         if last and user & 1:
             self._mark_bad(frame, cell, "error_bit")
-        if frame.cut_through and frame.bad_cell is not None:
-            self._close_cut_through(frame)
+        if frame.bad_cell is not None:
+            self._bad_frame(frame, cycle)
 
-        # Cut-through is decided when the first cell is complete and is not the last
-        if beat == BEATS_PER_CELL - 1 and not last:
-            self._first_cell(frame, cycle)
-        if frame.cut_through and (beat % BEATS_PER_CELL == BEATS_PER_CELL - 1 or last):
-            self._admit_cell(frame, cell, cycle)
+        # Each good cell is decided for all its copies once complete
+        if (beat % BEATS_PER_CELL == BEATS_PER_CELL - 1 or last) and frame.bad_cell is None:
+            if cell == 0:
+                self._first_cell(frame, cycle, last)
+            else:
+                self._next_cell(frame, cell, cycle)
         if last:
             self._frame_end(frame, cycle)
             self.rx[port] = None
@@ -214,50 +255,89 @@ class MmuModel:
     def _destinations(self, frame):
         return [port for port in range(self.geometry.num_ports) if frame.user.port_map >> port & 1]
 
-    def _first_cell(self, frame, cycle):
+    def _first_cell(self, frame, cycle, last):
         user = frame.user
         destinations = self._destinations(frame)
-        speeds_fit = all(self.settings.speed[frame.src] >= self.settings.speed[port] for port in destinations)
-        if not (user.cut_through and destinations and speeds_fit and frame.bad_cell is None):
+        if not destinations:
             return
-        frame.cut_through = True
-        self.bump("cut_through_frames")
+        speeds = self.settings.speed
+        speeds_fit = all(speeds[frame.src] >= speeds[port] for port in destinations)
+        frame.cut_through = user.cut_through and not last and speeds_fit
+        if frame.cut_through:
+            self.bump("cut_through_frames")
+        self.cell_copies = 0
         for port in destinations:
             copy = Copy(frame, port, user.class_id)
-            copy.verdict = self._decide(frame, copy, 0, cycle)
-            if copy.verdict is Verdict.REFUSE:
-                self.bump("copies_refused")
+            if not self._decide_cell(frame, copy, 0, cycle):
                 continue
-            copy.charged = 1
-            self.charged[copy.queue] += 1
-            frame.copies.append(copy)
-            self._enqueue(copy)
-        self._add_backlog(len(frame.copies), cycle)
+            if frame.cut_through:
+                frame.copies.append(copy)
+                self._enqueue(copy)
+            else:
+                frame.pending.append(copy)
+        self._update_pages(frame)
+        if frame.cut_through:
+            self._add_backlog(frame.copies, cycle)
 
-    def _admit_cell(self, frame, cell, cycle):
-        # Cells after the first of a cut-through frame, while the frame is still good
-        if cell == 0 or (frame.bad_cell is not None and cell >= frame.bad_cell):
-            return
-        for copy in frame.copies:
-            if copy.refused_cell is not None:
-                continue
-            verdict = self._decide(frame, copy, cell, cycle)
-            if verdict is Verdict.REFUSE:
-                copy.refused_cell = cell
+    def _next_cell(self, frame, cell, cycle):
+        copies = frame.copies if frame.cut_through else frame.pending
+        self.cell_copies = 0
+        for copy in list(copies):
+            if copy.refused_cell is None:
+                self._decide_cell(frame, copy, cell, cycle)
+        self._update_pages(frame)
+
+    def _decide_cell(self, frame, copy, cell, cycle):
+        """Decide one cell of a copy and charge it. Return False when the copy is dropped."""
+        verdict, shared_low, shared_high, reason = self._decide(frame, copy, cell, cycle)
+        if verdict is Verdict.REFUSE:
+            copy.refused_cell = cell
+            copy.reason = reason
+            self.refused.append(copy)
+            self.bump("copies_refused")
+            self.bump("refused_" + reason)
+            if frame.cut_through and cell > 0:
+                # A refused cut-through copy is sent cut short and keeps its charges until its last beat
                 copy.expected = bytes(frame.data[: cell * CELL_BYTES])
                 copy.abort = True
-                self._release(copy)
-                continue
-            if verdict is Verdict.EITHER:
-                copy.verdict = Verdict.EITHER
-            copy.charged += 1
-            self.charged[copy.queue] += 1
+                return True
+            if copy.charge is not None:
+                self.accounts.give_back(copy.charge, cycle, early=True)
+            if copy in frame.pending:
+                frame.pending.remove(copy)
+            return False
+
+        if verdict is Verdict.EITHER:
+            if copy.open_cell is None:
+                copy.open_cell = cell
+            copy.verdict = Verdict.EITHER
+        if copy.charge is None:
+            copy.charge = Charge(copy.queue, frame.src)
+            frame.charges.append(copy.charge)
+        self.accounts.charge(copy.charge, cycle, shared_low, shared_high, verdict is Verdict.ADMIT)
+        self.cell_copies += shared_high
+        self.version += 1
+        return True
+
+    def _update_pages(self, frame):
+        live = [charge for charge in frame.charges if charge.live]
+        high = max((charge.cells for charge in live), default=0)
+        low = max((charge.cells for charge in live if charge.sure), default=0)
+        self.accounts.set_frame_pages(frame, low, high)
+
+    def _bad_frame(self, frame, cycle):
+        if frame.cut_through:
+            self._close_cut_through(frame)
+            return
+
+        # Charges of a discarded frame are returned by the time its last beat is taken
+        for copy in frame.pending:
+            self.accounts.unsure(copy.charge)
+        self._update_pages(frame)
 
     def _frame_end(self, frame, cycle):
         frame.ended = True
-        destinations = self._destinations(frame)
-        cells = cells_of(len(frame.data))
-        if not destinations:
+        if not self._destinations(frame):
             self.bump("no_destination")
             return
 
@@ -269,29 +349,20 @@ class MmuModel:
             for cause in frame.causes:
                 self.bump("discard_" + cause)
             self.bump("discarded")
-            self.uncharged.append((cycle, frame.bad_cell))
+            for copy in frame.pending:
+                self.accounts.give_back(copy.charge, cycle)
+            frame.pending = []
+            self._update_pages(frame)
             return
 
-        for port in destinations:
-            copy = Copy(frame, port, frame.user.class_id)
-            for cell in range(cells):
-                verdict = self._decide(frame, copy, cell, cycle)
-                if verdict is Verdict.REFUSE and copy.verdict is Verdict.ADMIT and cell == 0:
-                    copy.verdict = Verdict.REFUSE
-                    break
-                if verdict is not Verdict.ADMIT:
-                    copy.verdict = Verdict.EITHER
-            if copy.verdict is Verdict.REFUSE:
-                self.bump("copies_refused")
-                continue
+        for copy in frame.pending:
             copy.expected = bytes(frame.data)
-            copy.charged = cells
-            self.charged[copy.queue] += cells
             frame.copies.append(copy)
             self._enqueue(copy)
+        frame.pending = []
         if not frame.copies:
-            self.uncharged.append((cycle, cells))
-        self._add_backlog(len(frame.copies), cycle)
+            self.bump("frames_refused")
+        self._add_backlog(frame.copies, cycle)
 
     def _close_cut_through(self, frame):
         # A bad cell ends every copy at once, and the egress may finish them before the ingress tlast
@@ -315,51 +386,211 @@ class MmuModel:
         self.eligible[copy.queue] += 1
         self.bump("copies_queued")
 
-    # Admission under the reset settings, with a band where either outcome is accepted
+    # Admission of one cell of one copy, under every set of settings that can be active
     def _decide(self, frame, copy, cell, cycle):
-        user = frame.user
-        if cell == 0 and user.color in RED_COLORS:
-            return Verdict.REFUSE
-        scheduled = copy.class_id in self.settings.scheduled
-        if scheduled and copy.class_id not in self.settings.overflow:
-            return Verdict.REFUSE
-        verdict = Verdict.ADMIT
-        if cell == 0 and not scheduled and self._backlog_at(cycle) > self.settings.backlog_mark - BACKLOG_SLACK:
-            verdict = Verdict.EITHER
-        shift = self.settings.green_shift if user.color == 0 else self.settings.yellow_shift
-        alpha = 2.0 ** shift
-        queue_cells = self.charged[copy.queue]
-        shared_low = sum(self.charged)
-        shared_high = shared_low + self._recent_uncharged(cycle) + SHARED_SLACK
-        room_high = alpha * (self.geometry.shared_size - shared_low)
-        room_low = alpha * (self.geometry.shared_size - shared_high)
-        if queue_cells >= room_high:
-            return Verdict.REFUSE if verdict is Verdict.ADMIT and cell == 0 else Verdict.EITHER
-        if queue_cells >= room_low:
-            return Verdict.EITHER
-        return verdict
+        candidates = self.timeline.candidates(cycle, lambda new: self.commit_held(cycle))
+        self.single_candidate = len(candidates) == 1
+        results = [self._decide_under(settings, frame, copy, cell, cycle) for settings in candidates]
+        verdict = combine(result[0] for result in results)
+        shared_low = min(result[1] for result in results)
+        shared_high = max(result[2] for result in results)
+        reason = next((result[3] for result in results if result[3]), "")
+        return verdict, shared_low, shared_high, reason
 
-    def _recent_uncharged(self, cycle):
-        while self.uncharged and self.uncharged[0][0] < cycle - UNCHARGED_WINDOW:
-            self.uncharged.popleft()
-        return sum(cells for _, cells in self.uncharged)
+    def _decide_under(self, settings, frame, copy, cell, cycle):
+        queue = copy.queue
+        profile = settings.profiles[copy.class_id]
+        reserved = settings.reservation[queue]
+        red = cell == 0 and frame.user.color in RED_COLORS
+        own = copy.charged
+        returns = 0 if copy.port in self.held else min(DECISION_LAG, self.accounts.queue_high[queue] - own)
+        depth = self.accounts.queue_band(queue, cycle, frame.src, self._in_flight(queue=queue), returns,
+                                         self._growth(frame.src, queue))
+        within = depth.below(reserved, reserved) if profile.scheduled else Verdict.REFUSE
 
+        # Red frames are refused for every copy, and reserved cells are exempt from every other limit
+        if red:
+            if within is Verdict.REFUSE:
+                return Verdict.REFUSE, 0, 0, "red"
+            return Verdict.EITHER, 0, 0, ""
+        if within is Verdict.ADMIT:
+            return Verdict.ADMIT, 0, 0, ""
+        shared_low = 1 if within is Verdict.REFUSE else 0
+        if profile.scheduled and not profile.overflow:
+            verdict = Verdict.REFUSE
+            reason = "threshold"
+        else:
+            verdict, reason = self._shared_rule(settings, frame, copy, cell, cycle, depth, reserved)
+        if within is Verdict.EITHER:
+            verdict = Verdict.ADMIT if verdict is Verdict.ADMIT else Verdict.EITHER
+            reason = ""
+        return verdict, shared_low, 1, reason
+
+    def _shared_rule(self, settings, frame, copy, cell, cycle, depth, reserved):
+        profile = settings.profiles[copy.class_id]
+        checks = []
+
+        # Backlog, for best-effort copies at the first cell of a frame
+        if cell == 0 and not profile.scheduled:
+            checks.append((self._backlog_band(cycle).below(settings.backlog_mark + 1, settings.backlog_mark + 1),
+                           "backlog"))
+
+        # Shared threshold, with the delayed shared use
+        if self.decision_cycle != cycle:
+            self.decision_cache = {}
+            self.decision_cycle = cycle
+        used = self.decision_cache.get(id(settings))
+        if used is None:
+            senders = sum(1 for grants in self.grants if grants)
+            used = self.accounts.shared_use_band(cycle, settings.reservation, self._in_flight(),
+                                                 self._growth(frame.src), senders)
+            self.decision_cache[id(settings)] = used
+        alpha = profile.alpha(frame.user.color)
+        room = Band(alpha * (settings.shared_size - used.high), alpha * (settings.shared_size - used.low))
+        threshold = depth.below(room.low, room.high)
+        offset = 0
+        if profile.scheduled and reserved:
+            # Whether the overflow compare takes Q or its shared part is open, so either is accepted
+            offset = reserved
+            shared_part = Band(depth.low - reserved, depth.high - reserved).below(room.low, room.high)
+            threshold = combine([threshold, shared_part])
+        checks.append((threshold, "threshold"))
+        if threshold is Verdict.EITHER and self.single_candidate:
+            self._keep_check(copy, cell, depth.low - offset, room.high)
+
+        # Ingress limit on shared cells
+        ingress = self.accounts.ingress_band(frame.src, self._in_flight(src=frame.src),
+                                             self._ingress_returns(frame), self.cell_copies)
+        limit = settings.ingress_limit[frame.src]
+        checks.append((ingress.below(limit, limit), "ingress_limit"))
+
+        for verdict, reason in checks:
+            if verdict is Verdict.REFUSE:
+                return verdict, reason
+        if any(verdict is Verdict.EITHER for verdict, _ in checks):
+            return Verdict.EITHER, ""
+        return Verdict.ADMIT, ""
+
+    def _keep_check(self, copy, cell, base, limit):
+        # Keep the open threshold decision of the copy that was nearest to a sure refusal, with the open copies
+        # of its queue, so that it can be checked once the egress shows which of those were admitted
+        if copy.check is not None and copy.check[1] - copy.check[3] >= base - limit:
+            return
+        snapshot = [(charge, charge.cells) for charge in self.accounts.open[copy.queue] if charge is not copy.charge]
+        copy.check = (cell, base, snapshot, limit)
+
+    def _check_admitted(self, copy, cells, where):
+        """A copy was admitted for this many cells: its open threshold decision must still have been allowed."""
+        copy.charge.admitted = cells
+        if copy.check is None:
+            return
+        cell, base, snapshot, limit = copy.check
+        if cell >= cells:
+            return
+        resolved = base + sum(min(count, charge.admitted) for charge, count in snapshot if charge.admitted)
+        if resolved >= limit:
+            self.fail(f"{where}: {copy.describe()} had cell {cell} admitted with Q at least {resolved} against a "
+                      f"shared threshold of at most {limit:.1f}, counting the open copies since sent")
+
+    def _in_flight(self, queue=None, src=None):
+        """Cells that copies being sent may return before a decision made now takes effect."""
+        total = 0
+        for port, grants in enumerate(self.grants):
+            for grant in grants:
+                granted = queue_of(port, grant.class_id)
+                if queue is not None and granted != queue:
+                    continue
+                heads = [copies[0] for source, copies in self.queues[granted].items() if copies
+                         and (src is None or source == src)]
+                total += max((copy.charged for copy in heads), default=0)
+        return total
+
+    def _ingress_returns(self, frame):
+        # Shared cells of this port's other copies on ports that may be granted before the decision
+        by_port = self.accounts.ingress_by_port[frame.src]
+        own = [0] * self.geometry.num_ports
+        for charge in frame.charges:
+            if charge.live:
+                own[charge.queue // NUM_CLASSES] += charge.ingress_high
+        others = sum(by_port[port] - own[port] for port in range(self.geometry.num_ports) if port not in self.held)
+        return min(DECISION_LAG, others)
+
+    def hold(self, ports):
+        """Egress ports that the scheduler will not grant until released, which lets decisions on them be exact."""
+        self.held = frozenset(ports)
+
+    def _growth(self, src, queue=None):
+        """Cells that frames arriving now on other ports may have decided ahead of a cell seen now, at one cell in
+        eight cycles a port. Frames that start later are taken to be decided later."""
+        step = DECISION_LAG // BEATS_PER_CELL + 1
+        total = 0
+        for port, frame in enumerate(self.rx):
+            if frame is None or port == src or frame.bad_cell is not None:
+                continue
+            if queue is None:
+                total += step * bin(frame.user.port_map).count("1")
+            elif frame.user.class_id == queue % NUM_CLASSES and frame.user.port_map >> (queue // NUM_CLASSES) & 1:
+                total += step
+        return total
+
+    # Enqueue backlog, estimated from copies handed on and one enqueue per cycle, the sure copies for the low bound
     def _backlog_at(self, cycle):
-        return max(0, self.backlog - (cycle - self.backlog_cycle))
+        return [max(0, level - (cycle - self.backlog_cycle)) for level in self.backlog]
 
     def _add_backlog(self, copies, cycle):
-        self.backlog = self._backlog_at(cycle) + copies
+        sure = sum(1 for copy in copies if copy.verdict is Verdict.ADMIT)
+        low, high = self._backlog_at(cycle)
+        self.backlog = [low + sure, high + len(copies)]
         self.backlog_cycle = cycle
+        self.backlog_history.append((cycle, *self.backlog))
+
+    def _backlog_band(self, cycle):
+        # The design may hand copies on up to DECISION_LAG cycles after the model, so only older copies are sure
+        history = self.backlog_history
+        while len(history) > 1 and history[1][0] <= cycle - 2 * DECISION_LAG:
+            history.popleft()
+        low_now, high_now = self._backlog_at(cycle)
+        past = [entry for entry in history if entry[0] <= cycle - DECISION_LAG]
+        low = max(0, past[-1][1] - (cycle - past[-1][0]) - DECISION_LAG) if past else 0
+        high = max([entry[2] for entry in history] + [high_now]) + DECISION_LAG + BACKLOG_SLACK
+        return Band(low, high)
+
+    # Accounts as the registers show them
+    def depth(self, queue):
+        return Band(self.accounts.queue_low[queue], self.accounts.queue_high[queue])
+
+    def ingress_shared(self, port):
+        return Band(self.accounts.ingress_low[port], self.accounts.ingress_high[port])
+
+    def reserved_use(self):
+        reservation = self.settings.reservation
+        return Band(sum(min(low, reserved) for low, reserved in zip(self.accounts.queue_low, reservation)),
+                    sum(min(high, reserved) for high, reserved in zip(self.accounts.queue_high, reservation)))
+
+    def reserved_unused(self):
+        """Reserved pages not yet used, the least that free_count must hold, for the third invariant."""
+        least = None
+        for settings in self.timeline.all():
+            unused = sum(max(0, reserved - high) for reserved, high in zip(settings.reservation,
+                                                                           self.accounts.queue_high))
+            least = unused if least is None else min(least, unused)
+        return least
+
+    def reservations_set(self):
+        return any(any(settings.reservation) for settings in self.timeline.all())
 
     # Scheduler grants in the order the scheduler saw them
     def grant(self, port, class_id, length, bound, cycle):
+        self.now = cycle
         queue = queue_of(port, class_id)
         if self.granted[queue] >= self.eligible[queue]:
             recent = [f"{d.copy.describe()} granted at {d.grant.cycle}" for d in self.deliveries
                       if d.copy.queue == queue][-3:]
+            refused = [copy.describe() + f" refused at cell {copy.refused_cell} ({copy.reason})"
+                       for copy in self.refused if copy.queue == queue][-2:]
             self.fail(f"grant at cycle {cycle} on queue ({port}, {class_id}) that holds no copy in the model "
                       f"({self.eligible[queue]} queued, {self.granted[queue]} granted before, "
-                      f"last delivered: {recent})")
+                      f"last delivered: {recent}, last refused: {refused or 'none'})")
         self.granted[queue] += 1
         grant = Grant(port, class_id, length, bound, cycle, idle=not self.grants[port])
         self.grants[port].append(grant)
@@ -370,6 +601,7 @@ class MmuModel:
 
     # Egress frames as the sink collected them
     def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):
+        self.now = last_cycle
         where = f"egress port {port} frame ending at cycle {last_cycle}"
         if not self.grants[port]:
             self.fail(f"{where}: no grant outstanding")
@@ -406,7 +638,9 @@ class MmuModel:
                       f"head of queue ({port}, {class_id}); heads: {heads or 'none'}; "
                       f"copies of that stream in the model: {elsewhere or 'none'}")
         copy.delivered = True
-        self._release(copy)
+        if copy.charge is not None:
+            self._check_admitted(copy, cells_of(len(data)), where)
+        self._release(copy, last_cycle)
 
         # Export seen at the grant
         if not grant.bound and grant.length != len(data):
@@ -429,8 +663,11 @@ class MmuModel:
                 if copy.accepts(data, stream, abort):
                     for dropped in skipped:
                         copies.remove(dropped)
+                        if dropped.charge is not None:
+                            dropped.charge.admitted = 0
                         self._release(dropped)
                         self.bump("copies_refused_either")
+                        self.bump("refused_either_" + ("cut_through" if dropped.frame.cut_through else "stored"))
                     copies.remove(copy)
                     return copy
                 if not copy.optional:
@@ -438,9 +675,12 @@ class MmuModel:
                 skipped.append(copy)
         return None
 
-    def _release(self, copy):
-        self.charged[copy.queue] -= copy.charged
-        copy.charged = 0
+    def _release(self, copy, cycle=None):
+        # A copy returns its charges once, when its last beat is taken or when it is known to be dropped
+        if copy.charge is not None and copy.charge.live:
+            self.accounts.give_back(copy.charge, cycle if cycle is not None else self.now)
+            self._update_pages(copy.frame)
+            self.version += 1
 
     def frame_story(self, stream):
         frame = self.recent.get(stream)
@@ -471,3 +711,17 @@ class MmuModel:
         for port, grants in enumerate(self.grants):
             if grants:
                 self.fail(f"egress port {port}: {len(grants)} grants without a frame")
+
+        # Copies with an open decision that never left were refused, and their charges go back now
+        for queue in self.queues:
+            for copies in queue.values():
+                while copies:
+                    dropped = copies.popleft()
+                    self._release(dropped)
+                    self.bump("copies_refused_either")
+                    self.bump("refused_either_" + ("cut_through" if dropped.frame.cut_through else "stored"))
+        accounts = self.accounts
+        if not accounts.idle():
+            queues = {queue: high for queue, high in enumerate(accounts.queue_high) if high}
+            ports = {port: high for port, high in enumerate(accounts.ingress_high) if high}
+            self.fail(f"charges left when idle: Q {queues}, I(p) {ports}, charged pages {accounts.pages_high}")
