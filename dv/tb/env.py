@@ -32,6 +32,8 @@ class TopEnv:
         self.rng = random.Random(seed if seed is not None else cocotb.RANDOM_SEED)
         self.geometry = geometry_of(len(dut.i_deq_valid))
         self.model = MmuModel(self.geometry, self.log)
+        self.model.set_page_source(self.allocated_pages)
+        self.reserve_version = None
         self.forwarding = Forwarding(self.geometry, self.rng)
         self.edge = RisingEdge(dut.i_clk)
         self.first_beat = {}
@@ -174,6 +176,8 @@ class TopEnv:
         user_mask = (1 << user_w) - 1
         while True:
             await self.edge
+            self._update_reserve_check()
+
             # Take no beat in reset, where tready may still be unknown
             if not self.core_running():
                 continue
@@ -217,8 +221,11 @@ class TopEnv:
     def send(self, spec):
         self.sources[spec.src].send_nowait(to_axis(spec, self.rng, self.geometry.rx_user_w))
 
-    async def line_rate(self, make_frame, frames, ports=None):
-        """Start frames on each port at line rate, as a MAC that keeps bytes in a FIFO while tready is low."""
+    async def line_rate(self, make_frame, frames, ports=None, until=None):
+        """Start frames on each port at line rate, as a MAC that keeps bytes in a FIFO while tready is low.
+
+        Each port stops after the given number of frames, or at the cycle given by until.
+        """
         ports = list(ports if ports is not None else range(self.geometry.num_ports))
         start = self.cycle()
         due = {port: start + self.rng.random() * 8 for port in ports}
@@ -226,6 +233,9 @@ class TopEnv:
         lost = 0
         while ports:
             port = min(ports, key=due.get)
+            if until is not None and due[port] >= until:
+                ports.remove(port)
+                continue
             await self.cycles(max(0, int(due[port]) - self.cycle()))
             spec = make_frame(port, sent[port])
             source = self.sources[port]
@@ -240,6 +250,23 @@ class TopEnv:
             if sent[port] == frames:
                 ports.remove(port)
         return lost
+
+    def settled(self):
+        """The model expects nothing more and the design shows no queued copy, which covers copies whose
+        admission the model left open."""
+        value = self.top.o_q_nonempty.value
+        return self.model.idle() and value.is_resolvable and not int(value)
+
+    async def wait_settled(self, limit):
+        # Copies still in the enqueue backlog do not show on o_q_nonempty, so the state must hold for a while
+        waited = 0
+        while waited < limit:
+            if self.settled():
+                await self.cycles(64)
+                if self.settled():
+                    return
+            await self.cycles(16)
+            waited += 16
 
     def sources_idle(self):
         return all(source.idle() for source in self.sources)
@@ -265,6 +292,20 @@ class TopEnv:
     # Observation nets
     def free_count(self):
         return int(self.top.free_count.value)
+
+    def allocated_pages(self):
+        value = self.top.free_count.value
+        return self.geometry.num_pages - int(value) if value.is_resolvable else 0
+
+    def _update_reserve_check(self):
+        # Give the checker the reserved pages not yet used whenever the model's accounts change
+        model = self.model
+        if model.version == self.reserve_version:
+            return
+        self.reserve_version = model.version
+        enabled = model.reservations_set()
+        self.checker.reserve_unused.value = model.reserved_unused() if enabled else 0
+        self.checker.reserve_check.value = int(enabled)
 
     def counters(self):
         checker = self.checker
@@ -298,11 +339,7 @@ class TopEnv:
         """Wait until every predicted copy has left and every page is free again."""
         self.scheduler.enabled = True
         await self.wait_for(self.sources_idle, limit, "ingress sources idle")
-        waited = 0
-        while not self.model.idle() and waited < limit:
-            await self.cycles(16)
-            waited += 16
-        await self.cycles(64)
+        await self.wait_settled(limit)
         self.flush_sinks()
         self.model.check_idle()
         pages = self.geometry.num_pages

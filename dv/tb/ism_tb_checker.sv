@@ -219,11 +219,23 @@ module ism_tb_checker
     held_user_r <= i_tx_tuser;
   end
 
+  // Reserved pages not yet used, kept by the testbench from the model, which also turns the check on
+  logic        reserve_check;
+  logic [31:0] reserve_unused;
+
+  initial begin
+    reserve_check  = 1'b0;
+    reserve_unused = '0;
+  end
+
   // Invariants, as plain checks because the testbench holds assertions off until the first reset
   always_ff @(posedge i_clk) begin
     if (checking) begin
       if (32'(i_free_count) + 32'(allocated_r) != 32'(NUM_PAGES))
         $error("free_count %0d + allocated %0d != %0d", i_free_count, allocated_r, NUM_PAGES);
+
+      if (reserve_check && 32'(i_free_count) < reserve_unused)
+        $error("free_count %0d below the %0d reserved pages not yet used", i_free_count, reserve_unused);
 
       if (i_alloc_valid && live_r[alloc_page])
         $error("page 0x%0h allocated while live", alloc_page);

@@ -261,8 +261,8 @@ class ReviewEnv(TopEnv):
         """Drain as the shared environment does, with between low and high pages left allocated at the end."""
         self.scheduler.enabled = True
         await self.wait_for(self.sources_idle, limit, "ingress sources idle")
-        await self.wait_for(self.model.idle, limit, "every predicted copy sent")
-        await self.cycles(64)
+        await self.wait_for(self.settled, limit, "every predicted copy sent")
+        await self.wait_settled(limit)
         self.flush_sinks()
         self.model.check_idle()
         pages = self.geometry.num_pages
