@@ -373,6 +373,86 @@ Every deliberate bug is reported within a few seconds, the lone release by
 reclaim as a page freed for a frame that does not own it, and the rest as
 the property named in the rule they undo.
 
+Admission in the reference model
+--------------------------------
+
+The testbench's transaction-level model (``dv/model``) decides every cell of
+every copy from the specification's admission rules and keeps the accounts
+``Q``, ``I(p)``, the pages charged to a queue and ``U``. It takes the
+settings from the commits that a test makes (``MmuModel.commit``), and a core
+reset returns them to their reset values.
+
+A cell is decided when the monitor sees its last beat, for all copies of the
+frame at once. Under each set of settings that can be active the outcome is:
+
+=============================== =============================================
+Copy                            Outcome
+=============================== =============================================
+Red frame, first cell           Refused, unless the queue may still be below
+                                its reservation (see below)
+Scheduled class, ``Q < R``      Admitted as a reserved cell
+Scheduled class, ``Q >= R``     Refused without overflow, otherwise under the
+                                best-effort rule with the class's alpha
+Best effort, first cell         Refused while the enqueue backlog is above
+                                its mark
+Best effort                     Admitted while ``Q < alpha × (S − U)`` and
+                                ``I(p)`` is below the port's limit
+=============================== =============================================
+
+A store-and-forward copy is charged cell by cell as the frame arrives. A
+refused cell drops the copy, returns its charges at once, and a frame left
+with no copy is discarded. A refused cut-through copy is cut at the refused
+cell, is sent with ``abort`` and keeps its charges until its last beat. A
+frame with an ingress error returns the charges of its copies by its last
+beat. Each copy records the shared cells it charged to ``I(p)`` and returns
+exactly those. Returning a copy's charges twice is a model error, and when
+the traffic has drained every account must be zero.
+
+The model cannot see when a cell is decided or what ``U`` the compare used,
+so each account is kept as a band:
+
+* A decision that may have been open makes its copy optional. Its cells count
+  only in the upper bound of ``Q`` and ``I(p)`` until the egress shows
+  whether the copy was sent or, when a later copy of the same ingress port
+  leaves the queue first, dropped.
+* A cell is assumed to be decided within 32 cycles of its last beat
+  (``DECISION_LAG``). Over that time, frames that other ports are receiving
+  may add one cell in eight cycles each, and copies already granted, or
+  queued on a port that is not held, may end. Frames that start after the
+  cell are taken to be decided after it. ``U`` is taken over those cycles
+  and the 8 before them, and pages may be freed in that time by the walkers
+  of the ports that are sending, one a cell, and by reclaim, one a cycle.
+* The uncharged pages are the allocated pages seen on ``free_count`` less the
+  pages that the model charges.
+* The enqueue backlog is estimated from the copies handed on, less one
+  enqueue a cycle, with 16 copies of slack upward.
+* While a commit is on its way, each cell is decided under the old and the
+  new settings and either outcome is taken where they differ. A commit that
+  lowers ``S`` admits shared cells under the smaller pool until it applies,
+  and it is known to be pending while even the lower bound of ``U``,
+  recomputed with the new reservations, is above the new ``S``.
+
+A decision is exact when every bound gives the same outcome, and either
+outcome is accepted otherwise. An open threshold decision is checked again
+once the copy has left: the copies that were open when it was made and have
+been sent since count in its ``Q``, and the cell must have been below the
+highest threshold the bounds allowed. A test that needs exact outcomes holds the
+egress ports of its queues (``MmuModel.hold``), which removes the copies that
+could end, and keeps its queues well away from a threshold.
+
+The specification leaves these points open, and the model accepts both
+outcomes of each:
+
+* whether a red frame's copy to a scheduled queue below its reservation is
+  refused (every copy is refused) or admitted (reserved cells are exempt from
+  every other limit),
+* whether the best-effort rule for a scheduled queue above its reservation
+  compares ``Q`` or its shared part ``Q − R``,
+* whether the copies of one cell see ``I(p)`` before the charges of the
+  others or one after another,
+* when the charges of a store-and-forward frame with an ingress error are
+  returned, at the bad cell or at the last beat.
+
 Known gaps
 ----------
 
@@ -383,3 +463,6 @@ Known gaps
   liveness property was dropped there to stay within the time limit.
 * The models follow the interface specification and were not compared with
   the RTL beyond the stage arrangement of the frame-state pipeline.
+* The admission bands of the reference model rest on its assumed decision
+  lag and free rate. A design that decides a cell later than 32 cycles after
+  its last beat can fail a test although it follows the specification.
