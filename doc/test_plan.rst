@@ -39,24 +39,6 @@ The checker also keeps the access counters that the rate tests read: data
 writes in total and per bank, walker reads per port, link accesses by kind,
 awake banks and stall cycles.
 
-The power tests add a bank monitor in Python (``dv/tb/power.py``) that checks
-these at every edge from the first open edge on:
-
-* no page is allocated (``alloc_valid``, ``alloc_bank``) in a bank that is
-  shut down, waking or draining,
-* no data write (``bank_write_page``), walker read taken (``read_valid`` with
-  ``read_ready``, ``read_page``) or link access (``link_access_valid``)
-  reaches a bank that is shut down or waking,
-* the set bits of ``bank_awake`` never fall below the active minimum awake
-  count, and ``bank_waking`` and ``bank_draining`` lie within ``bank_awake``
-  and never overlap,
-* a bank shuts down only after it has drained and when no page of it is
-  allocated. The monitor counts the live pages of each bank from the
-  allocations and the frees it sees.
-
-While a commit of power settings is applied, the monitor holds the lower of
-the old and new minimum awake count.
-
 Running the tests
 -----------------
 
@@ -346,51 +328,6 @@ Tests
      - none
      - small
      - fixed per test
-   * - ``test_top_idle_power``
-     - The idle-power case of the budgets. A commit wakes every bank, then
-       256-byte frames at 20% of line rate on every port settle for 40,000
-       cycles under the operating settings with the dwell shortened to 1,024
-       cycles. The set bits of ``bank_awake`` averaged over the next 20,000
-       cycles must be at most 4. A step to line rate on every port for
-       10,000 cycles must overflow no MAC FIFO, and every frame must be
-       delivered. Link accesses per delivered cell, without the scrub kinds,
-       must be at most 2 in the measured window and in the step. The log
-       gives the awake count over time, the cycles with ``alloc_stall`` high
-       and ``alloc_available`` all low, and the link accesses by kind.
-     - DR-13
-     - small, large
-     - 104143
-   * - ``test_top_two_bank_line_rate_65``
-     - Line-rate sources with 65-byte frames on every port from reset, where
-       only banks 0 and 1 are awake (``bank_awake`` must read 0x3 at the
-       start). No MAC FIFO overflow, 0.830 cells per cycle each way (scaled
-       per port on the small build), at most 2 link accesses per delivered
-       cell. Pressure wakes are allowed, and the log gives the awake count
-       over time and the stall cycles.
-     - DR-13
-     - small, large
-     - 29300
-   * - ``test_top_drain_under_cut_through``
-     - Held frames fill the awake banks under the highest one to fewer than
-       192 free pages, so a 16,383-byte cut-through frame to two ports must
-       write into the highest awake bank. The writer is paused there, the
-       held frames are released, and the test waits for that bank to drain
-       (dwell shortened to 256 cycles). The rest of the frame goes to other
-       banks, both copies arrive whole, and the bank shuts down once all its
-       pages are free.
-     - none
-     - small
-     - 713196
-   * - ``test_top_jumbo_across_banks``
-     - 16,383-byte frames written one at a time while the banks drain from
-       all awake to the minimum (dwell shortened to 256 cycles), then held
-       until the awake banks fill and others wake. At least one frame must
-       span every bank that was allocatable throughout its write, and at
-       least one drain and one wake must start during a frame's write. Every
-       frame is delivered whole.
-     - none
-     - small
-     - 161182
 
 Known issues
 ------------
@@ -413,12 +350,6 @@ These tests fail on the current RTL and are marked as expected failures:
   built. Each stops at its first register access, which ends with
   ``PSLVERR``. The scheduled-loss, first-beat and share targets are
   therefore not measured.
-* ``test_top_idle_power``, ``test_top_two_bank_line_rate_65``,
-  ``test_top_drain_under_cut_through`` and ``test_top_jumbo_across_banks``:
-  the power manager is not built, every bank stays awake and ``bank_waking``
-  is not in ``ism_top``, so the bank monitor fails as the test starts. All
-  but the 65-byte test also commit power settings, which needs the register
-  file.
 
 Limits of the model and the tests
 ---------------------------------
@@ -448,16 +379,6 @@ frame per port at each end, so the rate check allows that much below the
 target. The scheduler paces each port to the line rate on average, and a grant
 that comes late is not made up. The power manager is not built, so the 65-byte
 test runs with every bank awake instead of two.
-
-The specification does not say which awake bank an allocation takes, so the
-drain and jumbo tests steer their case through the free pages of each bank.
-The drain test fills the lower banks until a long frame cannot fit in them,
-which reaches its case whatever the choice. The jumbo test only records
-which banks each frame used, and it fails, saying so, if no frame spanned
-every allocatable bank. The small build has no idle-power figure of its own,
-and its idle test applies the large build's limit of 4 awake banks unscaled.
-The 65-byte test starts from two awake banks but does not keep them at two,
-because a pressure wake is part of the design.
 
 Planned cases
 -------------
