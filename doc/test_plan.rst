@@ -29,15 +29,29 @@ A checker module bound into ``ism_top`` checks these in every cycle:
   ``o_rx_tready`` is high at edge 20,
 * an offered egress beat stays unchanged until it is taken,
 * every grant is handed to its walker (``walk_valid``) within 2 cycles, and
-  no ``walk_valid`` comes without a grant,
-* in a test that sets reservations, ``free_count`` is at least the reserved
-  pages not yet used, the sum of ``R − min(Q, R)`` with ``Q`` from the model.
-  The testbench hands the checker that sum whenever the model's accounts
-  change.
+  no ``walk_valid`` comes without a grant.
 
 The checker also keeps the access counters that the rate tests read: data
 writes in total and per bank, walker reads per port, link accesses by kind,
 awake banks and stall cycles.
+
+The power tests add a bank monitor in Python (``dv/tb/power.py``) that checks
+these at every edge from the first open edge on:
+
+* no page is allocated (``alloc_valid``, ``alloc_bank``) in a bank that is
+  shut down, waking or draining,
+* no data write (``bank_write_page``), walker read taken (``read_valid`` with
+  ``read_ready``, ``read_page``) or link access (``link_access_valid``)
+  reaches a bank that is shut down or waking,
+* the set bits of ``bank_awake`` never fall below the active minimum awake
+  count, and ``bank_waking`` and ``bank_draining`` lie within ``bank_awake``
+  and never overlap,
+* a bank shuts down only after it has drained and when no page of it is
+  allocated. The monitor counts the live pages of each bank from the
+  allocations and the frees it sees.
+
+While a commit of power settings is applied, the monitor holds the lower of
+the old and new minimum awake count.
 
 Running the tests
 -----------------
@@ -206,87 +220,6 @@ Tests
      - none
      - small
      - 693848
-   * - ``test_top_yellow_frames``
-     - One held best-effort queue in a pool of 1,024 pages filled with
-       yellow frames to a quarter of the free pool, then with green frames to
-       all of it, then yellow frames again, which are all refused. ``DEPTH``
-       is compared with the model while the queue is held.
-     - none
-     - small
-     - 991154
-   * - ``test_top_ingress_limit``
-     - Best effort from one ingress port past its ingress limit of 100
-       cells, best effort from another port, then scheduled frames from the
-       limited port within a reservation of 96 cells, all sent, and above
-       it, refused by the limit. The accounts are compared with the model.
-     - DR-5
-     - small
-     - 957297
-   * - ``test_top_cut_through_refusal``
-     - Cut-through frames of 10 cells to a scheduled queue with 4 reserved
-       cells and no overflow and to one with 64. The first copy is cut with
-       ``abort`` after 4 cells and keeps its 4 cells in ``DEPTH`` until it is
-       sent, the other copy is sent whole.
-     - DR-3 (charges), R2-3 (partly)
-     - small
-     - 948218
-   * - ``test_top_charges_returned``
-     - Random unicast, multicast and cut-through frames of every class and
-       colour, some with the error bit, with reservations, a pool of 1,536
-       pages and one ingress limit. The accounts are compared with the model
-       while every port is held, and ``SHARED_USE``, ``RESERVED_USE``,
-       ``UNCHARGED_PAGES``, every ``DEPTH`` and every ``INGRESS_SHARED`` read
-       zero once idle.
-     - DR-3 (charges)
-     - small
-     - 112671
-   * - ``test_top_discard_mid_frame``
-     - A 40-cell frame with the error bit on its last beat, and 40-cell frames
-       whose only copy the ingress limit refuses at cell 20. Every page comes
-       back, the frame-level page check holds each cycle, and the accounts
-       read zero.
-     - none
-     - small
-     - 224093
-   * - ``test_top_backlog_storm``
-     - One-cell broadcast frames from every port at once with a scheduled
-       stream alongside. Best-effort copies are refused for backlog, no
-       scheduled frame is lost, and the ``DROP_BACKLOG`` total lies between
-       the model's sure refusals and those plus its open ones.
-     - DR-10
-     - small
-     - 282374
-   * - ``test_top_commits_under_traffic``
-     - Commits that add, raise and lower reservations and shrink and grow
-       the pool under congested best effort and a scheduled stream, with the
-       accounts compared with the model after each. A commit that lowers the
-       pool below its use stays pending, blocks shadow writes, refuses a
-       second ``APPLY`` with ``R_BUSY``, is cancelled, committed again and
-       applies once the queues drain. No scheduled frame is lost.
-     - DR-7, R2-5
-     - small
-     - 685433
-   * - ``test_top_scheduled_under_overload``
-     - The acceptance test of scheduled streams under overload: every port at
-       line rate for 20,000 cycles, best effort onto a quarter of the ports
-       (four to one), scheduled class 7 frames from the same ingress ports
-       with 192 reserved cells a queue, and the class 7 gate opening on every
-       port in the same cycle every 1,000 cycles. The pool is committed to
-       2,048 pages so that best effort reaches its thresholds early in the
-       run. No scheduled frame is lost, and every scheduled first beat at an
-       idle port comes within 20 cycles of its grant.
-     - DR-5, DR-12, DR-14
-     - large
-     - 408725
-   * - ``test_top_best_effort_share``
-     - One, two, four and eight congested best-effort queues, each fed with
-       one-cell frames and drained slowly, for green (alpha 1) and yellow
-       (alpha 1/4) frames, in a pool committed to 2,048 pages. Each queue's
-       ``DEPTH`` averaged over 5,000 cycles after settling must be within 2%
-       of ``alpha × S / (1 + N × alpha)``.
-     - DR-14
-     - large
-     - 362218
    * - ``test_top_review_staggered_multicast``
      - Multicast frames to a slow and a fast port, the slow copy granted
        before, with and after the fast one, with pages reused at once by other
@@ -328,6 +261,51 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_idle_power``
+     - The idle-power case of the budgets. A commit wakes every bank, then
+       256-byte frames at 20% of line rate on every port settle for 40,000
+       cycles under the operating settings with the dwell shortened to 1,024
+       cycles. The set bits of ``bank_awake`` averaged over the next 20,000
+       cycles must be at most 4. A step to line rate on every port for
+       10,000 cycles must overflow no MAC FIFO, and every frame must be
+       delivered. Link accesses per delivered cell, without the scrub kinds,
+       must be at most 2 in the measured window and in the step. The log
+       gives the awake count over time, the cycles with ``alloc_stall`` high
+       and ``alloc_available`` all low, and the link accesses by kind.
+     - DR-13
+     - small, large
+     - 104143
+   * - ``test_top_two_bank_line_rate_65``
+     - Line-rate sources with 65-byte frames on every port from reset, where
+       only banks 0 and 1 are awake (``bank_awake`` must read 0x3 at the
+       start). No MAC FIFO overflow, 0.830 cells per cycle each way (scaled
+       per port on the small build), at most 2 link accesses per delivered
+       cell. Pressure wakes are allowed, and the log gives the awake count
+       over time and the stall cycles.
+     - DR-13
+     - small, large
+     - 29300
+   * - ``test_top_drain_under_cut_through``
+     - Held frames fill the awake banks under the highest one to fewer than
+       192 free pages, so a 16,383-byte cut-through frame to two ports must
+       write into the highest awake bank. The writer is paused there, the
+       held frames are released, and the test waits for that bank to drain
+       (dwell shortened to 256 cycles). The rest of the frame goes to other
+       banks, both copies arrive whole, and the bank shuts down once all its
+       pages are free.
+     - none
+     - small
+     - 713196
+   * - ``test_top_jumbo_across_banks``
+     - 16,383-byte frames written one at a time while the banks drain from
+       all awake to the minimum (dwell shortened to 256 cycles), then held
+       until the awake banks fill and others wake. At least one frame must
+       span every bank that was allocatable throughout its write, and at
+       least one drain and one wake must start during a frame's write. Every
+       frame is delivered whole.
+     - none
+     - small
+     - 161182
 
 Known issues
 ------------
@@ -342,29 +320,20 @@ These tests fail on the current RTL and are marked as expected failures:
   no mask for ``AUDIT_ALLOCATED`` [15:0], a register of the page-count audit.
 * ``test_top_red_frames``: admission is not built, and red frames are
   forwarded.
-* ``test_top_yellow_frames``, ``test_top_ingress_limit``,
-  ``test_top_cut_through_refusal``, ``test_top_charges_returned``,
-  ``test_top_discard_mid_frame``, ``test_top_backlog_storm``,
-  ``test_top_commits_under_traffic``, ``test_top_scheduled_under_overload``
-  and ``test_top_best_effort_share``: the register file and admission are not
-  built. Each stops at its first register access, which ends with
-  ``PSLVERR``. The scheduled-loss, first-beat and share targets are
-  therefore not measured.
+* ``test_top_idle_power``, ``test_top_two_bank_line_rate_65``,
+  ``test_top_drain_under_cut_through`` and ``test_top_jumbo_across_banks``:
+  the power manager is not built, every bank stays awake and ``bank_waking``
+  is not in ``ism_top``, so the bank monitor fails as the test starts. All
+  but the 65-byte test also commit power settings, which needs the register
+  file.
 
 Limits of the model and the tests
 ---------------------------------
 
-The model takes every admission setting from the commits that the tests
-make, and its rules are described in the model document. It sees neither
-when a cell is decided nor the shared use, so it accepts either outcome of a
-decision that lies within a band around a threshold, and a test that needs a
-sure outcome keeps its queues far from the band or holds their egress ports.
-The band is about 50 cells wide in a pool of 1,024 pages, so a design that
-admits a few percent above a threshold passes the model and is caught only
-by ``test_top_best_effort_share``. A test drains until the model expects no
-copy and ``o_q_nonempty`` has stayed low for 64 cycles, because copies with
-an open decision do not hold the drain.
-The random and rate tests
+The model knows only the reset settings, because the register file is not
+built. It models the shared threshold and the enqueue backlog with a band in
+which either outcome is accepted, since it cannot see the shared use or the
+backlog, and the random tests stay well below both. The random and rate tests
 use green and yellow frames only, and red frames are tested on their own. An
 egress frame whose bytes match two heads of one queue is taken as the first
 of them. The register tests cannot force the end of the
@@ -379,6 +348,16 @@ frame per port at each end, so the rate check allows that much below the
 target. The scheduler paces each port to the line rate on average, and a grant
 that comes late is not made up. The power manager is not built, so the 65-byte
 test runs with every bank awake instead of two.
+
+The specification does not say which awake bank an allocation takes, so the
+drain and jumbo tests steer their case through the free pages of each bank.
+The drain test fills the lower banks until a long frame cannot fit in them,
+which reaches its case whatever the choice. The jumbo test only records
+which banks each frame used, and it fails, saying so, if no frame spanned
+every allocatable bank. The small build has no idle-power figure of its own,
+and its idle test applies the large build's limit of 4 awake banks unscaled.
+The 65-byte test starts from two awake banks but does not keep them at two,
+because a pressure wake is part of the design.
 
 Planned cases
 -------------
@@ -401,19 +380,27 @@ queue flush, leak sweep, scrubber and error injection, power manager).
      - Leak sweep after a core reset from random page-state contents
      - Leak sweep
    * - R2-3
-     - Cut-through multicast with one best-effort destination queue at its
-       shared threshold and one with room, the second copy arriving whole
-       (the reservation variant is ``test_top_cut_through_refusal``)
+     - Cut-through multicast with one destination queue at its limit and one
+       with room, the second copy arriving whole
      - Admission, register file
    * - R2-4
      - Uncorrectable link error in a long best-effort frame under congestion,
        then scheduled queues filled to their reservations, with the third
        invariant checked
      - Error injection, admission, register file
+   * - R2-5
+     - Commit that shrinks the pool and grows a reservation under best-effort
+       congestion, checking the pending status and scheduled delivery
+     - Register file, admission
    * - R2-6
      - Interleaved frames from two ingress ports on one scheduled queue with
        overflow, checking that ``INGRESS_SHARED`` returns to 0
      - Register file, admission
+   * - DR-5, DR-7, DR-10, DR-14
+     - Overload acceptance with scheduled and best-effort traffic from one
+       port, commits under traffic, broadcast storm with counter totals,
+       best-effort share within 2%
+     - Register file, admission, counters
    * - DR-6, DR-9
      - Leak sweep under multicast with slow reclaim, scrubber from random
        memory contents, free-list rebuild
