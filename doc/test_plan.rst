@@ -29,7 +29,11 @@ A checker module bound into ``ism_top`` checks these in every cycle:
   ``o_rx_tready`` is high at edge 20,
 * an offered egress beat stays unchanged until it is taken,
 * every grant is handed to its walker (``walk_valid``) within 2 cycles, and
-  no ``walk_valid`` comes without a grant.
+  no ``walk_valid`` comes without a grant,
+* in a test that sets reservations, ``free_count`` is at least the reserved
+  pages not yet used, the sum of ``R − min(Q, R)`` with ``Q`` from the model.
+  The testbench hands the checker that sum whenever the model's accounts
+  change.
 
 The checker also keeps the access counters that the rate tests read: data
 writes in total and per bank, walker reads per port, link accesses by kind,
@@ -220,6 +224,87 @@ Tests
      - none
      - small
      - 693848
+   * - ``test_top_yellow_frames``
+     - One held best-effort queue in a pool of 1,024 pages filled with
+       yellow frames to a quarter of the free pool, then with green frames to
+       all of it, then yellow frames again, which are all refused. ``DEPTH``
+       is compared with the model while the queue is held.
+     - none
+     - small
+     - 991154
+   * - ``test_top_ingress_limit``
+     - Best effort from one ingress port past its ingress limit of 100
+       cells, best effort from another port, then scheduled frames from the
+       limited port within a reservation of 96 cells, all sent, and above
+       it, refused by the limit. The accounts are compared with the model.
+     - DR-5
+     - small
+     - 957297
+   * - ``test_top_cut_through_refusal``
+     - Cut-through frames of 10 cells to a scheduled queue with 4 reserved
+       cells and no overflow and to one with 64. The first copy is cut with
+       ``abort`` after 4 cells and keeps its 4 cells in ``DEPTH`` until it is
+       sent, the other copy is sent whole.
+     - DR-3 (charges), R2-3 (partly)
+     - small
+     - 948218
+   * - ``test_top_charges_returned``
+     - Random unicast, multicast and cut-through frames of every class and
+       colour, some with the error bit, with reservations, a pool of 1,536
+       pages and one ingress limit. The accounts are compared with the model
+       while every port is held, and ``SHARED_USE``, ``RESERVED_USE``,
+       ``UNCHARGED_PAGES``, every ``DEPTH`` and every ``INGRESS_SHARED`` read
+       zero once idle.
+     - DR-3 (charges)
+     - small
+     - 112671
+   * - ``test_top_discard_mid_frame``
+     - A 40-cell frame with the error bit on its last beat, and 40-cell frames
+       whose only copy the ingress limit refuses at cell 20. Every page comes
+       back, the frame-level page check holds each cycle, and the accounts
+       read zero.
+     - none
+     - small
+     - 224093
+   * - ``test_top_backlog_storm``
+     - One-cell broadcast frames from every port at once with a scheduled
+       stream alongside. Best-effort copies are refused for backlog, no
+       scheduled frame is lost, and the ``DROP_BACKLOG`` total lies between
+       the model's sure refusals and those plus its open ones.
+     - DR-10
+     - small
+     - 282374
+   * - ``test_top_commits_under_traffic``
+     - Commits that add, raise and lower reservations and shrink and grow
+       the pool under congested best effort and a scheduled stream, with the
+       accounts compared with the model after each. A commit that lowers the
+       pool below its use stays pending, blocks shadow writes, refuses a
+       second ``APPLY`` with ``R_BUSY``, is cancelled, committed again and
+       applies once the queues drain. No scheduled frame is lost.
+     - DR-7, R2-5
+     - small
+     - 685433
+   * - ``test_top_scheduled_under_overload``
+     - The acceptance test of scheduled streams under overload: every port at
+       line rate for 20,000 cycles, best effort onto a quarter of the ports
+       (four to one), scheduled class 7 frames from the same ingress ports
+       with 192 reserved cells a queue, and the class 7 gate opening on every
+       port in the same cycle every 1,000 cycles. The pool is committed to
+       2,048 pages so that best effort reaches its thresholds early in the
+       run. No scheduled frame is lost, and every scheduled first beat at an
+       idle port comes within 20 cycles of its grant.
+     - DR-5, DR-12, DR-14
+     - large
+     - 408725
+   * - ``test_top_best_effort_share``
+     - One, two, four and eight congested best-effort queues, each fed with
+       one-cell frames and drained slowly, for green (alpha 1) and yellow
+       (alpha 1/4) frames, in a pool committed to 2,048 pages. Each queue's
+       ``DEPTH`` averaged over 5,000 cycles after settling must be within 2%
+       of ``alpha × S / (1 + N × alpha)``.
+     - DR-14
+     - large
+     - 362218
    * - ``test_top_review_staggered_multicast``
      - Multicast frames to a slow and a fast port, the slow copy granted
        before, with and after the fast one, with pages reused at once by other
@@ -320,6 +405,14 @@ These tests fail on the current RTL and are marked as expected failures:
   no mask for ``AUDIT_ALLOCATED`` [15:0], a register of the page-count audit.
 * ``test_top_red_frames``: admission is not built, and red frames are
   forwarded.
+* ``test_top_yellow_frames``, ``test_top_ingress_limit``,
+  ``test_top_cut_through_refusal``, ``test_top_charges_returned``,
+  ``test_top_discard_mid_frame``, ``test_top_backlog_storm``,
+  ``test_top_commits_under_traffic``, ``test_top_scheduled_under_overload``
+  and ``test_top_best_effort_share``: the register file and admission are not
+  built. Each stops at its first register access, which ends with
+  ``PSLVERR``. The scheduled-loss, first-beat and share targets are
+  therefore not measured.
 * ``test_top_idle_power``, ``test_top_two_bank_line_rate_65``,
   ``test_top_drain_under_cut_through`` and ``test_top_jumbo_across_banks``:
   the power manager is not built, every bank stays awake and ``bank_waking``
@@ -330,10 +423,17 @@ These tests fail on the current RTL and are marked as expected failures:
 Limits of the model and the tests
 ---------------------------------
 
-The model knows only the reset settings, because the register file is not
-built. It models the shared threshold and the enqueue backlog with a band in
-which either outcome is accepted, since it cannot see the shared use or the
-backlog, and the random tests stay well below both. The random and rate tests
+The model takes every admission setting from the commits that the tests
+make, and its rules are described in the model document. It sees neither
+when a cell is decided nor the shared use, so it accepts either outcome of a
+decision that lies within a band around a threshold, and a test that needs a
+sure outcome keeps its queues far from the band or holds their egress ports.
+The band is about 50 cells wide in a pool of 1,024 pages, so a design that
+admits a few percent above a threshold passes the model and is caught only
+by ``test_top_best_effort_share``. A test drains until the model expects no
+copy and ``o_q_nonempty`` has stayed low for 64 cycles, because copies with
+an open decision do not hold the drain.
+The random and rate tests
 use green and yellow frames only, and red frames are tested on their own. An
 egress frame whose bytes match two heads of one queue is taken as the first
 of them. The register tests cannot force the end of the
@@ -380,27 +480,19 @@ queue flush, leak sweep, scrubber and error injection, power manager).
      - Leak sweep after a core reset from random page-state contents
      - Leak sweep
    * - R2-3
-     - Cut-through multicast with one destination queue at its limit and one
-       with room, the second copy arriving whole
+     - Cut-through multicast with one best-effort destination queue at its
+       shared threshold and one with room, the second copy arriving whole
+       (the reservation variant is ``test_top_cut_through_refusal``)
      - Admission, register file
    * - R2-4
      - Uncorrectable link error in a long best-effort frame under congestion,
        then scheduled queues filled to their reservations, with the third
        invariant checked
      - Error injection, admission, register file
-   * - R2-5
-     - Commit that shrinks the pool and grows a reservation under best-effort
-       congestion, checking the pending status and scheduled delivery
-     - Register file, admission
    * - R2-6
      - Interleaved frames from two ingress ports on one scheduled queue with
        overflow, checking that ``INGRESS_SHARED`` returns to 0
      - Register file, admission
-   * - DR-5, DR-7, DR-10, DR-14
-     - Overload acceptance with scheduled and best-effort traffic from one
-       port, commits under traffic, broadcast storm with counter totals,
-       best-effort share within 2%
-     - Register file, admission, counters
    * - DR-6, DR-9
      - Leak sweep under multicast with slow reclaim, scrubber from random
        memory contents, free-list rebuild
