@@ -72,6 +72,10 @@ module ism_queue_copy_pool
   logic                     return_list_r;
   page_t                    return_entry_r;
 
+  // Allocation flags, registered from the next state to keep them off the enqueue decision
+  logic                     alloc_valid_r;
+  logic                     empty_r;
+
   // Cycle decisions
   logic                     take_cache;
   logic                     spill_want;
@@ -100,10 +104,9 @@ module ism_queue_copy_pool
 
   // Serve allocations from the cache first, then the bump region
   assign take_cache = i_alloc_take && (count_r != '0);
-  assign o_alloc_valid = (count_r != '0) || bump_left;
+  assign o_alloc_valid = alloc_valid_r;
   assign o_alloc_entry = (count_r != '0) ? cache_r[head_ptr_r] : bump_r[PAGE_W-1:0];
-  assign o_empty = (count_r == '0) && !bump_left && (list_count_r[0] == '0) &&
-      (list_count_r[1] == '0) && !return_valid_r;
+  assign o_empty = empty_r;
 
   // Spill the arriving free, else the newest cached entry
   assign spill_want = (count_r > COUNT_W'(SPILL_MARK)) && !return_valid_r;
@@ -198,16 +201,21 @@ module ism_queue_copy_pool
       spill_list_r    <= 1'b0;
       refill_list_r   <= 1'b0;
       return_valid_r  <= 1'b0;
+      alloc_valid_r   <= 1'b1;
+      empty_r         <= 1'b0;
     end else begin
-      head_ptr_r      <= head_ptr_nxt;
-      tail_ptr_r      <= tail_ptr_nxt;
-      count_r         <= count_nxt;
-      bump_r          <= bump_nxt;
+      head_ptr_r <= head_ptr_nxt;
+      tail_ptr_r <= tail_ptr_nxt;
+      count_r <= count_nxt;
+      bump_r <= bump_nxt;
       list_count_r[0] <= list_count_nxt[0];
       list_count_r[1] <= list_count_nxt[1];
-      spill_list_r    <= spill_list_nxt;
-      refill_list_r   <= refill_list_nxt;
-      return_valid_r  <= refill_do;
+      spill_list_r <= spill_list_nxt;
+      refill_list_r <= refill_list_nxt;
+      return_valid_r <= refill_do;
+      alloc_valid_r <= (count_nxt != '0) || (bump_nxt != PAGE_COUNT_W'(NUM_PAGES));
+      empty_r         <= (count_nxt == '0) && (bump_nxt == PAGE_COUNT_W'(NUM_PAGES)) &&
+          (list_count_nxt[0] == '0) && (list_count_nxt[1] == '0) && !refill_do;
     end
   end
 
@@ -259,6 +267,12 @@ module ism_queue_copy_pool
   a_total_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) total_free <= PAGE_COUNT_W'(NUM_PAGES))
   else $error("%m: more free entries than the pool holds");
+
+  a_flags_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (alloc_valid_r == ((count_r != '0) || bump_left)) && (empty_r == ((count_r == '0) && !bump_left &&
+        (list_count_r[0] == '0) && (list_count_r[1] == '0) && !return_valid_r)))
+  else $error("%m: registered allocation flags off the pool state");
 
   a_bump_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) bump_r <= PAGE_COUNT_W'(NUM_PAGES))

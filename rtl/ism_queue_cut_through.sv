@@ -79,6 +79,9 @@ module ism_queue_cut_through
   logic                                       install_match;
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] fix_candidate;
   logic                                       fix_keep;
+  port_t                                      fix_next_src;
+  port_t                                      fix_next_dest;
+  logic                                       fix_installed;
   logic                                       fix_found;
   port_t                                      fix_src;
   port_t                                      fix_dest;
@@ -104,20 +107,15 @@ module ism_queue_cut_through
   assign o_install_aborted = (install_match && record_ended_r[install_src]) ?
       record_aborted_r[install_src] : i_install_copy.aborted;
 
-  // Offer the copies still to fix, leaving out one installed or fixed now
+  // Offer the copies still to fix from registers, leaving out the one offered now
   always_comb begin
     for (int src = 0; src < NUM_PORTS; src++) begin
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         fix_candidate[src][dest] = record_valid_r[src] && record_ended_r[src] && record_mask_r[src][dest] &&
-            !(i_install_valid && install_match && (install_src == PORT_W'(src)) &&
-              (i_install_port == PORT_W'(dest))) &&
-            !(fix_valid_r && i_fix_grant && (fix_src_r == PORT_W'(src)) && (fix_dest_r == PORT_W'(dest)));
+            !(fix_valid_r && (fix_src_r == PORT_W'(src)) && (fix_dest_r == PORT_W'(dest)));
       end
     end
   end
-
-  // Pick the next fix a cycle ahead, keeping the offered one until it is written
-  assign fix_keep = fix_valid_r && !i_fix_grant && fix_candidate[fix_src_r][fix_dest_r];
 
   always_comb begin
     fix_found = 1'b0;
@@ -134,11 +132,19 @@ module ism_queue_cut_through
     end
   end
 
+  // Keep the offered fix until it is written. Drop the next one if its copy
+  // is installed as a queue head now, because its entry needs no fix then.
+  assign fix_keep = fix_valid_r && !i_fix_grant;
+  assign fix_next_src = fix_keep ? fix_src_r : fix_src;
+  assign fix_next_dest = fix_keep ? fix_dest_r : fix_dest;
+  assign fix_installed = i_install_valid && install_match && (install_src == fix_next_src) &&
+      (i_install_port == fix_next_dest);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fix_valid_r <= 1'b0;
     end else begin
-      fix_valid_r <= fix_keep || fix_found;
+      fix_valid_r <= (fix_keep || fix_found) && !fix_installed;
     end
   end
 

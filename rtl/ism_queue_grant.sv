@@ -48,22 +48,23 @@ module ism_queue_grant
   typedef logic [NUM_CLASSES-1:0] class_map_t;
 
   // Requests and choice, registered
-  logic       [NUM_PORTS-1:0]              request_valid_r;
-  logic       [NUM_PORTS-1:0][CLASS_W-1:0] request_class_r;
-  logic       [NUM_PORTS-1:0]              offer_r;
-  port_t                                   offer_port_r;
-  logic       [NUM_PORTS-1:0]              eligible;
-  logic                                    choice_any;
-  port_t                                   choice_port;
+  logic       [NUM_PORTS-1:0] request_valid_r;
+  class_map_t [NUM_PORTS-1:0] request_classes_r;
+  logic       [NUM_PORTS-1:0] after_r;
+  logic       [NUM_PORTS-1:0] offer_r;
+  port_t                      offer_port_r;
+  logic       [NUM_PORTS-1:0] eligible;
+  logic                       choice_any;
+  port_t                      choice_port;
 
   // Per-port view of its own queues
-  class_map_t [NUM_PORTS-1:0]              class_ready;
-  class_map_t [NUM_PORTS-1:0]              class_soon;
-  logic       [NUM_PORTS-1:0]              port_ready;
-  copy_t      [NUM_PORTS-1:0]              port_copy;
-  logic       [NUM_PORTS-1:0]              port_bound;
-  logic       [NUM_PORTS-1:0]              port_fetch;
-  page_t      [NUM_PORTS-1:0]              port_entry;
+  class_map_t [NUM_PORTS-1:0] class_ready;
+  class_map_t [NUM_PORTS-1:0] class_soon;
+  logic       [NUM_PORTS-1:0] port_ready;
+  copy_t      [NUM_PORTS-1:0] port_copy;
+  logic       [NUM_PORTS-1:0] port_bound;
+  logic       [NUM_PORTS-1:0] port_fetch;
+  page_t      [NUM_PORTS-1:0] port_entry;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -90,43 +91,49 @@ module ism_queue_grant
   // cycle that its queue shows a frame.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      eligible[port] = request_valid_r[port] && class_soon[port][request_class_r[port]] &&
+      eligible[port] = request_valid_r[port] && ((class_soon[port] & request_classes_r[port]) != '0) &&
           i_walker_idle[port] && !offer_r[port];
     end
   end
 
+  // Take the lowest eligible port after the last chosen one, else the lowest of all
   always_comb begin
-    logic [2*NUM_PORTS-1:0] doubled;
-    logic                   found;
-    doubled     = {eligible, eligible};
+    logic [NUM_PORTS-1:0] masked;
+    logic [NUM_PORTS-1:0] candidates;
+    masked      = eligible & after_r;
+    candidates  = (masked != '0) ? masked : eligible;
     choice_port = '0;
-    found       = 1'b0;
-    for (int index = 0; index < 2 * NUM_PORTS; index++) begin
-      if (doubled[index] && (index > int'(offer_port_r)) && !found) begin
-        found       = 1'b1;
-        choice_port = PORT_W'(index % NUM_PORTS);
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (candidates[port]) begin
+        choice_port = PORT_W'(port);
       end
     end
-    choice_any = found;
+    choice_any = (eligible != '0);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       request_valid_r <= '0;
       offer_r         <= '0;
-      offer_port_r    <= PORT_W'(NUM_PORTS - 1);
+      offer_port_r    <= '0;
+      after_r         <= '1;
     end else begin
       request_valid_r <= i_deq_valid;
       offer_r         <= '0;
       if (choice_any) begin
         offer_r[choice_port] <= 1'b1;
         offer_port_r         <= choice_port;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          after_r[port] <= (port > int'(choice_port));
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    request_class_r <= i_deq_class;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      request_classes_r[port] <= class_map_t'(1) << i_deq_class[port];
+    end
   end
 
   // Ready only on the chosen port, from its own class and queues

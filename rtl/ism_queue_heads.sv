@@ -106,6 +106,7 @@ module ism_queue_heads
   page_t                   f2_entry_r;
   logic                    f3_valid_r;
   queue_t                  f3_queue_r;
+  logic   [NUM_QUEUES-1:0] f3_queues_r;
   port_t                   f3_port_r;
   page_t                   f3_entry_r;
   copy_t                   installed_copy;
@@ -127,11 +128,7 @@ module ism_queue_heads
     installed_copy.aborted = i_install_aborted;
   end
 
-  always_comb begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      installing[queue] = f3_valid_r && (f3_queue_r == QUEUE_W'(queue));
-    end
-  end
+  assign installing = f3_valid_r ? f3_queues_r : '0;
 
   // Update the queues
   always_comb begin
@@ -242,8 +239,11 @@ module ism_queue_heads
     f2_port_r   <= f1_port_r;
     f2_entry_r  <= i_fetched_next;
     f3_queue_r  <= f2_queue_r;
-    f3_port_r   <= f2_port_r;
-    f3_entry_r  <= f2_entry_r;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      f3_queues_r[queue] <= (f2_queue_r == QUEUE_W'(queue));
+    end
+    f3_port_r  <= f2_port_r;
+    f3_entry_r <= f2_entry_r;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (i_place_valid && i_place_queues[queue]) begin
         tail_r[queue] <= i_place_entry;
