@@ -288,7 +288,8 @@ Tests
      - The acceptance test of scheduled streams under overload: every port at
        line rate for 20,000 cycles, best effort onto a quarter of the ports
        (four to one), scheduled class 7 frames from the same ingress ports
-       with 192 reserved cells a queue, and the class 7 gate opening on every
+       with 192 reserved cells a queue, ingress limits of 160 cells that best
+       effort reaches on every port, and the class 7 gate opening on every
        port in the same cycle every 1,000 cycles. The pool is committed to
        2,048 pages so that best effort reaches its thresholds early in the
        run. No scheduled frame is lost, and every scheduled first beat at an

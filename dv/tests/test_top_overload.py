@@ -21,6 +21,7 @@ BEST_EFFORT = range(6)
 RESERVED = 192
 # A smaller pool than the reset one, so that the best-effort queues reach their thresholds early in the run
 SHARED_SIZE = 2048
+INGRESS_LIMIT = 160
 GATE_PERIOD = 1000
 GATE_OPEN = 300
 SCHEDULED_EVERY = 4
@@ -35,9 +36,11 @@ async def scheduled_under_overload(dut):
     forwarding = env.forwarding
     hot = list(range(max(1, ports // 4)))
 
-    # Reservations for every scheduled queue
+    # Reservations for every scheduled queue, and ingress limits that best effort reaches on every port
     reservations = {queue_of(port, SCHEDULED): RESERVED for port in range(ports)}
-    await apply_settings(env, settings_with(env, shared_size=SHARED_SIZE, reservations=reservations))
+    limits = {port: INGRESS_LIMIT for port in range(ports)}
+    await apply_settings(env, settings_with(env, shared_size=SHARED_SIZE, reservations=reservations,
+                                            ingress_limit=limits))
 
     # The scheduled gate opens on every port in the same cycle, best effort is always open
     scheduler = env.scheduler
@@ -83,8 +86,9 @@ async def scheduled_under_overload(dut):
     stats = env.model.stats
     env.log.info("scheduled frames: %d sent, %d delivered, loss %d; model: %d refused, %d with an open decision",
                  len(streams), len(sent), loss, len(refused_scheduled), len(open_scheduled))
-    env.log.info("best effort: %d copies refused for sure, %d refused with an open decision, %d delivered",
-                 stats.get("copies_refused", 0) - len(refused_scheduled), stats.get("copies_refused_either", 0),
+    env.log.info("best effort: %d copies refused for sure (%d for the ingress limit), %d refused with an open "
+                 "decision, %d delivered", stats.get("copies_refused", 0) - len(refused_scheduled),
+                 stats.get("refused_ingress_limit", 0), stats.get("copies_refused_either", 0),
                  stats.get("delivered", 0) - len(sent))
     worst = max(latencies, default=None)
     env.log.info("scheduled first beat: worst %s cycles over %d grants at idle ports (limit %d)", worst,
