@@ -41,6 +41,9 @@ rtl/ism_secded_decode.sv
 rtl/ism_secded_encode.sv
 rtl/ism_sram_1r1w.sv
 rtl/ism_sram_1rw.sv
+rtl/ism_stats.sv
+rtl/ism_stats_counter_ram.sv
+rtl/ism_stats_deltas.sv
 rtl/ism_sync.sv
 rtl/ism_write_admit.sv
 rtl/ism_write_alloc.sv

@@ -1,0 +1,153 @@
+// Statistics counter memory
+
+module ism_stats_counter_ram #(
+    parameter  int DEPTH     = 96,
+    parameter  int DELTA_W   = 8,
+    parameter  int COUNTER_W = 48,
+    localparam int ADDR_W    = $clog2(DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Operation: add a delta, or clear; fresh treats the stored word as zero
+    input logic               i_op_valid,
+    input logic [ ADDR_W-1:0] i_op_addr,
+    input logic [DELTA_W-1:0] i_op_delta,
+    input logic               i_op_clear,
+    input logic               i_op_fresh,
+
+    // Value before the operation, in the third cycle after it is presented
+    output logic [COUNTER_W-1:0] o_value
+);
+
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  // Read stage
+  logic                   read_valid_r;
+  logic     [ ADDR_W-1:0] read_addr_r;
+  logic     [DELTA_W-1:0] read_delta_r;
+  logic                   read_clear_r;
+  logic                   read_fresh_r;
+
+  // Load stage, memory data arrives
+  logic                   load_valid_r;
+  logic     [ ADDR_W-1:0] load_addr_r;
+  logic     [DELTA_W-1:0] load_delta_r;
+  logic                   load_clear_r;
+  logic                   load_fresh_r;
+  counter_t               memory_data;
+  counter_t               load_value;
+
+  // Update stage, writes the new value
+  logic                   update_valid_r;
+  logic     [ ADDR_W-1:0] update_addr_r;
+  logic     [DELTA_W-1:0] update_delta_r;
+  logic                   update_clear_r;
+  counter_t               update_old_r;
+  counter_t               update_new;
+
+  // Written stage, the word the memory took at the last edge
+  logic                   written_valid_r;
+  logic     [ ADDR_W-1:0] written_addr_r;
+  counter_t               written_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r    <= 1'b0;
+      load_valid_r    <= 1'b0;
+      update_valid_r  <= 1'b0;
+      written_valid_r <= 1'b0;
+    end else begin
+      read_valid_r    <= i_op_valid;
+      load_valid_r    <= read_valid_r;
+      update_valid_r  <= load_valid_r;
+      written_valid_r <= update_valid_r;
+    end
+  end
+
+  // Data stages need no reset
+  always_ff @(posedge i_clk) begin
+    if (i_op_valid) begin
+      read_addr_r  <= i_op_addr;
+      read_delta_r <= i_op_delta;
+      read_clear_r <= i_op_clear;
+      read_fresh_r <= i_op_fresh;
+    end
+    if (read_valid_r) begin
+      load_addr_r  <= read_addr_r;
+      load_delta_r <= read_delta_r;
+      load_clear_r <= read_clear_r;
+      load_fresh_r <= read_fresh_r;
+    end
+    if (load_valid_r) begin
+      update_addr_r  <= load_addr_r;
+      update_delta_r <= load_delta_r;
+      update_clear_r <= load_clear_r;
+      update_old_r   <= load_value;
+    end
+    if (update_valid_r) begin
+      written_addr_r  <= update_addr_r;
+      written_value_r <= update_new;
+    end
+  end
+
+  ism_sram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(COUNTER_W)
+  ) u_memory (
+      .i_clk         (i_clk),
+      .i_read_enable (read_valid_r),
+      .i_read_addr   (read_addr_r),
+      .o_read_data   (memory_data),
+      .i_write_enable(update_valid_r),
+      .i_write_addr  (update_addr_r),
+      .i_write_data  (update_new)
+  );
+
+  // Forward the two newer writes of the same word, which the memory read missed or met
+  always_comb begin
+    if (update_valid_r && (update_addr_r == load_addr_r)) begin
+      load_value = update_new;
+    end else if (written_valid_r && (written_addr_r == load_addr_r)) begin
+      load_value = written_value_r;
+    end else if (load_fresh_r) begin
+      load_value = '0;
+    end else begin
+      load_value = memory_data;
+    end
+  end
+
+  // Add the delta; the counter wraps at 48 bits
+  assign update_new = update_clear_r ? '0 : update_old_r + COUNTER_W'(update_delta_r);
+
+  assign o_value = update_old_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+
+  a_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_op_valid && i_op_clear |-> i_op_delta == '0)
+  else $error("%m: clear carries a delta");
+
+  a_address_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_op_valid |-> 32'(i_op_addr) < DEPTH)
+  else $error("%m: operation on a word that does not exist");
+
+  a_old_value_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      update_valid_r |-> !$isunknown(
+      update_old_r
+  ))
+  else $error("%m: counter update from an unknown value");
+`endif
+
+endmodule
