@@ -159,11 +159,13 @@ def shuffled(keys: list[str], count: int) -> list[str]:
     return result.stdout.split()
 
 
-def lints(tree: Path, relative: str) -> bool:
-    """Lint the module of one file within a tree laid out as the repository."""
-    top = re.search(r"^module\s+(\w+)", (tree / relative).read_text(), re.MULTILINE).group(1)
+def lints(tree: Path) -> bool:
+    """Lint every top-level hierarchy of the file list within a tree laid out as the repository.
+
+    Each module is elaborated with the parameters of its instances, so an elaboration check that a
+    fault trips fails here as it would in the build."""
     result = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top,
+        ["verilator", "--lint-only", "-Wno-fatal", "-Werror-USERERROR", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP",
          "-Mdir", str(tree / "build" / "lint_mutant"), "-f", str(FILELIST.relative_to(ROOT))],
         cwd=tree, capture_output=True, text=True,
     )
@@ -181,7 +183,7 @@ def compiles(path: Path, number: int | None = None, new: str = "") -> bool:
             lines = target.read_text().splitlines(keepends=True)
             lines[number - 1] = replace_line(lines[number - 1], new)
             target.write_text("".join(lines))
-        return lints(copy, relative)
+        return lints(copy)
 
 
 def replace_line(line: str, new: str) -> str:
