@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+# Object cache for the simulator runtime
+
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+CACHE = Path(os.environ.get("MUTANT_OBJECT_CACHE", Path(__file__).resolve().parents[2] / "build" / "mutants" / "objects"))
+
+
+def cacheable(source: Path) -> bool:
+    """Sources from outside the build folder: the simulator runtime and the testbench main."""
+    return source.is_absolute() and source.suffix == ".cpp" and not source.is_relative_to(Path.cwd())
+
+
+def local_headers(path: Path, seen: set[Path]) -> bytes:
+    """Text of the build folder's headers that a source includes, directly or through another."""
+    text = b""
+    for name in re.findall(rb'^\s*#\s*include\s+"([^"]+)"', path.read_bytes(), re.MULTILINE):
+        header = Path(name.decode())
+        if header.is_file() and header.resolve() not in seen:
+            seen.add(header.resolve())
+            text += name + b"\0" + header.read_bytes() + local_headers(header, seen)
+    return text
+
+
+def main() -> int:
+    command = sys.argv[1:]
+    if "-c" not in command or "-o" not in command:
+        return subprocess.call(command)
+    output = Path(command[command.index("-o") + 1])
+    source = Path(command[-1])
+    if not cacheable(source):
+        return subprocess.call(command)
+
+    # Key on the command without its output name, the source text and the design headers it includes
+    words = [word for index, word in enumerate(command) if word != "-o" and command[index - 1] != "-o"]
+    key = "\0".join(words).encode() + source.read_bytes() + local_headers(source, set())
+    digest = hashlib.sha256(key).hexdigest()
+    entry = CACHE / digest
+    depend = output.with_suffix(".d")
+    if (entry / "object.o").is_file():
+        shutil.copyfile(entry / "object.o", output)
+        if (entry / "object.d").is_file():
+            depend.write_text((entry / "object.d").read_text().replace("@OUTPUT@", str(output)))
+        return 0
+
+    # Compile, then store the object under a private name and move it in at once
+    code = subprocess.call(command)
+    if code == 0:
+        staging = CACHE / f"{digest}.{os.getpid()}"
+        staging.mkdir(parents=True, exist_ok=True)
+        shutil.copyfile(output, staging / "object.o")
+        if depend.is_file():
+            text = depend.read_text()
+            (staging / "object.d").write_text(text.replace(f"{output}:", "@OUTPUT@:", 1))
+        try:
+            staging.rename(entry)
+        except OSError:
+            shutil.rmtree(staging, ignore_errors=True)
+    return code
+
+
+if __name__ == "__main__":
+    sys.exit(main())
