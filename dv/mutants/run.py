@@ -281,6 +281,8 @@ def main() -> int:
                 print(f"mutants: {row['id']:>3} {row['unit']:<8} {'waived':<12} not run: {waivers[row['id']]}")
         selected = [row for row in selected if row["id"] not in waivers]
 
+    # Start the top-level rows first, since their builds take longest
+    selected.sort(key=lambda row: (not row["test"].startswith("dv/tests/"), int(row["id"])))
     print(f"mutants: running {len(selected)} rows, {args.jobs} at a time, {args.timeout} s each at most")
     OUT.mkdir(parents=True, exist_ok=True)
     results = []
