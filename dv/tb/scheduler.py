@@ -67,9 +67,10 @@ class Scheduler:
         if self.random_class_share and self.rng.random() < self.random_class_share:
             return self.rng.randrange(NUM_CLASSES)
 
-        # Highest open class that shows a frame
+        # Highest open class that shows a frame, asked for early enough to be granted as its gate opens
         for class_id in reversed(range(NUM_CLASSES)):
-            if nonempty >> (port * NUM_CLASSES + class_id) & 1 and self.gates.open(class_id, cycle):
+            gate = self.gates.open(class_id, cycle) or self.gates.open(class_id, cycle + GRANT_LEAD)
+            if nonempty >> (port * NUM_CLASSES + class_id) & 1 and gate:
                 return class_id
         return None
 
