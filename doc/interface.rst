@@ -291,6 +291,8 @@ chosen port. A new request is therefore granted at the earliest at the third
 rising edge at which it is held. A queue head that arrives counts for the
 choice in the cycle it arrives, so a request that has been held for two edges
 can be granted in the first cycle in which its queue shows ``o_q_nonempty``.
+To be granted in the first cycle of a gate, raise the request two cycles
+before the gate opens.
 
 These rules apply to the handshake:
 
