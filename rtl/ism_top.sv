@@ -33,8 +33,6 @@ module ism_top
     output logic [NUM_QUEUES-1:0]              o_q_head_bound,
 
     // Registers
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Address, data and protection are not decoded until the register file is in place
     input  logic                  i_psel,
     input  logic                  i_penable,
     input  logic                  i_pwrite,
@@ -42,7 +40,6 @@ module ism_top
     input  logic [APB_DATA_W-1:0] i_pwdata,
     input  logic [           3:0] i_pstrb,
     input  logic [           2:0] i_pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] o_prdata,
     output logic                  o_pready,
     output logic                  o_pslverr,
@@ -101,24 +98,57 @@ module ism_top
   // Open the units once the synchronized reset and the initialization are done
   assign core_open = init_done_r && core_rst_n;
 
-  // Active settings
+  // Active settings from the register file
   settings_t settings;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by admission, power, the scrubber, the sweep and the flush once they are in place
+  power_settings_t power_settings;
+  admit_settings_t admit_settings;
+  setting_t shared_limit;
+  setting_t [NUM_QUEUES-1:0] candidate_reservation;
+  setting_t scrub_interval;
+  logic [31:0] sweep_timeout;
+  logic sweep_start;
+  logic flush_start;
+  queue_t flush_queue;
+  logic [31:0] link_inject;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign settings = reset_settings();
+  // Admission nets
+  setting_t candidate_use;
+  logic candidate_valid;
+  setting_t shared_use;
+  setting_t uncharged_pages;
+  setting_t reserved_use;
+  setting_t [NUM_QUEUES-1:0] queue_depth;
+  setting_t [NUM_PORTS-1:0] ingress_shared;
+
+  // Tie off until admission is in place
+  assign candidate_use   = '0;
+  assign candidate_valid = 1'b0;
+  assign shared_use      = '0;
+  assign uncharged_pages = '0;
+  assign reserved_use    = '0;
+  assign queue_depth     = '0;
+  assign ingress_shared  = '0;
 
   // Power state until the power manager drives it
+  localparam int STATE_W = 2;
+  localparam logic [STATE_W-1:0] STATE_AWAKE = 2'd2;
+
   logic [NUM_BANKS-1:0] bank_awake;
   logic [NUM_BANKS-1:0] bank_draining;
   logic [NUM_BANKS-1:0] bank_shutdown;
-  logic                 current_epoch;
+  logic [NUM_BANKS-1:0][STATE_W-1:0] bank_state;
+  logic current_epoch;
 
   assign bank_awake    = '1;
   assign bank_draining = '0;
   assign bank_shutdown = '0;
+  assign bank_state    = {NUM_BANKS{STATE_AWAKE}};
   assign current_epoch = 1'b0;
 
-  // Status nets read by the statistics, power and register units once they are in place
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Status nets
   logic          [       NUM_PORTS-1:0][              2:0] ingress_error;
   logic                                                    alloc_stall;
   logic          [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
@@ -126,13 +156,15 @@ module ism_top
   logic                                                    enqueue_backlog;
   logic                                                    reclaim_busy;
   logic                                                    reclaim_uncorrectable;
-  logic          [       NUM_BANKS-1:0]                    link_access_valid;
-  link_kind_e    [       NUM_BANKS-1:0]                    link_access_kind;
   logic          [                31:0]                    link_corrected_count;
   logic          [                31:0]                    link_uncorrectable_count;
   logic                                                    link_error_valid;
   page_t                                                   link_error_page;
   logic          [       NUM_BANKS-1:0]                    bank_light_sleep;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bank accesses and link access kinds are observation points only
+  link_kind_e    [       NUM_BANKS-1:0]                    link_access_kind;
+  logic          [       NUM_BANKS-1:0]                    link_access_valid;
   logic          [       NUM_BANKS-1:0]                    bank_access;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -507,11 +539,201 @@ module ism_top
       .o_uncorrectable     (reclaim_uncorrectable)
   );
 
-  // Register port: every access ends with an error until the register file is in place
-  assign o_pready = i_psel && i_penable && apb_rst_n && i_presetn;
-  assign o_pslverr = o_pready;
-  assign o_prdata = '0;
+  // Link error events from the link unit's counts, one a cycle, so a burst is counted whole
+  logic [31:0] corrected_taken_r;
+  logic [31:0] uncorrectable_taken_r;
+  logic        link_corrected;
+  logic        link_uncorrectable;
 
-  assign o_irq = 1'b0;
+  assign link_corrected     = (corrected_taken_r != link_corrected_count);
+  assign link_uncorrectable = (uncorrectable_taken_r != link_uncorrectable_count);
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      corrected_taken_r     <= '0;
+      uncorrectable_taken_r <= '0;
+    end else begin
+      corrected_taken_r     <= corrected_taken_r + 32'(link_corrected);
+      uncorrectable_taken_r <= uncorrectable_taken_r + 32'(link_uncorrectable);
+    end
+  end
+
+  // Register the status events for the register file
+  logic                      page_stall_r;
+  logic [    IRQ_W-1:0]      irq_event_r;
+  logic [    IRQ_W-1:0]      irq_event_nxt;
+  logic                      list_cut_r;
+  logic [NUM_PORTS-1:0]      tx_aborted_r;
+  logic [NUM_PORTS-1:0]      no_destination_r;
+  logic [NUM_PORTS-1:0][3:0] rx_error;
+
+  logic [NUM_PORTS-1:0]      tx_abort;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx_abort
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the abort flag is counted
+    tx_user_t tx_user;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign tx_user        = o_tx_tuser[port];
+    assign tx_abort[port] = tx_user.abort;
+  end
+
+  always_comb begin
+    irq_event_nxt = '0;
+    irq_event_nxt[IRQ_WALK_UNCORRECTABLE] = (walk_link_rvalid & walk_link_uncorrectable) != '0;
+    irq_event_nxt[IRQ_LIST_UNCORRECTABLE] = (list_rvalid & list_uncorrectable) != '0;
+    irq_event_nxt[IRQ_RECLAIM_UNCORRECTABLE] = reclaim_uncorrectable;
+    irq_event_nxt[IRQ_LINK_CORRECTED] = link_corrected;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      page_stall_r     <= 1'b0;
+      irq_event_r      <= '0;
+      list_cut_r       <= 1'b0;
+      tx_aborted_r     <= '0;
+      no_destination_r <= '0;
+    end else begin
+      page_stall_r <= alloc_stall && (alloc_available == '0);
+      irq_event_r  <= irq_event_nxt;
+      list_cut_r   <= irq_event_nxt[IRQ_LIST_UNCORRECTABLE];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        tx_aborted_r[port] <= o_tx_tvalid[port] && i_tx_tready[port] && o_tx_tlast[port] &&
+            tx_abort[port];
+        no_destination_r[port] <= cell_valid[port] && cell_ready[port] &&
+            cell_info[port].first && (cell_info[port].user.port_map == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rx_error[port] = {no_destination_r[port], ingress_error[port]};
+    end
+  end
+
+  // Register file
+  logic                  counter_valid;
+  logic [APB_ADDR_W-1:0] counter_addr;
+  logic                  counter_clear;
+  logic                  counter_ready;
+  logic [          47:0] counter_data;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  irq;
+
+  ism_csr u_csr (
+      .i_pclk                 (i_pclk),
+      .i_prst_n               (apb_rst_n),
+      .i_psel                 (i_psel),
+      .i_penable              (i_penable),
+      .i_pwrite               (i_pwrite),
+      .i_paddr                (i_paddr),
+      .i_pwdata               (i_pwdata),
+      .i_pstrb                (i_pstrb),
+      .i_pprot                (i_pprot),
+      .o_prdata               (prdata),
+      .o_pready               (pready),
+      .o_pslverr              (pslverr),
+      .i_clk                  (i_clk),
+      .i_rst_n                (core_rst_n),
+      .i_open                 (core_open),
+      .o_settings             (settings),
+      .o_admit_settings       (admit_settings),
+      .o_shared_limit         (shared_limit),
+      .o_power_settings       (power_settings),
+      .o_scrub_interval       (scrub_interval),
+      .o_sweep_timeout        (sweep_timeout),
+      .o_candidate_reservation(candidate_reservation),
+      .i_candidate_use        (candidate_use),
+      .i_candidate_valid      (candidate_valid),
+      .o_sweep_start          (sweep_start),
+      .o_flush_start          (flush_start),
+      .o_flush_queue          (flush_queue),
+      .o_link_inject          (link_inject),
+      // No link error injection yet
+      .i_link_inject_done     (1'b0),
+      .i_free_count           (free_count),
+      .i_shared_use           (shared_use),
+      .i_uncharged            (uncharged_pages),
+      .i_reserved_use         (reserved_use),
+      .i_stall                (page_stall_r),
+      .i_reclaim_busy         (reclaim_busy),
+      .i_backlog              (enqueue_backlog),
+      .i_epoch                (current_epoch),
+      // No free-list rebuild yet
+      .i_rebuild              (1'b0),
+      .i_bank_awake           (bank_awake),
+      .i_bank_draining        (bank_draining),
+      .i_bank_light_sleep     (bank_light_sleep),
+      // No free-list rebuild yet
+      .i_bank_rebuild         ('0),
+      .i_bank_free_count      (bank_free_count),
+      .i_irq_event            (irq_event_r),
+      .i_link_corrected       (link_corrected),
+      .i_link_uncorrectable   (link_uncorrectable),
+      .i_link_capture_valid   (link_error_valid),
+      .i_link_capture         (32'(link_error_page)),
+      // No scrubber yet
+      .i_scrub_pass           (1'b0),
+      .i_list_cut             (list_cut_r),
+      // No page-state memory yet
+      .i_page_fault_valid     (1'b0),
+      .i_page_fault_free      (1'b0),
+      .i_page_fault_page      ('0),
+      // No page-count audit yet
+      .i_audit_mismatch       (1'b0),
+      .i_audit_allocated      ('0),
+      // No leak sweep yet
+      .i_sweep_status         ('0),
+      // No queue flush yet
+      .i_flush_status         ('0),
+      .i_rx_error             (rx_error),
+      .i_tx_aborted           (tx_aborted_r),
+      .i_ingress_shared       (ingress_shared),
+      .i_queue_depth          (queue_depth),
+      .o_counter_valid        (counter_valid),
+      .o_counter_addr         (counter_addr),
+      .o_counter_clear        (counter_clear),
+      .i_counter_ready        (counter_ready),
+      .i_counter_data         (counter_data),
+      .o_irq                  (irq)
+  );
+
+  // Close the register port on the APB reset input itself
+  assign o_pready  = pready && i_presetn;
+  assign o_pslverr = pslverr && i_presetn;
+  assign o_prdata  = i_presetn ? prdata : '0;
+  assign o_irq     = irq && i_rst_n;
+
+  // Statistics
+  ism_stats u_stats (
+      .i_clk                 (i_clk),
+      .i_rst_n               (core_rst_n),
+      // Cell decisions until admission is in place
+      .i_cell_valid          (1'b0),
+      .i_cell_port_map       ('0),
+      .i_cell_class          ('0),
+      .i_cell_last           (1'b0),
+      .i_cell_copies         ('0),
+      .i_cell_refused        ('0),
+      .i_cell_refused_reason ({NUM_PORTS{DROP_THRESHOLD}}),
+      // The queue unit reports no copy-pool drop
+      .i_copy_pool_drop_valid(1'b0),
+      .i_copy_pool_drop_queue('0),
+      // No queue flush yet
+      .i_flush_valid         (1'b0),
+      .i_flush_queue         ('0),
+      .i_queue_depth         (queue_depth),
+      .i_bank_state          (bank_state),
+      .i_bank_light_sleep    (bank_light_sleep),
+      .i_counter_valid       (counter_valid),
+      .i_counter_addr        (counter_addr),
+      .i_counter_clear       (counter_clear),
+      .o_counter_ready       (counter_ready),
+      .o_counter_data        (counter_data)
+  );
 
 endmodule
