@@ -109,6 +109,8 @@ class Charge:
     ingress_high: int = 0
     live: bool = True
     admitted: int | None = None
+    ended: int | None = None
+    shared_sure: int = 0
 
 
 @dataclass
@@ -164,6 +166,9 @@ class Accounts:
         self.queue_low = [0] * queues
         self.queue_high = [0] * queues
         self.open = [set() for _ in range(queues)]
+        self.open_from = [set() for _ in range(ports)]
+        self.live_in = [set() for _ in range(queues)]
+        self.live_from = [set() for _ in range(ports)]
         self.ingress_low = [0] * ports
         self.ingress_high = [0] * ports
         self.pages_low = 0
@@ -181,8 +186,12 @@ class Accounts:
     def charge(self, charge, cycle, shared_low, shared_high, sure):
         if charge.sure and not sure:
             self._unsure(charge)
+        if charge.cells == 0:
+            self.live_in[charge.queue].add(charge)
+            self.live_from[charge.src].add(charge)
         charge.cells += 1
         charge.ingress_high += shared_high
+        charge.shared_sure += shared_low
         self.queue_high[charge.queue] += 1
         self.ingress_high[charge.src] += shared_high
         if charge.sure:
@@ -195,6 +204,7 @@ class Accounts:
 
     def _unsure(self, charge):
         self.open[charge.queue].add(charge)
+        self.open_from[charge.src].add(charge)
         self.queue_low[charge.queue] -= charge.cells
         self.ingress_low[charge.src] -= charge.ingress_low
         charge.ingress_low = 0
@@ -209,7 +219,11 @@ class Accounts:
         if not charge.live:
             raise AssertionError(f"charges of queue {charge.queue} returned twice")
         charge.live = False
+        charge.ended = cycle
         self.open[charge.queue].discard(charge)
+        self.open_from[charge.src].discard(charge)
+        self.live_in[charge.queue].discard(charge)
+        self.live_from[charge.src].discard(charge)
         self.returns += 1
         self.queue_high[charge.queue] -= charge.cells
         self.ingress_high[charge.src] -= charge.ingress_high
@@ -236,16 +250,20 @@ class Accounts:
     def shared_use(self, reservation, cycle):
         shared_low = 0
         shared_high = 0
+        reserved_high = 0
         for queue, reserved in enumerate(reservation):
             shared_low += max(0, self.queue_low[queue] - reserved)
             shared_high += max(0, self.queue_high[queue] - reserved)
+            reserved_high += min(self.queue_high[queue], reserved)
         if self.allocated is None:
-            uncharged = Band(0, 0)
-        else:
-            allocated = self.allocated()
-            late = self.recent_all.sum(cycle)
-            uncharged = Band(max(0, allocated - self.pages_high), max(0, allocated - self.pages_low + late))
-        return Band(shared_low + uncharged.low, shared_high + uncharged.high)
+            return Band(shared_low, shared_high)
+        allocated = self.allocated()
+        late = self.recent_all.sum(cycle)
+        uncharged = Band(max(0, allocated - self.pages_high), max(0, allocated - self.pages_low + late))
+
+        # Every allocated page not in a reserved part counts in U, whatever the open decisions were
+        low = max(shared_low + uncharged.low, allocated - reserved_high)
+        return Band(low, max(low, shared_high + uncharged.high))
 
     def record(self, cycle, reservation):
         band = self.shared_use(reservation, cycle)

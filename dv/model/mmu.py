@@ -68,7 +68,7 @@ class Copy:
     open_cell: int | None = None
     reason: str = ""
     charge: Charge | None = None
-    check: tuple | None = None
+    checks: dict = field(default_factory=dict)
     expected: bytes | None = None
     abort: bool = False
     delivered: bool = False
@@ -420,13 +420,14 @@ class MmuModel:
             verdict = Verdict.REFUSE
             reason = "threshold"
         else:
-            verdict, reason = self._shared_rule(settings, frame, copy, cell, cycle, depth, reserved)
+            verdict, reason = self._shared_rule(settings, frame, copy, cell, cycle, depth, reserved,
+                                                within is Verdict.REFUSE)
         if within is Verdict.EITHER:
             verdict = Verdict.ADMIT if verdict is Verdict.ADMIT else Verdict.EITHER
             reason = ""
         return verdict, shared_low, 1, reason
 
-    def _shared_rule(self, settings, frame, copy, cell, cycle, depth, reserved):
+    def _shared_rule(self, settings, frame, copy, cell, cycle, depth, reserved, shared):
         profile = settings.profiles[copy.class_id]
         checks = []
 
@@ -455,14 +456,21 @@ class MmuModel:
             shared_part = Band(depth.low - reserved, depth.high - reserved).below(room.low, room.high)
             threshold = combine([threshold, shared_part])
         checks.append((threshold, "threshold"))
-        if threshold is Verdict.EITHER and self.single_candidate:
-            self._keep_check(copy, cell, depth.low - offset, room.high)
+        if threshold is Verdict.EITHER and self.single_candidate and shared:
+            # Cells of other ports charged lately may not be decided yet
+            base = -self.accounts.recent_queue[copy.queue].sum(cycle, without=frame.src) - offset
+            snapshot = [(charge, charge.cells, charge.cells, charge.sure) for charge in self.accounts.live_in[copy.queue]]
+            self._keep_check(copy, "threshold", cell, cycle, base, room.high, snapshot)
 
         # Ingress limit on shared cells
         ingress = self.accounts.ingress_band(frame.src, self._in_flight(src=frame.src),
                                              self._ingress_returns(frame), self.cell_copies)
         limit = settings.ingress_limit[frame.src]
         checks.append((ingress.below(limit, limit), "ingress_limit"))
+        if checks[-1][0] is Verdict.EITHER and self.single_candidate and shared:
+            snapshot = [(charge, charge.shared_sure, charge.cells, charge.sure)
+                        for charge in self.accounts.live_from[frame.src]]
+            self._keep_check(copy, "ingress limit", cell, cycle, -self.cell_copies, limit, snapshot)
 
         for verdict, reason in checks:
             if verdict is Verdict.REFUSE:
@@ -471,26 +479,34 @@ class MmuModel:
             return Verdict.EITHER, ""
         return Verdict.ADMIT, ""
 
-    def _keep_check(self, copy, cell, base, limit):
-        # Keep the open threshold decision of the copy that was nearest to a sure refusal, with the open copies
-        # of its queue, so that it can be checked once the egress shows which of those were admitted
-        if copy.check is not None and copy.check[1] - copy.check[3] >= base - limit:
-            return
-        snapshot = [(charge, charge.cells) for charge in self.accounts.open[copy.queue] if charge is not copy.charge]
-        copy.check = (cell, base, snapshot, limit)
+    def _keep_check(self, copy, kind, cell, cycle, base, limit, snapshot):
+        # Keep the last open decision of each kind with the copies that it depends on, so that it can be checked
+        # once the egress shows which of them were admitted and when they ended
+        copy.checks[kind] = (cell, cycle, base, limit, snapshot)
 
     def _check_admitted(self, copy, cells, where):
-        """A copy was admitted for this many cells: its open threshold decision must still have been allowed."""
+        """A copy was admitted for this many cells: each open decision of it must still have been allowed."""
         copy.charge.admitted = cells
-        if copy.check is None:
-            return
-        cell, base, snapshot, limit = copy.check
-        if cell >= cells:
-            return
-        resolved = base + sum(min(count, charge.admitted) for charge, count in snapshot if charge.admitted)
-        if resolved >= limit:
-            self.fail(f"{where}: {copy.describe()} had cell {cell} admitted with Q at least {resolved} against a "
-                      f"shared threshold of at most {limit:.1f}, counting the open copies since sent")
+        checks, copy.checks = copy.checks, {}
+        for kind, (cell, cycle, base, limit, snapshot) in checks.items():
+            if cell >= cells:
+                continue
+
+            # Count the copies that were sure then or were admitted since, and had not ended by the decision
+            resolved = base
+            for charge, count, total, sure in snapshot:
+                if charge.ended is not None and charge.ended <= cycle + DECISION_LAG:
+                    continue
+                if charge is copy.charge:
+                    resolved += cell if kind == "threshold" else min(count, cell)
+                elif sure:
+                    resolved += count
+                elif charge.admitted:
+                    resolved += max(0, count - max(0, total - charge.admitted))
+            if resolved >= limit:
+                account = "I(p)" if kind == "ingress limit" else "Q"
+                self.fail(f"{where}: {copy.describe()} had cell {cell} admitted with {account} at least {resolved} "
+                          f"against a {kind} of at most {limit:.1f}, counting the copies since sent")
 
     def _in_flight(self, queue=None, src=None):
         """Cells that copies being sent may return before a decision made now takes effect."""
@@ -665,6 +681,7 @@ class MmuModel:
                         copies.remove(dropped)
                         if dropped.charge is not None:
                             dropped.charge.admitted = 0
+                            dropped.checks = {}
                         self._release(dropped)
                         self.bump("copies_refused_either")
                         self.bump("refused_either_" + ("cut_through" if dropped.frame.cut_through else "stored"))
