@@ -423,7 +423,8 @@ so each account is kept as a band:
   and the 8 before them, and pages may be freed in that time by the walkers
   of the ports that are sending, one a cell, and by reclaim, one a cycle.
 * The uncharged pages are the allocated pages seen on ``free_count`` less the
-  pages that the model charges.
+  pages that the model charges. Whatever the open decisions were, ``U`` is at
+  least the allocated pages less the reserved parts of all queues.
 * The enqueue backlog is estimated from the copies handed on, less one
   enqueue a cycle, with 16 copies of slack upward.
 * While a commit is on its way, each cell is decided under the old and the
@@ -433,10 +434,12 @@ so each account is kept as a band:
   recomputed with the new reservations, is above the new ``S``.
 
 A decision is exact when every bound gives the same outcome, and either
-outcome is accepted otherwise. An open threshold decision is checked again
-once the copy has left: the copies that were open when it was made and have
-been sent since count in its ``Q``, and the cell must have been below the
-highest threshold the bounds allowed. A test that needs exact outcomes holds the
+outcome is accepted otherwise. The last open threshold and ingress-limit
+decision of each copy is checked again once the copy has left. Its ``Q`` or
+``I(p)`` then counts every copy that was charged at the time, was sure or has
+been sent since, and had not ended within ``DECISION_LAG`` cycles of the
+decision, and the cell must have been below the highest limit that the
+bounds allowed. A test that needs exact outcomes holds the
 egress ports of its queues (``MmuModel.hold``), which removes the copies that
 could end, and keeps its queues well away from a threshold.
 

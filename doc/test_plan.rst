@@ -429,9 +429,9 @@ make, and its rules are described in the model document. It sees neither
 when a cell is decided nor the shared use, so it accepts either outcome of a
 decision that lies within a band around a threshold, and a test that needs a
 sure outcome keeps its queues far from the band or holds their egress ports.
-The band is about 50 cells wide in a pool of 1,024 pages, so a design that
-admits a few percent above a threshold passes the model and is caught only
-by ``test_top_best_effort_share``. A test drains until the model expects no
+Once the copies have left, an admission above the highest threshold that
+the bounds allowed fails the model. A smaller excess, within the bounds, is
+caught only by ``test_top_best_effort_share``. A test drains until the model expects no
 copy and ``o_q_nonempty`` has stayed low for 64 cycles, because copies with
 an open decision do not hold the drain.
 The random and rate tests
