@@ -46,9 +46,15 @@ class Background:
             await env.cycles(16)
 
 
-def delivered_on(env, port, streams):
-    return sum(1 for delivery in env.model.deliveries
-               if delivery.copy.port == port and delivery.copy.frame.user.stream in streams)
+def round_deliveries(env, port, src, streams, start):
+    """Deliveries on a port of this round's frames. Stream IDs repeat, so earlier rounds are left out by index."""
+    return [delivery for delivery in env.model.deliveries[start:]
+            if delivery.copy.port == port and delivery.copy.frame.src == src
+            and delivery.copy.frame.user.stream in streams]
+
+
+def delivered_on(env, port, src, streams, start):
+    return len(round_deliveries(env, port, src, streams, start))
 
 
 @cocotb.test()
@@ -84,6 +90,7 @@ async def staggered_multicast(dut):
         specs = [forwarding.frame(src, 1 << slow | 1 << fast, rng.randint(6 * CELL_BYTES - 40, 20 * CELL_BYTES),
                                   class_id=class_id) for _ in range(frames)]
         streams = {spec.stream for spec in specs}
+        deliveries_mark = len(env.model.deliveries)
         for spec in specs:
             env.send(spec)
         await env.wait_for(env.sources_idle, 20_000, "multicast frames sent")
@@ -101,7 +108,8 @@ async def staggered_multicast(dut):
         if variant == "late":
             # Fast copies finish first, so the slow walker is the only copy left at each grant
             scheduler.release([fast])
-            await env.wait_delivered(lambda: delivered_on(env, fast, streams), frames, 40_000, "fast copies sent")
+            await env.wait_delivered(lambda: delivered_on(env, fast, src, streams, deliveries_mark), frames, 40_000,
+                                     "fast copies sent")
             await env.cycles(FINISH_MARGIN + 8)
             scheduler.release([slow])
         elif variant == "early":
@@ -112,7 +120,8 @@ async def staggered_multicast(dut):
             scheduler.release([fast])
         else:
             scheduler.release([slow, fast])
-        await env.wait_delivered(lambda: delivered_on(env, slow, streams), frames, 120_000, "slow copies sent")
+        await env.wait_delivered(lambda: delivered_on(env, slow, src, streams, deliveries_mark), frames, 120_000,
+                                 "slow copies sent")
         background.stop()
         env.set_backpressure(1.0, [slow])
 
@@ -121,10 +130,8 @@ async def staggered_multicast(dut):
         # Pages freed by each walker against the lone rule at its grants
         bounds = walker_free_bounds(env, round_start)
         frees = [now - before for now, before in zip(env.pages.frees_by_source, frees_before)]
-        slow_grants = [d.grant.cycle for d in env.model.deliveries
-                       if d.copy.port == slow and d.copy.frame.user.stream in streams]
-        fast_done = [d.last_cycle for d in env.model.deliveries
-                     if d.copy.port == fast and d.copy.frame.user.stream in streams]
+        slow_grants = [d.grant.cycle for d in round_deliveries(env, slow, src, streams, deliveries_mark)]
+        fast_done = [d.last_cycle for d in round_deliveries(env, fast, src, streams, deliveries_mark)]
         lone = sum(1 for grant, done in zip(slow_grants, fast_done) if done + FINISH_MARGIN < grant)
         shared = sum(1 for grant, done in zip(slow_grants, fast_done) if done >= grant)
         totals[variant][0] += lone
