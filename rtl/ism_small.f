@@ -8,6 +8,9 @@ rtl/ism_admit_return.sv
 rtl/ism_admit_sum_tree.sv
 rtl/ism_admit_threshold.sv
 rtl/ism_alloc.sv
+rtl/ism_audit.sv
+rtl/ism_audit_bank.sv
+rtl/ism_audit_scan.sv
 rtl/ism_alloc_bank.sv
 rtl/ism_bank.sv
 rtl/ism_bank_arbiter.sv
