@@ -2,7 +2,9 @@
 
 module ism_egress
   import ism_pkg::*;
-(
+#(
+    parameter int PORT = 0
+) (
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_open,
@@ -53,7 +55,11 @@ module ism_egress
     output logic     [BEAT_W-1:0] o_tx_tdata,
     output logic     [KEEP_W-1:0] o_tx_tkeep,
     output logic                  o_tx_tlast,
-    output tx_user_t              o_tx_tuser
+    output tx_user_t              o_tx_tuser,
+
+    // Charges of a copy whose last beat is taken
+    output logic    o_return_valid,
+    output charge_t o_return
 );
 
   logic        buffer_room;
@@ -67,9 +73,13 @@ module ism_egress
   stream_t     walk_stream;
   class_t      walk_class;
   cell_count_t walk_commit;
+  port_t       walk_src_port;
+  cell_count_t walk_ingress_cells;
 
   // Follow the chain and issue reads and frees
-  ism_egress_walk u_walk (
+  ism_egress_walk #(
+      .PORT(PORT)
+  ) u_walk (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_open              (i_open),
@@ -110,11 +120,15 @@ module ism_egress
       .o_length_m1         (walk_length_m1),
       .o_stream            (walk_stream),
       .o_class             (walk_class),
-      .o_commit            (walk_commit)
+      .o_commit            (walk_commit),
+      .o_src_port          (walk_src_port),
+      .o_ingress_cells     (walk_ingress_cells)
   );
 
   // Buffer the returned cells and cut them into beats
-  ism_egress_stream u_stream (
+  ism_egress_stream #(
+      .PORT(PORT)
+  ) u_stream (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_walk_start         (walk_start),
@@ -126,6 +140,8 @@ module ism_egress
       .i_walk_stream        (walk_stream),
       .i_walk_class         (walk_class),
       .i_walk_commit        (walk_commit),
+      .i_walk_src_port      (walk_src_port),
+      .i_walk_ingress_cells (walk_ingress_cells),
       .i_read_valid         (o_read_valid),
       .i_read_ready         (i_read_ready),
       .i_read_rvalid        (i_read_rvalid),
@@ -137,7 +153,9 @@ module ism_egress
       .o_tx_tdata           (o_tx_tdata),
       .o_tx_tkeep           (o_tx_tkeep),
       .o_tx_tlast           (o_tx_tlast),
-      .o_tx_tuser           (o_tx_tuser)
+      .o_tx_tuser           (o_tx_tuser),
+      .o_return_valid       (o_return_valid),
+      .o_return             (o_return)
   );
 
 endmodule

@@ -2,7 +2,9 @@
 
 module ism_egress_stream
   import ism_pkg::*;
-(
+#(
+    parameter int PORT = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,6 +18,8 @@ module ism_egress_stream
     input stream_t     i_walk_stream,
     input class_t      i_walk_class,
     input cell_count_t i_walk_commit,
+    input port_t       i_walk_src_port,
+    input cell_count_t i_walk_ingress_cells,
 
     // Data reads and their returns
     input  logic       i_read_valid,
@@ -31,7 +35,11 @@ module ism_egress_stream
     output logic     [BEAT_W-1:0] o_tx_tdata,
     output logic     [KEEP_W-1:0] o_tx_tkeep,
     output logic                  o_tx_tlast,
-    output tx_user_t              o_tx_tuser
+    output tx_user_t              o_tx_tuser,
+
+    // Charges of a copy whose last beat is taken
+    output logic    o_return_valid,
+    output charge_t o_return
 );
 
   localparam int BUFFER_DEPTH = 4;
@@ -121,14 +129,16 @@ module ism_egress_stream
 
   // The walker moves on to the next grant while the previous frame drains,
   // so the stream keeps a copy of the previous walk's final information.
-  logic                   prev_end_known_r;
-  logic                   prev_writer_aborted_r;
-  logic                   prev_error_r;
-  length_t                prev_length_m1_r;
-  stream_t                prev_stream_r;
-  class_t                 prev_class_r;
-  logic    [FRAMES_W-1:0] frames_r;
-  logic    [FRAMES_W-1:0] frames_nxt;
+  logic                       prev_end_known_r;
+  logic                       prev_writer_aborted_r;
+  logic                       prev_error_r;
+  length_t                    prev_length_m1_r;
+  stream_t                    prev_stream_r;
+  class_t                     prev_class_r;
+  port_t                      prev_src_port_r;
+  cell_count_t                prev_ingress_cells_r;
+  logic        [FRAMES_W-1:0] frames_r;
+  logic        [FRAMES_W-1:0] frames_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,6 +148,8 @@ module ism_egress_stream
       prev_length_m1_r      <= '0;
       prev_stream_r         <= '0;
       prev_class_r          <= '0;
+      prev_src_port_r       <= '0;
+      prev_ingress_cells_r  <= '0;
     end else if (i_walk_start) begin
       prev_end_known_r      <= i_walk_end_known;
       prev_writer_aborted_r <= i_walk_writer_aborted;
@@ -145,6 +157,8 @@ module ism_egress_stream
       prev_length_m1_r      <= i_walk_length_m1;
       prev_stream_r         <= i_walk_stream;
       prev_class_r          <= i_walk_class;
+      prev_src_port_r       <= i_walk_src_port;
+      prev_ingress_cells_r  <= i_walk_ingress_cells;
     end
   end
 
@@ -169,6 +183,8 @@ module ism_egress_stream
   logic        [    KEEP_W-1:0] tx_keep_r;
   logic                         tx_last_r;
   tx_user_t                     tx_user_r;
+  charge_t                      tx_charge_r;
+  charge_t                      beat_charge;
 
   logic                         head_valid;
   logic                         head_tag;
@@ -182,6 +198,8 @@ module ism_egress_stream
   length_t                      sel_length_m1;
   stream_t                      sel_stream;
   class_t                       sel_class;
+  port_t                        sel_src_port;
+  cell_count_t                  sel_ingress_cells;
   logic                         at_last_beat;
   logic                         more_cells;
   logic                         load_ok;
@@ -206,6 +224,17 @@ module ism_egress_stream
   assign sel_length_m1 = frame_current ? i_walk_length_m1 : prev_length_m1_r;
   assign sel_stream = frame_current ? i_walk_stream : prev_stream_r;
   assign sel_class = frame_current ? i_walk_class : prev_class_r;
+  assign sel_src_port = frame_current ? i_walk_src_port : prev_src_port_r;
+  assign sel_ingress_cells = frame_current ? i_walk_ingress_cells : prev_ingress_cells_r;
+
+  // Return every cell charged to the copy. A broken chain of unknown length returns none,
+  // and the sweep's page recovery leaves its queue charge behind.
+  always_comb begin
+    beat_charge.queue_id = queue_of(port_t'(PORT), sel_class);
+    beat_charge.src_port = sel_src_port;
+    beat_charge.cells = sel_end_known ? last_cell_of(sel_length_m1) + cell_count_t'(1) : '0;
+    beat_charge.ingress_cells = sel_ingress_cells;
+  end
 
   assign at_last_beat = (out_cell_r == last_cell_of(
       sel_length_m1
@@ -310,10 +339,11 @@ module ism_egress_stream
 
   always_ff @(posedge i_clk) begin
     if (beat_emit) begin
-      tx_data_r <= beat_data;
-      tx_keep_r <= beat_keep;
-      tx_last_r <= beat_last;
-      tx_user_r <= '{stream: sel_stream, class_id: sel_class, abort: beat_abort};
+      tx_data_r   <= beat_data;
+      tx_keep_r   <= beat_keep;
+      tx_last_r   <= beat_last;
+      tx_user_r   <= '{stream: sel_stream, class_id: sel_class, abort: beat_abort};
+      tx_charge_r <= beat_charge;
     end
   end
 
@@ -322,6 +352,9 @@ module ism_egress_stream
   assign o_tx_tkeep = tx_keep_r;
   assign o_tx_tlast = tx_last_r;
   assign o_tx_tuser = tx_user_r;
+
+  assign o_return_valid = tx_valid_r && i_tx_tready && tx_last_r;
+  assign o_return = tx_charge_r;
 
   assign o_buffer_room = buffer_room;
 

@@ -2,7 +2,9 @@
 
 module ism_egress_walk
   import ism_pkg::*;
-(
+#(
+    parameter int PORT = 0
+) (
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_open,
@@ -59,7 +61,9 @@ module ism_egress_walk
     output length_t     o_length_m1,
     output stream_t     o_stream,
     output class_t      o_class,
-    output cell_count_t o_commit
+    output cell_count_t o_commit,
+    output port_t       o_src_port,
+    output cell_count_t o_ingress_cells
 );
 
   localparam int RING_DEPTH = 8;
@@ -112,6 +116,10 @@ module ism_egress_walk
   logic          lone_nxt;
   cell_count_t   commit_r;
   cell_count_t   commit_nxt;
+  logic          writer_live_r;
+  logic          writer_live_nxt;
+  cell_count_t   ingress_r;
+  cell_count_t   ingress_nxt;
   writer_state_t writer_r;
   writer_state_t writer_select;
   cell_count_t   known_r;
@@ -130,7 +138,10 @@ module ism_egress_walk
 
   logic          walk_start;
   logic          grant_notice;
+  logic          grant_cut;
   length_t       start_length;
+  logic          writer_cut;
+  length_t       cut_length;
   logic          notice_match;
   logic          writer_match;
   cell_count_t   last_cell;
@@ -156,10 +167,25 @@ module ism_egress_walk
   // whether or not the queue has already cleared the bound flag for it.
   assign grant_notice = i_writer_end_notify && i_walk.copy.cut_through
                       && (i_writer_end_notice.head == i_walk.copy.head);
-  assign start_length = grant_notice ? i_writer_end_notice.length : i_walk.copy.length;
+  assign grant_cut = grant_notice && i_writer_end_notice.cut[PORT];
+
+  always_comb begin
+    if (grant_cut) begin
+      start_length = length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT;
+    end else if (grant_notice) begin
+      start_length = i_writer_end_notice.length;
+    end else begin
+      start_length = i_walk.copy.length;
+    end
+  end
 
   assign notice_match = i_writer_end_notify && (i_writer_end_notice.head == head_r);
   assign writer_match = writer_r.active && (writer_r.head == head_r);
+
+  // A copy refused under an active writer ends at its own cell count, while the
+  // other copies go on, so it stops waiting for the writer's end
+  assign writer_cut = writer_match && writer_r.cut[PORT];
+  assign cut_length = length_t'(writer_r.cut_cells[PORT]) << CELL_SHIFT;
 
   assign last_cell = last_cell_of(length_m1_r);
   assign final_cells = error_r ? known_r : last_cell + cell_count_t'(1);
@@ -171,8 +197,10 @@ module ism_egress_walk
   assign retire = ((lone_known_r && !lone_r) || (issued_r < freed_r)) ? issued_r : freed_r;
   assign ring_room = (known_r - retire) < cell_count_t'(RING_DEPTH);
 
-  // Read the link of cell i only once cell i + 1 is committed
-  assign link_limit_ok = end_known_r ? (known_r <= last_cell) : (known_r < commit_r);
+  // Read the link of cell i only once cell i + 1 is committed, also for a cut copy
+  // whose writer is still placing the cells before its cut
+  assign link_limit_ok = end_known_r ? ((known_r <= last_cell) && (!writer_live_r || (known_r < commit_r)))
+                                     : (known_r < commit_r);
 
   assign o_link_valid = (walk_state_r == WALK_RUN) && !link_busy_r && !error_r
                       && link_limit_ok && ring_room;
@@ -233,6 +261,8 @@ module ism_egress_walk
     lone_known_nxt     = lone_known_r;
     lone_nxt           = lone_r;
     commit_nxt         = commit_r;
+    writer_live_nxt    = writer_live_r;
+    ingress_nxt        = ingress_r;
     known_nxt          = known_r;
     issued_nxt         = issued_r;
     returned_nxt       = returned_r;
@@ -255,7 +285,10 @@ module ism_egress_walk
           bound_nxt = i_walk.bound;
           end_known_nxt = !i_walk.bound || grant_notice;
           length_m1_nxt = start_length - LEN_W'(1);
-          writer_aborted_nxt = i_walk.copy.aborted || (grant_notice && i_writer_end_notice.aborted);
+          writer_aborted_nxt = i_walk.copy.aborted || (grant_notice && i_writer_end_notice.aborted)
+                             || grant_cut;
+          writer_live_nxt = i_walk.bound && !grant_notice;
+          ingress_nxt = grant_notice ? i_writer_end_notice.ingress_cells[PORT] : i_walk.copy.ingress_cells;
           error_nxt = 1'b0;
           lone_known_nxt = !i_walk.copy.shared || i_lone_valid;
           lone_nxt = !i_walk.copy.shared || i_lone;
@@ -303,14 +336,29 @@ module ism_egress_walk
         end
 
         // Track the writer until its end notice
-        if (bound_r && !end_known_r) begin
+        if (writer_live_r) begin
           if (writer_match) begin
             commit_nxt = writer_r.committed;
           end
-          if (notice_match) begin
+          if (writer_cut && !end_known_r) begin
             end_known_nxt      = 1'b1;
-            length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
-            writer_aborted_nxt = i_writer_end_notice.aborted;
+            length_m1_nxt      = cut_length - LEN_W'(1);
+            writer_aborted_nxt = 1'b1;
+            ingress_nxt        = writer_r.cut_ingress_cells[PORT];
+          end
+          if (notice_match) begin
+            writer_live_nxt = 1'b0;
+            if (!end_known_r) begin
+              end_known_nxt = 1'b1;
+              ingress_nxt   = i_writer_end_notice.ingress_cells[PORT];
+              if (i_writer_end_notice.cut[PORT]) begin
+                length_m1_nxt = (length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT) - LEN_W'(1);
+                writer_aborted_nxt = 1'b1;
+              end else begin
+                length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
+                writer_aborted_nxt = i_writer_end_notice.aborted;
+              end
+            end
           end
         end
 
@@ -366,6 +414,8 @@ module ism_egress_walk
       lone_known_r     <= 1'b0;
       lone_r           <= 1'b0;
       commit_r         <= '0;
+      writer_live_r    <= 1'b0;
+      ingress_r        <= '0;
       writer_r         <= '0;
       known_r          <= '0;
       issued_r         <= '0;
@@ -390,6 +440,8 @@ module ism_egress_walk
       lone_known_r     <= lone_known_nxt;
       lone_r           <= lone_nxt;
       commit_r         <= commit_nxt;
+      writer_live_r    <= writer_live_nxt;
+      ingress_r        <= ingress_nxt;
       writer_r         <= writer_select;
       known_r          <= known_nxt;
       issued_r         <= issued_nxt;
@@ -422,6 +474,8 @@ module ism_egress_walk
   assign o_stream         = stream_r;
   assign o_class          = class_r;
   assign o_commit         = commit_r;
+  assign o_src_port       = src_r;
+  assign o_ingress_cells  = ingress_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -455,7 +509,7 @@ module ism_egress_walk
 
   a_notice_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    (walk_state_r == WALK_RUN) && bound_r && !end_known_r && notice_match
+    (walk_state_r == WALK_RUN) && writer_live_r && notice_match
     |-> i_writer_end_notice.src_port == src_r)
   else $error("%m: writer end notice from another port");
 
@@ -471,12 +525,12 @@ module ism_egress_walk
   // Cut-through read rules
   a_data_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_read_valid && bound_r && !end_known_r && (issued_r != '0) |-> issued_r < commit_r)
+    o_read_valid && writer_live_r && (issued_r != '0) |-> issued_r < commit_r)
   else $error("%m: data read of a cell the writer has not committed");
 
   a_link_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_link_valid && bound_r && !end_known_r |-> known_r < commit_r)
+    o_link_valid && writer_live_r |-> known_r < commit_r)
   else $error("%m: link read of a cell whose successor is not committed");
 
   a_link_in_frame :

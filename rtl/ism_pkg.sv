@@ -138,15 +138,16 @@ package ism_pkg;
 
   // Frame handed from the write pipeline to the enqueue FIFO
   typedef struct packed {
-    page_t     head;
-    length_t   length;
-    stream_t   stream;
-    class_t    class_id;
-    color_e    color;
-    port_t     src_port;
-    port_map_t port_map;
-    logic      cut_through;
-    logic      epoch;
+    page_t                       head;
+    length_t                     length;
+    stream_t                     stream;
+    class_t                      class_id;
+    color_e                      color;
+    port_t                       src_port;
+    port_map_t                   port_map;
+    logic                        cut_through;
+    logic                        epoch;
+    cell_count_t [NUM_PORTS-1:0] ingress_cells;
   } frame_t;
 
   // Frame descriptor, stored at the head page
@@ -176,6 +177,7 @@ package ism_pkg;
     logic    cut_through;
     logic    shared;
     logic    aborted;
+    cell_count_t ingress_cells;
   } copy_t;
 
   // Frame handed to a walker at a dequeue grant
@@ -186,19 +188,25 @@ package ism_pkg;
     logic   bound;
   } walk_t;
 
-  // Cut-through writer state published per ingress port
+  // Cut-through writer state published per ingress port, with the copies refused so far
   typedef struct packed {
-    logic        active;
-    page_t       head;
-    cell_count_t committed;
+    logic                        active;
+    page_t                       head;
+    cell_count_t                 committed;
+    port_map_t                   cut;
+    cell_count_t [NUM_PORTS-1:0] cut_cells;
+    cell_count_t [NUM_PORTS-1:0] cut_ingress_cells;
   } writer_state_t;
 
   // Cut-through writer end, sent to the queue unit
   typedef struct packed {
-    page_t   head;
-    port_t   src_port;
-    length_t length;
-    logic    aborted;
+    page_t                       head;
+    port_t                       src_port;
+    length_t                     length;
+    logic                        aborted;
+    cell_count_t [NUM_PORTS-1:0] ingress_cells;
+    port_map_t                   cut;
+    cell_count_t [NUM_PORTS-1:0] cut_cells;
   } writer_end_t;
 
   // Frame release from the frame-state pipeline to reclaim

@@ -45,6 +45,7 @@ module ism_queue_cut_through
     output length_t o_install_length,
     output logic    o_install_aborted,
     output logic    o_install_bound,
+    output cell_count_t o_install_ingress_cells,
 
     // Length fixes of queued copies
     output logic  o_fix_valid,
@@ -52,6 +53,8 @@ module ism_queue_cut_through
     output copy_t o_fix_copy,
     input  logic  i_fix_grant
 );
+
+  localparam int CELL_SHIFT = $clog2(CELL_BYTES);
 
   // Records, one per ingress port
   logic        [NUM_PORTS-1:0]                record_valid_r;
@@ -66,6 +69,10 @@ module ism_queue_cut_through
   page_t       [NUM_PORTS-1:0]                record_head_r;
   descriptor_t [NUM_PORTS-1:0]                record_desc_r;
   page_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] record_entry_r;
+  cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_ingress_r;
+  port_map_t   [NUM_PORTS-1:0]                record_cut_r;
+  cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_cut_cells_r;
+  logic                                       install_cut;
 
   // Writer end in progress
   logic                                       notify_r;
@@ -102,10 +109,22 @@ module ism_queue_cut_through
   assign install_match = i_install_copy.cut_through && record_valid_r[install_src] &&
       (record_head_r[install_src] == i_install_copy.head);
   assign o_install_bound = install_match && !record_ended_r[install_src];
-  assign o_install_length = (install_match && record_ended_r[install_src]) ?
-      record_desc_r[install_src].length : i_install_copy.length;
-  assign o_install_aborted = (install_match && record_ended_r[install_src]) ?
-      record_aborted_r[install_src] : i_install_copy.aborted;
+  assign install_cut = install_match && record_ended_r[install_src] && record_cut_r[install_src][i_install_port];
+
+  always_comb begin
+    o_install_length = i_install_copy.length;
+    o_install_aborted = i_install_copy.aborted;
+    o_install_ingress_cells = i_install_copy.ingress_cells;
+    if (install_match && record_ended_r[install_src]) begin
+      o_install_length = record_desc_r[install_src].length;
+      o_install_aborted = record_aborted_r[install_src];
+      o_install_ingress_cells = record_ingress_r[install_src][i_install_port];
+    end
+    if (install_cut) begin
+      o_install_length  = length_t'(record_cut_cells_r[install_src][i_install_port]) << CELL_SHIFT;
+      o_install_aborted = 1'b1;
+    end
+  end
 
   // Offer the copies still to fix from registers, leaving out the one offered now
   always_comb begin
@@ -160,8 +179,13 @@ module ism_queue_cut_through
           src_port: fix_src,
           cut_through: 1'b1,
           shared: 1'b1,
-          aborted: record_aborted_r[fix_src]
+          aborted: record_aborted_r[fix_src],
+          ingress_cells: record_ingress_r[fix_src][fix_dest]
       };
+      if (record_cut_r[fix_src][fix_dest]) begin
+        fix_copy_r.length  <= length_t'(record_cut_cells_r[fix_src][fix_dest]) << CELL_SHIFT;
+        fix_copy_r.aborted <= 1'b1;
+      end
     end
   end
 
@@ -253,6 +277,9 @@ module ism_queue_cut_through
     if (accept) begin
       record_desc_r[end_port].length <= i_writer_end.length;
       record_aborted_r[end_port] <= i_writer_end.aborted;
+      record_ingress_r[end_port] <= i_writer_end.ingress_cells;
+      record_cut_r[end_port] <= i_writer_end.cut;
+      record_cut_cells_r[end_port] <= i_writer_end.cut_cells;
       notice_r <= i_writer_end;
     end
   end

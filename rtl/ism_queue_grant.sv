@@ -45,6 +45,8 @@ module ism_queue_grant
     output page_t                   o_grant_entry
 );
 
+  localparam int CELL_SHIFT = $clog2(CELL_BYTES);
+
   typedef logic [NUM_CLASSES-1:0] class_map_t;
 
   // Requests and choice, registered
@@ -158,8 +160,13 @@ module ism_queue_grant
       ending = i_notify && port_bound[port] && (port_copy[port].src_port == i_notice.src_port);
       o_walk[port].copy = port_copy[port];
       if (ending) begin
-        o_walk[port].copy.length  = i_notice.length;
-        o_walk[port].copy.aborted = i_notice.aborted;
+        o_walk[port].copy.length        = i_notice.length;
+        o_walk[port].copy.aborted       = i_notice.aborted;
+        o_walk[port].copy.ingress_cells = i_notice.ingress_cells[port];
+        if (i_notice.cut[port]) begin
+          o_walk[port].copy.length  = length_t'(i_notice.cut_cells[port]) << CELL_SHIFT;
+          o_walk[port].copy.aborted = 1'b1;
+        end
       end
       o_walk[port].class_id  = i_deq_class[port];
       o_walk[port].scheduled = i_class_scheduled[i_deq_class[port]];

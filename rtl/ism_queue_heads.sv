@@ -43,6 +43,7 @@ module ism_queue_heads
     input  length_t i_install_length,
     input  logic    i_install_aborted,
     input  logic    i_install_bound,
+    input  cell_count_t i_install_ingress_cells,
 
     // Entry of a granted copy, back to the pool
     output logic  o_free_valid,
@@ -69,6 +70,8 @@ module ism_queue_heads
     input logic [PAGE_COUNT_W-1:0] i_pool_free_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int CELL_SHIFT = $clog2(CELL_BYTES);
 
   typedef logic [PAGE_COUNT_W-1:0] count_t;
 
@@ -123,9 +126,10 @@ module ism_queue_heads
 
   // Install a fetched head with its current length
   always_comb begin
-    installed_copy         = i_fetched_copy;
-    installed_copy.length  = i_install_length;
-    installed_copy.aborted = i_install_aborted;
+    installed_copy               = i_fetched_copy;
+    installed_copy.length        = i_install_length;
+    installed_copy.aborted       = i_install_aborted;
+    installed_copy.ingress_cells = i_install_ingress_cells;
   end
 
   assign installing = f3_valid_r ? f3_queues_r : '0;
@@ -152,9 +156,14 @@ module ism_queue_heads
 
       // Give a bound head its final length
       if (i_notify && bound_r[queue] && (head_copy_r[queue].src_port == i_notice.src_port)) begin
-        head_copy_nxt[queue].length  = i_notice.length;
-        head_copy_nxt[queue].aborted = i_notice.aborted;
-        bound_nxt[queue]             = 1'b0;
+        head_copy_nxt[queue].length        = i_notice.length;
+        head_copy_nxt[queue].aborted       = i_notice.aborted;
+        head_copy_nxt[queue].ingress_cells = i_notice.ingress_cells[queue/NUM_CLASSES];
+        bound_nxt[queue]                   = 1'b0;
+        if (i_notice.cut[queue/NUM_CLASSES]) begin
+          head_copy_nxt[queue].length  = length_t'(i_notice.cut_cells[queue/NUM_CLASSES]) << CELL_SHIFT;
+          head_copy_nxt[queue].aborted = 1'b1;
+        end
       end
 
       if (placed && !i_place_linked) begin

@@ -180,7 +180,8 @@ module ism_queue_place
           src_port: frame_r.src_port,
           cut_through: frame_r.cut_through,
           shared: shared,
-          aborted: 1'b0
+          aborted: 1'b0,
+          ingress_cells: frame_r.ingress_cells[port_r]
       };
 
   // Hold grants off a lone head while a copy is linked behind it

@@ -8,13 +8,15 @@ module ism_write_alloc
     input logic i_epoch,
 
     // Admitted cells
-    input  logic       i_admit_valid,
-    output logic       o_admit_ready,
-    input  port_t      i_admit_port,
-    input  cell_data_t i_admit_data,
-    input  cell_info_t i_admit_info,
-    input  port_map_t  i_admit_copies,
-    input  logic       i_admit_speed_ok,
+    input  logic                        i_admit_valid,
+    output logic                        o_admit_ready,
+    input  port_t                       i_admit_port,
+    input  cell_data_t                  i_admit_data,
+    input  cell_info_t                  i_admit_info,
+    input  port_map_t                   i_admit_copies,
+    input  port_map_t                   i_admit_refused,
+    input  cell_count_t [NUM_PORTS-1:0] i_admit_ingress_cells,
+    input  logic                        i_admit_speed_ok,
 
     // Page allocation
     input  logic   [NUM_BANKS-1:0]                    i_alloc_available,
@@ -45,23 +47,24 @@ module ism_write_alloc
     input  page_t       i_lookup_head,
     input  page_t       i_lookup_prev,
     input  cell_count_t i_lookup_placed,
-    input  port_map_t   i_lookup_copies,
     input  logic        i_lookup_epoch,
 
     // Context update, one cycle after the cell
-    output logic      o_update_valid,
-    output port_t     o_update_port,
-    output page_t     o_update_page,
-    output logic      o_update_place,
-    output logic      o_update_first,
-    output logic      o_update_last,
-    output logic      o_update_bad,
-    output logic      o_update_empty,
-    output logic      o_update_ct_start,
-    output logic      o_update_ct_end,
-    output length_t   o_update_length,
-    output port_map_t o_update_copies,
-    output logic      o_update_epoch,
+    output logic                        o_update_valid,
+    output port_t                       o_update_port,
+    output page_t                       o_update_page,
+    output logic                        o_update_place,
+    output logic                        o_update_first,
+    output logic                        o_update_last,
+    output logic                        o_update_bad,
+    output logic                        o_update_empty,
+    output logic                        o_update_ct_start,
+    output logic                        o_update_ct_end,
+    output length_t                     o_update_length,
+    output port_map_t                   o_update_copies,
+    output port_map_t                   o_update_refused,
+    output cell_count_t [NUM_PORTS-1:0] o_update_ingress_cells,
+    output logic                        o_update_epoch,
 
     // Ended frames
     output logic   o_end_valid,
@@ -83,10 +86,12 @@ module ism_write_alloc
 
   // Cell waiting for a page
   typedef struct packed {
-    port_t      port;
-    cell_info_t info;
-    port_map_t  copies;
-    logic       speed_ok;
+    port_t                       port;
+    cell_info_t                  info;
+    port_map_t                   copies;
+    port_map_t                   refused;
+    cell_count_t [NUM_PORTS-1:0] ingress_cells;
+    logic                        speed_ok;
   } slot_t;
 
   // Allocation slots
@@ -118,6 +123,8 @@ module ism_write_alloc
   logic                                       cell_last;
   logic                                       cell_bad;
   logic                                       cell_empty;
+  logic                                       cell_refused_out;
+  logic                                       cell_ends_chain;
   logic                                       cell_place;
   logic                                       cell_chain;
   logic                                       cell_abort;
@@ -164,11 +171,13 @@ module ism_write_alloc
 
   always_ff @(posedge i_clk) begin
     if (admit_advance) begin
-      slot_r[slot_write_r].port     <= i_admit_port;
-      slot_r[slot_write_r].info     <= i_admit_info;
-      slot_r[slot_write_r].copies   <= i_admit_copies;
-      slot_r[slot_write_r].speed_ok <= i_admit_speed_ok;
-      slot_data_r[slot_write_r]     <= i_admit_data;
+      slot_r[slot_write_r].port          <= i_admit_port;
+      slot_r[slot_write_r].info          <= i_admit_info;
+      slot_r[slot_write_r].copies        <= i_admit_copies;
+      slot_r[slot_write_r].refused       <= i_admit_refused;
+      slot_r[slot_write_r].ingress_cells <= i_admit_ingress_cells;
+      slot_r[slot_write_r].speed_ok      <= i_admit_speed_ok;
+      slot_data_r[slot_write_r]          <= i_admit_data;
     end
   end
 
@@ -215,9 +224,12 @@ module ism_write_alloc
   assign cell_last = slot.info.last;
   assign cell_bad = slot.info.bad;
   assign cell_empty = cell_first && (slot.copies == '0);
-  assign cell_place = !cell_bad && !cell_empty && (cell_first || !i_lookup_drop);
+
+  // A later cell refused for every copy left ends the stored part of its frame
+  assign cell_refused_out = !cell_first && !cell_bad && !i_lookup_drop && (slot.copies == '0);
+  assign cell_place = !cell_bad && !cell_empty && !cell_refused_out && (cell_first || !i_lookup_drop);
   assign cell_chain = cell_place && !cell_first;
-  assign cell_abort = cell_bad && !cell_first && !i_lookup_drop;
+  assign cell_abort = (cell_bad || cell_refused_out) && !cell_first && !i_lookup_drop;
   assign cell_cut_through = cell_place && cell_first && !cell_last && slot.info.user.cut_through
       && slot.speed_ok;
 
@@ -231,7 +243,8 @@ module ism_write_alloc
 
   // Reserve downstream room from registered state only
   assign cell_need_hold = cell_place && (cell_last || (cell_first && slot.info.user.cut_through));
-  assign cell_room = (!cell_need_hold || i_hold_room) && (!cell_bad || !discard_valid_r);
+  assign cell_ends_chain = cell_bad || (!cell_first && (slot.copies == '0));
+  assign cell_room = (!cell_need_hold || i_hold_room) && (!cell_ends_chain || !discard_valid_r);
 
   // Check the link bank of the previous page with the data bank
   assign chain_ok = cell_first || i_chain_ready[page_bank(i_lookup_prev)];
@@ -255,18 +268,20 @@ module ism_write_alloc
   // signal drives only the outputs and this stage. Lookups at the allocation stage
   // take the next-state values, which already hold that update.
   always_ff @(posedge i_clk) begin
-    o_update_port     <= cell_port;
-    o_update_page     <= new_page;
-    o_update_place    <= cell_place;
-    o_update_first    <= cell_first;
-    o_update_last     <= cell_last;
-    o_update_bad      <= cell_bad;
-    o_update_empty    <= cell_empty;
-    o_update_ct_start <= cell_cut_through;
-    o_update_ct_end   <= cell_ct_end;
-    o_update_length   <= slot.info.length;
-    o_update_copies   <= slot.copies;
-    o_update_epoch    <= i_epoch;
+    o_update_port          <= cell_port;
+    o_update_page          <= new_page;
+    o_update_place         <= cell_place;
+    o_update_first         <= cell_first;
+    o_update_last          <= cell_last;
+    o_update_bad           <= cell_bad;
+    o_update_empty         <= cell_empty || cell_refused_out;
+    o_update_ct_start      <= cell_cut_through;
+    o_update_ct_end        <= cell_ct_end;
+    o_update_length        <= slot.info.length;
+    o_update_copies        <= slot.copies;
+    o_update_refused       <= slot.refused;
+    o_update_ingress_cells <= slot.ingress_cells;
+    o_update_epoch         <= i_epoch;
   end
 
   // Build the frame end record
@@ -278,9 +293,12 @@ module ism_write_alloc
     end_frame_nxt.class_id    = slot.info.user.class_id;
     end_frame_nxt.color       = slot.info.user.color;
     end_frame_nxt.src_port    = cell_port;
-    end_frame_nxt.port_map    = cell_first ? slot.copies : i_lookup_copies;
+    end_frame_nxt.port_map    = slot.copies;
     end_frame_nxt.cut_through = cell_cut_through;
     end_frame_nxt.epoch       = cell_first ? i_epoch : i_lookup_epoch;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      end_frame_nxt.ingress_cells[dest] = slot.copies[dest] ? slot.ingress_cells[dest] : '0;
+    end
   end
 
   // Load the frame end stage every cycle, as its valid bit alone says whether it holds a frame,
@@ -411,6 +429,9 @@ module ism_write_alloc
 
   c_discard :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) cell_fire && cell_discard);
+
+  c_refused_out :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) cell_fire && cell_refused_out);
 
   c_empty_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) cell_fire && cell_empty && !cell_last);

@@ -14,23 +14,24 @@ module ism_write_context
     output page_t       o_lookup_head,
     output page_t       o_lookup_prev,
     output cell_count_t o_lookup_placed,
-    output port_map_t   o_lookup_copies,
     output logic        o_lookup_epoch,
 
     // Context update of the last fired cell
-    input logic      i_update_valid,
-    input port_t     i_update_port,
-    input page_t     i_update_page,
-    input logic      i_update_place,
-    input logic      i_update_first,
-    input logic      i_update_last,
-    input logic      i_update_bad,
-    input logic      i_update_empty,
-    input logic      i_update_ct_start,
-    input logic      i_update_ct_end,
-    input length_t   i_update_length,
-    input port_map_t i_update_copies,
-    input logic      i_update_epoch,
+    input logic                        i_update_valid,
+    input port_t                       i_update_port,
+    input page_t                       i_update_page,
+    input logic                        i_update_place,
+    input logic                        i_update_first,
+    input logic                        i_update_last,
+    input logic                        i_update_bad,
+    input logic                        i_update_empty,
+    input logic                        i_update_ct_start,
+    input logic                        i_update_ct_end,
+    input length_t                     i_update_length,
+    input port_map_t                   i_update_copies,
+    input port_map_t                   i_update_refused,
+    input cell_count_t [NUM_PORTS-1:0] i_update_ingress_cells,
+    input logic                        i_update_epoch,
 
     // Chain writes issued and done
     input logic  i_chain_valid,
@@ -73,8 +74,6 @@ module ism_write_context
   page_t                       prev_nxt        [NUM_PORTS];
   cell_count_t                 placed_r        [NUM_PORTS];
   cell_count_t                 placed_nxt      [NUM_PORTS];
-  port_map_t                   copies_r        [NUM_PORTS];
-  port_map_t                   copies_nxt      [NUM_PORTS];
   logic        [NUM_PORTS-1:0] epoch_r;
   logic        [NUM_PORTS-1:0] epoch_nxt;
   logic        [NUM_PORTS-1:0] drop_r;
@@ -108,6 +107,18 @@ module ism_write_context
   length_t                     end_length_r    [NUM_PORTS];
   length_t                     end_length_nxt  [NUM_PORTS];
 
+  // Per-destination charges and refusals of the cut-through frame
+  typedef cell_count_t [NUM_PORTS-1:0] dest_cells_t;
+
+  dest_cells_t                 ct_ingress_r   [NUM_PORTS];
+  dest_cells_t                 ct_ingress_nxt [NUM_PORTS];
+  port_map_t                   cut_r          [NUM_PORTS];
+  port_map_t                   cut_nxt        [NUM_PORTS];
+  dest_cells_t                 cut_cells_r    [NUM_PORTS];
+  dest_cells_t                 cut_cells_nxt  [NUM_PORTS];
+  dest_cells_t                 cut_ingress_r  [NUM_PORTS];
+  dest_cells_t                 cut_ingress_nxt[NUM_PORTS];
+
   // Writer end output
   logic        [NUM_PORTS-1:0] end_request;
   logic        [NUM_PORTS-1:0] end_upper;
@@ -137,7 +148,6 @@ module ism_write_context
     head_nxt   = head_r;
     prev_nxt   = prev_r;
     placed_nxt = placed_r;
-    copies_nxt = copies_r;
     epoch_nxt  = epoch_r;
     drop_nxt   = drop_r;
     ct_nxt     = ct_r;
@@ -150,7 +160,6 @@ module ism_write_context
           if (i_update_first) begin
             head_nxt[port]   = i_update_page;
             placed_nxt[port] = CELL_COUNT_W'(1);
-            copies_nxt[port] = i_update_copies;
             epoch_nxt[port]  = i_update_epoch;
             ct_nxt[port]     = i_update_ct_start;
           end else begin
@@ -180,7 +189,6 @@ module ism_write_context
     o_lookup_head          = '0;
     o_lookup_prev          = '0;
     o_lookup_placed        = '0;
-    o_lookup_copies        = '0;
     o_lookup_epoch         = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (lookup_select[port]) begin
@@ -190,7 +198,6 @@ module ism_write_context
         o_lookup_head          = head_nxt[port];
         o_lookup_prev          = prev_nxt[port];
         o_lookup_placed        = placed_nxt[port];
-        o_lookup_copies        = copies_nxt[port];
         o_lookup_epoch         = epoch_nxt[port];
       end
     end
@@ -225,6 +232,10 @@ module ism_write_context
     ct_queued_nxt    = ct_queued_r;
     end_aborted_nxt  = end_aborted_r;
     end_length_nxt   = end_length_r;
+    ct_ingress_nxt   = ct_ingress_r;
+    cut_nxt          = cut_r;
+    cut_cells_nxt    = cut_cells_r;
+    cut_ingress_nxt  = cut_ingress_r;
 
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (ws_active_r[port] && pending_zero[port]) begin
@@ -252,15 +263,37 @@ module ism_write_context
           ws_committed_nxt[port] = '0;
           ct_cells_nxt[port]     = CELL_COUNT_W'(1);
           ct_queued_nxt[port]    = 1'b0;
+          cut_nxt[port]          = '0;
         end else if (i_update_place && ct_r[port]) begin
           ct_cells_nxt[port] = ct_cells_r[port] + CELL_COUNT_W'(1);
         end
 
-        // End it on the last cell, good or bad. Every cell placed before a bad one is full.
+        // Track the ingress cells of every copy still decided
+        if (i_update_ct_start || ct_r[port]) begin
+          for (int dest = 0; dest < NUM_PORTS; dest++) begin
+            if (i_update_copies[dest] || i_update_refused[dest]) begin
+              ct_ingress_nxt[port][dest] = i_update_ingress_cells[dest];
+            end
+          end
+        end
+
+        // Cut a queued copy at the cells admitted before its refusal
+        if (ct_r[port] && !i_update_first) begin
+          for (int dest = 0; dest < NUM_PORTS; dest++) begin
+            if (i_update_refused[dest]) begin
+              cut_nxt[port][dest]         = 1'b1;
+              cut_cells_nxt[port][dest]   = ct_cells_r[port];
+              cut_ingress_nxt[port][dest] = i_update_ingress_cells[dest];
+            end
+          end
+        end
+
+        // End it on the last cell, good or bad. Every cell placed before a bad or
+        // refused one is full, and a frame with no copy left stored nothing after it.
         if (i_update_ct_end) begin
           end_armed_nxt[port]   = 1'b1;
-          end_aborted_nxt[port] = i_update_bad;
-          if (i_update_bad) begin
+          end_aborted_nxt[port] = i_update_bad || i_update_empty || drop_r[port];
+          if (i_update_bad || i_update_empty || drop_r[port]) begin
             end_length_nxt[port] = length_t'(ct_cells_r[port]) << CELL_SHIFT;
           end else begin
             end_length_nxt[port] = i_update_length;
@@ -272,9 +305,12 @@ module ism_write_context
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_writer_state[port].active    = ws_active_r[port];
-      o_writer_state[port].head      = ws_head_r[port];
-      o_writer_state[port].committed = ws_committed_r[port];
+      o_writer_state[port].active            = ws_active_r[port];
+      o_writer_state[port].head              = ws_head_r[port];
+      o_writer_state[port].committed         = ws_committed_r[port];
+      o_writer_state[port].cut               = cut_r[port];
+      o_writer_state[port].cut_cells         = cut_cells_r[port];
+      o_writer_state[port].cut_ingress_cells = cut_ingress_r[port];
     end
   end
 
@@ -304,10 +340,13 @@ module ism_write_context
       end_out_nxt.src_port = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (end_grant[port]) begin
-          end_out_nxt.head     = ws_head_r[port];
-          end_out_nxt.src_port = PORT_W'(port);
-          end_out_nxt.length   = end_length_r[port];
-          end_out_nxt.aborted  = end_aborted_r[port];
+          end_out_nxt.head          = ws_head_r[port];
+          end_out_nxt.src_port      = PORT_W'(port);
+          end_out_nxt.length        = end_length_r[port];
+          end_out_nxt.aborted       = end_aborted_r[port];
+          end_out_nxt.ingress_cells = ct_ingress_r[port];
+          end_out_nxt.cut           = cut_r[port];
+          end_out_nxt.cut_cells     = cut_cells_r[port];
         end
       end
     end
@@ -327,6 +366,7 @@ module ism_write_context
       end_mask_r    <= '0;
       end_valid_r   <= 1'b0;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        cut_r[port]          <= '0;
         pending_r[port]      <= '0;
         ws_committed_r[port] <= '0;
         ws_head_r[port]      <= '0;
@@ -345,6 +385,7 @@ module ism_write_context
       ws_committed_r <= ws_committed_nxt;
       ws_head_r      <= ws_head_nxt;
       ct_cells_r     <= ct_cells_nxt;
+      cut_r          <= cut_nxt;
     end
   end
 
@@ -353,7 +394,9 @@ module ism_write_context
     head_r        <= head_nxt;
     prev_r        <= prev_nxt;
     placed_r      <= placed_nxt;
-    copies_r      <= copies_nxt;
+    ct_ingress_r  <= ct_ingress_nxt;
+    cut_cells_r   <= cut_cells_nxt;
+    cut_ingress_r <= cut_ingress_nxt;
     epoch_r       <= epoch_nxt;
     end_aborted_r <= end_aborted_nxt;
     end_length_r  <= end_length_nxt;

@@ -17,6 +17,21 @@ module ism_write_pipe
     input  cell_info_t [NUM_PORTS-1:0] i_cell_info,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Admission request and decision
+    output logic                        o_admit_valid,
+    output port_t                       o_admit_port,
+    output logic                        o_admit_first,
+    output logic                        o_admit_last,
+    output logic                        o_admit_discard,
+    output logic                        o_admit_cut_through,
+    output port_map_t                   o_admit_port_map,
+    output class_t                      o_admit_class,
+    output color_e                      o_admit_color,
+    input  logic                        i_decision_valid,
+    input  port_map_t                   i_decision_copies,
+    input  port_map_t                   i_decision_refused,
+    input  cell_count_t [NUM_PORTS-1:0] i_decision_ingress_cells,
+
     // Page allocation
     input  logic   [NUM_BANKS-1:0]                    i_alloc_available,
     input  logic   [NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] i_alloc_level,
@@ -69,6 +84,8 @@ module ism_write_pipe
   cell_data_t                  admit_data;
   cell_info_t                  admit_info;
   port_map_t                   admit_copies;
+  port_map_t                   admit_refused;
+  cell_count_t [NUM_PORTS-1:0] admit_ingress_cells;
   logic                        admit_speed_ok;
 
   // Frame context lookup
@@ -79,7 +96,6 @@ module ism_write_pipe
   page_t                       lookup_head;
   page_t                       lookup_prev;
   cell_count_t                 lookup_placed;
-  port_map_t                   lookup_copies;
   logic                        lookup_epoch;
 
   // Context update
@@ -95,6 +111,8 @@ module ism_write_pipe
   logic                        update_ct_end;
   length_t                     update_length;
   port_map_t                   update_copies;
+  port_map_t                   update_refused;
+  cell_count_t [NUM_PORTS-1:0] update_ingress_cells;
   logic                        update_epoch;
 
   // Port status
@@ -135,21 +153,36 @@ module ism_write_pipe
 
   // Decide the copies of the picked cell
   ism_write_admit u_admit (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_settings   (i_settings),
-      .i_pick_valid (pick_valid),
-      .i_pick_port  (pick_port),
-      .o_pick_enable(pick_enable),
-      .i_cell_data  (i_cell_data),
-      .i_cell_info  (i_cell_info),
-      .o_valid      (admit_valid),
-      .i_ready      (admit_ready),
-      .o_port       (admit_port),
-      .o_data       (admit_data),
-      .o_info       (admit_info),
-      .o_copies     (admit_copies),
-      .o_speed_ok   (admit_speed_ok)
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_settings              (i_settings),
+      .i_pick_valid            (pick_valid),
+      .i_pick_port             (pick_port),
+      .o_pick_enable           (pick_enable),
+      .i_cell_data             (i_cell_data),
+      .i_cell_info             (i_cell_info),
+      .o_request_valid         (o_admit_valid),
+      .o_request_port          (o_admit_port),
+      .o_request_first         (o_admit_first),
+      .o_request_last          (o_admit_last),
+      .o_request_discard       (o_admit_discard),
+      .o_request_cut_through   (o_admit_cut_through),
+      .o_request_port_map      (o_admit_port_map),
+      .o_request_class         (o_admit_class),
+      .o_request_color         (o_admit_color),
+      .i_decision_valid        (i_decision_valid),
+      .i_decision_copies       (i_decision_copies),
+      .i_decision_refused      (i_decision_refused),
+      .i_decision_ingress_cells(i_decision_ingress_cells),
+      .o_valid                 (admit_valid),
+      .i_ready                 (admit_ready),
+      .o_port                  (admit_port),
+      .o_data                  (admit_data),
+      .o_info                  (admit_info),
+      .o_copies                (admit_copies),
+      .o_refused               (admit_refused),
+      .o_ingress_cells         (admit_ingress_cells),
+      .o_speed_ok              (admit_speed_ok)
   );
 
   // Place the cell in a page and chain it
@@ -163,6 +196,8 @@ module ism_write_pipe
       .i_admit_data          (admit_data),
       .i_admit_info          (admit_info),
       .i_admit_copies        (admit_copies),
+      .i_admit_refused       (admit_refused),
+      .i_admit_ingress_cells (admit_ingress_cells),
       .i_admit_speed_ok      (admit_speed_ok),
       .i_alloc_available     (i_alloc_available),
       .i_alloc_level         (i_alloc_level),
@@ -186,7 +221,6 @@ module ism_write_pipe
       .i_lookup_head         (lookup_head),
       .i_lookup_prev         (lookup_prev),
       .i_lookup_placed       (lookup_placed),
-      .i_lookup_copies       (lookup_copies),
       .i_lookup_epoch        (lookup_epoch),
       .o_update_valid        (update_valid),
       .o_update_port         (update_port),
@@ -200,6 +234,8 @@ module ism_write_pipe
       .o_update_ct_end       (update_ct_end),
       .o_update_length       (update_length),
       .o_update_copies       (update_copies),
+      .o_update_refused      (update_refused),
+      .o_update_ingress_cells(update_ingress_cells),
       .o_update_epoch        (update_epoch),
       .o_end_valid           (end_valid),
       .o_end_frame           (end_frame),
@@ -220,7 +256,6 @@ module ism_write_pipe
       .o_lookup_head         (lookup_head),
       .o_lookup_prev         (lookup_prev),
       .o_lookup_placed       (lookup_placed),
-      .o_lookup_copies       (lookup_copies),
       .o_lookup_epoch        (lookup_epoch),
       .i_update_valid        (update_valid),
       .i_update_port         (update_port),
@@ -234,6 +269,8 @@ module ism_write_pipe
       .i_update_ct_end       (update_ct_end),
       .i_update_length       (update_length),
       .i_update_copies       (update_copies),
+      .i_update_refused      (update_refused),
+      .i_update_ingress_cells(update_ingress_cells),
       .i_update_epoch        (update_epoch),
       .i_chain_valid         (o_chain_valid),
       .i_chain_tag           (o_chain_tag),

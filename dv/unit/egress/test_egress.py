@@ -33,9 +33,10 @@ FULL_KEEP = (1 << BEAT_BYTES) - 1
 BANK_READ_LATENCY = 3
 LINK_READ_LATENCY = 2
 
-WALK_W = PAGE_W + LEN_W + STREAM_W + PORT_W + 3 + CLASS_W + 2
-WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W
-NOTICE_W = PAGE_W + PORT_W + LEN_W + 1
+WALK_W = PAGE_W + LEN_W + STREAM_W + PORT_W + 3 + CELL_COUNT_W + CLASS_W + 2
+CUT_W = NUM_PORTS + 2 * NUM_PORTS * CELL_COUNT_W
+WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + CUT_W
+NOTICE_W = PAGE_W + PORT_W + LEN_W + 1 + CUT_W
 TX_USER_W = STREAM_W + CLASS_W + 1
 
 PRIO_BEST_EFFORT = 0
@@ -164,14 +165,16 @@ class Writer:
     def state_word(self):
         if self.drop_cycle is not None and self.env.cycle >= self.drop_cycle:
             if self.other_head is not None:
-                return pack([(1, 1), (self.other_head, PAGE_W), (self.env.rng.randrange(4), CELL_COUNT_W)])
-            return pack([(0, 1), (self.frame.head, PAGE_W), (self.committed, CELL_COUNT_W)])
-        return pack([(1, 1), (self.frame.head, PAGE_W), (self.published[0], CELL_COUNT_W)])
+                return pack([(1, 1), (self.other_head, PAGE_W), (self.env.rng.randrange(4), CELL_COUNT_W),
+                             (self.env.rng.getrandbits(CUT_W), CUT_W)])
+            return pack([(0, 1), (self.frame.head, PAGE_W), (self.committed, CELL_COUNT_W), (0, CUT_W)])
+        return pack([(1, 1), (self.frame.head, PAGE_W), (self.published[0], CELL_COUNT_W), (0, CUT_W)])
 
     def notice_word(self):
         frame = self.frame
         length = frame.sent_length
-        return pack([(frame.head, PAGE_W), (frame.src, PORT_W), (length, LEN_W), (int(frame.abort_at is not None), 1)])
+        return pack([(frame.head, PAGE_W), (frame.src, PORT_W), (length, LEN_W), (int(frame.abort_at is not None), 1),
+                     (0, CUT_W)])
 
 
 class Env:
@@ -284,7 +287,7 @@ class Env:
                 state = self.writer.state_word()
             else:
                 state = pack([(rng.randrange(2), 1), (self.random_foreign_page(), PAGE_W),
-                              (rng.randrange(1 << CELL_COUNT_W), CELL_COUNT_W)])
+                              (rng.randrange(1 << CELL_COUNT_W), CELL_COUNT_W), (rng.getrandbits(CUT_W), CUT_W)])
             word |= state << (port * WRITER_STATE_W)
         dut.i_writer_state.value = word
 
@@ -296,7 +299,8 @@ class Env:
         else:
             dut.i_writer_end_notice.value = pack([(self.random_foreign_page(), PAGE_W),
                                                   (rng.randrange(NUM_PORTS), PORT_W),
-                                                  (rng.randrange(1 << LEN_W), LEN_W), (rng.randrange(2), 1)])
+                                                  (rng.randrange(1 << LEN_W), LEN_W), (rng.randrange(2), 1),
+                                                  (rng.getrandbits(CUT_W), CUT_W)])
 
         # Grant
         granted = None
@@ -313,7 +317,7 @@ class Env:
                                      (granted.src, PORT_W), (int(granted.cut_through), 1),
                                      (int(granted.shared), 1),
                                      (int(granted.abort_at is not None and not granted.bound), 1),
-                                     (granted.class_id, CLASS_W),
+                                     (0, CELL_COUNT_W), (granted.class_id, CLASS_W),
                                      (int(granted.scheduled), 1), (int(granted.bound), 1)])
         else:
             dut.i_walk.value = rng.getrandbits(WALK_W)

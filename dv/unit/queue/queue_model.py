@@ -66,13 +66,19 @@ class Geometry:
             ("head", self.page_w), ("length", LEN_W), ("stream", STREAM_W),
             ("class_id", self.class_w), ("color", 2), ("src_port", self.port_w),
             ("port_map", self.ports), ("cut_through", 1), ("epoch", 1),
+            ("ingress_cells", self.ports * self.cell_count_w),
         ])
         self.copy = Layout([
             ("head", self.page_w), ("length", LEN_W), ("stream", STREAM_W),
             ("src_port", self.port_w), ("cut_through", 1), ("shared", 1), ("aborted", 1),
+            ("ingress_cells", self.cell_count_w),
         ])
         self.walk = Layout([("copy", self.copy.width), ("class_id", self.class_w), ("scheduled", 1), ("bound", 1)])
-        self.writer_end = Layout([("head", self.page_w), ("src_port", self.port_w), ("length", LEN_W), ("aborted", 1)])
+        self.writer_end = Layout([
+            ("head", self.page_w), ("src_port", self.port_w), ("length", LEN_W), ("aborted", 1),
+            ("ingress_cells", self.ports * self.cell_count_w), ("cut", self.ports),
+            ("cut_cells", self.ports * self.cell_count_w),
+        ])
         self.release = Layout([("head", self.page_w), ("cells", self.cell_count_w), ("head_only", 1)])
 
     def queue_of(self, port, class_id):

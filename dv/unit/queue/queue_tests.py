@@ -30,6 +30,9 @@ class Frame:
         self.lone = 0
         self.end_length = None
         self.end_aborted = 0
+        self.ingress = {}
+        self.end_ingress = {}
+        self.cut = {}
         self.end_at = None
         self.end_state = "none"
         self.notify_cycle = None
@@ -37,8 +40,16 @@ class Frame:
         self.released = False
         self.releasable = self.shared
 
-    def final_length(self):
+    def final_length(self, dest=None):
+        if self.cut_through and dest in self.cut:
+            return self.cut[dest] * 64
         return self.end_length if self.cut_through else self.length
+
+    def final_aborted(self, dest):
+        return int(self.cut_through and (bool(self.end_aborted) or dest in self.cut))
+
+    def final_ingress(self, dest):
+        return self.end_ingress[dest] if self.cut_through else self.ingress[dest]
 
     def bound_at(self, cycle, export):
         # A grant in the notice cycle already sees the end; the export one cycle later
@@ -161,6 +172,13 @@ class Bench:
                       class_id=rng.randrange(geo.classes), color=rng.randrange(3), src=src, dests=dests,
                       cut_through=cut_through, epoch=rng.randrange(2))
         self.next_ident += 1
+
+        # Ingress charges per copy, final at the enqueue or at the writer end, and copies cut by admission
+        count_top = (1 << geo.cell_count_w) - 1
+        frame.ingress = {dest: rng.randint(0, count_top) for dest in dests}
+        if cut_through:
+            frame.end_ingress = {dest: rng.randint(0, count_top) for dest in dests}
+            frame.cut = {dest: rng.randint(1, 255) for dest in dests if rng.random() < 0.2}
         if cut_through:
             self.ct_open[src] = frame
             frame.end_length = rng.randint(65, 4000)
@@ -172,7 +190,9 @@ class Bench:
     def frame_word(self, frame):
         return self.geo.frame.pack(head=frame.head, length=frame.length, stream=frame.stream, class_id=frame.class_id,
                                    color=frame.color, src_port=frame.src, port_map=sum(1 << d for d in frame.dests),
-                                   cut_through=int(frame.cut_through), epoch=frame.epoch)
+                                   cut_through=int(frame.cut_through), epoch=frame.epoch,
+                                   ingress_cells=join([frame.ingress.get(d, 0) for d in range(self.geo.ports)],
+                                                      self.geo.cell_count_w))
 
     def plan(self):
         rng = self.rng
@@ -197,8 +217,11 @@ class Bench:
         dut.i_writer_end_valid.value = int(self.pending_end is not None)
         if self.pending_end is not None:
             frame = self.pending_end
-            dut.i_writer_end.value = geo.writer_end.pack(head=frame.head, src_port=frame.src,
-                                                         length=frame.end_length, aborted=frame.end_aborted)
+            dut.i_writer_end.value = geo.writer_end.pack(
+                head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
+                ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
+                cut=sum(1 << d for d in frame.cut),
+                cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
 
         # Scheduler requests, held until granted
         for port in range(geo.ports):
@@ -298,7 +321,11 @@ class Bench:
         frame, due = self.expect_notify
         assert notify and due == self.cycle, f"cycle {self.cycle}: notice missing for frame {frame.ident}"
         notice = self.geo.writer_end.unpack(int(dut.o_writer_end_notice.value))
-        want = dict(head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted)
+        geo = self.geo
+        want = dict(head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
+                    ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
+                    cut=sum(1 << d for d in frame.cut),
+                    cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
         assert notice == want, f"cycle {self.cycle}: notice {notice}, want {want}"
         frame.notify_cycle = self.cycle
         self.expect_notify = None
@@ -326,7 +353,7 @@ class Bench:
             frame = model[0]
             want_bound = frame.bound_at(self.cycle, export=True)
             assert bound == int(want_bound), f"cycle {self.cycle}: queue {queue} bound {bound}, frame {frame.ident}"
-            want = self.max_length[frame.src] if want_bound else frame.final_length()
+            want = self.max_length[frame.src] if want_bound else frame.final_length(queue // geo.classes)
             assert length == want, f"cycle {self.cycle}: queue {queue} head length {length}, want {want}"
 
     def check_finishes(self):
@@ -425,9 +452,12 @@ class Bench:
         assert walk["class_id"] == class_id and walk["scheduled"] == (self.class_scheduled >> class_id & 1)
         assert walk["bound"] == int(bound), f"cycle {self.cycle}: port {port} bound {walk['bound']}, want {bound}"
         if not bound:
-            assert copy["length"] == frame.final_length(), \
-                f"cycle {self.cycle}: port {port} length {copy['length']}, want {frame.final_length()}"
-            want_aborted = int(frame.cut_through and frame.end_aborted)
+            assert copy["length"] == frame.final_length(port), \
+                f"cycle {self.cycle}: port {port} length {copy['length']}, want {frame.final_length(port)}"
+            assert copy["ingress_cells"] == frame.final_ingress(port), \
+                f"cycle {self.cycle}: port {port} ingress cells {copy['ingress_cells']}, want {frame.final_ingress(port)} " \
+                f"(frame {frame.ident}, cut-through {frame.cut_through}, copies {frame.dests})"
+            want_aborted = frame.final_aborted(port)
             assert copy["aborted"] == want_aborted, \
                 f"cycle {self.cycle}: port {port} aborted {copy['aborted']}, want {want_aborted}"
         else:

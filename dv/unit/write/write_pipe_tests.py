@@ -81,7 +81,11 @@ class Bench:
         self.info_w = len(dut.i_cell_info) // self.ports
         self.user_w = self.info_w - 3 - 7 - 14
         self.class_w = self.user_w - self.ports - 12 - 2 - 1 - 1
-        self.count_w = (len(dut.o_writer_state) // self.ports) - 1 - self.page_w
+        # Writer state: active, head, committed, then the cut map and two counts per destination
+        state_w = len(dut.o_writer_state) // self.ports
+        self.count_w = (state_w - 1 - self.page_w - self.ports) // (1 + 2 * self.ports)
+        self.state_w = state_w
+        self.decision = None
         self.chances = {
             "write_ready": 0.8,
             "available": 0.9,
@@ -184,6 +188,10 @@ class Bench:
         dut.i_enqueue_ready.value = 0
         dut.i_writer_end_ready.value = 0
         dut.i_discard_ready.value = 0
+        dut.i_decision_valid.value = 0
+        dut.i_decision_copies.value = 0
+        dut.i_decision_refused.value = 0
+        dut.i_decision_ingress_cells.value = 0
 
     def settings_word(self):
         # Settings are packed with the port speeds just above the last 32 bits
@@ -254,14 +262,26 @@ class Bench:
         dut.i_writer_end_ready.value = int(end_ready)
         dut.i_discard_ready.value = int(discard_ready)
 
+        # Admission stand-in: every copy of a good cell is taken, one cycle after the request
+        dut.i_decision_valid.value = int(self.decision is not None)
+        dut.i_decision_copies.value = self.decision if self.decision is not None else 0
+        dut.i_decision_refused.value = 0
+        dut.i_decision_ingress_cells.value = 0
+
         await Timer(1, unit="ns")
+
+        self.decision = None
+        if int(dut.o_admit_valid.value):
+            discard = int(dut.o_admit_discard.value)
+            self.decision = 0 if discard else dut.o_admit_port_map.value.to_unsigned()
 
         self.levels_now = [len(self.cache[bank]) for bank in range(self.banks)]
 
         # Writer state before this cycle's updates
         states = dut.o_writer_state.value.to_unsigned()
         for port in range(self.ports):
-            self.check_writer_state(port, slice_of(states, port, 1 + self.page_w + self.count_w))
+            word = slice_of(states, port, self.state_w) >> (self.state_w - 1 - self.page_w - self.count_w)
+            self.check_writer_state(port, word)
 
         # Cells taken
         taken = dut.o_cell_ready.value.to_unsigned() & valid
@@ -378,7 +398,7 @@ class Bench:
     def frame_fields(self, word):
         return unpack(word, [("head", self.page_w), ("length", 14), ("stream", 12), ("class_id", self.class_w),
                              ("color", 2), ("src_port", self.port_w), ("port_map", self.ports),
-                             ("cut_through", 1), ("epoch", 1)])
+                             ("cut_through", 1), ("epoch", 1), ("ingress_cells", self.ports * self.count_w)])
 
     def next_frame(self, port, head):
         """Oldest frame of a port that still owes an output; bad frames before it go to reclaim."""
@@ -419,7 +439,10 @@ class Bench:
         self.counts["enqueues"] += 1
 
     def writer_end(self, word):
-        got = unpack(word, [("head", self.page_w), ("src_port", self.port_w), ("length", 14), ("aborted", 1)])
+        got = unpack(word, [("head", self.page_w), ("src_port", self.port_w), ("length", 14), ("aborted", 1),
+                            ("ingress_cells", self.ports * self.count_w), ("cut", self.ports),
+                            ("cut_cells", self.ports * self.count_w)])
+        assert got["cut"] == 0, f"cycle {self.cycle}: copy cut with every copy admitted"
         where = f"cycle {self.cycle}"
         frame = self.writer[got["src_port"]]
         assert frame is not None and frame.pages[0] == got["head"], f"{where}: writer end for no writer"
