@@ -461,7 +461,8 @@ yellow cells. A red frame (color 2 or 3) is refused at its first cell for every
 copy. When more copies wait in the enqueue backlog than the backlog mark, every
 best-effort copy of a frame that starts then is refused at its first cell.
 Scheduled copies are never refused for backlog. The shared use in the compare
-is the value from a fixed number of cycles earlier, at most 8. A decision whose
+is the value from a fixed number of cycles earlier, at most 8 (the design uses
+the value 5 cycles before the ``Q`` that the decision reads). A decision whose
 outcome would differ with any value of ``U`` seen in the last 8 cycles can go
 either way, and your model must accept both there. All other decisions are
 exact.
@@ -870,7 +871,7 @@ signals are high.
      - ``NUM_PORTS``
      - A granted copy handed to a port's walker
    * - ``walk``
-     - ``NUM_PORTS`` × 52 (49 in the small build)
+     - ``NUM_PORTS`` × 62 (59 in the small build)
      - The granted copy, layout below
    * - ``bank_awake``
      - ``NUM_BANKS``
@@ -916,13 +917,16 @@ Code Name                    Access
 ====================== ============ ============ =================================
 Field                  Large        Small        Meaning
 ====================== ============ ============ =================================
-``copy.head``          [52:38]      [49:37]      Head page of the frame
-``copy.length``        [37:24]      [36:23]      Length in bytes, 0 while unknown
-``copy.stream``        [23:12]      [22:11]      Stream ID
-``copy.src_port``      [11:8]       [10:8]       Ingress port
-``copy.cut_through``   [7]          [7]          Cut-through frame
-``copy.shared``        [6]          [6]          Frame has other readers or a writer
-``copy.aborted``       [5]          [5]          Writer ended the frame with an abort
+``copy.head``          [61:47]      [58:46]      Head page of the frame
+``copy.length``        [46:33]      [45:32]      Length in bytes, 0 while unknown
+``copy.stream``        [32:21]      [31:20]      Stream ID
+``copy.src_port``      [20:17]      [19:17]      Ingress port
+``copy.cut_through``   [16]         [16]         Cut-through frame
+``copy.shared``        [15]         [15]         Frame has other readers or a writer
+``copy.aborted``       [14]         [14]         Copy ends with an abort (writer abort or
+                                                 admission refusal)
+``copy.ingress_cells`` [13:5]       [13:5]       Cells the copy charged to ``I(p)``, final
+                                                 once the copy is not bound
 ``class_id``           [4:2]        [4:2]        Class
 ``scheduled``          [1]          [1]          Class is scheduled at the grant
 ``bound``              [0]          [0]          Writer still active at the grant
@@ -1384,12 +1388,10 @@ Features not yet in the RTL
 
 The current RTL builds the unicast and multicast main path: ingress, the write
 pipeline, the allocator, the link memory with SECDED, the data banks with
-light sleep, the queues with frame state, the egress walkers and reclaim. The
-parts below are specified here but not yet built, and a test of them is
-expected to fail until they land.
+light sleep, admission with its accounts, the queues with frame state, the
+egress walkers and reclaim. The parts below are specified here but not yet
+built, and a test of them is expected to fail until they land.
 
-* Admission. All copies of all cells are admitted, including red frames, and
-  no account is kept.
 * Register file. Each APB access ends with ``PSLVERR`` in its first access
   cycle, all settings have their reset values, and ``o_irq`` stays low.
 * Power manager. All banks stay awake, and no bank drains or shuts down.
