@@ -410,10 +410,12 @@ These tests fail on the current RTL and are marked as expected failures:
   ``test_top_cut_through_refusal``, ``test_top_charges_returned``,
   ``test_top_discard_mid_frame``, ``test_top_backlog_storm``,
   ``test_top_commits_under_traffic``, ``test_top_scheduled_under_overload``
-  and ``test_top_best_effort_share``: the register file and admission are not
-  built. Each stops at its first register access, which ends with
-  ``PSLVERR``. The scheduled-loss, first-beat and share targets are
-  therefore not measured.
+  and ``test_top_best_effort_share``: admission is not built, so every copy
+  is admitted and the shared use is not computed. Every test but
+  ``test_top_discard_mid_frame`` stops at its first commit that lowers the
+  shared pool, which stays pending. ``test_top_discard_mid_frame`` stops at
+  the first copy admitted above its ingress limit. The scheduled-loss,
+  first-beat and share targets are therefore not measured.
 * ``test_top_idle_power``, ``test_top_two_bank_line_rate_65``,
   ``test_top_drain_under_cut_through`` and ``test_top_jumbo_across_banks``:
   the power manager is not built, every bank stays awake and ``bank_waking``

@@ -26,7 +26,7 @@ from tb.env import TopEnv  # noqa: E402
 from tb.traffic import GREEN, RED, YELLOW  # noqa: E402
 
 NO_ADMISSION = "admission not in the RTL yet: every copy is admitted"
-NO_REGISTERS = "register file not in the RTL yet: every APB access ends with PSLVERR"
+PENDING_POOL = "a commit that lowers the shared pool stays pending"
 SCHEDULED = 7
 
 
@@ -318,37 +318,37 @@ def test_top_red_frames(which):
     run_top(which, __file__, "red_frames")
 
 
-@pytest.mark.xfail(reason=NO_REGISTERS + "; " + NO_ADMISSION, strict=False)
+@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_yellow_frames(which):
     run_top(which, __file__, "yellow_frames")
 
 
-@pytest.mark.xfail(reason=NO_REGISTERS + "; " + NO_ADMISSION, strict=False)
+@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_ingress_limit(which):
     run_top(which, __file__, "ingress_limit")
 
 
-@pytest.mark.xfail(reason=NO_REGISTERS + "; " + NO_ADMISSION, strict=False)
+@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_cut_through_refusal(which):
     run_top(which, __file__, "cut_through_refusal")
 
 
-@pytest.mark.xfail(reason=NO_REGISTERS + "; " + NO_ADMISSION, strict=False)
+@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_charges_returned(which):
     run_top(which, __file__, "charges_returned")
 
 
-@pytest.mark.xfail(reason=NO_REGISTERS + "; " + NO_ADMISSION, strict=False)
+@pytest.mark.xfail(reason=NO_ADMISSION + ", also above an ingress limit", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_discard_mid_frame(which):
     run_top(which, __file__, "discard_mid_frame")
 
 
-@pytest.mark.xfail(reason=NO_REGISTERS + "; " + NO_ADMISSION, strict=False)
+@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_backlog_storm(which):
     run_top(which, __file__, "backlog_storm")

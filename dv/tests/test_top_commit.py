@@ -145,8 +145,8 @@ async def commits_under_traffic(dut):
     assert len(sent) == len(traffic.scheduled), "scheduled frames lost across the commits"
 
 
-@pytest.mark.xfail(reason="register file and admission not in the RTL yet: every APB access ends with PSLVERR and "
-                          "every copy is admitted", strict=False)
+@pytest.mark.xfail(reason="admission not in the RTL yet: every copy is admitted, and a commit that lowers the "
+                          "shared pool stays pending", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_commits_under_traffic(which):
     run_top(which, __file__, "commits_under_traffic")
