@@ -9,6 +9,7 @@ module ism_alloc
     // Power state
     input logic [NUM_BANKS-1:0] i_bank_awake,
     input logic [NUM_BANKS-1:0] i_bank_draining,
+    input logic [NUM_BANKS-1:0] i_bank_restart,
 
     // Allocation
     output logic   [NUM_BANKS-1:0]                    o_alloc_available,
@@ -35,7 +36,8 @@ module ism_alloc
 
     // Free page counts
     output logic [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] o_bank_free_count,
-    output logic [PAGE_COUNT_W-1:0]                   o_free_count
+    output logic [PAGE_COUNT_W-1:0]                   o_free_count,
+    output logic [   NUM_BANKS-1:0]                   o_bank_busy
 );
 
   localparam int CUT_COUNT_W = 16;
@@ -132,6 +134,11 @@ module ism_alloc
     end
   end
 
+  // Take a restart only for a bank that is shut down
+  logic [NUM_BANKS-1:0] bank_restart;
+
+  assign bank_restart = i_bank_restart & ~i_bank_awake;
+
   // Banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     ism_alloc_bank #(
@@ -141,6 +148,7 @@ module ism_alloc
         .i_rst_n             (i_rst_n),
         .i_awake             (i_bank_awake[bank]),
         .i_draining          (i_bank_draining[bank]),
+        .i_restart           (bank_restart[bank]),
         .o_available         (o_alloc_available[bank]),
         .o_level             (o_alloc_level[bank]),
         .o_index             (o_alloc_index[bank]),
@@ -161,7 +169,8 @@ module ism_alloc
         .o_free_count        (o_bank_free_count[bank]),
         .o_lost_count        (bank_lost[bank]),
         .i_lost_ack          (bank_lost_ack_r[bank]),
-        .o_cut               (bank_cut[bank])
+        .o_cut               (bank_cut[bank]),
+        .o_busy              (o_bank_busy[bank])
     );
   end
 
@@ -208,16 +217,14 @@ module ism_alloc
 
   // Assertions
 `ifndef SYNTHESIS
-  // Check only after the first reset, as simulation starts from random state
-  logic checks_on_r;
+  logic checks_on;
 
-  initial checks_on_r = 1'b0;
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on_r <= 1'b1;
-    end
-  end
   logic [PAGE_COUNT_W-1:0] bank_count_sum;
 
   always_comb begin
@@ -228,27 +235,32 @@ module ism_alloc
   end
 
   a_one_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
       o_free_ready & i_free_valid
   ))
   else $error("%m: more than one free accepted in a cycle");
 
   a_ready_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) (o_free_ready & ~i_free_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_free_ready & ~i_free_valid) == '0)
   else $error("%m: free ready without a request");
 
+  a_alloc_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_alloc_valid |-> i_bank_awake[i_alloc_bank] && !i_bank_draining[i_alloc_bank])
+  else $error("%m: page allocated from bank %0d outside the allocation set", i_alloc_bank);
+
   a_alloc_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_alloc_valid |-> o_alloc_available[i_alloc_bank])
   else $error("%m: allocation from bank %0d, which has no page", i_alloc_bank);
 
   a_total_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) free_count_r == bank_count_sum)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) free_count_r == bank_count_sum)
   else
     $error("%m: total free count %0d differs from the bank sum %0d", free_count_r, bank_count_sum);
 
   a_total_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) free_count_r <= PAGE_COUNT_W'(NUM_PAGES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) free_count_r <= PAGE_COUNT_W'(NUM_PAGES))
   else $error("%m: free count above the page total");
 `endif
 

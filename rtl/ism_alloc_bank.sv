@@ -9,6 +9,7 @@ module ism_alloc_bank
     input logic i_rst_n,
     input logic i_awake,
     input logic i_draining,
+    input logic i_restart,
 
     // Allocation
     output logic                       o_available,
@@ -37,7 +38,8 @@ module ism_alloc_bank
     output logic [BANK_COUNT_W-1:0] o_free_count,
     output logic [BANK_COUNT_W-1:0] o_lost_count,
     input  logic                    i_lost_ack,
-    output logic                    o_cut
+    output logic                    o_cut,
+    output logic                    o_busy
 );
 
   localparam int NUM_LISTS = 2;
@@ -213,7 +215,7 @@ module ism_alloc_bank
     level_nxt = level_r + CACHE_LEVEL_W'(free_to_cache) + CACHE_LEVEL_W'(refill_put) -
         CACHE_LEVEL_W'(i_pop);
     reserved_nxt = reserved_r + RESERVED_W'(pop_accept) - RESERVED_W'(response);
-    if (!i_awake) begin
+    if (i_restart) begin
       cache_head_nxt = '0;
       cache_tail_nxt = '0;
       level_nxt = '0;
@@ -221,10 +223,10 @@ module ism_alloc_bank
     end
   end
 
-  // Bump pointer, restarted while the bank sleeps
+  // Restart the bump pointer at shutdown, as the memories lose their contents
   always_comb begin
     bump_nxt = bump_r + bank_count_t'(bump_accept);
-    if (!i_awake) begin
+    if (i_restart) begin
       bump_nxt = '0;
     end
   end
@@ -258,7 +260,7 @@ module ism_alloc_bank
       end
     end
 
-    if (!i_awake) begin
+    if (i_restart) begin
       list_count_nxt   = '0;
       list_pending_nxt = '0;
       pop_select_nxt   = 1'b0;
@@ -270,7 +272,7 @@ module ism_alloc_bank
   always_comb begin
     pop_pipe_valid_nxt = {pop_pipe_valid_r[LINK_READ_LATENCY-2:0], pop_accept};
     pop_pipe_list_nxt  = {pop_pipe_list_r[LINK_READ_LATENCY-2:0], pop_list};
-    if (!i_awake) begin
+    if (i_restart) begin
       pop_pipe_valid_nxt = '0;
     end
   end
@@ -288,7 +290,7 @@ module ism_alloc_bank
       push_read_nxt = push_step(push_read_r);
     end
     push_count_nxt = push_count_r + PUSH_COUNT_W'(fifo_put) - PUSH_COUNT_W'(push_accept);
-    if (!i_awake) begin
+    if (i_restart) begin
       push_read_nxt  = '0;
       push_write_nxt = '0;
       push_count_nxt = '0;
@@ -303,7 +305,7 @@ module ism_alloc_bank
     end
     free_count_nxt = free_count_r + bank_count_t'(i_free_counted) - bank_count_t'(i_pop) -
         (i_lost_ack ? lost_r : '0);
-    if (!i_awake) begin
+    if (i_restart) begin
       lost_nxt = '0;
       free_count_nxt = bank_count_t'(PAGES_PER_BANK);
     end
@@ -360,18 +362,20 @@ module ism_alloc_bank
   assign o_lost_count = lost_r;
   assign o_cut = cut;
 
+  // Report frees and list accesses still to reach the link bank
+  assign o_busy = i_free_valid || (push_count_r != '0) || (pop_pipe_valid_r != '0) ||
+      (reserved_r != '0);
+
   // Assertions
 `ifndef SYNTHESIS
-  // Check only after the first reset, as simulation starts from random state
-  logic checks_on_r;
+  logic checks_on;
 
-  initial checks_on_r = 1'b0;
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      checks_on_r <= 1'b1;
-    end
-  end
   bank_count_t held_count;
 
   assign held_count = bank_count_t'(PAGES_PER_BANK) - bump_r + list_count_r[0] + list_count_r[1] +
@@ -379,30 +383,30 @@ module ism_alloc_bank
       bank_count_t'(i_free_valid) + lost_r;
 
   a_pop_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_pop |-> o_available)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_pop |-> o_available)
   else $error("%m: pop of an empty or unavailable cache");
 
   a_cache_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       occupancy <= OCCUPANCY_W'(FREE_CACHE_DEPTH))
   else $error("%m: cache over-full");
 
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       fifo_put |-> push_count_r != PUSH_COUNT_W'(PUSH_DEPTH))
   else $error("%m: push FIFO overflow");
 
   a_response_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_awake |-> i_list_rvalid == pop_pipe_valid_r[LINK_READ_LATENCY-1])
   else $error("%m: list read response out of step with its pop");
 
   a_count_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_awake |-> free_count_r == held_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_awake |-> free_count_r == held_count)
   else $error("%m: free count %0d does not match held pages %0d", free_count_r, held_count);
 
   a_next_in_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       response && !i_list_uncorrectable && list_count_r[response_list] != '0
       |-> page_bank(
       i_list_rdata
@@ -410,11 +414,26 @@ module ism_alloc_bank
   else $error("%m: list pointer leaves its bank");
 
   a_free_awake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) i_free_valid |-> i_awake)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_free_valid |-> i_awake)
   else $error("%m: free into a sleeping bank");
 
+  a_restart_all_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_restart |-> free_count_r == bank_count_t'(PAGES_PER_BANK) && !i_awake)
+  else $error("%m: bank restarted with pages in use or while awake");
+
+  a_restart_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_restart |-> pop_pipe_valid_r == '0 && push_count_r == '0)
+  else $error("%m: bank restarted with a list access pending");
+
+  a_asleep_no_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !i_awake |-> !o_list_valid && !o_available)
+  else $error("%m: list access or allocation while the bank sleeps");
+
   a_sleep_all_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $fell(
       i_awake
   ) |-> $past(
       free_count_r

@@ -25,7 +25,8 @@ module ism_bank
 
     // Status
     output logic [NUM_BANKS-1:0] o_light_sleep,
-    output logic [NUM_BANKS-1:0] o_access
+    output logic [NUM_BANKS-1:0] o_access,
+    output logic [NUM_BANKS-1:0] o_busy
 );
 
   // Steer requests to banks by priority
@@ -206,6 +207,18 @@ module ism_bank
 
   // Report accesses
   assign o_access = memory_enable_r;
+
+  // Report requests and reads still in the pipeline of each bank
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      o_busy[bank] = (first_request[bank] != '0) || (scheduled_request[bank] != '0) ||
+          (best_effort_request[bank] != '0) || write_hit[bank] || memory_enable_r[bank];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        o_busy[bank] |= (read_issue_r[port] && read_bank_r[port][bank]) ||
+            (read_access_r[port] && read_source_r[port][bank]);
+      end
+    end
+  end
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;

@@ -54,7 +54,8 @@ module ism_link
     output logic       [         31:0] o_corrected_count,
     output logic       [         31:0] o_uncorrectable_count,
     output logic                       o_error_valid,
-    output page_t                      o_error_page
+    output page_t                      o_error_page,
+    output logic       [NUM_BANKS-1:0] o_bank_busy
 );
 
   localparam int BANK_PENDING_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
@@ -196,7 +197,8 @@ module ism_link
         .o_response_corrected    (response_corrected[bank]),
         .o_response_uncorrectable(response_uncorrectable[bank]),
         .o_access_valid          (o_access_valid[bank]),
-        .o_access_kind           (o_access_kind[bank])
+        .o_access_kind           (o_access_kind[bank]),
+        .o_busy                  (o_bank_busy[bank])
     );
   end
 

@@ -47,7 +47,10 @@ module ism_link_bank
 
     // Access report, one cycle after the access
     output logic       o_access_valid,
-    output link_kind_e o_access_kind
+    output link_kind_e o_access_kind,
+
+    // Requests, queued writes or a read in flight
+    output logic o_busy
 );
 
   localparam int QUEUE_PTR_W = $clog2(CHAIN_QUEUE_DEPTH);
@@ -338,7 +341,10 @@ module ism_link_bank
   end
 
   assign o_access_valid = access_valid_r;
-  assign o_access_kind  = access_kind_r;
+
+  assign o_busy = (i_walk_request != '0) || i_list_valid || i_reclaim_request || i_chain_push ||
+      (queue_valid_r != '0) || read_valid_r;
+  assign o_access_kind = access_kind_r;
 
   // Correct the read data
   page_t read_next;

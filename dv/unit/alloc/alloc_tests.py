@@ -53,6 +53,7 @@ class Bench:
         self.bump = [0] * self.banks
         self.awake = [1] * self.banks
         self.draining = [0] * self.banks
+        self.restart = [0] * self.banks
         self.cut_seen = 0
 
         # Requests held until taken
@@ -83,6 +84,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
         dut.i_bank_awake.value = pack(self.awake, 1)
         dut.i_bank_draining.value = pack(self.draining, 1)
+        dut.i_bank_restart.value = 0
         dut.i_alloc_valid.value = 0
         dut.i_alloc_bank.value = 0
         dut.i_free_valid.value = 0
@@ -101,6 +103,7 @@ class Bench:
                 # A bank sleeps only with every page free, and wakes with a fresh bump region
                 assert self.live_per_bank[bank] == 0, f"bank {bank} put to sleep with live pages"
                 self.bump[bank] = 0
+                self.restart[bank] = 1
                 self.responses[bank].clear()
         self.awake = list(awake)
         self.draining = list(draining)
@@ -130,6 +133,9 @@ class Bench:
         assert self.cycle < self.max_cycles, f"watchdog: {self.cycle} cycles"
         dut.i_bank_awake.value = pack(self.awake, 1)
         dut.i_bank_draining.value = pack(self.draining, 1)
+        # Pulse the restart with the shutdown, as the power manager does
+        dut.i_bank_restart.value = pack(self.restart, 1)
+        self.restart = [0] * self.banks
         await Timer(1, unit="ns")
 
         # Registered outputs

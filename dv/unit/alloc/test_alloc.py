@@ -10,7 +10,7 @@ from sim import build as build_image, run as run_image
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-SOURCES = ["dv/unit/alloc/package_waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_alloc_bank.sv", "rtl/ism_alloc.sv"]
+SOURCES = ["dv/unit/alloc/package_waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_alloc_bank.sv", "rtl/ism_alloc.sv"]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_FORMAL": 1}}
 
 
