@@ -274,12 +274,21 @@ def main() -> int:
                       f"{' by ' + result['killer'] if result.get('killer') else ''}", flush=True)
         return 0
 
-    # Waived rows are reported, not run, in CI
+    # Waived rows, and rows proved equivalent on the RTL as it stands, are reported but not run in CI
+    stale = set()
     if args.ci:
+        from prove import digest, read_equivalent
+        proofs = read_equivalent()
         for row in selected:
             if row["id"] in waivers:
                 print(f"mutants: {row['id']:>3} {row['unit']:<8} {'waived':<12} not run: {waivers[row['id']]}")
-        selected = [row for row in selected if row["id"] not in waivers]
+            elif row["id"] in proofs and digest(proofs[row["id"]]["top"]) == proofs[row["id"]]["digest"]:
+                print(f"mutants: {row['id']:>3} {row['unit']:<8} {'equivalent':<12} not run: "
+                      f"{proofs[row['id']]['reason']}")
+            elif row["id"] in proofs:
+                stale.add(row["id"])
+        selected = [row for row in selected
+                    if row["id"] not in waivers and (row["id"] not in proofs or row["id"] in stale)]
 
     # Start the top-level rows first, since their builds take longest
     selected.sort(key=lambda row: (not row["test"].startswith("dv/tests/"), int(row["id"])))
@@ -304,6 +313,8 @@ def main() -> int:
     print(f"mutants: {killed} of {len(results)} killed, report {report.relative_to(ROOT)}")
     if open_rows:
         print(f"mutants: FAIL not killed and not waived: {', '.join(open_rows)}")
+        for identity in sorted(stale & set(open_rows), key=int):
+            print(f"mutants: row {identity} was proved equivalent on other RTL; run dv/mutants/prove.py again")
         return 1
     return 0
 
