@@ -769,8 +769,9 @@ its next frame no earlier than the line time of the previous one.
        the run. No source FIFO may overflow.
    * - Worst cell rate, 65-byte frames
      - 0.830 cells per cycle each way
-     - As above with 65-byte frames, two cells each, with only two banks
-       awake (minimum awake count 2).
+     - As above with 65-byte frames, two cells each, with the minimum awake
+       count at 2 so that the run starts on two banks. Bank-slot pressure
+       may wake more banks during the run.
    * - Data writes per stored cell
      - Exactly 1
      - Count ``bank_write_valid`` against the cells of stored frames.
@@ -1181,7 +1182,10 @@ Register                  Bits     Meaning
 ``SCRUB_INTERVAL``        15:0     Cycles between scrubber reads, 0 stops it
 ``LIGHT_SLEEP_IDLE``      15:0     Idle cycles before a bank that takes no
                                    writes enters light sleep, 0 disables it
-``MIN_AWAKE``             4:0      Minimum number of awake banks
+``MIN_AWAKE``             4:0      Minimum number of awake banks. Waking and
+                                   draining banks count as awake. A commit
+                                   that raises it wakes banks, one at a time,
+                                   until the count is reached.
 ``WAKE_MARK``             15:0     Wake the next bank when the free pages of
                                    the awake, non-draining banks fall below
                                    this. It must be at least
@@ -1191,7 +1195,8 @@ Register                  Bits     Meaning
                                    for ``DWELL`` cycles
 ``DWELL``                 23:0     Cycles of low use before a drain starts
 ``WAKE_LATENCY``          15:0     Cycles from a wake to the bank's first
-                                   access
+                                   access. A waking bank completes its wake
+                                   before any bank can start to drain.
 ``PRESSURE``              15:0     ``LIMIT``: wake a bank when writes waited for
                                    a bank slot in more than this many cycles of
                                    one window
@@ -1388,18 +1393,32 @@ Features not yet in the RTL
 
 The current RTL builds the unicast and multicast main path: ingress, the write
 pipeline, the allocator, the link memory with SECDED, the data banks with
-light sleep, admission with its accounts, the queues with frame state, the
-egress walkers and reclaim. The parts below are specified here but not yet
-built, and a test of them is expected to fail until they land.
+light sleep and shutdown, the bank power manager, the queues with frame
+state, the egress walkers, reclaim, the register file and the statistics
+unit. The parts below are specified here but not yet built, and a test of them
+is expected to fail until they land.
 
-* Register file. Each APB access ends with ``PSLVERR`` in its first access
-  cycle, all settings have their reset values, and ``o_irq`` stays low.
-* Power manager. All banks stay awake, and no bank drains or shuts down.
-  Light sleep of idle data banks is built but not measured at the top level.
+* Admission. All copies of all cells are admitted, including red frames, and
+  no account is kept. ``SHARED_USE``, ``UNCHARGED_PAGES``, ``RESERVED_USE``,
+  ``INGRESS_SHARED`` and ``DEPTH`` read zero, the per-queue counters stay at
+  zero, and a commit that lowers ``SHARED_SIZE`` stays pending until you
+  cancel it.
 * Page-state memory, page-count audit, leak sweep and the free-list rebuild.
   A free list cut by an uncorrectable pop is dropped, and its pages stay lost
   until the next core reset. Double allocation and double free are not
-  refused.
-* Statistics counters.
-* Scrubber and error injection.
-* Queue flush.
+  refused. ``SWEEP_CTRL`` is accepted but starts nothing, ``SWEEP_STATUS``,
+  ``AUDIT_STATUS``, ``AUDIT_ALLOCATED``, ``PAGE_FAULTS``, ``PAGE_CAPTURE``,
+  ``BANK_REBUILD`` and ``STATUS.REBUILD`` read zero, and the interrupts
+  ``DOUBLE_ALLOC``, ``DOUBLE_FREE``, ``AUDIT_MISMATCH``, ``SWEEP_DONE``,
+  ``SWEEP_BLOCKED`` and ``REBUILD_DONE`` are raised only through
+  ``IRQ_SET``.
+* Scrubber and error injection. ``LINK_INJECT`` holds what you write but
+  corrupts nothing and ``ARM`` is never cleared, ``SCRUB_PASSES`` reads zero,
+  and ``SCRUB_UNCORRECTABLE`` is raised only through ``IRQ_SET``.
+  ``LINK_CAPTURE`` holds the page and ``VALID``, while its access kind and
+  ``UNCORRECTABLE`` read zero.
+* Queue flush. ``FLUSH_CTRL`` is accepted but starts nothing,
+  ``FLUSH_STATUS`` and the ``FLUSHED`` counters read zero, and
+  ``FLUSH_DONE`` is raised only through ``IRQ_SET``.
+* Copy-pool drops are not reported by the queues, so ``DROP_COPY_POOL``
+  stays at zero and ``COPY_POOL_EMPTY`` is raised only through ``IRQ_SET``.
