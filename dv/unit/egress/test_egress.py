@@ -57,6 +57,14 @@ def pack(fields):
     return word
 
 
+def join(values, width=CELL_COUNT_W):
+    # Packed array, element 0 in the least significant bits
+    word = 0
+    for value in reversed(values):
+        word = (word << width) | value
+    return word
+
+
 def cells_of(length):
     return (length + CELL_BYTES - 1) // CELL_BYTES
 
@@ -87,6 +95,8 @@ class Frame:
         self.src = rng.randrange(NUM_PORTS)
         self.error_cell = None
         self.abort_at = None
+        self.cut_at = None
+        self.ingress = rng.randrange(1 << CELL_COUNT_W)
         self.end_before_grant = False
         self.grant_at_notice = False
 
@@ -109,12 +119,17 @@ class Frame:
         return self.pages[0]
 
     @property
+    def ended_at(self):
+        # Cells sent before an abort, by the writer or by an admission refusal of this copy
+        return self.cut_at if self.cut_at is not None else self.abort_at
+
+    @property
     def sent_cells(self):
-        return self.abort_at if self.abort_at is not None else self.cells
+        return self.ended_at if self.ended_at is not None else self.cells
 
     @property
     def sent_length(self):
-        return self.abort_at * CELL_BYTES if self.abort_at is not None else self.length
+        return self.ended_at * CELL_BYTES if self.ended_at is not None else self.length
 
     def cell_data(self, index):
         chunk = self.data[index * CELL_BYTES:(index + 1) * CELL_BYTES]
@@ -128,7 +143,9 @@ class Writer:
         self.frame = frame
         self.env = env
         self.gap_max = gap_max
-        self.target = frame.sent_cells
+        # A refused copy is cut while the writer goes on to the end of the frame
+        self.target = frame.abort_at if frame.abort_at is not None else frame.cells
+        self.cut_cycle = None
         self.committed = 0
         self.published = deque([0] * (lag + 1), maxlen=lag + 1)
         self.state = "writing"
@@ -142,6 +159,9 @@ class Writer:
         env = self.env
         frame = self.frame
         waiting = self.hold_after_first and frame.grant_cycle is None and self.committed >= 1
+        if frame.cut_at is not None and self.cut_cycle is None and self.committed >= 1 \
+                and env.rng.random() < 0.1:
+            self.cut_cycle = env.cycle
         if self.state == "writing" and env.cycle >= self.next_commit and not waiting:
             if self.committed == self.target:
                 # End one cycle after the last commit, or at once for an abort
@@ -162,19 +182,39 @@ class Writer:
                 self.next_commit = env.cycle + 1 + env.rng.randrange(self.gap_max + 1)
         self.published.append(self.committed)
 
+    def cut_word(self, ingress_last):
+        # Cut map, cut cells and ingress cells of the walker's port 0, the others random
+        rng = self.env.rng
+        frame = self.frame
+        cut = rng.getrandbits(NUM_PORTS) & ~1
+        counts = [rng.randrange(1 << CELL_COUNT_W) for _ in range(NUM_PORTS)]
+        ingress = [rng.randrange(1 << CELL_COUNT_W) for _ in range(NUM_PORTS)]
+        counts[0] = 0
+        ingress[0] = frame.ingress
+        if frame.cut_at is not None and self.cut_cycle is not None and self.env.cycle >= self.cut_cycle:
+            cut |= 1
+            counts[0] = frame.cut_at
+        words = [(cut, NUM_PORTS), (join(counts), NUM_PORTS * CELL_COUNT_W), (join(ingress), NUM_PORTS * CELL_COUNT_W)]
+        if ingress_last:
+            return pack(words)
+        return pack([words[2], words[0], words[1]])
+
     def state_word(self):
         if self.drop_cycle is not None and self.env.cycle >= self.drop_cycle:
             if self.other_head is not None:
                 return pack([(1, 1), (self.other_head, PAGE_W), (self.env.rng.randrange(4), CELL_COUNT_W),
                              (self.env.rng.getrandbits(CUT_W), CUT_W)])
             return pack([(0, 1), (self.frame.head, PAGE_W), (self.committed, CELL_COUNT_W), (0, CUT_W)])
-        return pack([(1, 1), (self.frame.head, PAGE_W), (self.published[0], CELL_COUNT_W), (0, CUT_W)])
+        return pack([(1, 1), (self.frame.head, PAGE_W), (self.published[0], CELL_COUNT_W),
+                     (self.cut_word(True), CUT_W)])
 
     def notice_word(self):
         frame = self.frame
-        length = frame.sent_length
+        length = frame.abort_at * CELL_BYTES if frame.abort_at is not None else frame.length
+        if self.cut_cycle is None:
+            self.cut_cycle = self.env.cycle
         return pack([(frame.head, PAGE_W), (frame.src, PORT_W), (length, LEN_W), (int(frame.abort_at is not None), 1),
-                     (0, CUT_W)])
+                     (self.cut_word(False), CUT_W)])
 
 
 class Env:
@@ -212,6 +252,7 @@ class Env:
         self.previous_tx = None
         self.live_heads = set()
         self.broken_ends = {"filler": 0, "stored": 0}
+        self.returns = 0
 
     def random_foreign_page(self):
         while True:
@@ -316,8 +357,8 @@ class Env:
             dut.i_walk.value = pack([(granted.head, PAGE_W), (length, LEN_W), (granted.stream, STREAM_W),
                                      (granted.src, PORT_W), (int(granted.cut_through), 1),
                                      (int(granted.shared), 1),
-                                     (int(granted.abort_at is not None and not granted.bound), 1),
-                                     (0, CELL_COUNT_W), (granted.class_id, CLASS_W),
+                                     (int(granted.ended_at is not None and not granted.bound), 1),
+                                     (granted.ingress, CELL_COUNT_W), (granted.class_id, CLASS_W),
                                      (int(granted.scheduled), 1), (int(granted.bound), 1)])
         else:
             dut.i_walk.value = rng.getrandbits(WALK_W)
@@ -332,7 +373,8 @@ class Env:
         writer = self.writer
         frame.bound = bool(frame.cut_through and writer is not None and writer.frame is frame
                            and not (writer.notice_cycle is not None and writer.notice_cycle <= self.cycle))
-        if frame.abort_at is not None and not frame.bound and writer.notice_cycle != self.cycle:
+        if frame.abort_at is not None and not frame.bound and writer.notice_cycle != self.cycle and \
+                frame.cut_at is None:
             self.fail(f"frame {frame.number}: aborted frame granted after its writer end")
         self.walk_frame = frame
         self.tx_queue.append(frame)
@@ -368,9 +410,16 @@ class Env:
             if not valid or beat != self.previous_tx:
                 self.fail("stream beat changed or dropped under backpressure")
         self.previous_tx = beat if valid and not self.tx_ready else None
+        returned = int(dut.o_return_valid.value)
         if valid and self.tx_ready:
+            if returned != beat[2]:
+                self.fail(f"charge return {returned} with a beat whose tlast is {beat[2]}")
+            if returned:
+                self.check_return(self.tx_queue[0], int(dut.o_return.value))
             self.on_beat(*beat)
             progress = True
+        elif returned:
+            self.fail("charge return without a last beat taken")
 
         if progress:
             self.last_progress = self.cycle
@@ -488,7 +537,7 @@ class Env:
             self.fail("finish outside a shared walk")
         if head != frame.head:
             self.fail(f"frame {frame.number}: finish with head {head:#x}")
-        expected = int(frame.error_cell is not None or frame.abort_at is not None)
+        expected = int(frame.error_cell is not None or frame.ended_at is not None)
         if aborted != expected:
             self.fail(f"frame {frame.number}: finish aborted {aborted}, expected {expected}")
         if frame.lone:
@@ -508,7 +557,7 @@ class Env:
         frame.walk_done = True
         self.walk_frame = None
         if self.writer is not None and self.writer.frame is frame:
-            if frame.error_cell is None and self.writer.state != "ended":
+            if frame.error_cell is None and frame.cut_at is None and self.writer.state != "ended":
                 self.fail(f"frame {frame.number}: walk ended while its writer was still active")
             self.writer.retire_pending = True
         self.retire_writer()
@@ -537,6 +586,21 @@ class Env:
             self.tx_queue.popleft()
             self.live_heads.discard(frame.head)
 
+    def check_return(self, frame, word):
+        cells = word >> CELL_COUNT_W & ((1 << CELL_COUNT_W) - 1)
+        src = word >> (2 * CELL_COUNT_W) & ((1 << PORT_W) - 1)
+        queue = word >> (2 * CELL_COUNT_W + PORT_W)
+        got = dict(queue=queue, src=src, ingress=word & ((1 << CELL_COUNT_W) - 1))
+        want = dict(queue=frame.class_id, src=frame.src, ingress=frame.ingress)
+        if got != want:
+            self.fail(f"frame {frame.number}: return {got}, want {want}")
+        # A broken chain returns the frame's cells once its length is known, and none before
+        if frame.error_cell is None and cells != frame.sent_cells:
+            self.fail(f"frame {frame.number}: {cells} cells returned, {frame.sent_cells} sent")
+        if frame.error_cell is not None and cells not in (0, frame.sent_cells):
+            self.fail(f"frame {frame.number}: {cells} cells returned after a broken chain")
+        self.returns += 1
+
     def check_frame(self, frame):
         length = frame.sent_length
         expected = []
@@ -544,7 +608,7 @@ class Env:
             count = min(BEAT_BYTES, length - start)
             chunk = int.from_bytes(frame.data[start:start + count], "little")
             expected.append((chunk, (1 << count) - 1))
-        writer_abort = frame.abort_at is not None
+        writer_abort = frame.ended_at is not None
         name = f"frame {frame.number} ({frame.length} bytes)"
         for number, (data, keep, last, user) in enumerate(frame.beats):
             stream, class_id, abort = user >> (CLASS_W + 1), (user >> 1) & ((1 << CLASS_W) - 1), user & 1
@@ -752,6 +816,11 @@ async def cut_through(dut):
                 options.update(end_before_grant=True, grant_at_notice=True)
                 if rng.random() < 0.5:
                     options.update(abort_at=rng.randint(1, cells_of(length) - 1))
+            elif pick < 0.7:
+                # This copy refused by admission while the writer goes on
+                options.update(cut_at=rng.randint(1, cells_of(length) - 1))
+                if rng.random() < 0.3:
+                    options.update(end_before_grant=True)
             result.append(maker.make(length, **options))
             if number % 4 == 3:
                 result.append(maker.make(maker.random_length(max_cells=8), **random_sharing(maker, {})))
@@ -759,8 +828,11 @@ async def cut_through(dut):
 
     env = await start(dut, "cut_through", frames)
     aborted = sum(frame.abort_at is not None for frame in env.frames)
+    cut = sum(frame.cut_at is not None for frame in env.frames)
     bound = sum(frame.bound for frame in env.frames)
-    dut._log.info("%d frames were bound at the grant, %d of them aborted by the writer", bound, aborted)
+    dut._log.info("%d frames were bound at the grant, %d aborted by the writer, %d copies cut by admission, "
+                  "%d charge returns", bound, aborted, cut, env.returns)
+    assert env.returns == len(env.frames)
 
 
 @cocotb.test()
