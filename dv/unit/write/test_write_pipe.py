@@ -21,6 +21,8 @@ DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_F
         ("small", "store_and_forward", 19),
         ("small", "mixed_traffic", 23),
         ("small", "speed_check", 29),
+        ("small", "refusals", 43),
+        ("large", "refusals", 47),
         ("small", "bank_stalls", 31),
         ("small", "page_reuse", 37),
         ("formal", "page_reuse", 41),

@@ -56,13 +56,42 @@ class Frame:
     pages: list = field(default_factory=list)
     chains_done: int = 0
     outcome: str = ""
+    refuse: dict = field(default_factory=dict)
+
+    def survivors(self, index):
+        """Copies still admitted after cell index."""
+        return sum(1 << d for d in range(self.port_map.bit_length())
+                   if (self.port_map >> d) & 1 and self.refuse.get(d, len(self.cells)) > index)
+
+    @property
+    def good_cells(self):
+        return self.bad_at if self.bad_at is not None else len(self.cells)
+
+    @property
+    def refused_out(self):
+        """Cell at which the last copy is refused, before any bad cell, or None."""
+        if self.port_map == 0 or self.good_cells == 0 or self.survivors(self.good_cells - 1):
+            return None
+        return max(self.refuse.values())
 
     @property
     def kept(self):
         """Cells that get a page."""
-        if self.port_map == 0:
+        if self.port_map == 0 or self.survivors(0) == 0:
             return 0
-        return self.bad_at if self.bad_at is not None else len(self.cells)
+        return self.refused_out if self.refused_out is not None else self.good_cells
+
+    @property
+    def discarded(self):
+        return self.bad_at is not None or self.refused_out is not None
+
+    def admitted(self, dest):
+        """Cells charged to a copy, as the admission stand-in reports them."""
+        return min(self.refuse.get(dest, len(self.cells)), self.good_cells)
+
+    def cut_map(self):
+        """Cut-through copies refused after their first cell and before any bad cell."""
+        return {d: cell for d, cell in self.refuse.items() if 0 < cell < self.good_cells}
 
 
 class Bench:
@@ -86,6 +115,7 @@ class Bench:
         self.count_w = (state_w - 1 - self.page_w - self.ports) // (1 + 2 * self.ports)
         self.state_w = state_w
         self.decision = None
+        self.requests = [deque() for _ in range(self.ports)]
         self.chances = {
             "write_ready": 0.8,
             "available": 0.9,
@@ -262,33 +292,34 @@ class Bench:
         dut.i_writer_end_ready.value = int(end_ready)
         dut.i_discard_ready.value = int(discard_ready)
 
-        # Admission stand-in: every copy of a good cell is taken, one cycle after the request
+        # Admission stand-in, one cycle after the request: each copy is refused at the cell the frame names
+        decision = self.decision or (0, 0, 0)
         dut.i_decision_valid.value = int(self.decision is not None)
-        dut.i_decision_copies.value = self.decision if self.decision is not None else 0
-        dut.i_decision_refused.value = 0
-        dut.i_decision_ingress_cells.value = 0
+        dut.i_decision_copies.value = decision[0]
+        dut.i_decision_refused.value = decision[1]
+        dut.i_decision_ingress_cells.value = decision[2]
 
         await Timer(1, unit="ns")
 
         self.decision = None
         if int(dut.o_admit_valid.value):
-            discard = int(dut.o_admit_discard.value)
-            self.decision = 0 if discard else dut.o_admit_port_map.value.to_unsigned()
+            self.decision = self.decide(dut.o_admit_port.value.to_unsigned(), int(dut.o_admit_discard.value),
+                                        dut.o_admit_port_map.value.to_unsigned())
 
         self.levels_now = [len(self.cache[bank]) for bank in range(self.banks)]
 
         # Writer state before this cycle's updates
         states = dut.o_writer_state.value.to_unsigned()
         for port in range(self.ports):
-            word = slice_of(states, port, self.state_w) >> (self.state_w - 1 - self.page_w - self.count_w)
-            self.check_writer_state(port, word)
+            word = slice_of(states, port, self.state_w)
+            self.check_writer_state(port, word >> (self.state_w - 1 - self.page_w - self.count_w), word)
 
         # Cells taken
         taken = dut.o_cell_ready.value.to_unsigned() & valid
         assert taken & (taken - 1) == 0, f"cycle {self.cycle}: two cells taken"
         for port in range(self.ports):
             if (taken >> port) & 1:
-                self.port_queue[port].popleft()
+                self.requests[port].append(self.port_queue[port].popleft())
                 self.counts["cells"] += 1
 
         # Data write with allocation
@@ -320,6 +351,21 @@ class Bench:
 
     # ------------------------------------------------------------------
     # Checks
+
+    def decide(self, port, discard, port_map):
+        assert self.requests[port], f"cycle {self.cycle}: admission request from port {port} with no cell taken"
+        frame, index = self.requests[port].popleft()
+        assert port_map == frame.port_map, f"cycle {self.cycle}: request port map differs"
+        assert discard == int(frame.bad_at == index), f"cycle {self.cycle}: request discard differs"
+        candidates = frame.port_map if index == 0 else frame.survivors(index - 1)
+        refused = 0 if discard else candidates & ~frame.survivors(index)
+        taken = 0 if discard else candidates & frame.survivors(index)
+        ingress = 0
+        for dest in range(self.ports):
+            if (candidates >> dest) & 1:
+                count = min(frame.refuse.get(dest, len(frame.cells)), index + int(bool((taken >> dest) & 1)))
+                ingress |= count << (dest * self.count_w)
+        return taken, refused, ingress
 
     def page_of(self, bank, index):
         return (bank << self.index_w) | index
@@ -381,8 +427,10 @@ class Bench:
                 return False
         return True
 
-    def check_writer_state(self, port, word):
+    def check_writer_state(self, port, word, whole):
         state = unpack(word, [("active", 1), ("head", self.page_w), ("committed", self.count_w)])
+        cuts = unpack(whole, [("cut", self.ports), ("cut_cells", self.ports * self.count_w),
+                              ("cut_ingress", self.ports * self.count_w)])
         if not state["active"]:
             return
         frames = [f for f in self.port_frames[port] if f.pages and f.pages[0] == state["head"]]
@@ -394,6 +442,13 @@ class Bench:
         assert self.walk_ok(frame, committed), f"cycle {self.cycle}: committed {committed} ahead of chain writes"
         assert committed >= getattr(frame, "committed_seen", 0), f"cycle {self.cycle}: committed went back"
         frame.committed_seen = committed
+        cut = frame.cut_map()
+        for dest in range(self.ports):
+            if (cuts["cut"] >> dest) & 1:
+                assert dest in cut, f"cycle {self.cycle}: port {port} shows copy {dest} cut"
+                for name in ("cut_cells", "cut_ingress"):
+                    value = slice_of(cuts[name], dest, self.count_w)
+                    assert value == cut[dest], f"cycle {self.cycle}: copy {dest} {name} {value}, want {cut[dest]}"
 
     def frame_fields(self, word):
         return unpack(word, [("head", self.page_w), ("length", 14), ("stream", 12), ("class_id", self.class_w),
@@ -407,7 +462,7 @@ class Bench:
                 continue
             if frame.pages and frame.pages[0] == head:
                 return frame
-            assert frame.bad_at is not None and not self.eligible(frame), \
+            assert frame.discarded and not self.eligible(frame), \
                 f"cycle {self.cycle}: frame {frame.number} overtaken"
         return None
 
@@ -417,7 +472,7 @@ class Bench:
         frame = self.next_frame(got["src_port"], got["head"])
         assert frame is not None, f"{where}: enqueue with no frame due from port {got['src_port']}"
         assert frame.pages and got["head"] == frame.pages[0], f"{where}: frame {frame.number} head differs"
-        for name in ("stream", "class_id", "color", "port_map"):
+        for name in ("stream", "class_id", "color"):
             assert got[name] == getattr(frame, name), f"{where}: frame {frame.number} {name} differs"
         assert got["epoch"] == 0
         assert got["cut_through"] == self.eligible(frame), \
@@ -425,12 +480,19 @@ class Bench:
         if got["cut_through"]:
             assert self.writer[frame.port] is None, f"{where}: second writer on port {frame.port}"
             assert got["length"] == 0
+            assert got["port_map"] == frame.survivors(0), f"{where}: frame {frame.number} copies differ"
             frame.outcome = "cut_through"
             self.writer[frame.port] = frame
             self.counts["cut_through"] += 1
         else:
-            assert frame.bad_at is None, f"{where}: bad frame {frame.number} enqueued"
+            assert not frame.discarded, f"{where}: discarded frame {frame.number} enqueued"
             assert len(frame.pages) == len(frame.cells), f"{where}: frame {frame.number} enqueued early"
+            survivors = frame.survivors(len(frame.cells) - 1)
+            assert got["port_map"] == survivors, f"{where}: frame {frame.number} copies differ"
+            for dest in range(self.ports):
+                want = len(frame.cells) if (survivors >> dest) & 1 else 0
+                value = slice_of(got["ingress_cells"], dest, self.count_w)
+                assert value == want, f"{where}: frame {frame.number} copy {dest} ingress cells {value}, want {want}"
             assert got["length"] == frame.length, f"{where}: frame {frame.number} length differs"
             assert self.walk_ok(frame, len(frame.pages)), \
                 f"{where}: frame {frame.number} enqueued before its chain writes were done"
@@ -442,17 +504,26 @@ class Bench:
         got = unpack(word, [("head", self.page_w), ("src_port", self.port_w), ("length", 14), ("aborted", 1),
                             ("ingress_cells", self.ports * self.count_w), ("cut", self.ports),
                             ("cut_cells", self.ports * self.count_w)])
-        assert got["cut"] == 0, f"cycle {self.cycle}: copy cut with every copy admitted"
         where = f"cycle {self.cycle}"
         frame = self.writer[got["src_port"]]
         assert frame is not None and frame.pages[0] == got["head"], f"{where}: writer end for no writer"
-        if frame.bad_at is None:
+        if not frame.discarded:
             assert not got["aborted"] and got["length"] == frame.length, f"{where}: frame {frame.number} end differs"
             assert len(frame.pages) == len(frame.cells)
         else:
-            assert got["aborted"] and got["length"] == frame.bad_at * CELL_BYTES, \
+            assert got["aborted"] and got["length"] == frame.kept * CELL_BYTES, \
                 f"{where}: frame {frame.number} abort differs"
-            assert len(frame.pages) == frame.bad_at
+            assert len(frame.pages) == frame.kept
+        cut = frame.cut_map()
+        copies = frame.survivors(0)
+        assert got["cut"] == sum(1 << d for d in cut if (copies >> d) & 1), f"{where}: frame {frame.number} cut map"
+        for dest in range(self.ports):
+            if (copies >> dest) & 1:
+                value = slice_of(got["ingress_cells"], dest, self.count_w)
+                assert value == frame.admitted(dest), \
+                    f"{where}: frame {frame.number} copy {dest} ingress cells {value}, want {frame.admitted(dest)}"
+                if dest in cut:
+                    assert slice_of(got["cut_cells"], dest, self.count_w) == cut[dest]
         assert self.walk_ok(frame, len(frame.pages)), f"{where}: writer end before chain writes were done"
         self.writer[got["src_port"]] = None
         frame.outcome = "cut_through_ended"
@@ -465,7 +536,7 @@ class Bench:
         frames = [f for f in self.frames if f.pages and f.pages[0] == got["head"] and not f.outcome]
         assert frames, f"{where}: discard of an unknown head"
         frame = frames[0]
-        assert frame.bad_at is not None and frame.bad_at == got["cells"] == len(frame.pages), \
+        assert frame.discarded and frame.kept == got["cells"] == len(frame.pages), \
             f"{where}: discard of frame {frame.number} differs"
         assert not self.eligible(frame), f"{where}: cut-through frame {frame.number} discarded"
         assert not got["head_only"]
@@ -517,6 +588,34 @@ async def mixed_traffic(dut):
         bench.add_frame(port, length, port_map=port_map, bad_at=bad_at)
     await bench.run_until_done()
     assert bench.counts["cut_through"] > 0 and bench.counts["discards"] > 0
+
+
+@cocotb.test()
+async def refusals(dut):
+    """Copies refused at their first cell and later, in store-and-forward and cut-through frames."""
+    bench = Bench(dut, seed_of(6), chances={"enqueue_ready": 0.6, "end_ready": 0.5})
+    await bench.reset()
+    rng = bench.rng
+    for number in range(60 * bench.ports):
+        port = rng.randrange(bench.ports)
+        length = rng.choice([rng.randint(1, 130), rng.randint(1, 1500)])
+        cells = (length + CELL_BYTES - 1) // CELL_BYTES
+        port_map = rng.getrandbits(bench.ports) or 1
+        bad_at = rng.randint(1, 20) if rng.random() < 0.1 else None
+        frame = bench.add_frame(port, length, port_map=port_map, bad_at=bad_at)
+        kind = rng.random()
+        dests = [d for d in range(bench.ports) if (port_map >> d) & 1]
+        if kind < 0.15:
+            # Red frame: every copy refused at the first cell
+            frame.refuse = {d: 0 for d in dests}
+        elif kind < 0.35:
+            # Every copy refused, at the same or at different cells
+            frame.refuse = {d: rng.randrange(cells) for d in dests}
+        elif kind < 0.7:
+            frame.refuse = {d: rng.randrange(cells) for d in dests if rng.random() < 0.5}
+    await bench.run_until_done()
+    dut._log.info("refusals: %d discards, %d cut-through frames", bench.counts["discards"], bench.counts["cut_through"])
+    assert bench.counts["discards"] > 0 and bench.counts["cut_through"] > 0
 
 
 @cocotb.test()
