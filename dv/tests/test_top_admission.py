@@ -312,25 +312,21 @@ async def backlog_storm(dut):
     await check_idle_accounts(env)
 
 
-@pytest.mark.xfail(reason=NO_ADMISSION + ", so red frames are forwarded", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_red_frames(which):
     run_top(which, __file__, "red_frames")
 
 
-@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_yellow_frames(which):
     run_top(which, __file__, "yellow_frames")
 
 
-@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_ingress_limit(which):
     run_top(which, __file__, "ingress_limit")
 
 
-@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_cut_through_refusal(which):
     run_top(which, __file__, "cut_through_refusal")
@@ -342,13 +338,11 @@ def test_top_charges_returned(which):
     run_top(which, __file__, "charges_returned")
 
 
-@pytest.mark.xfail(reason=NO_ADMISSION + ", also above an ingress limit", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_discard_mid_frame(which):
     run_top(which, __file__, "discard_mid_frame")
 
 
-@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_backlog_storm(which):
     run_top(which, __file__, "backlog_storm")
