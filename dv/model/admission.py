@@ -184,6 +184,8 @@ class Accounts:
 
     # Charges of one copy
     def charge(self, charge, cycle, shared_low, shared_high, sure):
+        if not charge.live:
+            raise AssertionError(f"cell charged to queue {charge.queue} after its copy returned its charges")
         if charge.sure and not sure:
             self._unsure(charge)
         if charge.cells == 0:

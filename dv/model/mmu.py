@@ -283,7 +283,8 @@ class MmuModel:
         copies = frame.copies if frame.cut_through else frame.pending
         self.cell_copies = 0
         for copy in list(copies):
-            if copy.refused_cell is None:
+            # A cut-through copy cut at an open decision may already have left
+            if copy.refused_cell is None and not copy.delivered:
                 self._decide_cell(frame, copy, cell, cycle)
         self._update_pages(frame)
 

@@ -139,8 +139,8 @@ async def commits_under_traffic(dut):
     traffic.stop()
     await env.drain(limit=200_000)
     await check_idle_accounts(env)
-    streams = {spec.stream for spec in traffic.scheduled}
-    sent = [d for d in env.model.deliveries if d.copy.frame.user.stream in streams]
+    # Only the scheduled stream uses the scheduled class, and stream IDs come round again in a run this long
+    sent = [d for d in env.model.deliveries if d.copy.class_id == SCHEDULED]
     env.log.info("scheduled frames: %d of %d sent; %s", len(sent), len(traffic.scheduled), env.model.stats)
     assert len(sent) == len(traffic.scheduled), "scheduled frames lost across the commits"
 
