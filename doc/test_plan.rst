@@ -404,18 +404,14 @@ These tests fail on the current RTL and are marked as expected failures:
   ``BANK_AWAKE`` will also show every bank instead of its reset value 0x3.
 * ``test_header_unbuilt_registers`` in ``test_sw_header``: the header gives
   no mask for ``AUDIT_ALLOCATED`` [15:0], a register of the page-count audit.
-* ``test_top_red_frames``: admission is not built, and red frames are
-  forwarded.
-* ``test_top_yellow_frames``, ``test_top_ingress_limit``,
-  ``test_top_cut_through_refusal``, ``test_top_charges_returned``,
-  ``test_top_discard_mid_frame``, ``test_top_backlog_storm``,
-  ``test_top_commits_under_traffic``, ``test_top_scheduled_under_overload``
-  and ``test_top_best_effort_share``: admission is not built, so every copy
-  is admitted and the shared use is not computed. Every test but
-  ``test_top_discard_mid_frame`` stops at its first commit that lowers the
-  shared pool, which stays pending. ``test_top_discard_mid_frame`` stops at
-  the first copy admitted above its ingress limit. The scheduled-loss,
-  first-beat and share targets are therefore not measured.
+* ``test_top_charges_returned``: pages stay allocated for more than 4,000
+  cycles after the mixed traffic has drained. The cause is not yet known.
+* ``test_top_scheduled_under_overload`` and ``test_top_best_effort_share``:
+  not yet run on the large build with admission in the top, so the
+  scheduled-loss, first-beat and share targets are not measured. Run on the
+  small build outside ``make test``, the overload test passed, and in the
+  share test with eight queues the two queues that share an egress port with
+  another congested queue settled above their 2% band.
 * ``test_top_idle_power``, ``test_top_two_bank_line_rate_65``,
   ``test_top_drain_under_cut_through`` and ``test_top_jumbo_across_banks``:
   the power manager is not built, every bank stays awake and ``bank_waking``

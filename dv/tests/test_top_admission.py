@@ -25,8 +25,6 @@ from tb.bench import run_top  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
 from tb.traffic import GREEN, RED, YELLOW  # noqa: E402
 
-NO_ADMISSION = "admission not in the RTL yet: every copy is admitted"
-PENDING_POOL = "a commit that lowers the shared pool stays pending"
 SCHEDULED = 7
 
 
@@ -332,7 +330,8 @@ def test_top_cut_through_refusal(which):
     run_top(which, __file__, "cut_through_refusal")
 
 
-@pytest.mark.xfail(reason=NO_ADMISSION + ", and " + PENDING_POOL, strict=False)
+@pytest.mark.xfail(reason="pages stay allocated for more than 4,000 cycles after the mixed traffic has drained",
+                   strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_charges_returned(which):
     run_top(which, __file__, "charges_returned")

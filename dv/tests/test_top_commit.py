@@ -145,8 +145,6 @@ async def commits_under_traffic(dut):
     assert len(sent) == len(traffic.scheduled), "scheduled frames lost across the commits"
 
 
-@pytest.mark.xfail(reason="admission not in the RTL yet: every copy is admitted, and a commit that lowers the "
-                          "shared pool stays pending", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_commits_under_traffic(which):
     run_top(which, __file__, "commits_under_traffic")

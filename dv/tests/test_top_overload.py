@@ -101,8 +101,8 @@ async def scheduled_under_overload(dut):
     assert latencies and worst <= FIRST_BEAT_LIMIT, f"scheduled first beat {worst} cycles after its grant"
 
 
-@pytest.mark.xfail(reason="admission not in the RTL yet: every copy is admitted, and a commit that lowers the "
-                          "shared pool stays pending", strict=False)
+@pytest.mark.xfail(reason="not run on the large build since admission is in the top; it passes on the small "
+                          "build", strict=False)
 @pytest.mark.parametrize("which", ["large"])
 def test_top_scheduled_under_overload(which):
     run_top(which, __file__, "scheduled_under_overload")
