@@ -458,9 +458,18 @@ Best effort                   ``Q < alpha × (S − U)`` and ``I(p)`` below the
 
 Alpha is ``2^k`` with ``k`` from −6 to 3, set per class for green and for
 yellow cells. A red frame (color 2 or 3) is refused at its first cell for every
-copy. When more copies wait in the enqueue backlog than the backlog mark, every
-best-effort copy of a frame that starts then is refused at its first cell.
-Scheduled copies are never refused for backlog. The shared use in the compare
+copy, scheduled copies within their reservation included. When more copies wait
+in the enqueue backlog than the backlog mark, every best-effort copy of a frame
+that starts then is refused at its first cell. Scheduled copies are never
+refused for backlog. The enqueue backlog drains at least one copy per cycle.
+
+A scheduled queue above its reservation is compared like a best-effort queue,
+with its whole ``Q`` against ``alpha × (S − U)``. All copies of one cell are
+decided against the same ``I(p)``, the value before that cell's charges. A
+frame that ends with an ingress error returns the charges of its
+store-and-forward copies when its last cell, the one that carries the error, is
+decided. ``DEPTH`` and ``INGRESS_SHARED`` show the accounts as they are when the
+register read reaches the core, with no delay of their own. The shared use in the compare
 is the value from a fixed number of cycles earlier, at most 8 (the design uses
 the value 5 cycles before the ``Q`` that the decision reads). A decision whose
 outcome would differ with any value of ``U`` seen in the last 8 cycles can go
