@@ -386,13 +386,11 @@ def test_top_two_bank_line_rate_65(which):
     run_top(which, __file__, "two_bank_line_rate_65")
 
 
-@pytest.mark.xfail(reason=NO_POWER_SETTINGS, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_drain_under_cut_through(which):
     run_top(which, __file__, "drain_under_cut_through")
 
 
-@pytest.mark.xfail(reason=NO_POWER_SETTINGS, strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_jumbo_across_banks(which):
     run_top(which, __file__, "jumbo_across_banks")
