@@ -881,7 +881,7 @@ signals are high.
      - ``NUM_PORTS``
      - A granted copy handed to a port's walker
    * - ``walk``
-     - ``NUM_PORTS`` × 62 (59 in the small build)
+     - ``NUM_PORTS`` × 63 (60 in the small build)
      - The granted copy, layout below
    * - ``bank_awake``
      - ``NUM_BANKS``
@@ -927,14 +927,16 @@ Code Name                    Access
 ====================== ============ ============ =================================
 Field                  Large        Small        Meaning
 ====================== ============ ============ =================================
-``copy.head``          [61:47]      [58:46]      Head page of the frame
-``copy.length``        [46:33]      [45:32]      Length in bytes, 0 while unknown
-``copy.stream``        [32:21]      [31:20]      Stream ID
-``copy.src_port``      [20:17]      [19:17]      Ingress port
-``copy.cut_through``   [16]         [16]         Cut-through frame
-``copy.shared``        [15]         [15]         Frame has other readers or a writer
-``copy.aborted``       [14]         [14]         Copy ends with an abort (writer abort or
+``copy.head``          [62:48]      [59:47]      Head page of the frame
+``copy.length``        [47:34]      [46:33]      Length in bytes, 0 while unknown
+``copy.stream``        [33:22]      [32:21]      Stream ID
+``copy.src_port``      [21:18]      [20:18]      Ingress port
+``copy.cut_through``   [17]         [17]         Cut-through frame
+``copy.shared``        [16]         [16]         Frame has other readers or a writer
+``copy.aborted``       [15]         [15]         Copy ends with an abort (writer abort or
                                                  admission refusal)
+``copy.cut``           [14]         [14]         Copy refused by admission after its first
+                                                 cell, known at the grant
 ``copy.ingress_cells`` [13:5]       [13:5]       Cells the copy charged to ``I(p)``, final
                                                  once the copy is not bound
 ``class_id``           [4:2]        [4:2]        Class

@@ -177,6 +177,7 @@ package ism_pkg;
     logic    cut_through;
     logic    shared;
     logic    aborted;
+    logic    cut;
     cell_count_t ingress_cells;
   } copy_t;
 

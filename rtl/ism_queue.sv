@@ -90,6 +90,8 @@ module ism_queue
   logic                           install_aborted;
   logic                           install_bound;
   cell_count_t                    install_ingress_cells;
+  logic                           install_cut;
+  logic                           grant_op_cut_r;
   logic                           entry_free_valid;
   page_t                          entry_free;
 
@@ -287,6 +289,7 @@ module ism_queue
       .i_install_aborted      (install_aborted),
       .i_install_bound        (install_bound),
       .i_install_ingress_cells(install_ingress_cells),
+      .i_install_cut          (install_cut),
       .o_free_valid           (entry_free_valid),
       .o_free_entry           (entry_free),
       .o_head_ready           (head_ready),
@@ -385,6 +388,7 @@ module ism_queue
       .o_install_aborted      (install_aborted),
       .o_install_bound        (install_bound),
       .o_install_ingress_cells(install_ingress_cells),
+      .o_install_cut          (install_cut),
       .o_fix_valid            (fix_valid),
       .o_fix_entry            (fix_entry),
       .o_fix_copy             (fix_copy),
@@ -406,6 +410,7 @@ module ism_queue
   always_ff @(posedge i_clk) begin
     grant_op_head_r <= grant_head;
     grant_op_port_r <= grant_port;
+    grant_op_cut_r  <= o_walk[grant_port].copy.cut;
   end
 
   // Frame-state pipeline
@@ -415,6 +420,7 @@ module ism_queue
       .i_grant_valid      (grant_op_valid_r),
       .i_grant_head       (grant_op_head_r),
       .i_grant_port       (grant_op_port_r),
+      .i_grant_cut        (grant_op_cut_r),
       .o_lone_valid       (o_walk_lone_valid),
       .o_lone             (o_walk_lone),
       .i_writer_valid     (end_state_valid),

@@ -36,16 +36,17 @@ module ism_queue_cut_through
     output descriptor_t o_desc,
 
     // Head install lookup
-    input  logic    i_install_valid,
+    input  logic        i_install_valid,
     // Only the frame identity and length of an installed head matter
     /* verilator lint_off UNUSEDSIGNAL */
-    input  copy_t   i_install_copy,
+    input  copy_t       i_install_copy,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  port_t   i_install_port,
-    output length_t o_install_length,
-    output logic    o_install_aborted,
-    output logic    o_install_bound,
+    input  port_t       i_install_port,
+    output length_t     o_install_length,
+    output logic        o_install_aborted,
+    output logic        o_install_bound,
     output cell_count_t o_install_ingress_cells,
+    output logic        o_install_cut,
 
     // Length fixes of queued copies
     output logic  o_fix_valid,
@@ -115,6 +116,7 @@ module ism_queue_cut_through
     o_install_length = i_install_copy.length;
     o_install_aborted = i_install_copy.aborted;
     o_install_ingress_cells = i_install_copy.ingress_cells;
+    o_install_cut = i_install_copy.cut;
     if (install_match && record_ended_r[install_src]) begin
       o_install_length = record_desc_r[install_src].length;
       o_install_aborted = record_aborted_r[install_src];
@@ -123,6 +125,7 @@ module ism_queue_cut_through
     if (install_cut) begin
       o_install_length  = length_t'(record_cut_cells_r[install_src][i_install_port]) << CELL_SHIFT;
       o_install_aborted = 1'b1;
+      o_install_cut     = 1'b1;
     end
   end
 
@@ -180,11 +183,13 @@ module ism_queue_cut_through
           cut_through: 1'b1,
           shared: 1'b1,
           aborted: record_aborted_r[fix_src],
+          cut: 1'b0,
           ingress_cells: record_ingress_r[fix_src][fix_dest]
       };
       if (record_cut_r[fix_src][fix_dest]) begin
         fix_copy_r.length  <= length_t'(record_cut_cells_r[fix_src][fix_dest]) << CELL_SHIFT;
         fix_copy_r.aborted <= 1'b1;
+        fix_copy_r.cut     <= 1'b1;
       end
     end
   end

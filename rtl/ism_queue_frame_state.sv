@@ -10,6 +10,7 @@ module ism_queue_frame_state
     input  logic                  i_grant_valid,
     input  page_t                 i_grant_head,
     input  port_t                 i_grant_port,
+    input  logic                  i_grant_cut,
     output logic  [NUM_PORTS-1:0] o_lone_valid,
     output logic  [NUM_PORTS-1:0] o_lone,
 
@@ -162,7 +163,8 @@ module ism_queue_frame_state
     op_port    = i_grant_port;
     op_aborted = 1'b0;
     if (i_grant_valid) begin
-      op_kind = OP_GRANT;
+      op_kind    = OP_GRANT;
+      op_aborted = i_grant_cut;
     end else if (i_writer_valid && o_writer_ready) begin
       op_kind    = OP_WRITER_END;
       op_head    = i_writer_head;
@@ -250,8 +252,9 @@ module ism_queue_frame_state
     lone_now    = (current.refcount - REFCOUNT_W'(current.writing)) == REFCOUNT_W'(1);
     underflow   = 1'b0;
     unique case (s1_kind_r)
+      // A copy cut by admission is never lone, because the frame holds cells past its cut
       OP_GRANT: begin
-        updated.lone = lone_now;
+        updated.lone = lone_now && !s1_aborted_r;
       end
       OP_FINISH, OP_DROP: begin
         updated.refcount = current.refcount - REFCOUNT_W'(1);
@@ -321,7 +324,7 @@ module ism_queue_frame_state
   always_ff @(posedge i_clk) begin
     release_head_r      <= s1_head_r;
     release_head_only_r <= updated.lone && (s1_kind_r != OP_RELEASE);
-    lone_r              <= lone_now;
+    lone_r              <= lone_now && !s1_aborted_r;
   end
 
   assign o_release_valid     = release_valid_r;

@@ -38,12 +38,13 @@ module ism_queue_heads
     input  copy_t i_fetched_copy,
 
     // Install lookup in the cut-through records
-    output logic    o_install_valid,
-    output port_t   o_install_port,
-    input  length_t i_install_length,
-    input  logic    i_install_aborted,
-    input  logic    i_install_bound,
+    output logic        o_install_valid,
+    output port_t       o_install_port,
+    input  length_t     i_install_length,
+    input  logic        i_install_aborted,
+    input  logic        i_install_bound,
     input  cell_count_t i_install_ingress_cells,
+    input  logic        i_install_cut,
 
     // Entry of a granted copy, back to the pool
     output logic  o_free_valid,
@@ -130,6 +131,7 @@ module ism_queue_heads
     installed_copy.length        = i_install_length;
     installed_copy.aborted       = i_install_aborted;
     installed_copy.ingress_cells = i_install_ingress_cells;
+    installed_copy.cut           = i_install_cut;
   end
 
   assign installing = f3_valid_r ? f3_queues_r : '0;
@@ -163,6 +165,7 @@ module ism_queue_heads
         if (i_notice.cut[queue/NUM_CLASSES]) begin
           head_copy_nxt[queue].length  = length_t'(i_notice.cut_cells[queue/NUM_CLASSES]) << CELL_SHIFT;
           head_copy_nxt[queue].aborted = 1'b1;
+          head_copy_nxt[queue].cut = 1'b1;
         end
       end
 

@@ -181,6 +181,7 @@ module ism_queue_place
           cut_through: frame_r.cut_through,
           shared: shared,
           aborted: 1'b0,
+          cut: 1'b0,
           ingress_cells: frame_r.ingress_cells[port_r]
       };
 

@@ -33,7 +33,7 @@ FULL_KEEP = (1 << BEAT_BYTES) - 1
 BANK_READ_LATENCY = 3
 LINK_READ_LATENCY = 2
 
-WALK_W = PAGE_W + LEN_W + STREAM_W + PORT_W + 3 + CELL_COUNT_W + CLASS_W + 2
+WALK_W = PAGE_W + LEN_W + STREAM_W + PORT_W + 4 + CELL_COUNT_W + CLASS_W + 2
 CUT_W = NUM_PORTS + 2 * NUM_PORTS * CELL_COUNT_W
 WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + CUT_W
 NOTICE_W = PAGE_W + PORT_W + LEN_W + 1 + CUT_W
@@ -358,6 +358,7 @@ class Env:
                                      (granted.src, PORT_W), (int(granted.cut_through), 1),
                                      (int(granted.shared), 1),
                                      (int(granted.ended_at is not None and not granted.bound), 1),
+                                     (int(granted.cut_at is not None and not granted.bound), 1),
                                      (granted.ingress, CELL_COUNT_W), (granted.class_id, CLASS_W),
                                      (int(granted.scheduled), 1), (int(granted.bound), 1)])
         else:

@@ -68,6 +68,7 @@ class Bench:
         dut.i_grant_valid.value = 0
         dut.i_grant_head.value = 0
         dut.i_grant_port.value = 0
+        dut.i_grant_cut.value = 0
         dut.i_writer_valid.value = 0
         dut.i_writer_head.value = 0
         dut.i_writer_aborted.value = 0

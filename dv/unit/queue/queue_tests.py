@@ -458,6 +458,8 @@ class Bench:
                 f"cycle {self.cycle}: port {port} ingress cells {copy['ingress_cells']}, want {frame.final_ingress(port)} " \
                 f"(frame {frame.ident}, cut-through {frame.cut_through}, copies {frame.dests})"
             want_aborted = frame.final_aborted(port)
+            want_cut = int(frame.cut_through and port in frame.cut)
+            assert copy["cut"] == want_cut, f"cycle {self.cycle}: port {port} cut {copy['cut']}, want {want_cut}"
             assert copy["aborted"] == want_aborted, \
                 f"cycle {self.cycle}: port {port} aborted {copy['aborted']}, want {want_aborted}"
         else:
@@ -469,7 +471,9 @@ class Bench:
         frame.granted += 1
         if frame.shared:
             remaining = frame.placed - frame.finished
-            frame.lone = int(remaining == 1)
+            # A copy cut by admission is never lone, since the frame holds cells past its cut
+            cut = not bound and frame.cut_through and port in frame.cut
+            frame.lone = int(remaining == 1 and not cut)
             walker.lone_expected = frame.lone
         walker.state = "busy"
         walker.frame = frame
