@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Object cache for the simulator runtime
+# Object cache for simulator builds
 
 import hashlib
 import os
@@ -10,11 +10,6 @@ import sys
 from pathlib import Path
 
 CACHE = Path(os.environ.get("MUTANT_OBJECT_CACHE", Path(__file__).resolve().parents[2] / "build" / "mutants" / "objects"))
-
-
-def cacheable(source: Path) -> bool:
-    """Sources from outside the build folder: the simulator runtime and the testbench main."""
-    return source.is_absolute() and source.suffix == ".cpp" and not source.is_relative_to(Path.cwd())
 
 
 def local_headers(path: Path, seen: set[Path]) -> bytes:
@@ -28,18 +23,35 @@ def local_headers(path: Path, seen: set[Path]) -> bytes:
     return text
 
 
+def forced_headers(command: list[str], seen: set[Path]) -> bytes:
+    """Text behind each -include, where the name stands for a precompiled header (Vtop__pch.h.fast)."""
+    text = b""
+    for index, word in enumerate(command[:-1]):
+        if word != "-include":
+            continue
+        name = Path(command[index + 1])
+        header = name if name.is_file() else name.with_suffix("")
+        if not header.is_file():
+            return b""
+        seen.add(header.resolve())
+        text += str(header).encode() + b"\0" + header.read_bytes() + local_headers(header, seen)
+    return text
+
+
 def main() -> int:
     command = sys.argv[1:]
-    if "-c" not in command or "-o" not in command:
+    if "-c" not in command:
         return subprocess.call(command)
-    output = Path(command[command.index("-o") + 1])
-    source = Path(command[-1])
-    if not cacheable(source):
+    # The source is the last word once the output option is taken out
+    words = [word for index, word in enumerate(command) if word != "-o" and command[index - 1] != "-o"]
+    source = Path(words[-1])
+    output = Path(command[command.index("-o") + 1]) if "-o" in command else Path(source.stem + ".o")
+    if not source.is_file() or "-include" in command and not forced_headers(command, set()):
         return subprocess.call(command)
 
-    # Key on the command without its output name, the source text and the design headers it includes
-    words = [word for index, word in enumerate(command) if word != "-o" and command[index - 1] != "-o"]
-    key = "\0".join(words).encode() + source.read_bytes() + local_headers(source, set())
+    # Key on the command without its output name, the source and every header of the build folder it reads
+    seen: set[Path] = set()
+    key = "\0".join(words).encode() + source.read_bytes() + forced_headers(command, seen) + local_headers(source, seen)
     digest = hashlib.sha256(key).hexdigest()
     entry = CACHE / digest
     depend = output.with_suffix(".d")
