@@ -369,18 +369,11 @@ def _spans(record):
     return bin(throughout).count("1") >= 2 and throughout & ~record["used"] == 0
 
 
-NO_POWER = "power manager not in the RTL yet: every bank stays awake and bank_waking is not in ism_top"
-NO_POWER_SETTINGS = ("power manager and register file not in the RTL yet: every bank stays awake, bank_waking is "
-                     "not in ism_top, and the power settings cannot be committed")
-
-
-@pytest.mark.xfail(reason=NO_POWER_SETTINGS, strict=False)
 @pytest.mark.parametrize("which", ["small", "large"])
 def test_top_idle_power(which):
     run_top(which, __file__, "idle_power")
 
 
-@pytest.mark.xfail(reason=NO_POWER, strict=False)
 @pytest.mark.parametrize("which", ["small", "large"])
 def test_top_two_bank_line_rate_65(which):
     run_top(which, __file__, "two_bank_line_rate_65")
