@@ -99,38 +99,60 @@ module ism_top
   assign core_open = init_done_r && core_rst_n;
 
   // Active settings from the register file
-  settings_t settings;
+  settings_t                        settings;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by admission, power, the scrubber, the sweep and the flush once they are in place
-  power_settings_t power_settings;
-  admit_settings_t admit_settings;
-  setting_t shared_limit;
-  setting_t [NUM_QUEUES-1:0] candidate_reservation;
-  setting_t scrub_interval;
-  logic [31:0] sweep_timeout;
-  logic sweep_start;
-  logic flush_start;
-  queue_t flush_queue;
-  logic [31:0] link_inject;
+  power_settings_t                  power_settings;
+  admit_settings_t                  admit_settings;
+  setting_t                         shared_limit;
+  setting_t        [NUM_QUEUES-1:0] candidate_reservation;
+  setting_t                         scrub_interval;
+  logic            [          31:0] sweep_timeout;
+  logic                             sweep_start;
+  logic                             flush_start;
+  queue_t                           flush_queue;
+  logic            [          31:0] link_inject;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission nets
-  setting_t candidate_use;
-  logic candidate_valid;
-  setting_t shared_use;
-  setting_t uncharged_pages;
-  setting_t reserved_use;
-  setting_t [NUM_QUEUES-1:0] queue_depth;
-  setting_t [NUM_PORTS-1:0] ingress_shared;
+  setting_t                         candidate_use;
+  logic                             candidate_valid;
+  setting_t                         shared_use;
+  setting_t                         uncharged_pages;
+  setting_t                         reserved_use;
+  setting_t        [NUM_QUEUES-1:0] queue_depth;
+  setting_t        [ NUM_PORTS-1:0] ingress_shared;
 
-  // Tie off until admission is in place
-  assign candidate_use   = '0;
-  assign candidate_valid = 1'b0;
-  assign shared_use      = '0;
-  assign uncharged_pages = '0;
-  assign reserved_use    = '0;
-  assign queue_depth     = '0;
-  assign ingress_shared  = '0;
+  // Admission request and decision
+  logic                             admit_valid;
+  port_t                            admit_port;
+  logic                             admit_first;
+  logic                             admit_last;
+  logic                             admit_discard;
+  logic                             admit_cut_through;
+  port_map_t                        admit_port_map;
+  class_t                           admit_class;
+  color_e                           admit_color;
+  logic                             decision_valid;
+  port_map_t                        decision_copies;
+  port_map_t                        decision_refused;
+  drop_reason_e    [ NUM_PORTS-1:0] decision_reason;
+  cell_count_t     [ NUM_PORTS-1:0] decision_ingress_cells;
+  logic                             decided_discard_r;
+  port_map_t                        decided_port_map_r;
+  class_t                           decided_class_r;
+  logic                             decided_last_r;
+
+  // Charge returns of the walkers
+  logic            [ NUM_PORTS-1:0] return_valid;
+  charge_t         [ NUM_PORTS-1:0] return_charge;
+
+  // Pages handed to reclaim, counted in shared use until reclaim frees them
+  logic                             reclaim_release_taken;
+  logic                             reclaim_discard_taken;
+  logic                             uncharged_add_valid;
+  cell_count_t                      uncharged_add;
+  logic                             uncharged_free;
 
   // Power state
   localparam int STATE_W = 2;
@@ -304,41 +326,54 @@ module ism_top
 
   // Write pipeline
   ism_write_pipe u_write_pipe (
-      .i_clk             (i_clk),
-      .i_rst_n           (core_rst_n),
-      .i_settings        (settings),
-      .i_epoch           (current_epoch),
-      .i_cell_valid      (cell_valid),
-      .o_cell_ready      (cell_ready),
-      .i_cell_data       (cell_data),
-      .i_cell_info       (cell_info),
-      .i_alloc_available (alloc_available),
-      .i_alloc_level     (alloc_level),
-      .i_alloc_index     (alloc_index),
-      .o_alloc_valid     (alloc_valid),
-      .o_alloc_bank      (alloc_bank),
-      .o_alloc_stall     (alloc_stall),
-      .i_bank_write_ready(bank_write_ready),
-      .o_bank_write_valid(bank_write_valid),
-      .o_bank_write_page (bank_write_page),
-      .o_bank_write_data (bank_write_data),
-      .o_chain_valid     (chain_valid),
-      .o_chain_page      (chain_page),
-      .o_chain_next      (chain_next),
-      .o_chain_tag       (chain_tag),
-      .i_chain_ready     (chain_ready),
-      .i_chain_done      (chain_done),
-      .i_chain_done_tag  (chain_done_tag),
-      .o_enqueue_valid   (enqueue_valid),
-      .o_enqueue_frame   (enqueue_frame),
-      .i_enqueue_ready   (enqueue_ready),
-      .o_writer_state    (writer_state),
-      .o_writer_end_valid(writer_end_valid),
-      .o_writer_end      (writer_end),
-      .i_writer_end_ready(writer_end_ready),
-      .o_discard_valid   (discard_valid),
-      .o_discard         (discard),
-      .i_discard_ready   (discard_ready)
+      .i_clk                   (i_clk),
+      .i_rst_n                 (core_rst_n),
+      .i_settings              (settings),
+      .i_epoch                 (current_epoch),
+      .i_cell_valid            (cell_valid),
+      .o_cell_ready            (cell_ready),
+      .i_cell_data             (cell_data),
+      .i_cell_info             (cell_info),
+      .o_admit_valid           (admit_valid),
+      .o_admit_port            (admit_port),
+      .o_admit_first           (admit_first),
+      .o_admit_last            (admit_last),
+      .o_admit_discard         (admit_discard),
+      .o_admit_cut_through     (admit_cut_through),
+      .o_admit_port_map        (admit_port_map),
+      .o_admit_class           (admit_class),
+      .o_admit_color           (admit_color),
+      .i_decision_valid        (decision_valid),
+      .i_decision_copies       (decision_copies),
+      .i_decision_refused      (decision_refused),
+      .i_decision_ingress_cells(decision_ingress_cells),
+      .i_alloc_available       (alloc_available),
+      .i_alloc_level           (alloc_level),
+      .i_alloc_index           (alloc_index),
+      .o_alloc_valid           (alloc_valid),
+      .o_alloc_bank            (alloc_bank),
+      .o_alloc_stall           (alloc_stall),
+      .i_bank_write_ready      (bank_write_ready),
+      .o_bank_write_valid      (bank_write_valid),
+      .o_bank_write_page       (bank_write_page),
+      .o_bank_write_data       (bank_write_data),
+      .o_chain_valid           (chain_valid),
+      .o_chain_page            (chain_page),
+      .o_chain_next            (chain_next),
+      .o_chain_tag             (chain_tag),
+      .i_chain_ready           (chain_ready),
+      .i_chain_done            (chain_done),
+      .i_chain_done_tag        (chain_done_tag),
+      .o_enqueue_valid         (enqueue_valid),
+      .o_enqueue_frame         (enqueue_frame),
+      .i_enqueue_ready         (enqueue_ready),
+      .o_writer_state          (writer_state),
+      .o_writer_end_valid      (writer_end_valid),
+      .o_writer_end            (writer_end),
+      .i_writer_end_ready      (writer_end_ready),
+      .o_discard_valid         (discard_valid),
+      .o_discard               (discard),
+      .i_discard_ready         (discard_ready)
   );
 
   // Allocator
@@ -553,7 +588,9 @@ module ism_top
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
     tx_user_t tx_user;
 
-    ism_egress u_egress (
+    ism_egress #(
+        .PORT(port)
+    ) u_egress (
         .i_clk               (i_clk),
         .i_rst_n             (core_rst_n),
         .i_open              (core_open),
@@ -590,7 +627,9 @@ module ism_top
         .o_tx_tdata          (o_tx_tdata[port]),
         .o_tx_tkeep          (o_tx_tkeep[port]),
         .o_tx_tlast          (o_tx_tlast[port]),
-        .o_tx_tuser          (tx_user)
+        .o_tx_tuser          (tx_user),
+        .o_return_valid      (return_valid[port]),
+        .o_return            (return_charge[port])
     );
 
     assign o_tx_tuser[port] = tx_user;
@@ -626,6 +665,66 @@ module ism_top
       .o_busy              (reclaim_busy),
       .o_uncorrectable     (reclaim_uncorrectable)
   );
+
+  // Admission
+  assign reclaim_release_taken = release_valid && release_ready;
+  assign reclaim_discard_taken = discard_valid && discard_ready;
+  assign uncharged_add_valid   = reclaim_release_taken || reclaim_discard_taken;
+  assign uncharged_free        = free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM];
+
+  always_comb begin
+    uncharged_add = discard.cells;
+    if (reclaim_release_taken) begin
+      uncharged_add = release_frame.head_only ? cell_count_t'(1) : release_frame.cells;
+    end
+  end
+
+  ism_admit u_admit (
+      .i_clk                  (i_clk),
+      .i_rst_n                (core_rst_n),
+      .i_settings             (admit_settings),
+      .i_shared_limit         (shared_limit),
+      .i_backlog              (enqueue_backlog),
+      .i_free_count           (free_count),
+      .i_cell_valid           (admit_valid),
+      .i_cell_port            (admit_port),
+      .i_cell_first           (admit_first),
+      .i_cell_last            (admit_last),
+      .i_cell_discard         (admit_discard),
+      .i_cell_cut_through     (admit_cut_through),
+      .i_cell_port_map        (admit_port_map),
+      .i_cell_class           (admit_class),
+      .i_cell_color           (admit_color),
+      .o_decision_valid       (decision_valid),
+      .o_copies               (decision_copies),
+      .o_refused              (decision_refused),
+      .o_refused_reason       (decision_reason),
+      .o_ingress_cells        (decision_ingress_cells),
+      .i_return_valid         (return_valid),
+      .i_return               (return_charge),
+      // No queue flush yet
+      .i_flush_return_valid   (1'b0),
+      .i_flush_return         ('0),
+      .i_uncharged_add_valid  (uncharged_add_valid),
+      .i_uncharged_add        (uncharged_add),
+      .i_uncharged_free       (uncharged_free),
+      .i_candidate_reservation(candidate_reservation),
+      .o_candidate_use        (candidate_use),
+      .o_candidate_valid      (candidate_valid),
+      .o_shared_use           (shared_use),
+      .o_uncharged            (uncharged_pages),
+      .o_reserved_use         (reserved_use),
+      .o_queue_depth          (queue_depth),
+      .o_ingress_shared       (ingress_shared)
+  );
+
+  // Keep the requested cell for the statistics, which count it with its decision
+  always_ff @(posedge i_clk) begin
+    decided_discard_r  <= admit_discard;
+    decided_port_map_r <= admit_port_map;
+    decided_class_r    <= admit_class;
+    decided_last_r     <= admit_last;
+  end
 
   // Link error events from the link unit's counts, one a cycle, so a burst is counted whole
   logic [31:0] corrected_taken_r;
@@ -800,14 +899,14 @@ module ism_top
   ism_stats u_stats (
       .i_clk                 (i_clk),
       .i_rst_n               (core_rst_n),
-      // Cell decisions until admission is in place
-      .i_cell_valid          (1'b0),
-      .i_cell_port_map       ('0),
-      .i_cell_class          ('0),
-      .i_cell_last           (1'b0),
-      .i_cell_copies         ('0),
-      .i_cell_refused        ('0),
-      .i_cell_refused_reason ({NUM_PORTS{DROP_THRESHOLD}}),
+      // A discarded frame's bad cell counts neither as admitted nor as dropped
+      .i_cell_valid          (decision_valid && !decided_discard_r),
+      .i_cell_port_map       (decided_port_map_r),
+      .i_cell_class          (decided_class_r),
+      .i_cell_last           (decided_last_r),
+      .i_cell_copies         (decision_copies),
+      .i_cell_refused        (decision_refused),
+      .i_cell_refused_reason (decision_reason),
       // The queue unit reports no copy-pool drop
       .i_copy_pool_drop_valid(1'b0),
       .i_copy_pool_drop_queue('0),
@@ -823,5 +922,21 @@ module ism_top
       .o_counter_ready       (counter_ready),
       .o_counter_data        (counter_data)
   );
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (core_rst_n),
+      .o_enable(checks_on)
+  );
+
+  a_uncharged_idle :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+      !reclaim_busy && !release_valid && !discard_valid |-> uncharged_pages == '0)
+  else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
+`endif
 
 endmodule
