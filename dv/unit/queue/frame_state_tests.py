@@ -98,7 +98,8 @@ class Bench:
         if live and rng.random() < self.grant_rate:
             frame = rng.choice(live)
             frame.to_grant -= 1
-            grant = (frame.head, rng.randrange(geo.ports))
+            # Some grants are of copies cut by admission, which are never lone
+            grant = (frame.head, rng.randrange(geo.ports), int(rng.random() < 0.2))
 
         if self.writer_op is None:
             ready = [frame for frame in self.frames.values()
@@ -136,6 +137,7 @@ class Bench:
         if grant is not None:
             dut.i_grant_head.value = grant[0]
             dut.i_grant_port.value = grant[1]
+            dut.i_grant_cut.value = grant[2]
         dut.i_writer_valid.value = int(self.writer_op is not None)
         if self.writer_op is not None:
             dut.i_writer_head.value = self.writer_op[0]
@@ -186,9 +188,9 @@ class Bench:
 
         due = self.cycle + ANSWER_LATENCY
         if grant is not None:
-            head, port = grant
+            head, port, cut = grant
             frame = self.frames[head]
-            lone = int(frame.ref - frame.writing == 1)
+            lone = int(frame.ref - frame.writing == 1 and not cut)
             frame.lone = lone
             self.granted.append(head)
             self.expect_lone[due] = (port, lone)
@@ -321,7 +323,7 @@ async def one_entry_back_to_back(dut):
         frame.writer_pending = False
         for port in range(geo.ports):
             frame.to_grant -= 1
-            grant = (head, port)
+            grant = (head, port, 0)
             bench.drive(grant)
             await ReadOnly()
             bench.check_outputs()
