@@ -128,6 +128,9 @@ def main() -> int:
 
     # Every constraint must apply and every port must have its delays
     problems += re.findall(r"^(?:Warning|Note): (\[SDC-00[26]\].*)$", text, re.MULTILINE)
+
+    # An input left open is taken as a constant and can remove whole units from the netlist
+    problems += re.findall(r"^Warning: (\[WIR-004\].*)$", text, re.MULTILINE)
     warnings = re.findall(r"^Warning: (.*)$", text, re.MULTILINE)
     try:
         run = json.loads(args.record.read_text())
