@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -54,11 +55,19 @@ def hierarchy_files(top: str, root: Path = ROOT) -> list[str]:
 
 
 def digest(top: str) -> str:
-    """Fingerprint of the RTL a proof covers; a proof holds only while it is unchanged."""
-    hash_ = hashlib.sha256()
-    for name in sorted(hierarchy_files(top)):
-        hash_.update(name.encode() + b"\0" + (ROOT / name).read_bytes())
-    return hash_.hexdigest()[:16]
+    """Fingerprint of the elaborated logic under a top; a proof holds only while it is unchanged.
+
+    Source locations and generated names are left out, so an edit that only moves lines keeps it."""
+    files = " ".join(str(ROOT / name) for name in hierarchy_files(top))
+    with tempfile.TemporaryDirectory() as scratch:
+        design = Path(scratch) / "design.il"
+        script = (f"read_slang --unroll-limit=1000000 -D SYNTHESIS --top {top} {files}; hierarchy -top {top}; "
+                  f"proc; flatten; opt_clean; setattr -unset src; rename -enumerate; write_rtlil {design}")
+        result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+        if result.returncode != 0 or not design.is_file():
+            raise RuntimeError(f"elaboration of {top} failed: {result.stderr.strip()[-300:]}")
+        text = "\n".join(line for line in design.read_text().splitlines() if "attribute \\src" not in line)
+    return hashlib.sha256(text.encode()).hexdigest()[:16]
 
 
 def read_equivalent() -> dict[str, dict]:

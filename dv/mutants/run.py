@@ -213,6 +213,16 @@ def find_killer(row: dict | None, candidates: list[str], timeout: int) -> dict:
     return result
 
 
+def current_digest(top: str) -> str | None:
+    """Digest of the logic under a proof's top, or none where it cannot be elaborated."""
+    from prove import digest
+    try:
+        return digest(top)
+    except RuntimeError as error:
+        print(f"mutants: {error}")
+        return None
+
+
 def main() -> int:
     parser = argparse.ArgumentParser(description="Run mutants against their tests")
     group = parser.add_mutually_exclusive_group(required=True)
@@ -277,12 +287,12 @@ def main() -> int:
     # Waived rows, and rows proved equivalent on the RTL as it stands, are reported but not run in CI
     stale = set()
     if args.ci:
-        from prove import digest, read_equivalent
+        from prove import read_equivalent
         proofs = read_equivalent()
         for row in selected:
             if row["id"] in waivers:
                 print(f"mutants: {row['id']:>3} {row['unit']:<8} {'waived':<12} not run: {waivers[row['id']]}")
-            elif row["id"] in proofs and digest(proofs[row["id"]]["top"]) == proofs[row["id"]]["digest"]:
+            elif row["id"] in proofs and current_digest(proofs[row["id"]]["top"]) == proofs[row["id"]]["digest"]:
                 print(f"mutants: {row['id']:>3} {row['unit']:<8} {'equivalent':<12} not run: "
                       f"{proofs[row['id']]['reason']}")
             elif row["id"] in proofs:
