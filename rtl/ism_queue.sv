@@ -92,6 +92,7 @@ module ism_queue
   cell_count_t                    install_ingress_cells;
   logic                           install_cut;
   logic                           grant_op_cut_r;
+  logic                           grant_cut;
   logic                           entry_free_valid;
   page_t                          entry_free;
 
@@ -398,6 +399,16 @@ module ism_queue
   assign o_writer_end_notify = notify;
   assign o_writer_end_notice = notice;
 
+  // Select the granted copy's cut flag by comparing every port
+  always_comb begin
+    grant_cut = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (grant_port == PORT_W'(port)) begin
+        grant_cut = o_walk[port].copy.cut;
+      end
+    end
+  end
+
   // Register a shared grant for the frame state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -410,7 +421,7 @@ module ism_queue
   always_ff @(posedge i_clk) begin
     grant_op_head_r <= grant_head;
     grant_op_port_r <= grant_port;
-    grant_op_cut_r  <= o_walk[grant_port].copy.cut;
+    grant_op_cut_r  <= grant_cut;
   end
 
   // Frame-state pipeline
