@@ -330,8 +330,6 @@ def test_top_cut_through_refusal(which):
     run_top(which, __file__, "cut_through_refusal")
 
 
-@pytest.mark.xfail(reason="pages stay allocated for more than 4,000 cycles after the mixed traffic has drained",
-                   strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_charges_returned(which):
     run_top(which, __file__, "charges_returned")

@@ -102,8 +102,6 @@ async def best_effort_share(dut):
     assert not outside, f"queues outside {100 * TOLERANCE:.0f}% of their share: {outside}"
 
 
-@pytest.mark.xfail(reason="not run on the large build since admission is in the top; on the small build two "
-                          "of eight queues, which share an egress port with another, settle above their 2% band", strict=False)
 @pytest.mark.parametrize("which", ["large"])
 def test_top_best_effort_share(which):
     run_top(which, __file__, "best_effort_share")

@@ -101,8 +101,6 @@ async def scheduled_under_overload(dut):
     assert latencies and worst <= FIRST_BEAT_LIMIT, f"scheduled first beat {worst} cycles after its grant"
 
 
-@pytest.mark.xfail(reason="not run on the large build since admission is in the top; it passes on the small "
-                          "build", strict=False)
 @pytest.mark.parametrize("which", ["large"])
 def test_top_scheduled_under_overload(which):
     run_top(which, __file__, "scheduled_under_overload")
