@@ -129,8 +129,9 @@ async def reset_values(dut):
                 value = values[(register.name, index)]
                 assert value <= elapsed, f"{register.name}[{index}] reads {value} after {elapsed} cycles"
     for bank in range(geometry.num_banks):
-        total = sum(await regs.read_counter(name, bank)
-                    for name in ("CYCLES_ACTIVE", "CYCLES_LIGHT_SLEEP", "CYCLES_OFF", "CYCLES_WAKING"))
+        total = 0
+        for name in ("CYCLES_ACTIVE", "CYCLES_LIGHT_SLEEP", "CYCLES_OFF", "CYCLES_WAKING"):
+            total += await regs.read_counter(name, bank)
         elapsed = env.cycle() - env.release_cycle
         assert elapsed // 2 < total <= elapsed, f"bank {bank} counts {total} cycles in all after {elapsed}"
 
@@ -145,8 +146,6 @@ def test_top_register_errors(which):
     run_top(which, __file__, "error_responses")
 
 
-@pytest.mark.xfail(reason="testbench fault: the bank counter sum awaits inside a generator expression, which "
-                          "Python turns into an async generator that sum() cannot take", strict=False)
 @pytest.mark.parametrize("which", ["small", "large"])
 def test_top_register_reset_values(which):
     run_top(which, __file__, "reset_values")
