@@ -368,8 +368,6 @@ def test_header(build):
     assert not found, f"{len(found)} mismatches:\n" + "\n".join(found)
 
 
-@pytest.mark.xfail(reason="the header gives no mask for AUDIT_ALLOCATED [15:0], a register of the page-count audit, "
-                          "which is not built yet", strict=False)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_header_unbuilt_registers(build):
     _, found = mismatches(build)
