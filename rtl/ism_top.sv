@@ -933,8 +933,21 @@ module ism_top
       .o_enable(checks_on)
   );
 
+  // Pages after an uncorrectable link that reclaim leaves to the sweep stay counted, so the check
+  // ends at the first such link
+  logic reclaim_gave_up_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      reclaim_gave_up_r <= 1'b0;
+    end else if (reclaim_uncorrectable) begin
+      reclaim_gave_up_r <= 1'b1;
+    end
+  end
+
   a_uncharged_idle :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+  assert property (@(posedge i_clk)
+      disable iff (!core_rst_n || !checks_on || reclaim_gave_up_r || reclaim_uncorrectable)
       !reclaim_busy && !release_valid && !discard_valid |-> uncharged_pages == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
 `endif
