@@ -100,12 +100,12 @@ module ism_top
 
   // Active settings from the register file
   settings_t                        settings;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by admission, power, the scrubber, the sweep and the flush once they are in place
   power_settings_t                  power_settings;
   admit_settings_t                  admit_settings;
   setting_t                         shared_limit;
   setting_t        [NUM_QUEUES-1:0] candidate_reservation;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the scrubber, the sweep and the flush once they are in place
   setting_t                         scrub_interval;
   logic            [          31:0] sweep_timeout;
   logic                             sweep_start;
