@@ -42,7 +42,7 @@ that test is in the suite and passes.
      - Loss, wrong count
      - Whoever drops the reference count to zero releases the frame. A removed copy is marked in the write context. Charges are returned once per copy.
      - Flush and abort of cut-through frames in mid-write, with page and account totals checked afterwards
-     - Abort part: ``test_top_cut_through_abort`` with page totals checked. Flush and charges: not yet covered, flush and admission are not built
+     - Abort: ``test_top_cut_through_abort`` with page totals checked. Refused cut-through copies and charges returned once: ``test_top_cut_through_refusal`` and ``test_top_charges_returned`` (small build, accounts back to zero). Flush: not yet covered, flush is not built
 
    * - DR-4
      - Eleven broadcast walkers finished on consecutive cycles. Their read-modify-writes of one reference count overlapped and one decrement was lost. Setting the abort flag could also overwrite the count.
@@ -56,21 +56,21 @@ that test is in the suite and passes.
      - Scheduled loss
      - The ingress limit counts shared cells only. Reserved cells are exempt.
      - Overload acceptance test with scheduled and best-effort traffic from the same ingress port
-     - Not yet covered, admission is not built
+     - ``test_top_ingress_limit`` (small build) and ``test_top_scheduled_under_overload`` (large build, ingress limits set)
 
    * - DR-6
      - A sweep ran while reclaim still held pages of an old frame whose head had been freed, and freed a live page. A frame that spanned an epoch flip had its later pages marked with the new epoch.
      - Data corruption
      - Pages carry their frame's epoch, and a frame stays counted until its head page, always its last, is freed.
      - Leak-sweep test under multicast traffic with slow reclaim and repeated sweeps
-     - Not yet covered, the leak sweep is not built
+     - Not yet covered at the top level. The sweep is built and tested in its own unit test (``dv/unit/audit``), but not wired into the top
 
    * - DR-7
      - A commit lowered a reservation under traffic. The running shared-use count was debited for cells that had been reserved, and it drifted.
      - Wrong count, scheduled loss
      - Shared use is recomputed from every queue's count and reservation by a pipelined adder tree.
      - Commit test that raises and lowers reservations under traffic and checks shared use against the model
-     - Not yet covered, admission and the register file are not built
+     - ``test_top_commits_under_traffic`` (small build)
 
    * - DR-8
      - After a core reset alone in mid-frame, the MAC went on with the rest of the frame, and its next beat was taken as a first beat with a wrong ``tuser``.
@@ -84,14 +84,14 @@ that test is in the suite and passes.
      - Loss, wrong count
      - A page leaving the bump region has its state written free and its link written null. The scrubber covers entries below the bump pointer only. A rebuild empties the cache first.
      - Tests from random memory contents with the scrubber running, and a free-list rebuild
-     - Partly: every test starts from random register and memory state. Scrub and rebuild are not built
+     - Partly: every test starts from random register and memory state. The scrubber is not built. The rebuild is built in the audit unit and tested in its own unit test, which is not wired into the top
 
    * - DR-10
      - 64-byte broadcast to 11 ports at line rate needed 4.6 enqueues per cycle against 1, which held ``tready`` low on every port. The statistics needed 11 counter updates per cycle.
      - Loss
      - An enqueue FIFO with a backlog mark above which best-effort copies are refused. A copy-entry pool with its own bump pointer that never sleeps. Per-queue counter deltas in flops.
      - Broadcast storm with scheduled traffic alongside, checking scheduled delivery and counter totals
-     - Partly: ``test_top_broadcast`` checks delivery of every copy. The backlog refusal and the counters are not built
+     - Partly: ``test_top_backlog_storm`` (backlog refusals with scheduled traffic alongside) and ``test_top_broadcast``. The statistics unit is in the top and its unit test fills every delta, but no top-level test checks counter totals yet
 
    * - DR-11
      - The descriptor was read three times per copy, 1.26 reads per cycle at 64-byte line rate, all in the macros of the two awake banks.
@@ -112,14 +112,14 @@ that test is in the suite and passes.
      - Line rate and link budget missed
      - Wake a bank on bandwidth pressure, prefer the bank with the fullest cache, keep two free lists per bank, and count link accesses by kind.
      - 65-byte line-rate test from two awake banks, and the idle-power test with link accesses per delivered cell
-     - Partly: ``test_top_line_rate_65`` passes with every bank awake. The two-awake-bank case and the idle-power test need the power manager, which is not built
+     - ``test_top_two_bank_line_rate_65`` and ``test_top_idle_power``, both builds, with link accesses per delivered cell counted by kind
 
    * - DR-14
      - Deciding every copy against the shared use of the same cycle took about 3.7 ns against a 2.35 ns clock.
      - Timing failure
      - Thresholds use the shared use of a fixed few cycles earlier, and only the per-queue compare and charge is a one-cycle loop.
      - Synthesis of the large build at 425 MHz, and the fairness test within 2%
-     - ``make synth`` runs and misses 425 MHz (see the README). The fairness test needs admission, which is not built
+     - ``test_top_best_effort_share`` (large build, within 0.11%). ``make synth`` runs, and the admission unit's own slack is in the README
 
    * - R2-1
      - Walkers A and B read one multicast frame. B finishes while A is past the second page, so A is now the only reader and starts freeing the pages after it. The first pages were not freed, so the release sends the whole frame to reclaim. One of the freed pages has meanwhile been given to another frame, and reclaim follows the chain into that frame and frees its live pages. A lone walker that frees some pages and then meets an uncorrectable link causes the same.
@@ -133,32 +133,32 @@ that test is in the suite and passes.
      - Data corruption
      - The sweep scans, in each bank, only indices below that bank's bump pointer.
      - Leak sweep after a core reset, from random page-state contents
-     - Planned in the test plan, the leak sweep is not built
+     - The audit unit's own test runs a sweep after a reset with stale page state above the bump pointer. Not yet covered at the top level, because the audit unit is not wired into the top
 
    * - R2-3
      - One copy of a scheduled cut-through multicast frame is refused at its second cell. The refusal aborts the whole frame, so a copy whose queue still had most of its reservation free is sent truncated.
      - Scheduled loss
      - Each copy has its own aborted flag and final cell count. A refusal ends only that copy and the writer goes on for the others. Only an ingress error aborts the whole frame.
      - Cut-through multicast with one destination queue at its limit and one with room, the second copy must arrive whole
-     - Planned in the test plan, admission is not built
+     - ``test_top_cut_through_refusal`` (small build)
 
    * - R2-4
      - A walker ends a long best-effort frame on an uncorrectable link and returns all its charges, but most of its pages stay allocated until a sweep. Best effort refills the returned charges with new pages, so pages that the reservations count on are gone. Scheduled cells within their reservation are then admitted but find no page, the write pipeline stalls and the MACs lose frames. Discarded and flushed frames open the same gap until reclaim catches up.
      - Scheduled loss
      - Every allocated page that is charged to no queue counts in the shared use until it is freed. The commit check keeps a margin of 512 pages for such pages of scheduled frames.
      - Uncorrectable link error in a long best-effort frame under congestion, then scheduled queues filled to their reservations, with the third invariant checked
-     - Planned in the test plan, admission is not built
+     - Planned in the test plan. Admission is built, but an uncorrectable link can only be injected once the error injection registers are live
 
    * - R2-5
      - Under traffic, software commits a smaller shared pool and a larger reservation with the same total. The commit applies at once while best effort still holds the pages, so the scheduled queue admits cells within its new reservation that find no page.
      - Scheduled loss
      - A commit that lowers the shared pool is held pending until the shared use, recomputed with the new reservations, fits in the new pool. Meanwhile shared cells are admitted under the smaller of the two pool sizes.
      - Commit test that shrinks the pool and grows a reservation under best-effort congestion, checking the pending status and scheduled delivery
-     - Planned in the test plan, admission and the register file are not built
+     - ``test_top_commits_under_traffic`` (small build)
 
    * - R2-6
      - A scheduled queue with overflow gets reserved cells from one ingress port and shared cells from another. The first frame leaves first, so by the count rule the shared cells are gone, but the second port's account is never debited. Each repeat adds to that port's account until its best-effort frames are always refused.
      - Loss, wrong count
      - Each copy records its ingress port and the number of cells it charged to that port's shared account, and returns exactly that number when it ends.
      - Interleaved frames from two ingress ports on one scheduled queue with overflow, checking that ``INGRESS_SHARED`` returns to 0
-     - Planned in the test plan, admission is not built
+     - Partly: ``test_top_charges_returned`` checks that every account, ``INGRESS_SHARED`` included, returns to zero after mixed multicast traffic of every class. The directed two-port case is planned
