@@ -637,7 +637,9 @@ the allocation and free observation points.
   grant. It does so when its copy is the only one left (no other copy queued
   or being sent, the writer not counted), and the decision is recorded in the
   frame state. A walker that was not lone at its grant never frees a page,
-  even when the other copies finish before it.
+  even when the other copies finish before it. A copy cut short by admission
+  is never lone, because it reads only part of the chain, so its frame is
+  released whole and reclaim frees the rest.
 * A lone walker frees each page except the head once it has read the page's
   data and its link. When the frame is released, only its head page is freed,
   also after an uncorrectable link error. Pages it could not reach are left to
