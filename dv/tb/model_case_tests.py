@@ -7,8 +7,11 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model.geometry import CELL_BYTES, LEN_W, NUM_CLASSES, STREAM_W, queue_of  # noqa: E402
+from model.geometry import CELL_BYTES, LEN_W, MAX_FRAME_LEN, NUM_CLASSES, STREAM_W, cells_of, queue_of  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
+
+# Width of a copy's ingress-charged cell count in frame_t
+CELL_COUNT_W = cells_of(MAX_FRAME_LEN).bit_length()
 
 # Pairs each CE-1 port sends per round, kept under the 256 frames after which stream IDs repeat
 PAIRS = 40
@@ -19,7 +22,7 @@ def frame_fields(geometry, word):
     """Unpack the fields of a frame_t word that the checks need, from its least significant end."""
     ports = geometry.num_ports
     port_w = (ports - 1).bit_length()
-    word >>= 1
+    word >>= ports * CELL_COUNT_W + 1
     cut_through = bool(word & 1)
     word >>= 1 + ports
     src = word & ((1 << port_w) - 1)
@@ -89,10 +92,10 @@ class HandoverMonitor:
             cycle = env.cycle()
 
             # Frames entering the hold stage, and whether they must wait for chain writes
-            if self.pipe.end_stage_valid_r.value.is_resolvable and int(self.pipe.end_stage_valid_r.value):
-                src, stream, cut_through, _ = frame_fields(geometry, int(self.pipe.end_stage_frame_r.value))
+            if self.pipe.end_valid.value.is_resolvable and int(self.pipe.end_valid.value):
+                src, stream, cut_through, _ = frame_fields(geometry, int(self.pipe.end_frame.value))
                 self.held.setdefault((src, stream), cycle)
-                if not cut_through and not int(self.pipe.hold_insert_safe.value):
+                if not cut_through and not int(self.pipe.u_hold.hold_insert_safe.value):
                     self.unsafe.add((src, stream))
 
             # Frames handed to the enqueue FIFO, in order per ingress port

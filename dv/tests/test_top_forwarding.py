@@ -25,15 +25,19 @@ async def jumbo_frames(dut):
     banks = env.geometry.num_banks
     rng = env.rng
 
-    # Hold jumbo frames, each on its own queue, until every awake bank took cells of them
-    env.log.info("jumbo frames of about %d bytes, %d cells each, held until they span every bank",
+    # Hold jumbo frames, each on its own queue, until every awake bank took cells of them. The power
+    # manager may wake banks while they fill, so the awake set is read again at each check.
+    env.log.info("jumbo frames of about %d bytes, %d cells each, held until they span every awake bank",
                  MAX_FRAME_LEN, cells_of(MAX_FRAME_LEN))
-    awake = bin(int(dut.u_top.bank_awake.value)).count("1")
-    assert awake == banks, f"{awake} banks awake"
     before = env.counters()["bank_writes"]
     per_bank = [0] * banks
+
+    def unwritten_awake():
+        awake = int(dut.u_top.bank_awake.value)
+        return [bank for bank in range(banks) if awake >> bank & 1 and not per_bank[bank]]
+
     held = 0
-    while held < JUMBO_HOLD_LIMIT and not all(per_bank):
+    while held < JUMBO_HOLD_LIMIT and (held == 0 or unwritten_awake()):
         for _ in range(ports):
             src = held % ports
             dst = (held + held // ports) % ports
@@ -44,9 +48,11 @@ async def jumbo_frames(dut):
         await env.wait_for(env.sources_idle, 100_000, "jumbo frames sent")
         await env.cycles(200)
         per_bank = [a - b for a, b in zip(env.counters()["bank_writes"], before)]
-        env.log.info("%d jumbo frames held, cells written per bank: %s", held, per_bank)
+        env.log.info("%d jumbo frames held, cells written per bank: %s, awake banks 0x%x", held, per_bank,
+                     int(dut.u_top.bank_awake.value))
+    missed = unwritten_awake()
     await env.drain(limit=200_000)
-    assert all(per_bank), f"{held} jumbo frames did not span every awake bank: {per_bank}"
+    assert not missed, f"{held} jumbo frames did not reach awake banks {missed}: {per_bank}"
 
 
 @cocotb.test()
