@@ -1405,17 +1405,12 @@ Features not yet in the RTL
 ---------------------------
 
 The current RTL builds the unicast and multicast main path: ingress, the write
-pipeline, the allocator, the link memory with SECDED, the data banks with
-light sleep and shutdown, the bank power manager, the queues with frame
+pipeline, admission, the allocator, the link memory with SECDED, the data banks
+with light sleep and shutdown, the bank power manager, the queues with frame
 state, the egress walkers, reclaim, the register file and the statistics
-unit. The parts below are specified here but not yet built, and a test of them
-is expected to fail until they land.
+unit. The parts below are specified here but not yet in the top level, and a
+test of them is expected to fail until they land.
 
-* Admission. All copies of all cells are admitted, including red frames, and
-  no account is kept. ``SHARED_USE``, ``UNCHARGED_PAGES``, ``RESERVED_USE``,
-  ``INGRESS_SHARED`` and ``DEPTH`` read zero, the per-queue counters stay at
-  zero, and a commit that lowers ``SHARED_SIZE`` stays pending until you
-  cancel it.
 * Page-state memory, page-count audit, leak sweep and the free-list rebuild.
   A free list cut by an uncorrectable pop is dropped, and its pages stay lost
   until the next core reset. Double allocation and double free are not
@@ -1435,3 +1430,7 @@ is expected to fail until they land.
   ``FLUSH_DONE`` is raised only through ``IRQ_SET``.
 * Copy-pool drops are not reported by the queues, so ``DROP_COPY_POOL``
   stays at zero and ``COPY_POOL_EMPTY`` is raised only through ``IRQ_SET``.
+  A copy dropped for lack of a copy entry does not return its charges.
+* Pages that the leak sweep would free are not counted out of the shared use,
+  so pages left behind an uncorrectable link stay in ``U`` until the next core
+  reset.
