@@ -7,26 +7,30 @@ time-aware scheduler that sits outside the block. Everything runs in one core cl
 on ASAP7) except the APB register slave.
 
 ```
-             ingress AXI4-Stream x12                           egress AXI4-Stream x12
-                    |                                                   ^
-             +--------------+     +--------------+              +--------------+
-             | ism_ingress  |     | ism_alloc    |<--frees------| ism_egress   |
-             | beat->cell   |     | free lists,  |              | chain walker,|
-             | cell FIFO    |     | caches, bump |              | cell->beat   |
-             +------+-------+     +------+-------+              +---+----+-----+
-                    |                    | pop                      |    ^
-             +------v--------------------v-------+   reads          |    | grant
-             | write pipeline: pick, admission   |------------+     |    |
-             | slot, bank select, write, link    |            |     | +--+-----------+
-             +------+-------------+--------------+            |     | | ism_queue    |<-- scheduler
-                    | data        | chain                     |     | | queues, copy |    dequeue
-             +------v------+ +----v---------+                 |     | | pool, frame  |--> head length,
-             | ism_bank    | | ism_link     |<----------------+-----+ | state        |    bound flag
-             | 16 banks    | | SECDED next  |<--------+               +------+-------+
-             | arbiters    | | pointers     |         |                      | release
-             +-------------+ +--------------+   +-----+--------+             |
-                                                | ism_reclaim  |<------------+
-                                                +--------------+
+        ingress AXI4-Stream x12                                      egress AXI4-Stream x12
+               |                                                              ^
+        +------v-------+   +-------------+   +--------------+          +------+-------+
+        | ism_ingress  |   | ism_admit   |   | ism_alloc    |<--frees--| ism_egress   |
+        | beat->cell   |   | Q, U, I(p), |   | free lists,  |          | chain walker,|
+        | cell FIFO    |   | thresholds  |   | caches, bump |          | cell->beat   |
+        +------+-------+   +--^------+---+   +--^---+-------+          +-+--+----+----+
+               |              |copies|charges    |   | pop                | |  ^    | returns
+        +------v--------------+------v-----------+---v----+  reads       | |  |    +--> ism_admit
+        | write pipeline: pick, admission stage,          |--------------+ |  | grant
+        | bank select, write, link, frame context, hold   |                |  |
+        +------+-------------+-----------------------+----+          +----+--+--------+
+               | data        | chain                 | frames        | ism_queue      |<-- scheduler
+        +------v------+ +----v---------+             +-------------->| queues, copy   |--> head length,
+        | ism_bank    | | ism_link     |<----------------------------| pool, frame    |    bound flag
+        | 16 banks,   | | SECDED next  |<--------+                   | state          |
+        | arbiters    | | pointers     |         |                   +-------+--------+
+        +------^------+ +------^-------+   +-----+--------+                  | release
+               |  shutdown     |           | ism_reclaim  |<-----------------+
+        +------+---------------+---+       +--------------+
+        | ism_power: awake, drain, |
+        | wake, shutdown per bank  |      APB --> ism_csr (registers, commit, interrupts) --> settings
+        +--------------------------+                  ^ counters
+                                                 ism_stats
 ```
 
 ## Builds
@@ -42,12 +46,22 @@ on ASAP7) except the APB register slave.
 - 64-bit AXI4-Stream ingress and egress per port, frames of 1 to 16,383 bytes, `tuser` with egress
   port bitmap, class, color, stream ID and cut-through request.
 - Store-and-forward and cut-through forwarding, unicast and multicast.
+- Admission of every copy of a cell in one cycle: reserved pools for scheduled classes, a shared pool
+  with dynamic thresholds (alpha from 1/64 to 8, lower for yellow), red frames dropped, per-ingress
+  limits on shared cells, backlog refusal of best effort, and partial-frame discard. Shared use is
+  recomputed by an adder tree five cycles behind the decision.
 - Per-bank free lists threaded through the link memory, with prefetched free-page caches and bump
   pointers, so no initialization pass is needed after reset.
-- Link memory with SECDED, inline correction and error counters (not yet readable, because the
-  register file is not built).
+- A bank power manager that drains the highest awake bank when the lower ones have room and wakes the
+  next one on a free-page mark, write pressure or an empty allocation set. Idle awake banks also enter
+  light sleep.
+- Link memory with SECDED, inline correction and error counters.
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority.
 - Egress chain walkers that free pages behind a lone copy and release frames with the head page last.
+- APB4 register file with shadow and active settings, a checked commit that waits while a smaller pool
+  is still in use, interrupts, and 48-bit per-queue and per-bank counters kept by the statistics unit.
+- A page audit unit (page-state memory, double allocation and free refusal, page-count audit, leak
+  sweep and free-list rebuild) exists with its own unit test but is not yet wired into the top.
 
 The documents are in `doc/`: the interface specification (ports, registers, ordering rules, errors
 and budgets), the design review, the top-level test plan, and the notes on the ownership models and
@@ -63,7 +77,7 @@ You need Verilator 5, slang, Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbe
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
 | `make test` | Unit and top-level cocotb tests on fixed seeds (the test command) |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
-| `make synth` | Synthesis of the large build at 425 MHz, slow corner (not in CI) |
+| `make synth` | Synthesis of the large build at 425 MHz, slow corner, with the worst slack of every unit (not in CI) |
 | `make model` | Murphi models of the page ownership protocol (not in CI) |
 | `make formal` | SymbiYosys proofs on the formal build (not in CI) |
 | `make mutants` | Planted-fault runs of the rows admitted to CI |
@@ -78,54 +92,85 @@ names the run that measured it.
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
 | Cell rate each way, 64-byte frames on every port | 0.420 per cycle, no loss | 0.422 written, 0.420 read, no loss | `make test` (`test_top_line_rate_64`) |
-| Cell rate each way, 65-byte frames on every port | 0.830 per cycle, no loss | 0.834 written, 0.831 read, no loss | `make test` (`test_top_line_rate_65`) |
+| Cell rate each way, 65-byte frames on every port | 0.830 per cycle, no loss | 0.834 written, 0.830 read, no loss | `make test` (`test_top_line_rate_65`) |
 | Data writes per stored cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Data reads per delivered copy of a cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
-| Link accesses per delivered cell | at most 2 | 0.17 (64-byte), 1.03 (65-byte) | `make test` (`test_top_line_rate_64`, `test_top_line_rate_65`) |
-| Scheduled first beat after a grant at an idle port | at most 20 cycles | 6 cycles worst over 144 grants, gates opening on every port at once | `make test` (`test_top_first_beat_latency`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better | -1365 ps (the estimated layout misses the clock by 1235 ps) | `make synth` |
-| Cells, registers, memory macros | | 446,297 cells, 90,095 registers, 304 macros | `make synth` |
-| Area | | 1,082,153 um2 (the two-port memories are black boxes and not counted) | `make synth` |
+| Scheduled loss within reservation, best effort 4:1 over, 20,000 cycles | none | 0 of 279 scheduled frames lost | `make test` (`test_top_scheduled_under_overload`) |
+| Scheduled first beat after a grant at an idle port | at most 20 cycles | 6 cycles worst over 275 grants under overload, gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
+| Best-effort share with N = 1, 2, 4, 8 congested queues, alpha 1 and 1/4 | within 2% of `alpha × S / (1 + N × alpha)` | worst 0.11% over the 8 cases | `make test` (`test_top_best_effort_share`) |
+| Awake banks at 20% load, 256-byte frames | at most 4 of 16 on average | 2.00 of 16 | `make test` (`test_top_idle_power`) |
+| Step from 20% to 100% load on every port | no frame lost to wake latency | no loss, 0 cycles with no bank able to give a page | `make test` (`test_top_idle_power`) |
+| Link accesses per delivered cell | at most 2 | 1.91 at 20% load, 1.78 in the step | `make test` (`test_top_idle_power`) |
+| 65-byte frames from two awake banks | 0.830 per cycle, no loss | passes, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
+| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better in every unit | -544 ps (admission); per unit below | `make synth` |
+| Cells, registers, memory macros | | 656,640 cells, 134,120 registers, 345 macros | `make synth` |
+| Area | | 1,123,305 um2, memory macros included | `make synth` |
 | Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
 | Allocator page ownership proof, formal build | proved without bound | bounded proof of 9 cycles passes; it does not reach the free lists | `make formal` |
 
-The power, admission and fairness targets are not measured, because the units behind them are not
-built yet (see below).
+Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires):
+
+| Unit | Worst slack (ps) | Worst endpoint |
+|---|---|---|
+| `ism_admit` | -544 | charge returns of the walkers (`u_return`), then the per-port shared count (`u_charge`, -235) |
+| `ism_bank` | -435 | light-sleep state of an arbiter |
+| `ism_alloc` | -402 | per-bank free count |
+| `ism_power` | -343 | shutdown decision |
+| `ism_queue` | -330 | cut-through length fix entry, head counts (-158), copy placement (-172) |
+| `ism_link` | -200 | bank arbiter round robin |
+| `ism_egress` | -196 | walker link request |
+| `ism_reclaim` | -67 | walk state |
+| `ism_stats` | -41 | counter read-modify-write |
+| `ism_write_pipe` | +369 | |
+| `ism_csr` | +201 | |
+| `ism_ingress` | +417 | |
 
 ## Known issues
 
-- Timing is not met. After two rounds of RTL fixes (registered bank memory inputs, and a shorter
-  enqueue decision in the queue unit) the worst setup slack from `make synth` is -1365 ps, and the
-  best figure seen during the fixes was -1193 ps. The failing paths are in the queue unit: the
-  dequeue grant from `i_deq_class` (which arrives at 30% of the cycle) into the grant registers, the
-  cut-through record lookup into the enqueue decision, and the frame-state memory read address driven
-  from that decision. Synthesis relaxes the whole clock around the worst path, so the other slacks are
-  not meaningful until it is fixed. A registered frame-state read stage reached -840 ps in a trial,
-  but it broke a top-level multicast test and was not kept. Synthesis also warns that some per-port
-  arrays of 12 and 6 entries can be indexed past their end by a 4-bit or 3-bit port number.
-- Admission is not built. Every copy is admitted, so red frames are forwarded
-  (`test_top_red_frames`, expected to fail), and reservations, the shared pool, alpha thresholds,
-  per-ingress limits and the enqueue backlog mark have no effect. The scheduled-loss and fairness
-  targets are not measured.
-- The register file is not built. Every APB access ends with `PSLVERR`, settings keep their reset
-  values, and `o_irq` is always low (`test_top_register_reset_values`, expected to fail). There are no
-  queue flushes, statistics counters, error capture or error injection registers.
-- The power manager is not built. Every bank stays awake, so the idle-power target (at most 4 of 16
-  banks awake at 20% load) and the wake-latency step test are not met or measured. Light sleep of
-  idle data banks is built, but a bank with cached free pages is kept awake, so it rarely engages,
-  and no top-level test measures it. Link memories never enter light sleep.
-- The page-state memory, page-count audit, leak sweep and link scrubber are not built. Pages behind an
-  uncorrectable link stay allocated until a sweep exists, and an uncorrectable free-list pop cuts that
-  list with no rebuild scan, so its pages are lost until the next reset.
+- Timing is not met. After two rounds of restructuring in the queue unit (the dequeue port chosen a
+  cycle ahead from registered requests, a staged enqueue decision, eight frame states per memory word
+  with a registered read address) the worst slack of `make synth` went from -1365 ps to -239 ps, the
+  best figure seen, with the main path alone. With admission, the register file, the power manager and
+  the statistics unit in the top it is -544 ps, and nine units miss (table above). Synthesis still
+  warns that 20 reads in the queue's cut-through record, grant and placement stages and in the
+  admission charge stage can pass the end of a 12-entry per-port array with a 4-bit port number.
+- `make test` takes far longer than the ten-minute aim of CI, because the acceptance tests of the
+  requirements run on the large build for the cycle counts the specification sets (overload 20,000
+  cycles, idle power 60,000 cycles and a load step, eight fairness cases, every register read on the
+  large build). Each mutant now runs only against the one
+  test its row names, but CI as a whole still runs well past its aim. `.ci/run` prints the time of each
+  target.
+- The page audit unit (page-state memory, double allocation and double free refusal, page-count audit,
+  leak sweep and free-list rebuild) is built and passes its own unit test, but it is not wired into
+  the allocator or the top. Until it is, an uncorrectable free-list pop cuts that list and its pages
+  stay lost until the next reset, pages left behind an uncorrectable link are never recovered and stay
+  in the shared use, double allocation and double free are not refused, and the sweep, audit and
+  rebuild registers read zero. In the unit's own test the rebuild's late-free path was never reached,
+  and a sweep can be held off by an unbroken stream of frees until its timeout.
+- The link scrubber and link error injection are not built. `LINK_INJECT` corrupts nothing, and
+  `LINK_CAPTURE` does not show the access kind or the uncorrectable bit.
+- Queue flush is not built. `FLUSH_CTRL` starts nothing, and admission has no input to stop charging a
+  cut-through copy flushed while its writer is active.
+- The queues do not report copy-pool drops, so `DROP_COPY_POOL` stays zero and such a copy never
+  returns its charges. A copy ended by a broken chain before its length is known returns no cells, so
+  its queue's count stays high until the next reset.
+- The third invariant (best effort never holds a reserved page) can fail for a while when more than
+  512 pages of discarded or released scheduled frames wait for reclaim while the shared pool is full,
+  because the commit margin of the specification is 512 pages. The admission unit's model shows the
+  case (four discarded 256-cell scheduled frames); no top-level test produces it.
+- The shared use counts pages charged to no queue only from the hand-over to reclaim. Pages that a
+  lone walker has read but not yet freed, and the head page between a copy's last beat and its release,
+  are missing from it for a few cycles.
+- Light sleep of an idle awake bank is held off while the bank holds cached free pages, so it rarely
+  engages, and no top-level test measures it. Link memories never enter light sleep.
+- Interrupt events and free-list cuts of several banks in one cycle are counted once.
+  `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit counters
+  wrap instead of saturating.
+- With an APB clock much faster than the core clock, back-to-back register accesses can exceed the
+  wait-state limit of the specification by a few APB cycles. The clock-domain crossings of the register
+  bridge have no timing exceptions written yet.
 - A best-effort read on the write turn of its bank waits one cycle even when the write goes to another
-  bank, so a bank serving only best-effort reads gives them at most one slot in two cycles. This keeps
-  the write choice off the read-grant path. The 65-byte line-rate test passes with every bank awake,
-  but the two-awake-bank case has not been run.
-- Chain-write completion is tracked per ingress port, so a port with a finished store-and-forward frame
-  is held back at the pick for a few cycles until its chain writes are done.
-- No test measures the fairness of the reclaim read round robin (mutant row 21 is waived for that
-  reason).
-- The formal proof of the allocator is bounded at 9 cycles, too short to reach the free lists, so the
-  two page invariants are proven only for the bump region, the caches and the free arbiter. The
-  unbounded proof (k-induction and PDR) did not finish within five minutes and is open. No other unit
-  has a proof yet.
+  bank. Chain-write completion is tracked per ingress port, so a port with a finished store-and-forward
+  frame is held back at the pick for a few cycles until its chain writes are done.
+- The formal proof of the allocator is bounded at 9 cycles, too short to reach the free lists. No other
+  unit has a proof yet, and `make formal` is not in CI. There is no coverage target yet.
