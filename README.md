@@ -105,6 +105,7 @@ names the run that measured it.
 | Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better in every unit | -544 ps (admission); per unit below | `make synth` |
 | Cells, registers, memory macros | | 656,640 cells, 134,120 registers, 345 macros | `make synth` |
 | Area | | 1,123,305 um2, memory macros included | `make synth` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 43 of 43 run rows killed, rows 16 and 21 waived, row 35 proved equivalent; the register file's rows are not in CI yet | `make mutants` |
 | Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
 | Allocator page ownership proof, formal build | proved without bound | bounded proof of 9 cycles passes; it does not reach the free lists | `make formal` |
 
@@ -172,5 +173,8 @@ Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal cloc
 - A best-effort read on the write turn of its bank waits one cycle even when the write goes to another
   bank. Chain-write completion is tracked per ingress port, so a port with a finished store-and-forward
   frame is held back at the pick for a few cycles until its chain writes are done.
+- Mutant row 36 (a write to any register clears the per-port counters) survives every unit and
+  top-level test, so the register file's four rows are not yet in CI. The test that reads the port
+  counters after writes to other registers is still to be written.
 - The formal proof of the allocator is bounded at 9 cycles, too short to reach the free lists. No other
   unit has a proof yet, and `make formal` is not in CI. There is no coverage target yet.
