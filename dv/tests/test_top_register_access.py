@@ -13,7 +13,6 @@ from tb.bench import run_top  # noqa: E402
 from tb.env import CLOCK_PS, PCLK_PS, TopEnv  # noqa: E402
 from tb.regs import IRQ_BITS, RO, RW, W1C, WC, WO, Registers, RegisterError  # noqa: E402
 
-NO_ADMISSION = "admission not in the RTL yet: a commit that lowers SHARED_SIZE stays pending and SHARED_USE reads 0"
 IRQ_DELAY = 4
 COMMIT_CYCLES = 256
 CHANGE_LIMIT = 4 * PCLK_PS // CLOCK_PS + 1
@@ -481,9 +480,7 @@ async def core_reset_mid_access(dut):
 
 
 @pytest.mark.parametrize("which", ["small"])
-@pytest.mark.parametrize("case", ["access_types", "byte_lanes",
-                                  pytest.param("commit_checks", marks=pytest.mark.xfail(reason=NO_ADMISSION, strict=False)),
-                                  pytest.param("commit_pending", marks=pytest.mark.xfail(reason=NO_ADMISSION, strict=False)),
+@pytest.mark.parametrize("case", ["access_types", "byte_lanes", "commit_checks", "commit_pending",
                                   "apb_reset_mid_access", "core_reset_mid_access"])
 def test_top_register_access(which, case):
     run_top(which, __file__, case)
