@@ -139,8 +139,9 @@ Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal cloc
   requirements run on the large build for the cycle counts the specification sets (overload 20,000
   cycles, idle power 60,000 cycles and a load step, eight fairness cases, every register read on the
   large build). Each mutant now runs only against the one
-  test its row names, but CI as a whole still runs well past its aim. `.ci/run` prints the time of each
-  target.
+  test its row names. The last `.ci/run` on a clean clone took 24 minutes: `make test` 19 minutes
+  (the share, idle-power and line-rate tests of the large build are the longest), `make mutants` 4.4
+  minutes, lint and elab under half a minute.
 - The page audit unit (page-state memory, double allocation and double free refusal, page-count audit,
   leak sweep and free-list rebuild) is built and passes its own unit test, but it is not wired into
   the allocator or the top. Until it is, an uncorrectable free-list pop cuts that list and its pages
