@@ -721,6 +721,71 @@ async def counters(dut):
 
 
 @cocotb.test()
+async def port_counters_kept(dut):
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    port_words = 5
+
+    # Give every per-port counter its own count
+    bench.log.info("port counters: counting events on %d ports", model.ports)
+    for port in range(model.ports):
+        for index in range(port_words):
+            times = 1 + (port + 2 * index) % 4
+            value = 1 << port if index == 4 else 1 << (4 * port + index)
+            signal = dut.i_tx_aborted if index == 4 else dut.i_rx_error
+            for _ in range(times):
+                await bench.pulse(signal, value=value)
+            model.values[m.PORT_COUNTERS + 0x20 * port + 4 * index] = times
+    port_addresses = [m.PORT_COUNTERS + 0x20 * port + 4 * index for port in range(model.ports)
+                      for index in range(port_words)]
+
+    async def check_all(after):
+        for address in port_addresses:
+            await bench.check_read(address, f"after {after}: ")
+
+    await check_all("counting")
+
+    # Writes to registers of every other kind leave the per-port counters alone
+    last = model.ports - 1
+    writes = [
+        ("IRQ_ENABLE", m.IRQ_ENABLE, 0x00FF, 0xF),
+        ("IRQ_SET", m.IRQ_SET, 0x0001, 0xF),
+        ("IRQ_STATUS", m.IRQ_STATUS, 0xFFFF, 0xF),
+        ("SWEEP_TIMEOUT", m.SWEEP_TIMEOUT, 0x00200000, 0xF),
+        ("LINK_INJECT", m.LINK_INJECT, 0x1234, 0xF),
+        ("SHARED_SIZE", m.SHARED_SIZE, 0x0100, 0xF),
+        ("RESERVATION", m.RESERVATION + 4 * (model.queues - 1), 0x10, 0xF),
+        ("INGRESS_LIMIT", m.INGRESS_LIMIT + 4 * last, 0x40, 0xF),
+        ("COMMIT without a command", m.COMMIT, 0, 0xF),
+        ("STALL_CYCLES", m.STALL_CYCLES, 0xFFFFFFFF, 0xF),
+        ("LINK_CORRECTED", m.LINK_CORRECTED, 0xFFFFFFFF, 0xF),
+        ("PAGE_FAULTS", m.PAGE_FAULTS, 0xFFFFFFFF, 0xF),
+        ("a queue counter low word", m.QUEUE_COUNTERS + 0x80 * 2 + 0x08, 0, 0xF),
+        ("a queue counter high word", m.QUEUE_COUNTERS + 0x80 * 2 + 0x0C, 0, 0xF),
+        ("a bank counter low word", m.BANK_COUNTERS + 0x20 + 0x10, 0, 0xF),
+        ("INGRESS_SHARED", m.PORT_COUNTERS + 0x20 * last + 0x14, 0xFFFFFFFF, 0xF),
+        ("a port counter with no strobe", m.PORT_COUNTERS + 0x20 * last + 0x04, 0xFFFFFFFF, 0x0),
+        ("FLUSH_CTRL without START", m.FLUSH_CTRL, 0x3, 0xF),
+        ("SWEEP_CTRL without START", m.SWEEP_CTRL, 0x0, 0xF),
+    ]
+    for name, address, data, strobe in writes:
+        bench.log.info("port counters: write to %s at 0x%04x", name, address)
+        await bench.model_write(address, data, strobe)
+        await ClockCycles(dut.i_clk, 4)
+        await check_all(f"a write to {name}")
+
+    # A clear of one counter clears that counter alone
+    for port, index in ((0, 2), (last, 4), (last, 0)):
+        address = m.PORT_COUNTERS + 0x20 * port + 4 * index
+        bench.log.info("port counters: clear of 0x%04x alone", address)
+        await bench.model_write(address, 0)
+        await ClockCycles(dut.i_clk, 4)
+        await check_all(f"the clear of 0x{address:04x}")
+    bench.check_waits()
+
+
+@cocotb.test()
 async def apb_reset_mid_access(dut):
     bench = Bench(dut)
     await bench.start()

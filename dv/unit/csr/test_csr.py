@@ -18,7 +18,7 @@ DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}}
 # The APB clock is slower than the core clock on the large build and faster on the small one
 CLOCKS = {"large": (2352, 9870), "small": (2352, 1734)}
 TESTS = ["reset_values", "address_decode", "access_types", "commit_refusals", "pending_commit", "interrupts",
-         "counters", "apb_reset_mid_access", "core_reset_mid_access"]
+         "counters", "port_counters_kept", "apb_reset_mid_access", "core_reset_mid_access"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
