@@ -69,6 +69,7 @@ class Copy:
     reason: str = ""
     charge: Charge | None = None
     checks: dict = field(default_factory=dict)
+    open_reasons: set = field(default_factory=set)
     expected: bytes | None = None
     abort: bool = False
     delivered: bool = False
@@ -127,6 +128,8 @@ class Delivery:
     grant: Grant
     first_cycle: int
     last_cycle: int
+    length: int = 0
+    abort: bool = False
 
 
 class MmuModel:
@@ -141,6 +144,9 @@ class MmuModel:
         self.deliveries = []
         self.errors = []
         self.allocated_pages = None
+        self.decision_listeners = []
+        self.frame_listeners = []
+        self.open_reasons = set()
         self.timeline = SettingsTimeline(Settings.reset_values(geometry))
         self.reset()
 
@@ -291,6 +297,10 @@ class MmuModel:
     def _decide_cell(self, frame, copy, cell, cycle):
         """Decide one cell of a copy and charge it. Return False when the copy is dropped."""
         verdict, shared_low, shared_high, reason = self._decide(frame, copy, cell, cycle)
+        if verdict is not Verdict.ADMIT:
+            copy.open_reasons |= self.open_reasons
+        for listener in self.decision_listeners:
+            listener(copy, cell, verdict, cycle)
         if verdict is Verdict.REFUSE:
             copy.refused_cell = cell
             copy.reason = reason
@@ -338,6 +348,8 @@ class MmuModel:
 
     def _frame_end(self, frame, cycle):
         frame.ended = True
+        for listener in self.frame_listeners:
+            listener(frame)
         if not self._destinations(frame):
             self.bump("no_destination")
             return
@@ -391,7 +403,9 @@ class MmuModel:
     def _decide(self, frame, copy, cell, cycle):
         candidates = self.timeline.candidates(cycle, lambda new: self.commit_held(cycle))
         self.single_candidate = len(candidates) == 1
+        self.open_reasons = set()
         results = [self._decide_under(settings, frame, copy, cell, cycle) for settings in candidates]
+        self.open_reasons |= {result[3] for result in results if result[3]}
         verdict = combine(result[0] for result in results)
         shared_low = min(result[1] for result in results)
         shared_high = max(result[2] for result in results)
@@ -413,6 +427,7 @@ class MmuModel:
         if red:
             if within is Verdict.REFUSE:
                 return Verdict.REFUSE, 0, 0, "red"
+            self.open_reasons.add("red")
             return Verdict.EITHER, 0, 0, ""
         if within is Verdict.ADMIT:
             return Verdict.ADMIT, 0, 0, ""
@@ -424,6 +439,8 @@ class MmuModel:
             verdict, reason = self._shared_rule(settings, frame, copy, cell, cycle, depth, reserved,
                                                 within is Verdict.REFUSE)
         if within is Verdict.EITHER:
+            if verdict is Verdict.REFUSE:
+                self.open_reasons.add(reason)
             verdict = Verdict.ADMIT if verdict is Verdict.ADMIT else Verdict.EITHER
             reason = ""
         return verdict, shared_low, 1, reason
@@ -473,6 +490,8 @@ class MmuModel:
                         for charge in self.accounts.live_from[frame.src]]
             self._keep_check(copy, "ingress limit", cell, cycle, -self.cell_copies, limit, snapshot)
 
+        # Keep every check that can refuse, because the specification ranks no reason above another
+        self.open_reasons |= {reason for verdict, reason in checks if verdict is not Verdict.ADMIT}
         for verdict, reason in checks:
             if verdict is Verdict.REFUSE:
                 return verdict, reason
@@ -665,7 +684,7 @@ class MmuModel:
         if grant.bound and len(data) > grant.length:
             self.fail(f"{where}: sent {len(data)} bytes above the bound {grant.length}")
 
-        delivery = Delivery(copy, grant, first_cycle, last_cycle)
+        delivery = Delivery(copy, grant, first_cycle, last_cycle, len(data), abort)
         self.deliveries.append(delivery)
         self.bump("delivered")
         self.bump("delivered_cells", cells_of(len(data)))
