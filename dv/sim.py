@@ -1,5 +1,6 @@
 # Shared cocotb runner
 
+import contextlib
 import fcntl
 import hashlib
 import importlib
@@ -16,11 +17,16 @@ import cocotb
 import cocotb_tools.runner as cocotb_runner
 
 ROOT = Path(__file__).resolve().parents[1]
-BUILD_ROOT = ROOT / "build" / "sim"
+BUILD_ROOT = Path(os.environ.get("SIM_BUILD_ROOT") or ROOT / "build" / "sim").resolve()
 TIMESCALE = ("1ns", "1ps")
+
+COVERAGE_DIR = Path(os.environ.get("COVERAGE_DIR") or BUILD_ROOT.parent / "coverage").resolve()
 
 # Verilator warnings that make lint already reports on the RTL
 LINT_COVERED = ["-Wno-lint", "-Wno-style"]
+
+# Count lines, branches and cover properties, but not toggles, which would track every memory bit
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 class SimulationError(AssertionError):
@@ -122,9 +128,9 @@ def build(
     if name == "verilator":
         args = ["--assert", "-Wall", *LINT_COVERED, "--x-assign", "unique", "--x-initial", "unique", *build_args]
         if coverage_enabled():
-            args.append("--coverage")
+            args += COVERAGE_ARGS
     elif coverage_enabled():
-        raise SimulationError(f"COVERAGE=1 needs the Verilator backend, not SIM={name}")
+        print(f"sim: no coverage from {toplevel} under {name}, which counts none", flush=True)
 
     # Key the image on everything that goes into it
     recipe = {
@@ -210,41 +216,48 @@ def run(
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     log = test_dir / "sim.log"
-    results.unlink(missing_ok=True)
+    coverage = COVERAGE_DIR / f"{image.directory.name}-{test_dir.name}.dat"
+    with _claim(test_dir, label):
+        results.unlink(missing_ok=True)
+        coverage.unlink(missing_ok=True)
 
-    # Start every register and memory from a random value
-    args: list[str] = []
-    plus = list(plusargs)
-    if image.simulator == "verilator":
-        plus += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-        if coverage_enabled():
-            plus.append(f"+verilator+coverage+file+{test_dir / 'coverage.dat'}")
-    else:
-        args += image.runner.seed_args(seed)
+        # Start every register and memory from a random value
+        args: list[str] = []
+        plus = list(plusargs)
+        if image.simulator == "verilator":
+            plus += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+            if coverage_enabled():
+                COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+                plus.append(f"+verilator+coverage+file+{coverage}")
+        else:
+            args += image.runner.seed_args(seed)
 
-    print(f"sim: running {label} on {image.toplevel} with {image.simulator}, seed {seed}", flush=True)
-    failure = None
-    try:
-        image.runner.test(
-            test_module=module_name,
-            hdl_toplevel=image.toplevel,
-            hdl_toplevel_lang="verilog",
-            testcase=cases or None,
-            seed=seed,
-            test_args=args,
-            plusargs=plus,
-            extra_env={name: str(value) for name, value in (extra_env or {}).items()},
-            build_dir=image.directory,
-            test_dir=test_dir,
-            results_xml=str(results),
-            waves=image.waves,
-            timescale=TIMESCALE,
-            log_file=log,
-        )
-    except (RuntimeError, SystemExit) as error:
-        failure = f"simulator ended with {error!r}"
+        # Keep cocotb from reading COVERAGE as its own switch for Python coverage
+        env = {"COCOTB_USER_COVERAGE": "0", **{name: str(value) for name, value in (extra_env or {}).items()}}
 
-    ran, failed = _read_results(results)
+        print(f"sim: running {label} on {image.toplevel} with {image.simulator}, seed {seed}", flush=True)
+        failure = None
+        try:
+            image.runner.test(
+                test_module=module_name,
+                hdl_toplevel=image.toplevel,
+                hdl_toplevel_lang="verilog",
+                testcase=cases or None,
+                seed=seed,
+                test_args=args,
+                plusargs=plus,
+                extra_env=env,
+                build_dir=image.directory,
+                test_dir=test_dir,
+                results_xml=str(results),
+                waves=image.waves,
+                timescale=TIMESCALE,
+                log_file=log,
+            )
+        except (RuntimeError, SystemExit) as error:
+            failure = f"simulator ended with {error!r}"
+        ran, failed = _read_results(results)
+
     if ran == 0 and failure is None:
         failure = "no test ran"
     if failed:
@@ -253,6 +266,17 @@ def run(
         raise SimulationError(f"{label} on {image.toplevel}: {failure}, log {log}:\n{_tail(log)}")
     print(f"sim: {label} passed {ran} test(s)", flush=True)
     return results
+
+
+@contextlib.contextmanager
+def _claim(test_dir: Path, label: str):
+    # Fail a second process that gets the same run folder, since the two would mix logs, results and coverage
+    with open(test_dir / ".claim", "w") as claim:
+        try:
+            fcntl.flock(claim, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            raise SimulationError(f"{label}: run folder {_show(test_dir)} is in use by another test") from None
+        yield
 
 
 def _read_results(results: Path) -> tuple[int, list[str]]:
