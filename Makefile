@@ -14,10 +14,10 @@ LINT_WAIVERS := lint/waivers.vlt
 export SIM_JOBS := $(JOBS)
 
 # Pattern targets such as lint-large stay off .PHONY, which would skip their rules
-.PHONY: help lint lint-waivers test elab synth model formal mutants clean
+.PHONY: help lint lint-waivers test coverage elab synth model formal mutants clean
 
 help:
-	@echo "Targets: lint test elab synth model formal mutants clean"
+	@echo "Targets: lint test coverage elab synth model formal mutants clean"
 
 # Lint with Verilator and slang, each build on its own
 lint: lint-waivers $(BUILDS:%=lint-%)
@@ -46,12 +46,24 @@ lint-%: rtl/ism_%.f lint-waivers
 	slang --top $(TOP) -Werror --error-limit 100 -f $< 2>&1 | tee $(BUILD_DIR)/lint/slang_$*.log || status=1; \
 	exit $$status
 
-# Unit and top-level tests on fixed seeds, one test file a worker where pytest-xdist is installed
-PARALLEL := $(shell $(PYTHON) -c 'import xdist' 2>/dev/null && printf -- '-n %s --dist loadfile' $(JOBS))
+# Unit and top-level tests on fixed seeds. Where pytest-xdist is installed, each worker takes one test at
+# a time, and workers that need the same image wait for one build of it.
+PARALLEL := $(shell $(PYTHON) -c 'import xdist' 2>/dev/null && printf -- '-n %s --dist load --maxschedchunk 1' $(JOBS))
+
+# Coverage data of the last make test COVERAGE=1, kept apart for each checkout that shares the build folder
+COVERAGE ?= 0
+COVERAGE_DIR := $(abspath $(BUILD_DIR))/coverage/$(notdir $(CURDIR))
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+export COVERAGE COVERAGE_DIR
 
 test:
 	@mkdir -p $(BUILD_DIR)/sim
-	$(PYTHON) -m pytest dv -ra --durations=10 $(PARALLEL)
+	@if [ "$(COVERAGE)" != 0 ]; then echo "test: collecting coverage in $(COVERAGE_DIR)"; rm -rf $(COVERAGE_DIR); fi
+	$(PYTHON) -m pytest dv -ra --durations=20 $(PARALLEL)
+
+# Merge and report the coverage of the last make test COVERAGE=1
+coverage:
+	$(PYTHON) dv/coverage.py $(COVERAGE_DIR) $(COVERAGE_EXCLUSIONS)
 
 # Elaboration check and synthesis
 include syn/asap7.mk
