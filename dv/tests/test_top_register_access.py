@@ -6,6 +6,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotbext.apb.constants import ApbProt
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
@@ -136,13 +137,18 @@ async def access_types(dut):
         after = await get(regs, register.name, index)
         assert after == before, f"{register.name}[{index}] changed from 0x{before:08x} to 0x{after:08x}"
 
-    # WO registers read zero, written with no command bit set
+    # WO registers read zero, written with no command bit set, and with every bit that starts nothing
     env.log.info("WO registers: read zero")
     for register, index, _ in register_map.entries():
         if register.kind == WO:
             await put(regs, register.name, 0, index)
             value = await get(regs, register.name, index)
             assert value == 0, f"{register.name}[{index}] reads 0x{value:08x}"
+    for name, value in (("IRQ_SET", 0xFFFFFFFF), ("SWEEP_CTRL", 0xFFFFFFFE), ("FLUSH_CTRL", 0x7FFFFFFF)):
+        await put(regs, name, value)
+        read = await get(regs, name)
+        assert read == 0, f"{name} reads 0x{read:08x} after a write of 0x{value:08x}"
+    await put(regs, "IRQ_STATUS", 0xFFFF)
 
     # W1C: set status bits through IRQ_SET, clear some, and leave the others
     env.log.info("W1C: IRQ_STATUS set by IRQ_SET and cleared bit by bit")
@@ -174,6 +180,12 @@ async def access_types(dut):
     third = await regs.read_counter("CYCLES_ACTIVE", 0)
     assert third <= env.cycle() - cleared_at + CHANGE_LIMIT, f"CYCLES_ACTIVE reads {third} after a clear"
 
+    # Any strobe clears a 48-bit counter whole
+    cleared_at = env.cycle()
+    await put(regs, "CYCLES_ACTIVE", 0, 0, strobe=0x8)
+    fourth = await regs.read_counter("CYCLES_ACTIVE", 0)
+    assert fourth <= env.cycle() - cleared_at + CHANGE_LIMIT, f"CYCLES_ACTIVE reads {fourth} after a lane 3 clear"
+
     # WC on a 32-bit counter: one frame with an empty port map, counted within 512 cycles
     env.send(env.forwarding.frame(0, 0, 100))
     await env.wait_for(env.sources_idle, 5000, "frame sent")
@@ -181,6 +193,19 @@ async def access_types(dut):
     assert await get(regs, "RX_NO_DESTINATION", 0) == 1
     await put(regs, "RX_NO_DESTINATION", 0x12345678, 0)
     assert await get(regs, "RX_NO_DESTINATION", 0) == 0
+
+    # A 32-bit counter clears only the byte lanes whose strobe is high
+    for _ in range(3):
+        env.send(env.forwarding.frame(1, 0, 64))
+    await env.wait_for(env.sources_idle, 5000, "frames sent")
+    await env.cycles(512)
+    assert await get(regs, "RX_NO_DESTINATION", 1) == 3
+    await put(regs, "RX_NO_DESTINATION", 0xFFFFFFFF, 1, strobe=0xE)
+    value = await get(regs, "RX_NO_DESTINATION", 1)
+    assert value == 3, f"RX_NO_DESTINATION reads {value} after a clear of lanes 1 to 3"
+    await put(regs, "RX_NO_DESTINATION", 0, 1, strobe=0x1)
+    value = await get(regs, "RX_NO_DESTINATION", 1)
+    assert value == 0, f"RX_NO_DESTINATION reads {value} after a clear of lane 0"
     for register, index, _ in register_map.entries():
         if register.kind == WC and register.group not in ("bank counters",):
             await put(regs, register.name, 0xFFFFFFFF, index)
@@ -225,6 +250,17 @@ async def byte_lanes(dut):
     before = await get(regs, "SWEEP_TIMEOUT")
     await put(regs, "SWEEP_TIMEOUT", 0x12345678, strobe=0)
     assert await get(regs, "SWEEP_TIMEOUT") == before
+
+    # PPROT is ignored: every protection type writes and reads alike
+    env.log.info("PPROT: all 8 protection types")
+    address = regs.map.address("IRQ_ENABLE")
+    for prot in range(8):
+        value = 0x1111 * (prot + 1) & 0xFFFF
+        await env.apb.write(address, value, prot=ApbProt(prot))
+        data = await env.apb.read(address, prot=ApbProt(prot))
+        read = int.from_bytes(data, "little")
+        assert read == value, f"IRQ_ENABLE reads 0x{read:08x} with PPROT {prot}, 0x{value:04x} written"
+    await put(regs, "IRQ_ENABLE", 0)
 
 
 # Room left for reservations once SHARED_SIZE is lowered, in pages

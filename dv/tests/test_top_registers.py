@@ -1,5 +1,6 @@
 # Register port: error responses, wait states and reset values
 
+import random
 import sys
 from pathlib import Path
 
@@ -11,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb.bench import run_top  # noqa: E402
 from tb.env import CLOCK_PS, PCLK_PS, TopEnv  # noqa: E402
-from tb.regs import RegisterMap, Registers  # noqa: E402
+from tb.regs import RW, RegisterMap, Registers  # noqa: E402
 
 ID = 0x0000
 FREE_PAGES = 0x0014
@@ -22,12 +23,32 @@ UNALIGNED = [0x0001, 0x0003, 0x0042, 0x1021, 0x4402, 0x8003]
 MAPPED_WAIT_LIMIT = (6 * PCLK_PS + 8 * CLOCK_PS) // PCLK_PS
 
 
+def unmapped_runs(register_map):
+    """Runs of unmapped word addresses over the whole address space, as (first, last)."""
+    runs = []
+    first = None
+    for address in range(0, 0x10000, 4):
+        if register_map.is_mapped(address):
+            if first is not None:
+                runs.append((first, address - 4))
+                first = None
+        elif first is None:
+            first = address
+    if first is not None:
+        runs.append((first, 0xFFFC))
+    return runs
+
+
 def unmapped_addresses(register_map):
-    """Fixed gaps and unaligned addresses, and the first entry past the build's count of every block."""
+    """Fixed gaps and unaligned addresses, the first entry past the build's count of every block, and the first,
+    the last and one drawn word of every unmapped run."""
+    rng = random.Random(f"unmapped {register_map.geometry.name}")
     addresses = list(UNMAPPED) + list(UNALIGNED)
     for register in register_map.registers:
         if register.count > 1:
             addresses.append(register.offset + register.stride * register.count)
+    for first, last in unmapped_runs(register_map):
+        addresses += [first, last, rng.randrange(first, last + 4, 4)]
     addresses = [address for address in dict.fromkeys(addresses) if not register_map.is_mapped(address)]
     return addresses
 
@@ -65,16 +86,33 @@ async def error_responses(dut):
     env = TopEnv(dut, watchdog=50_000)
     await env.start()
     counter = WaitCounter(dut)
+    regs = Registers(env)
     apb = env.apb
 
     # Unmapped and unaligned addresses end with PSLVERR in the first access cycle
-    addresses = unmapped_addresses(RegisterMap(env.geometry))
-    env.log.info("%d unmapped and unaligned addresses", len(addresses))
-    for address in addresses:
-        data = await apb.read(address, error_expected=True)
-        assert int.from_bytes(data, "little") == 0, f"read of 0x{address:04x} returned data"
-        await apb.write(address, 0xFFFFFFFF, error_expected=True)
+    register_map = RegisterMap(env.geometry)
+    addresses = unmapped_addresses(register_map)
+    env.log.info("%d unmapped and unaligned addresses over %d unmapped runs", len(addresses),
+                 len(unmapped_runs(register_map)))
+    for number, address in enumerate(addresses):
+        response = await regs.read_address(address)
+        assert response.error and response.data == 0, f"read of 0x{address:04x}: {response}"
+        response = await regs.write_address(address, 0xFFFFFFFF)
+        assert response.error, f"write of 0x{address:04x} ended without PSLVERR"
+        if number % 200 == 199:
+            env.log.info("%d of %d addresses done", number + 1, len(addresses))
     assert counter.waits and not any(counter.waits), f"wait states {counter.waits}"
+
+    # The failed writes changed no register that can be written
+    changed = []
+    for register, index, _ in register_map.entries():
+        if register.kind == RW or register.name in ("IRQ_STATUS", "COMMIT_STATUS"):
+            response = await regs.read(register.name, index)
+            expected = register.reset_value(index)
+            if response.error or response.data & ~register.volatile != expected & ~register.volatile:
+                changed.append(f"{register.name}[{index}] reads 0x{response.data:08x}")
+    env.log.info("writable registers after the failed writes: %d changed", len(changed))
+    assert not changed, "failed writes took effect: " + "; ".join(changed[:8])
 
     # Every access during core reset and initialization ends the same way
     env.log.info("accesses while the core is in reset and initializing")
