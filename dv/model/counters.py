@@ -44,7 +44,7 @@ class QueuePrediction:
 
 
 class CellSeries:
-    """Cells admitted to one queue over time, for the bounds of a read that races the counter."""
+    """Events of one counter of one queue over time, for the bounds of a read that races the counter."""
 
     def __init__(self):
         self.sure_cycles = []
@@ -89,7 +89,9 @@ class CounterModel:
         self.copies.setdefault(id(copy), copy)
         self.events.setdefault(copy.queue, []).append((copy, cell, verdict))
         if verdict is not Verdict.REFUSE:
-            self.series.setdefault(copy.queue, CellSeries()).add(cycle, verdict is Verdict.ADMIT)
+            self.series.setdefault((copy.queue, "ADMIT_CELLS"), CellSeries()).add(cycle, verdict is Verdict.ADMIT)
+        if verdict is not Verdict.ADMIT:
+            self.series.setdefault((copy.queue, "refused copies"), CellSeries()).add(cycle, verdict is Verdict.REFUSE)
 
     def clear(self):
         """Counters cleared while the block is quiet: later predictions start from zero."""
@@ -102,8 +104,9 @@ class CounterModel:
         """Queues that are not granted while frames arrive, so that their peak is their final depth."""
         self.held_queues = set(queues)
 
-    def cell_bounds(self, queue, first, last):
-        series = self.series.get(queue)
+    def bounds(self, queue, name, first, last):
+        """Band of a read of ADMIT_CELLS, or of the refused copies of a queue, issued at first and done at last."""
+        series = self.series.get((queue, name))
         return (0, 0) if series is None else series.bounds(first, last)
 
     # Predictions once idle

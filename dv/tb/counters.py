@@ -1,12 +1,11 @@
 # Counter reads and clears through the register port
 
 import cocotb
+from cocotb.triggers import First
 
 from model.counters import PORT_COUNTERS, QUEUE_COUNTERS, VISIBLE_CYCLES, CounterModel
 
 from .admission import registers
-
-WIDE_CLEAR = 0
 
 
 async def read_queue(env, queue):
@@ -26,24 +25,26 @@ async def read_port(env, port):
     return values
 
 
-async def check_counters(env, counters, label, peaks=None, quiet=True):
-    """Read every per-queue and per-port counter once the traffic has been quiet for long enough, and compare each
-    with the counter model and the model's accounts. Return the values read."""
+async def check_counters(env, counters, label, peaks=None, quiet=True, queues=None):
+    """Read the per-queue counters of every queue, or of the queues given, and every per-port counter once the
+    traffic has been quiet for long enough, and compare each with the counter model and the model's accounts.
+    Return the values read."""
     model = env.model
     geometry = env.geometry
     if quiet:
         await env.cycles(VISIBLE_CYCLES)
-    queues, ports = counters.predict()
+    predicted, ports = counters.predict()
     for queue, depth in (peaks or {}).items():
-        queues[queue].counters["PEAK_DEPTH"].low = queues[queue].counters["PEAK_DEPTH"].high = depth
+        predicted[queue].counters["PEAK_DEPTH"].low = predicted[queue].counters["PEAK_DEPTH"].high = depth
+    queues = range(geometry.num_queues) if queues is None else queues
     wrong = []
     read = {"queues": [], "ports": []}
-    env.log.info("%s: reading the counters of %d queues and %d ports at cycle %d", label, geometry.num_queues,
+    env.log.info("%s: reading the counters of %d queues and %d ports at cycle %d", label, len(queues),
                  geometry.num_ports, env.cycle())
-    for queue in range(geometry.num_queues):
+    for queue in queues:
         values = await read_queue(env, queue)
         read["queues"].append(values)
-        wrong += CounterModel.compare_queue(queue, queues[queue], values)
+        wrong += CounterModel.compare_queue(queue, predicted[queue], values)
         band = model.depth(queue)
         if not band.low <= values["DEPTH"] <= band.high:
             wrong.append(f"queue {queue} DEPTH reads {values['DEPTH']}, model {band.low} to {band.high}")
@@ -61,12 +62,12 @@ async def check_counters(env, counters, label, peaks=None, quiet=True):
     port_totals = {name: sum(values[name] for values in read["ports"]) for name in PORT_COUNTERS}
     env.log.info("%s: queue totals %s", label, totals)
     env.log.info("%s: port totals %s", label, port_totals)
-    open_queues = sum(1 for prediction in queues
-                      if any(value.low != value.high for value in prediction.counters.values()))
-    env.log.info("%s: %d queues with a band from open decisions, %d mismatches", label, open_queues, len(wrong))
+    open_queues = sum(1 for queue in queues
+                      if any(value.low != value.high for value in predicted[queue].counters.values()))
+    env.log.info("%s: %d queues predicted as a band, %d mismatches", label, open_queues, len(wrong))
     if wrong:
         env.fail(f"{label}: counters differ from the model: " + "; ".join(wrong[:12]))
-    return read, queues, ports
+    return read, predicted, ports
 
 
 async def clear_counters(env, counters):
@@ -75,7 +76,7 @@ async def clear_counters(env, counters):
     geometry = env.geometry
     for queue in range(geometry.num_queues):
         for name in QUEUE_COUNTERS:
-            response = await layer.write(name, WIDE_CLEAR, queue)
+            response = await layer.write(name, 0, queue)
             if response.error:
                 env.fail(f"clear of {name}[{queue}] ended with PSLVERR")
     for port in range(geometry.num_ports):
@@ -94,43 +95,47 @@ class Residency:
     """Cycles each bank spends shut down, waking and awake, as bank_awake and bank_waking show them.
 
     Light sleep has no observation net, so the awake cycles stand for CYCLES_ACTIVE and CYCLES_LIGHT_SLEEP
-    together. Sampling starts at a given cycle and stops with stop().
+    together. The nets are followed on their changes from a given cycle until stop().
     """
 
-    def __init__(self, env, start_cycle):
+    def __init__(self, env, start_cycle=None):
         self.env = env
         self.banks = env.geometry.num_banks
         self.first = None
         self.last = None
         self.changes = []
         self.running = True
-        cocotb.start_soon(self._run(start_cycle))
+        cocotb.start_soon(self._run(env.cycle() if start_cycle is None else start_cycle))
+
+    def _sample(self):
+        top = self.env.top
+        state = (int(top.bank_awake.value), int(top.bank_waking.value))
+        if not self.changes or self.changes[-1][1:] != state:
+            self.changes.append((self.env.cycle(), *state))
 
     async def _run(self, start_cycle):
         env = self.env
         top = env.top
         await env.cycles(start_cycle - env.cycle())
-        state = None
+        self.first = env.cycle()
+        self._sample()
+
+        # Wake on a change only, because a power state lasts thousands of cycles
         while self.running:
-            await env.edge
-            cycle = env.cycle()
-            now = (int(top.bank_awake.value), int(top.bank_waking.value))
-            if now != state:
-                self.changes.append((cycle, *now))
-                state = now
-            if self.first is None:
-                self.first = cycle
-            self.last = cycle
+            await First(top.bank_awake.value_change, top.bank_waking.value_change)
+            self._sample()
 
     def stop(self):
         self.running = False
+        self.last = self.env.cycle()
 
     def cycles(self, bank, kind, upto):
-        """Sampled cycles up to and including upto in which the bank was off, waking or awake (not waking)."""
+        """Cycles up to and including upto in which the bank was off, waking or awake (not waking)."""
         if self.first is None or upto < self.first:
-            return 0
-        if upto > self.last:
-            raise AssertionError(f"residency asked up to cycle {upto}, sampled only to {self.last}")
+            raise AssertionError(f"residency asked from cycle {upto}, followed only from {self.first}")
+        last = self.env.cycle() if self.last is None else self.last
+        if upto > last:
+            raise AssertionError(f"residency asked up to cycle {upto}, followed only to {last}")
         bit = 1 << bank
         total = 0
         for number, (cycle, awake, waking) in enumerate(self.changes):
@@ -146,6 +151,9 @@ class Residency:
                 hit = bool(awake & bit) and not waking & bit
             total += span if hit else 0
         return total
+
+    def transitions(self):
+        return len(self.changes) - 1
 
 
 async def read_bank_counters(env):

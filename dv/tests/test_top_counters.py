@@ -9,14 +9,14 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import ClassProfile, queue_of  # noqa: E402
-from model.counters import QUEUE_COUNTERS, VISIBLE_CYCLES, CounterModel  # noqa: E402
+from model.counters import PORT_COUNTERS, QUEUE_COUNTERS, VISIBLE_CYCLES, CounterModel  # noqa: E402
 from model.geometry import CELL_BYTES, NUM_CLASSES  # noqa: E402
 from tb.admission import apply_settings, check_accounts, hold_ports, registers, settings_with  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.counters import check_counters, clear_counters  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
 from tb.scheduler import Gates  # noqa: E402
-from tb.traffic import RED, YELLOW  # noqa: E402
+from tb.traffic import GREEN, RED, YELLOW  # noqa: E402
 
 SCHEDULED = 7
 NO_OVERFLOW = 6
@@ -26,8 +26,11 @@ STORM_ROUNDS = 40
 SCHEDULED_RESERVATION = 64
 SHORT_LENGTH = 1000
 THRESHOLD_RESERVATION = 4
+LIMIT_CLASS = 5
 INGRESS_LIMIT = 8
 RACING_READS = 120
+RACING_COUNTERS = ("DROP_CELLS", "DROP_RED", "ADMIT_CELLS")
+GREEN_EVERY = 16
 
 
 async def send_all(env, specs, limit=60_000):
@@ -90,7 +93,7 @@ async def storm_counters(dut):
     scheduled = []
     for round_number in range(STORM_ROUNDS):
         for src in range(ports):
-            env.send(forwarding.frame(src, everyone, rng.randint(1, CELL_BYTES), class_id=rng.choice((0, 1, 4, 5)),
+            env.send(forwarding.frame(src, everyone, rng.randint(1, CELL_BYTES), class_id=rng.choice((0, 1, 4)),
                                       color=rng.choice((0, YELLOW))))
         if round_number % 2 == 0:
             src = round_number // 2 % ports
@@ -117,31 +120,18 @@ async def storm_counters(dut):
                  {key: value for key, value in env.model.stats.items() if key.startswith("refused")})
     assert len(sent) == len(scheduled), "scheduled frames lost in the storm"
 
-    read, _, _ = await check_counters(env, counters, "after the storm")
-    totals = {name: sum(values[name] for values in read["queues"]) for name in QUEUE_COUNTERS}
-    for name in ("ADMIT_FRAMES", "ADMIT_CELLS", "DROP_CELLS", "DROP_BACKLOG", "DROP_RED", "PEAK_DEPTH"):
-        assert totals[name] > 0, f"no queue counted {name} in the storm"
-    for name in ("DROP_COPY_POOL", "FLUSHED"):
-        assert totals[name] == 0, f"{name} counted {totals[name]} with no copy-pool drop or flush"
-    for name in ("RX_TKEEP_GAP", "RX_ERROR_BIT", "RX_NO_DESTINATION", "TX_ABORTED"):
-        assert any(values[name] for values in read["ports"]), f"no port counted {name}"
-    assert read["ports"][2]["RX_OVER_LENGTH"] == 1, "over-length frame not counted on port 2"
-
-    # Clear everything with low-word writes, peak depths included
-    await clear_counters(env, counters)
-
     # Threshold refusals of a scheduled class without overflow, and ingress-limit refusals, on held ports
     threshold_port, threshold_src = 2, 3
     limit_port, limit_src = 5, 4
     threshold_queue = queue_of(threshold_port, NO_OVERFLOW)
-    limit_queue = queue_of(limit_port, 1)
+    limit_queue = queue_of(limit_port, LIMIT_CLASS)
     profiles = {NO_OVERFLOW: ClassProfile(scheduled=True, overflow=False)}
     settings = settings_with(env, reservations={threshold_queue: THRESHOLD_RESERVATION}, profiles=profiles,
                              ingress_limit={limit_src: INGRESS_LIMIT})
     settings.shared_size -= THRESHOLD_RESERVATION
     await apply_settings(env, settings)
     hold_ports(env, [threshold_port, limit_port])
-    counters.hold([threshold_queue, limit_queue])
+    counters.hold(best_effort + [threshold_queue, limit_queue])
     env.log.info("threshold refusals on queue %d (reservation %d, no overflow) and ingress-limit refusals on queue "
                  "%d (limit %d cells)", threshold_queue, THRESHOLD_RESERVATION, limit_queue, INGRESS_LIMIT)
 
@@ -150,7 +140,7 @@ async def storm_counters(dut):
         await send_all(env, [forwarding.unicast(threshold_src, threshold_port, 3 * CELL_BYTES, class_id=NO_OVERFLOW)])
         await env.cycles(64)
     for _ in range(4):
-        await send_all(env, [forwarding.unicast(limit_src, limit_port, 3 * CELL_BYTES - 7, class_id=1)])
+        await send_all(env, [forwarding.unicast(limit_src, limit_port, 3 * CELL_BYTES - 7, class_id=LIMIT_CLASS)])
         await env.cycles(64)
     await env.cycles(200)
     await check_accounts(env, queues=[threshold_queue, limit_queue])
@@ -163,12 +153,39 @@ async def storm_counters(dut):
     peak = await layer.read_counter("PEAK_DEPTH", limit_queue)
     env.log.info("PEAK_DEPTH of queue %d after a clear with %s cells held: %d", limit_queue, held_depth.low, peak)
     assert held_depth.low == held_depth.high == peak, f"PEAK_DEPTH {peak} after a clear at depth {held_depth}"
-
     hold_ports(env, [])
     await env.drain(limit=60_000)
-    _, queues, _ = await check_counters(env, counters, "after the held refusals", peaks={limit_queue: peak})
+
+    # Every counter against the model
+    read, queues, _ = await check_counters(env, counters, "after the storm and the held refusals",
+                                           peaks={limit_queue: peak})
+    totals = {name: sum(values[name] for values in read["queues"]) for name in QUEUE_COUNTERS}
+    for name in ("ADMIT_FRAMES", "ADMIT_CELLS", "DROP_CELLS", "DROP_THRESHOLD", "DROP_INGRESS_LIMIT", "DROP_BACKLOG",
+                 "DROP_RED", "PEAK_DEPTH"):
+        assert totals[name] > 0, f"no queue counted {name}"
+    for name in ("DROP_COPY_POOL", "FLUSHED"):
+        assert totals[name] == 0, f"{name} counted {totals[name]} with no copy-pool drop or flush"
+    for name in ("RX_TKEEP_GAP", "RX_ERROR_BIT", "RX_NO_DESTINATION", "TX_ABORTED"):
+        assert any(values[name] for values in read["ports"]), f"no port counted {name}"
+    assert read["ports"][2]["RX_OVER_LENGTH"] == 1, "over-length frame not counted on port 2"
     assert queues[threshold_queue].counters["DROP_THRESHOLD"].low == 2
     assert queues[limit_queue].counters["DROP_INGRESS_LIMIT"].low == 2
+
+    # Clear everything with low-word writes, peak depths included, and read every low word back
+    await clear_counters(env, counters)
+    left = []
+    for queue in range(geometry.num_queues):
+        for name in QUEUE_COUNTERS:
+            response = await layer.read(name, queue)
+            if response.error or response.data:
+                left.append(f"{name}[{queue}] {response}")
+    for port in range(ports):
+        for name in PORT_COUNTERS:
+            response = await layer.read(name, port)
+            if response.error or response.data:
+                left.append(f"{name}[{port}] {response}")
+    env.log.info("after the clear: %d counters not zero", len(left))
+    assert not left, "counters left after the clear: " + "; ".join(left[:12])
 
 
 @cocotb.test()
@@ -182,30 +199,35 @@ async def read_racing_updates(dut):
     queue = queue_of(0, 0)
     sources = (1, 2)
 
-    # One-byte frames take one beat and one cell, so the queue is charged in nearly every cycle
-    env.log.info("one-byte frames from ports %s to queue %d while ADMIT_CELLS and ADMIT_FRAMES are read", sources,
-                 queue)
+    # One-byte frames take one beat and one cell, so the queue sees a decision in nearly every cycle. Most are red
+    # and refused, so that the few green ones leave as fast as they come.
+    env.log.info("one-byte frames from ports %s to queue %d, one green in %d, while its counters are read", sources,
+                 queue, GREEN_EVERY)
     running = True
 
     async def feed(src):
+        number = 0
         while running:
             if env.sources[src].queue_occupancy_bytes < 64:
                 for _ in range(32):
-                    env.send(forwarding.unicast(src, 0, 1, class_id=0))
+                    color = GREEN if number % GREEN_EVERY == 0 else RED
+                    env.send(forwarding.unicast(src, 0, 1, class_id=0, color=color))
+                    number += 1
             await env.cycles(16)
 
     feeders = [cocotb.start_soon(feed(src)) for src in sources]
     await env.cycles(200)
 
-    # Each 48-bit value must be one the counter held: in step with the model and never going back
-    previous = {"ADMIT_CELLS": 0, "ADMIT_FRAMES": 0}
+    # Each 48-bit value must be one the counter held: in step with the model and never going back. With one-cell
+    # frames DROP_CELLS and DROP_RED both count the refused copies.
+    previous = {name: 0 for name in RACING_COUNTERS}
     changed = 0
     for number in range(RACING_READS):
-        name = "ADMIT_CELLS" if number % 2 == 0 else "ADMIT_FRAMES"
+        name = RACING_COUNTERS[number % len(RACING_COUNTERS)]
         first = env.cycle()
         value = await layer.read_counter(name, queue)
         last = env.cycle()
-        low, high = counters.cell_bounds(queue, first, last)
+        low, high = counters.bounds(queue, "ADMIT_CELLS" if name == "ADMIT_CELLS" else "refused copies", first, last)
         if not low <= value <= high:
             env.fail(f"read {number}: {name} reads {value} between cycles {first} and {last}, model {low} to {high}")
         if value < previous[name]:
@@ -215,13 +237,15 @@ async def read_racing_updates(dut):
         if number % 20 == 0:
             env.log.info("read %d at cycle %d: %s = %d, model %d to %d", number, first, name, value, low, high)
     env.log.info("%d reads, %d of them saw a new value", RACING_READS, changed)
-    assert changed > RACING_READS // 2, "the counter did not move between most reads"
+    assert changed > RACING_READS // 2, "the counters did not move between most reads"
 
     running = False
     for feeder in feeders:
         await feeder
     await env.drain(limit=100_000)
-    await check_counters(env, counters, "after the racing reads")
+
+    # The storm test compares every queue, so only the raced queue and the ports are read here
+    await check_counters(env, counters, "after the racing reads", queues=[queue])
 
 
 @pytest.mark.parametrize("which", ["small"])
