@@ -15,21 +15,30 @@ def pytest_report_header(config):
     return f"simulator: {sim.simulator()}, seeds: {seeds}, coverage: {coverage}, build jobs: {sim.jobs()}"
 
 
-# Tests of over a minute in the last full run, longest first. The eight share cases are separate
+# Tests of over two minutes in the last full runs, longest first. The eight share cases are separate
 # tests of about a minute each.
 LONGEST = (
     "test_top_power.py::test_top_idle_power[large]",
     "test_admit.py::test_admit[large-fair_share]",
     "test_top_power.py::test_top_idle_power[small]",
-    "test_top_register_access.py::test_top_register_access[small-access_types]",
+    "test_top_register_access.py::test_top_register_access[access_types-small]",
+    "test_csr.py::test_csr[large-address_decode]",
     "test_top_rate.py::test_top_line_rate_64[large]",
-    "test_top_registers.py::test_top_reset_values[large]",
+    "test_stats.py::test_large[random_traffic-501]",
+    "test_top_registers.py::test_top_register_reset_values[large]",
+    "test_stats.py::test_small[delta_burst-503]",
+    "test_stats.py::test_large[clears_racing-502]",
+    "test_write_pipe.py::test_write_pipe[large-refusals-47]",
 )
 
 
 def pytest_collection_modifyitems(config, items):
-    # Start the longest tests first, so that no worker takes one up near the end
+    # Start the longest tests first, each followed by a short one. A worker holds the test it runs and
+    # the next one, so two long tests in a row could land on one worker.
     def rank(item):
         return next((index for index, name in enumerate(LONGEST) if item.nodeid.endswith(name)), len(LONGEST))
 
-    items.sort(key=rank)
+    longest = sorted((item for item in items if rank(item) < len(LONGEST)), key=rank)
+    others = [item for item in items if rank(item) == len(LONGEST)]
+    paired = [item for pair in zip(longest, others) for item in pair]
+    items[:] = paired + longest[len(others):] + others[len(longest):]
