@@ -180,6 +180,17 @@ async def access_types(dut):
     third = await regs.read_counter("CYCLES_ACTIVE", 0)
     assert third <= env.cycle() - cleared_at + CHANGE_LIMIT, f"CYCLES_ACTIVE reads {third} after a clear"
 
+    # Every other bank counter clears on a write to its low word and ignores one to its high word
+    env.log.info("WC: every bank counter of %d banks", env.geometry.num_banks)
+    for register, index, _ in register_map.entries():
+        if register.group != "bank counters" or not register.wide or (register.name, index) == ("CYCLES_ACTIVE", 0):
+            continue
+        cleared_at = env.cycle()
+        await put(regs, register.name, 0, index)
+        await put(regs, register.name + "_HIGH", 0xFFFFFFFF, index)
+        value = await regs.read_counter(register.name, index)
+        assert value <= env.cycle() - cleared_at + CHANGE_LIMIT, f"{register.name}[{index}] reads {value} after a clear"
+
     # Any strobe clears a 48-bit counter whole
     cleared_at = env.cycle()
     await put(regs, "CYCLES_ACTIVE", 0, 0, strobe=0x8)
