@@ -8,6 +8,7 @@ import json
 import os
 import subprocess
 import sys
+import time
 import zlib
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -25,8 +26,11 @@ COVERAGE_DIR = Path(os.environ.get("COVERAGE_DIR") or BUILD_ROOT.parent / "cover
 # Verilator warnings that make lint already reports on the RTL
 LINT_COVERED = ["-Wno-lint", "-Wno-style"]
 
-# Count lines, branches and cover properties, but not toggles, which would track every memory bit
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Count lines, branches and cover properties, but not toggles, which would track every memory bit.
+# Line coverage puts a counter into every function, so a function called under $past in an
+# assertion gets a side effect and Verilator warns. Only the count is affected, so coverage builds
+# turn that warning off.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "-Wno-SIDEEFFECT"]
 
 
 class SimulationError(AssertionError):
@@ -156,9 +160,17 @@ def build(
 
     # Serialize builds of one key between processes
     BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    waited_from = time.time()
     with open(BUILD_ROOT / f".{key}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = directory / "image.key"
+        failed = directory / "build.failed"
+        log = directory / "build.log"
+
+        # Take over a failure of the build this process waited for, rather than repeat it for every test
+        if failed.is_file() and failed.stat().st_mtime >= waited_from:
+            raise SimulationError(f"build of {toplevel} failed in another process, log {log}:\n{_tail(log)}")
+
         if stamp.is_file() and stamp.read_text().strip() == key:
             print(f"sim: reusing {toplevel} image in {_show(directory)}", flush=True)
             runner.build_dir = directory
@@ -166,7 +178,7 @@ def build(
             print(f"sim: building {toplevel} with {name} in {_show(directory)}", flush=True)
             directory.mkdir(parents=True, exist_ok=True)
             (directory / "recipe.json").write_text(json.dumps(recipe, indent=1, sort_keys=True))
-            log = directory / "build.log"
+            failed.unlink(missing_ok=True)
             cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs()
             try:
                 runner.build(
@@ -183,6 +195,7 @@ def build(
                     log_file=log,
                 )
             except (RuntimeError, SystemExit, OSError) as error:
+                failed.write_text(f"{error}\n")
                 raise SimulationError(f"build of {toplevel} failed ({error}), log {log}:\n{_tail(log)}") from None
             stamp.write_text(key + "\n")
 
