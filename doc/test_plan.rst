@@ -393,6 +393,53 @@ Tests
      - small
      - 161182
 
+Cover points
+------------
+
+The cover properties in the RTL are the cover points of this plan. Under
+``make test COVERAGE=1`` every Verilator run counts them, and ``make
+coverage`` lists each one that no unit or top-level test reached. A cover
+point that is not reached is a missed coverage target, as a line or branch
+figure under 90% is, and does not fail the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Cover point
+     - Unit
+     - Case
+   * - ``c_writer_wait``
+     - ``ism_write_alloc``
+     - The first cell of a cut-through frame waits because the writer of its
+       queue is still active.
+   * - ``c_hold_full``
+     - ``ism_write_alloc``
+     - A last cell, or the first cell of a cut-through frame, finds the hold
+       stage full.
+   * - ``c_chain_stall``
+     - ``ism_write_alloc``
+     - A cell with a bank to take it waits for the link write in the bank of
+       the frame's previous page.
+   * - ``c_cut_through_abort``
+     - ``ism_write_alloc``
+     - The last cell of a cut-through frame carries an error.
+   * - ``c_discard``
+     - ``ism_write_alloc``
+     - A store-and-forward frame is discarded after its first cell, for an
+       error or for a refused cell.
+   * - ``c_refused_out``
+     - ``ism_write_alloc``
+     - A later cell of a frame arrives with every copy refused by admission.
+   * - ``c_empty_frame``
+     - ``ism_write_alloc``
+     - The first cell of a frame has no copy left and is not the frame's last
+       cell.
+   * - ``c_port_held``
+     - ``ism_write_pick``
+     - A port with a cell waiting is held at the pick while its chain writes
+       or its hold are pending.
+
 Known issues
 ------------
 
