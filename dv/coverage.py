@@ -62,7 +62,7 @@ def read_points(merged):
         elif kind == "branch":
             branches[name][(int(fields["l"]), int(fields["n"]), fields["o"])] += count
         elif kind == "user":
-            covers[f"{name}:{fields['l']}"] += count
+            covers[f"{fields['o']} ({name}:{fields['l']})"] += count
         else:
             fail(f"{merged}:{number}: unexpected point type {kind}")
     return lines, branches, covers
@@ -125,14 +125,14 @@ def main():
 
     # List the cover properties that no run reached
     missed = [point for point, count in sorted(covers.items()) if count == 0]
-    print(f"coverage: {len(covers) - len(missed)} of {len(covers)} cover properties reached")
     for point in missed:
-        print(f"coverage: cover property not reached at {point}")
+        print(f"coverage: cover property not reached: {point}")
 
-    # A total under the target is reported but does not fail the run
-    outcome = "met" if min(line_percent, branch_percent) >= TARGET else "MISSED"
-    print(f"coverage: target of {TARGET:.0f}% {outcome}: lines {line_percent:.1f}%, branches {branch_percent:.1f}%,"
-          f" {sum(len(ranges) for ranges in exclusions.values())} exclusions")
+    # A figure under the target is reported but does not fail the run
+    met = min(line_percent, branch_percent) >= TARGET and not missed
+    print(f"coverage: target {'met' if met else 'MISSED'}: lines {line_percent:.1f}% and branches"
+          f" {branch_percent:.1f}% against {TARGET:.0f}%, {len(covers) - len(missed)} of {len(covers)} cover"
+          f" properties reached, {sum(len(ranges) for ranges in exclusions.values())} exclusions")
 
 
 if __name__ == "__main__":
