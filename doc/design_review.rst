@@ -91,7 +91,7 @@ that test is in the suite and passes.
      - Loss
      - An enqueue FIFO with a backlog mark above which best-effort copies are refused. A copy-entry pool with its own bump pointer that never sleeps. Per-queue counter deltas in flops.
      - Broadcast storm with scheduled traffic alongside, checking scheduled delivery and counter totals
-     - Partly: ``test_top_backlog_storm`` (backlog refusals with scheduled traffic alongside) and ``test_top_broadcast``. The statistics unit is in the top and its unit test fills every delta, but no top-level test checks counter totals yet
+     - Partly: ``test_top_storm_counters`` (broadcast storm on every port of the small build with scheduled traffic alongside, every scheduled frame delivered, every per-queue and per-port counter compared with the model), ``test_top_counter_read_racing``, ``test_top_backlog_storm`` and ``test_top_broadcast``. The 11-port storm of the large build is not run at the top level
 
    * - DR-11
      - The descriptor was read three times per copy, 1.26 reads per cycle at 64-byte line rate, all in the macros of the two awake banks.

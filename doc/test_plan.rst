@@ -180,10 +180,12 @@ Tests
      - small
      - 1, 2, 3
    * - ``test_top_register_errors``
-     - Every unmapped and unaligned address of the map, including the first
-       entry past the build's count of each block, and accesses during core
-       reset, end with ``PSLVERR`` in the first access cycle, read zero, and
-       leave ``o_irq`` low.
+     - Unaligned addresses, the first entry past the build's count of each
+       block, and the first, the last and one drawn word of every run of
+       unmapped addresses, read and written, and accesses during core reset,
+       end with ``PSLVERR`` in the first access cycle, read zero, and leave
+       ``o_irq`` low. Every writable register still holds its reset value
+       after the failed writes.
      - none
      - small
      - 689205
@@ -196,9 +198,13 @@ Tests
      - fixed per test
    * - ``test_top_register_access``
      - Six cases. ``access_types``: RW read back with reserved bits zero, RO
-       writes ignored, WO reads zero, W1C through ``IRQ_SET``, WC on a 48-bit
-       bank counter and on ``RX_NO_DESTINATION``. ``byte_lanes``: all 16
-       ``PSTRB`` patterns, and clear and command bits in an unstrobed lane.
+       writes ignored, WO reads zero also after a write of every bit that
+       starts nothing, W1C through ``IRQ_SET``, WC on a 48-bit
+       bank counter, also cleared whole by a write with one strobe, every
+       other bank counter cleared by its low word and not by its high word,
+       and on ``RX_NO_DESTINATION``, cleared only in the strobed byte lanes.
+       ``byte_lanes``: all 16 ``PSTRB`` patterns, clear and command bits in
+       an unstrobed lane, and all eight ``PPROT`` values.
        ``commit_checks``: a commit within 256 cycles, each refusal reason
        alone, ``APPLIED``, the commit interrupts, and ``o_irq`` within 4
        cycles of ``IRQ_SET``, ``IRQ_ENABLE`` and a clear. ``commit_pending``:
@@ -274,6 +280,32 @@ Tests
      - DR-10
      - small
      - 282374
+   * - ``test_top_storm_counters``
+     - A storm of one-cell broadcast frames from every port, with the
+       best-effort queues held by their gates, scheduled frames within their
+       reservations and red broadcasts alongside, then per port a ``tkeep``
+       gap, an error bit and an empty port map, an over-length frame and an
+       aborted cut-through frame. Threshold refusals of a scheduled class
+       without overflow and ingress-limit refusals follow on held ports, and
+       a peak cleared while its queue is held must read the depth that
+       stays. After 512 quiet cycles every per-queue counter, ``DEPTH``,
+       every per-port counter and ``INGRESS_SHARED`` is read and compared
+       with the counter model. Every counter is then cleared by a write to
+       its low word and must read zero.
+     - DR-10
+     - small
+     - fixed per test
+   * - ``test_top_counter_read_racing``
+     - One-byte frames from two ports, red except one in 16, give one queue
+       a decision in nearly every cycle while its ``DROP_CELLS``,
+       ``DROP_RED`` and ``ADMIT_CELLS`` are read 120 times in turn, low word
+       then high word. No value may go back, and each must lie between the
+       events the model saw for sure 544 cycles before the read began and
+       all those it saw by the read's end. The counters of that queue and of
+       every port are compared once idle.
+     - DR-10
+     - small
+     - fixed per test
    * - ``test_top_commits_under_traffic``
      - Commits that add, raise and lower reservations and shrink and grow
        the pool under congested best effort and a scheduled stream, with the
@@ -357,7 +389,15 @@ Tests
        delivered. Link accesses per delivered cell, without the scrub kinds,
        must be at most 2 in the measured window and in the step. The log
        gives the awake count over time, the cycles with ``alloc_stall`` high
-       and ``alloc_available`` all low, and the link accesses by kind.
+       and ``alloc_available`` all low, and the link accesses by kind. The
+       per-bank residency counters are read at the start of the settling, at
+       the start and the end of the measured window and early in the step,
+       and each change must
+       match the cycles in which ``bank_awake`` and ``bank_waking`` showed
+       that state, within the 512 cycles a counter may lag and the time of
+       each read.
+       ``CYCLES_ACTIVE`` and ``CYCLES_LIGHT_SLEEP`` are compared as one sum,
+       because no observation point shows light sleep.
      - DR-13
      - small, large
      - 104143
@@ -445,10 +485,6 @@ Known issues
 
 These tests fail on the current RTL and are marked as expected failures:
 
-* ``test_top_register_reset_values`` and the six cases of
-  ``test_top_register_access``: the register file is not built, and every
-  access ends with ``PSLVERR``. Until the power manager is built,
-  ``BANK_AWAKE`` will also show every bank instead of its reset value 0x3.
 * ``test_header_unbuilt_registers`` in ``test_sw_header``: the header gives
   no mask for ``AUDIT_ALLOCATED`` [15:0], a register of the page-count audit.
 * ``test_top_charges_returned``: pages stay allocated for more than 4,000
@@ -459,12 +495,6 @@ These tests fail on the current RTL and are marked as expected failures:
   small build outside ``make test``, the overload test passed, and in the
   share test with eight queues the two queues that share an egress port with
   another congested queue settled above their 2% band.
-* ``test_top_idle_power``, ``test_top_two_bank_line_rate_65``,
-  ``test_top_drain_under_cut_through`` and ``test_top_jumbo_across_banks``:
-  the power manager is not built, every bank stays awake and ``bank_waking``
-  is not in ``ism_top``, so the bank monitor fails as the test starts. All
-  but the 65-byte test also commit power settings, which needs the register
-  file.
 
 Limits of the model and the tests
 ---------------------------------

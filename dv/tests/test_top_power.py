@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model.geometry import LINK_SCRUB_KINDS, MAX_FRAME_LEN, cells_of  # noqa: E402
 from tb.bench import run_top  # noqa: E402
+from tb.counters import Residency, read_bank_counters, residency_mismatches  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
 from tb.power import (BankMonitor, LoadSources, commit_power, link_figures, reset_settings,  # noqa: E402
                       wake_every_bank)
@@ -44,6 +45,31 @@ def every_bank(env):
     return (1 << env.geometry.num_banks) - 1
 
 
+async def power_bench(dut, watchdog, dwell=None, pace=False, enabled=True):
+    """Start the testbench with the bank monitor, and return it with the reset power settings."""
+    env = TopEnv(dut, watchdog=watchdog)
+    monitor = BankMonitor(env)
+    await env.start()
+    await monitor.started()
+    env.scheduler.enabled = enabled
+    env.scheduler.pace = pace
+    settings = reset_settings(env.geometry)
+    if dwell is not None:
+        settings = settings.with_(dwell=dwell)
+    return env, monitor, settings
+
+
+def crossing_frames(env, length):
+    """Frames of one length from each port to its own egress port, half the ports away, over six classes."""
+    ports = env.geometry.num_ports
+    shift = ports // 2 + 1
+
+    def make_frame(port, number):
+        return env.forwarding.frame(port, 1 << ((port + shift) % ports), length, class_id=number % 6)
+
+    return make_frame
+
+
 async def wake_all(env, monitor, settings):
     """Commit a wake mark above the buffer and wait until every bank is awake and none is waking."""
     await commit_power(env, monitor, wake_every_bank(settings))
@@ -71,38 +97,30 @@ def log_links(env, label, per_cell, cells, shares):
 
 @cocotb.test()
 async def idle_power(dut):
-    env = TopEnv(dut, watchdog=160_000)
-    monitor = BankMonitor(env)
-    await env.start()
-    await monitor.started()
+    env, monitor, settings = await power_bench(dut, 160_000, dwell=IDLE_DWELL, pace=True)
     geometry = env.geometry
     ports = geometry.num_ports
-    scheduler = env.scheduler
-    scheduler.enabled = True
-    scheduler.pace = True
-    settings = reset_settings(geometry).with_(dwell=IDLE_DWELL)
     env.log.info("idle power: dwell shortened to %d cycles so that the drains fit the settling time", IDLE_DWELL)
 
     # Start from every bank awake, so the settling has to drain them
+    residency = Residency(env)
     await wake_all(env, monitor, settings)
 
     # Settle at 20% load with 256-byte frames, each port to its own egress port
-    shift = ports // 2 + 1
-
-    def make_frame(port, number):
-        return env.forwarding.frame(port, 1 << ((port + shift) % ports), IDLE_FRAME, class_id=number % 6)
-
-    sources = LoadSources(env, make_frame, IDLE_FRAME)
+    sources = LoadSources(env, crossing_frames(env, IDLE_FRAME), IDLE_FRAME)
     sources.start(IDLE_LOAD)
     offered = ports * cells_of(IDLE_FRAME) * IDLE_LOAD / line_cycles(IDLE_FRAME)
     env.log.info("%.0f%% load on %d ports: %.3f cells per cycle", 100 * IDLE_LOAD, ports, offered)
     await commit_power(env, monitor, settings)
+    settle_reads = cocotb.start_soon(read_bank_counters(env))
     await sample_awake(env, monitor, SETTLE_CYCLES, 2000, "settling")
 
-    # Average awake count over the measured window
+    # Average awake count over the measured window, with the bank counters read at its start and end
     idle_start, idle_cycle = env.counters(), env.cycle()
+    start_reads = cocotb.start_soon(read_bank_counters(env))
     await sample_awake(env, monitor, MEASURE_CYCLES, 2000, "measured window")
     idle_end, step_cycle = env.counters(), env.cycle()
+    end_reads = cocotb.start_soon(read_bank_counters(env))
     window = idle_end["cycles"] - idle_start["cycles"]
     average = (idle_end["awake_sum"] - idle_start["awake_sum"]) / window
     idle_stall = idle_end["dry_stall"] - idle_start["dry_stall"]
@@ -112,6 +130,17 @@ async def idle_power(dut):
     idle_links = link_figures(env, idle_start, idle_end, idle_cycle, step_cycle)
     log_links(env, "idle window", *idle_links)
 
+    # Bank counters once more as soon as the last reads are done, so that wakes of the step fall between two reads
+    async def read_and_stop():
+        while not end_reads.done():
+            await env.cycles(16)
+        reads = await read_bank_counters(env)
+        await env.cycles(4)
+        residency.stop()
+        return reads
+
+    step_reads = cocotb.start_soon(read_and_stop())
+
     # Step to line rate on every port
     sources.load = 1.0
     wakes_before = len(monitor.wakes)
@@ -120,18 +149,30 @@ async def idle_power(dut):
     step_end, end_cycle = env.counters(), env.cycle()
     step_stall = step_end["dry_stall"] - idle_end["dry_stall"]
     step_links = link_figures(env, idle_end, step_end, step_cycle, end_cycle)
+
     env.log.info("step: %d wakes, %d cycles with alloc_stall high and no bank available (%d in the idle window)",
                  len(monitor.wakes) - wakes_before, step_stall, idle_stall)
     log_links(env, "step window", *step_links)
 
     sources.stop()
     await env.drain(limit=80_000)
+
+    # Bank residency counters against the bank states seen over the settling, the measured window and the step
+    reads = [await settle_reads, await start_reads, await end_reads, await step_reads]
+    residency_wrong = []
+    for label, first, last in (("settling", reads[0], reads[1]), ("measured window", reads[1], reads[2]),
+                               ("step", reads[2], reads[3])):
+        wrong, lines = residency_mismatches(residency, first, last)
+        residency_wrong += [f"{label}: {line}" for line in wrong]
+        env.log.info("residency over the %s, counter change (observed band): %s", label, "; ".join(lines))
+    env.log.info("residency: %d changes of the bank states followed", residency.transitions())
     stats = env.model.stats
     env.log.info("%d frames offered, %d lost to MAC FIFO overflow, %d copies delivered", sources.sent + sources.lost,
                  sources.lost, stats.get("delivered", 0))
 
     assert sources.lost == 0, f"{sources.lost} frames lost to MAC FIFO overflow"
     assert stats.get("delivered", 0) == stats.get("copies_queued", 0)
+    assert not residency_wrong, "bank residency counters differ from the bank states: " + "; ".join(residency_wrong)
     assert average <= AWAKE_LIMIT, f"{average:.2f} banks awake on average at 20% load, limit {AWAKE_LIMIT}"
     assert idle_links[0] <= LINK_PER_CELL_LIMIT, f"{idle_links[0]:.3f} link accesses per cell at 20% load"
     assert step_links[0] <= LINK_PER_CELL_LIMIT, f"{step_links[0]:.3f} link accesses per cell after the step"
@@ -139,15 +180,8 @@ async def idle_power(dut):
 
 @cocotb.test()
 async def two_bank_line_rate_65(dut):
-    env = TopEnv(dut, watchdog=400_000)
-    monitor = BankMonitor(env)
-    await env.start()
-    await monitor.started()
-    geometry = env.geometry
-    ports = geometry.num_ports
-    scheduler = env.scheduler
-    scheduler.enabled = True
-    scheduler.pace = True
+    env, monitor, _ = await power_bench(dut, 400_000, pace=True)
+    ports = env.geometry.num_ports
 
     # Only the two minimum banks are awake out of reset
     await env.cycles(4)
@@ -157,11 +191,7 @@ async def two_bank_line_rate_65(dut):
 
     # Every port at line rate with 65-byte frames
     length = 65
-    shift = ports // 2 + 1
-
-    def make_frame(port, number):
-        return env.forwarding.frame(port, 1 << ((port + shift) % ports), length, class_id=number % 6)
-
+    make_frame = crossing_frames(env, length)
     samples = []
 
     async def timeline():
@@ -228,13 +258,9 @@ async def fill_below_highest(env, monitor, sources, destinations):
 
 @cocotb.test()
 async def drain_under_cut_through(dut):
-    env = TopEnv(dut, watchdog=300_000)
-    monitor = BankMonitor(env)
-    await env.start()
-    await monitor.started()
+    env, monitor, settings = await power_bench(dut, 300_000, dwell=CORNER_DWELL, enabled=False)
     ports = env.geometry.num_ports
     scheduler = env.scheduler
-    settings = reset_settings(env.geometry).with_(dwell=CORNER_DWELL)
     env.log.info("drain under a cut-through writer: dwell shortened to %d cycles", CORNER_DWELL)
     await commit_power(env, monitor, settings)
 
@@ -314,15 +340,10 @@ async def write_alone(env, monitor, src, dst):
 
 @cocotb.test()
 async def jumbo_across_banks(dut):
-    env = TopEnv(dut, watchdog=400_000)
-    monitor = BankMonitor(env)
-    await env.start()
-    await monitor.started()
+    env, monitor, settings = await power_bench(dut, 400_000, dwell=CORNER_DWELL)
     geometry = env.geometry
     ports = geometry.num_ports
     scheduler = env.scheduler
-    scheduler.enabled = True
-    settings = reset_settings(geometry).with_(dwell=CORNER_DWELL)
     env.log.info("jumbo frames across banks: dwell shortened to %d cycles", CORNER_DWELL)
 
     # Drain from every bank awake down to the minimum while jumbo frames are written
