@@ -101,7 +101,8 @@ class CounterModel:
         self.events = {}
 
     def hold(self, queues):
-        """Queues that are not granted while frames arrive, so that their peak is their final depth."""
+        """Queues that are not granted while frames arrive, so that their peak can be replayed from their
+        decisions."""
         self.held_queues = set(queues)
 
     def bounds(self, queue, name, first, last):
