@@ -29,6 +29,13 @@ from .geometry import (
 )
 
 
+# A flush takes effect within this many cycles of its register write
+FLUSH_EFFECT_CYCLES = 16
+
+# Cycles from a frame's enqueue as the model sees it to the enqueue in the design
+ENQUEUE_LAG = 2 * DECISION_LAG
+
+
 class ModelError(AssertionError):
     pass
 
@@ -72,6 +79,9 @@ class Copy:
     expected: bytes | None = None
     abort: bool = False
     delivered: bool = False
+    enqueued: int = 0
+    flushed: bool = False
+    flush_open: bool = False
 
     @property
     def queue(self):
@@ -99,7 +109,9 @@ class Copy:
     @property
     def optional(self):
         # The copy may never show: a store-and-forward copy with an open decision, or a cut-through one open at its
-        # first cell
+        # first cell, or one that a flush may have removed
+        if self.flush_open:
+            return True
         if self.verdict is not Verdict.EITHER:
             return False
         return not self.frame.cut_through or self.open_cell == 0
@@ -129,6 +141,19 @@ class Delivery:
     last_cycle: int
 
 
+@dataclass
+class Flush:
+    queue: int
+    start: int
+    cycle: int
+    copies: list
+    in_flight: int
+    opened: list = field(default_factory=list)
+    grants: int = 0
+    removed: list = field(default_factory=list)
+    done: int | None = None
+
+
 class MmuModel:
     """Predicts admission, discards and egress frames from observed arrivals and grants."""
 
@@ -156,6 +181,9 @@ class MmuModel:
         self.eligible = [0] * self.geometry.num_queues
         self.granted = [0] * self.geometry.num_queues
         self.grants = [deque() for _ in range(ports)]
+        self.sent = [0] * self.geometry.num_queues
+        self.flushes = []
+        self.flushing = {}
         self.accounts = Accounts(self.geometry)
         self.accounts.allocated = self.allocated_pages
         self.timeline = SettingsTimeline(Settings.reset_values(self.geometry))
@@ -283,8 +311,8 @@ class MmuModel:
         copies = frame.copies if frame.cut_through else frame.pending
         self.cell_copies = 0
         for copy in list(copies):
-            # A cut-through copy cut at an open decision may already have left
-            if copy.refused_cell is None and not copy.delivered:
+            # A cut-through copy cut at an open decision may already have left, and a flushed one is charged no more
+            if copy.refused_cell is None and not copy.delivered and not copy.flushed:
                 self._decide_cell(frame, copy, cell, cycle)
         self._update_pages(frame)
 
@@ -384,8 +412,15 @@ class MmuModel:
     def _enqueue(self, copy):
         queue = self.queues[copy.queue].setdefault(copy.frame.src, deque())
         queue.append(copy)
+        copy.enqueued = self.now
         self.eligible[copy.queue] += 1
         self.bump("copies_queued")
+
+        # A copy that reaches the queue around the time a flush takes effect may be removed or stay
+        flush = self.flushing.get(copy.queue)
+        if flush is not None and self.now <= flush.cycle + FLUSH_EFFECT_CYCLES:
+            copy.flush_open = True
+            flush.opened.append(copy)
 
     # Admission of one cell of one copy, under every set of settings that can be active
     def _decide(self, frame, copy, cell, cycle):
@@ -609,12 +644,93 @@ class MmuModel:
                       f"({self.eligible[queue]} queued, {self.granted[queue]} granted before, "
                       f"last delivered: {recent}, last refused: {refused or 'none'})")
         self.granted[queue] += 1
+        flush = self.flushing.get(queue)
+        if flush is not None:
+            flush.grants += 1
         grant = Grant(port, class_id, length, bound, cycle, idle=not self.grants[port])
         self.grants[port].append(grant)
         return grant
 
     def port_busy(self, port):
         return bool(self.grants[port])
+
+    # Queue flushes, from the register write to the status that shows them done
+    def flush_write(self, queue, start, cycle):
+        """A flush of a queue was written between these cycles. Copies enqueued since ENQUEUE_LAG before the write
+        may reach the design's queue after the flush takes effect, so they may stay."""
+        if queue in self.flushing:
+            self.fail(f"flush of queue {queue} written at cycle {cycle} while the model has one running")
+        self.now = max(self.now, cycle)
+        copies = [copy for copies in self.queues[queue].values() for copy in copies]
+        flush = Flush(queue, start, cycle, copies, self.granted[queue] - self.sent[queue])
+        for copy in copies:
+            if copy.enqueued >= start - ENQUEUE_LAG:
+                copy.flush_open = True
+                flush.opened.append(copy)
+        self.flushing[queue] = flush
+        self.flushes.append(flush)
+        self.version += 1
+        return flush
+
+    def flush_band(self, queue, flush=None):
+        """Fewest and most copies the running flush of a queue may remove."""
+        flush = flush or self.flushing[queue]
+        taken = flush.in_flight + flush.grants
+        sure = len([copy for copy in flush.copies if copy not in flush.opened])
+        total = len(flush.copies) + len([copy for copy in flush.opened if copy not in flush.copies])
+        return max(0, sure - taken), max(0, total - taken)
+
+    def flush_done(self, queue, removed, cycle):
+        """The flush of a queue is done and removed this many copies. Return the copies the model removed."""
+        flush = self.flushing.pop(queue, None)
+        if flush is None:
+            self.fail(f"flush of queue {queue} done at cycle {cycle} without a write")
+        self.now = max(self.now, cycle)
+        flush.done = cycle
+        least, most = self.flush_band(queue, flush)
+        if not least <= removed <= most:
+            self.fail(f"flush of queue {queue} done at cycle {cycle} removed {removed} copies, model {least} to "
+                      f"{most} ({len(flush.copies)} queued at the write, {flush.in_flight} being sent, "
+                      f"{flush.grants} granted since, {len(flush.opened)} enqueued around the write)")
+
+        # Grants take the oldest copies, so the removed ones are known when one ingress port fills the queue or no
+        # grant is involved. Otherwise the copies stay optional and give back their charges when passed over.
+        candidates = flush.copies + [copy for copy in flush.opened if copy not in flush.copies]
+        sources = {copy.frame.src for copy in candidates}
+        taken = flush.in_flight + flush.grants
+        if len(sources) > 1 and taken:
+            for copy in candidates:
+                copy.flush_open = not copy.delivered
+            self.eligible[queue] -= removed
+            self.bump("copies_flushed", removed)
+            self.version += 1
+            return []
+        ordered = sorted(candidates, key=lambda copy: copy.enqueued)
+        rest = ordered[taken:]
+        sure = [copy for copy in rest if copy not in flush.opened]
+        unsure = [copy for copy in rest if copy in flush.opened]
+        extra = removed - len(sure)
+        for copy in ordered:
+            copy.flush_open = False
+        if extra == len(unsure) or len(sources) == 1:
+            gone = sure + unsure[:extra]
+        else:
+            gone = sure
+            for copy in unsure:
+                copy.flush_open = extra > 0
+        for copy in gone:
+            self._remove_flushed(copy, cycle)
+            flush.removed.append(copy)
+        self.eligible[queue] -= removed
+        self.bump("copies_flushed", removed)
+        self.version += 1
+        return flush.removed
+
+    def _remove_flushed(self, copy, cycle):
+        copies = self.queues[copy.queue][copy.frame.src]
+        copies.remove(copy)
+        copy.flushed = True
+        self._release(copy, cycle)
 
     # Egress frames as the sink collected them
     def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):
@@ -655,6 +771,7 @@ class MmuModel:
                       f"head of queue ({port}, {class_id}); heads: {heads or 'none'}; "
                       f"copies of that stream in the model: {elsewhere or 'none'}")
         copy.delivered = True
+        self.sent[copy.queue] += 1
         if copy.charge is not None:
             self._check_admitted(copy, cells_of(len(data)), where)
         self._release(copy, last_cycle)
