@@ -31,10 +31,24 @@ module ism_admit_candidate
   setting_t use_r;
   setting_t use_nxt;
   logic     valid_r;
+  setting_t sampled_depth;
+  setting_t sampled_reservation;
 
   // Step through the queues, one a cycle
   assign last = (index_r == queue_t'(NUM_QUEUES - 1));
   assign index_nxt = last ? '0 : index_r + queue_t'(1);
+
+  // Sample the indexed queue by comparing every queue, so that no index reads past the last queue
+  always_comb begin
+    sampled_depth       = '0;
+    sampled_reservation = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (index_r == QUEUE_W'(queue)) begin
+        sampled_depth       = i_queue_depth[queue];
+        sampled_reservation = i_candidate_reservation[queue];
+      end
+    end
+  end
 
   // Add the sampled queue's shared part
   always_comb begin
@@ -59,8 +73,8 @@ module ism_admit_candidate
       valid_r <= 1'b0;
     end else begin
       index_r <= index_nxt;
-      depth_r <= i_queue_depth[index_r];
-      reservation_r <= i_candidate_reservation[index_r];
+      depth_r <= sampled_depth;
+      reservation_r <= sampled_reservation;
       sample_last_r <= last;
       total_r <= total_nxt;
       use_r <= use_nxt;

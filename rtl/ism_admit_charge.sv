@@ -75,6 +75,16 @@ module ism_admit_charge
   ingress_t     [ NUM_PORTS-1:0]                shared_credit;
   ingress_t     [ NUM_PORTS-1:0]                shared_debit;
 
+  // Cell port context, selected by comparing every port
+  logic                                         port_cut;
+  class_t                                       port_class;
+  logic                                         port_yellow;
+  ingress_t                                     port_shared;
+  setting_t                                     port_limit;
+  port_map_t                                    port_live;
+  cell_count_t  [ NUM_PORTS-1:0]                port_queue_cells;
+  cell_count_t  [ NUM_PORTS-1:0]                port_ingress_cells;
+
   // Cell view
   logic                                         cell_cut;
   class_t                                       cell_class;
@@ -111,28 +121,52 @@ module ism_admit_charge
   cell_count_t  [ NUM_PORTS-1:0]                report_cells_r;
   cell_count_t  [ NUM_PORTS-1:0]                report_cells_nxt;
 
+  // Select the context of the cell's port, so that no port number reads past the last port
+  always_comb begin
+    port_cut           = 1'b0;
+    port_class         = '0;
+    port_yellow        = 1'b0;
+    port_shared        = '0;
+    port_limit         = '0;
+    port_live          = '0;
+    port_queue_cells   = '0;
+    port_ingress_cells = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_cell_port == PORT_W'(port)) begin
+        port_cut           = cut_r[port];
+        port_class         = class_r[port];
+        port_yellow        = yellow_r[port];
+        port_shared        = shared_r[port];
+        port_limit         = i_ingress_limit[port];
+        port_live          = live_r[port];
+        port_queue_cells   = queue_cells_r[port];
+        port_ingress_cells = ingress_cells_r[port];
+      end
+    end
+  end
+
   // Take frame attributes from the first cell, later cells reuse them
   always_comb begin
-    cell_cut = i_cell_first ? i_cell_cut_through : cut_r[i_cell_port];
-    cell_class = i_cell_first ? i_cell_class : class_r[i_cell_port];
-    cell_yellow = i_cell_first ? (i_cell_color == COLOR_YELLOW) : yellow_r[i_cell_port];
+    cell_cut = i_cell_first ? i_cell_cut_through : port_cut;
+    cell_class = i_cell_first ? i_cell_class : port_class;
+    cell_yellow = i_cell_first ? (i_cell_color == COLOR_YELLOW) : port_yellow;
     cell_red = i_cell_first && (i_cell_color != COLOR_GREEN) && (i_cell_color != COLOR_YELLOW);
     class_scheduled = i_class_profile[cell_class].scheduled;
     class_overflow = i_class_profile[cell_class].overflow;
     cell_backlog = i_cell_first && i_backlog && !class_scheduled;
     threshold = i_threshold[cell_class][cell_yellow?COLOR_SELECT_YELLOW : COLOR_SELECT_GREEN];
-    port_open = shared_r[i_cell_port] < ingress_t'(i_ingress_limit[i_cell_port]);
+    port_open = port_shared < ingress_t'(port_limit);
   end
 
   // Select the surviving copies and their charges so far
   always_comb begin
     candidates = '0;
     if (i_cell_valid) begin
-      candidates = i_cell_first ? i_cell_port_map : (live_r[i_cell_port] & i_cell_port_map);
+      candidates = i_cell_first ? i_cell_port_map : (port_live & i_cell_port_map);
     end
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
-      prior_queue_cells[copy]   = i_cell_first ? '0 : queue_cells_r[i_cell_port][copy];
-      prior_ingress_cells[copy] = i_cell_first ? '0 : ingress_cells_r[i_cell_port][copy];
+      prior_queue_cells[copy]   = i_cell_first ? '0 : port_queue_cells[copy];
+      prior_ingress_cells[copy] = i_cell_first ? '0 : port_ingress_cells[copy];
     end
   end
 

@@ -33,6 +33,7 @@ rtl/ism_queue_copy_pool.sv
 rtl/ism_queue_copy_store.sv
 rtl/ism_queue_cut_through.sv
 rtl/ism_queue_enqueue.sv
+rtl/ism_queue_flush.sv
 rtl/ism_queue_frame_state.sv
 rtl/ism_queue_grant.sv
 rtl/ism_queue_heads.sv

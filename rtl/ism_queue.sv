@@ -46,7 +46,23 @@ module ism_queue
     // Releases to reclaim
     output logic     o_release_valid,
     output release_t o_release,
-    input  logic     i_release_ready
+    input  logic     i_release_ready,
+
+    // Flush command and status
+    input  logic          i_flush_start,
+    input  queue_t        i_flush_queue,
+    output logic   [31:0] o_flush_status,
+    output logic          o_flush_done,
+    output logic          o_flushed_valid,
+    output queue_t        o_flushed_queue,
+
+    // Copies dropped for lack of a copy entry
+    output logic   o_copy_pool_drop_valid,
+    output queue_t o_copy_pool_drop_queue,
+
+    // Charges of flushed and dropped copies, back to admission
+    output logic    o_charge_return_valid,
+    output charge_t o_charge_return
 );
 
   // Queue heads
@@ -157,6 +173,54 @@ module ism_queue
   page_t                          end_desc_page;
   descriptor_t                    end_desc;
 
+  // Flush
+  queue_t                         flush_queue;
+  logic        [  NUM_QUEUES-1:0] flush_grant_hold;
+  logic        [  NUM_QUEUES-1:0] flush_place_hold;
+  logic                           flush_walking;
+  logic                           flush_fetching;
+  logic                           flush_detach;
+  logic        [PAGE_COUNT_W-1:0] flush_count;
+  page_t                          flush_head_entry;
+  copy_t                          flush_head_copy;
+  logic        [PAGE_COUNT_W-1:0] flush_entries;
+  logic                           flush_next_valid;
+  page_t                          flush_next_entry;
+  logic                           flush_copy_valid;
+  page_t                          flush_copy_entry;
+  copy_t                          flush_lookup_copy;
+  port_t                          flush_lookup_port;
+  logic                           flush_lookup_bound;
+  length_t                        flush_lookup_length;
+  cell_count_t                    flush_lookup_ingress_cells;
+  logic                           flush_remove;
+  logic                           flush_free_valid;
+  page_t                          flush_free_entry;
+  logic                           flush_free_ready;
+  logic                           flush_state_valid;
+  page_t                          flush_state_head;
+  logic                           flush_state_direct;
+  logic                           flush_state_ready;
+  logic                           flush_return_valid;
+  charge_t                        flush_return;
+  logic                           flush_return_ready;
+  logic                           heads_next_valid;
+  page_t                          heads_next_entry;
+  logic                           heads_copy_valid;
+  page_t                          heads_copy_entry;
+  logic                           heads_free_valid;
+  page_t                          heads_free_entry;
+  logic                           store_fix_valid;
+
+  // Copy-pool drops and owed charges
+  logic                           drop_valid_r;
+  queue_t                         drop_queue_r;
+  logic                           drop_return_valid_r;
+  charge_t                        drop_return_r;
+  logic                           owed_valid;
+  charge_t                        owed;
+  logic                           owed_ready;
+
   // Frame state and release
   logic                           state_enqueue_ready;
   logic                           request_valid;
@@ -199,6 +263,7 @@ module ism_queue
       .i_single_next   (single_next),
       .i_tail          (tail),
       .i_port_busy_next(port_busy_next),
+      .i_queue_hold    (flush_place_hold),
       .i_alloc_valid   (alloc_valid),
       .i_alloc_entry   (alloc_entry),
       .i_pool_empty    (pool_empty),
@@ -241,6 +306,7 @@ module ism_queue
       .i_head_ready     (head_ready),
       .i_head_arriving  (head_arriving),
       .i_head_blocked   (enqueue_blocked),
+      .i_head_flushing  (flush_grant_hold),
       .i_head_copy      (head_copy),
       .i_head_bound     (head_bound),
       .i_head_fetch     (head_fetch),
@@ -278,11 +344,11 @@ module ism_queue
       .i_place_entry          (alloc_entry),
       .i_notify               (notify),
       .i_notice               (notice),
-      .o_fetch_next_valid     (fetch_next_valid),
-      .o_fetch_next_entry     (fetch_next_entry),
+      .o_fetch_next_valid     (heads_next_valid),
+      .o_fetch_next_entry     (heads_next_entry),
       .i_fetched_next         (fetched_next),
-      .o_fetch_copy_valid     (fetch_copy_valid),
-      .o_fetch_copy_entry     (fetch_copy_entry),
+      .o_fetch_copy_valid     (heads_copy_valid),
+      .o_fetch_copy_entry     (heads_copy_entry),
       .i_fetched_copy         (fetched_copy),
       .o_install_valid        (install_valid),
       .o_install_port         (install_port),
@@ -291,8 +357,8 @@ module ism_queue
       .i_install_bound        (install_bound),
       .i_install_ingress_cells(install_ingress_cells),
       .i_install_cut          (install_cut),
-      .o_free_valid           (entry_free_valid),
-      .o_free_entry           (entry_free),
+      .o_free_valid           (heads_free_valid),
+      .o_free_entry           (heads_free_entry),
       .o_head_ready           (head_ready),
       .o_head_installing      (head_installing),
       .o_head_copy            (head_copy),
@@ -305,8 +371,71 @@ module ism_queue
       .o_q_nonempty           (o_q_nonempty),
       .o_q_head_length        (o_q_head_length),
       .o_q_head_bound         (o_q_head_bound),
-      .i_pool_free_count      (pool_free_count)
+      .i_flush_queue          (flush_queue),
+      .i_flush_detach         (flush_detach),
+      .o_flush_fetching       (flush_fetching),
+      .o_flush_count          (flush_count),
+      .o_flush_head           (flush_head_entry),
+      .o_flush_copy           (flush_head_copy),
+      .i_pool_free_count      (pool_free_count),
+      .i_flush_entries        (flush_entries)
   );
+
+  // Flush of one queue
+  ism_queue_flush u_flush (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_start               (i_flush_start),
+      .i_start_queue         (i_flush_queue),
+      .o_status              (o_flush_status),
+      .o_done                (o_flush_done),
+      .o_queue               (flush_queue),
+      .o_grant_hold          (flush_grant_hold),
+      .o_place_hold          (flush_place_hold),
+      .o_walking             (flush_walking),
+      .i_fetching            (flush_fetching),
+      .o_detach              (flush_detach),
+      .i_count               (flush_count),
+      .i_head_entry          (flush_head_entry),
+      .i_head_copy           (flush_head_copy),
+      .o_entries             (flush_entries),
+      .i_next_busy           (heads_next_valid),
+      .o_next_valid          (flush_next_valid),
+      .o_next_entry          (flush_next_entry),
+      .i_fetched_next        (fetched_next),
+      .i_copy_busy           (heads_copy_valid),
+      .o_copy_valid          (flush_copy_valid),
+      .o_copy_entry          (flush_copy_entry),
+      .i_fetched_copy        (fetched_copy),
+      .o_lookup_copy         (flush_lookup_copy),
+      .o_lookup_port         (flush_lookup_port),
+      .i_lookup_bound        (flush_lookup_bound),
+      .i_lookup_length       (flush_lookup_length),
+      .i_lookup_ingress_cells(flush_lookup_ingress_cells),
+      .o_remove              (flush_remove),
+      .o_free_valid          (flush_free_valid),
+      .o_free_entry          (flush_free_entry),
+      .i_free_ready          (flush_free_ready),
+      .o_state_valid         (flush_state_valid),
+      .o_state_head          (flush_state_head),
+      .o_state_direct        (flush_state_direct),
+      .i_state_ready         (flush_state_ready),
+      .o_return_valid        (flush_return_valid),
+      .o_return              (flush_return),
+      .i_return_ready        (flush_return_ready)
+  );
+
+  // Share the copy-store reads and the pool free port, the head fetch first
+  assign fetch_next_valid = heads_next_valid || flush_next_valid;
+  assign fetch_next_entry = heads_next_valid ? heads_next_entry : flush_next_entry;
+  assign fetch_copy_valid = heads_copy_valid || flush_copy_valid;
+  assign fetch_copy_entry = heads_copy_valid ? heads_copy_entry : flush_copy_entry;
+  assign flush_free_ready = !heads_free_valid && pool_room;
+  assign entry_free_valid = heads_free_valid || flush_free_valid;
+  assign entry_free       = heads_free_valid ? heads_free_entry : flush_free_entry;
+
+  // Hold length fixes during a flush walk, so that a removed copy is read and looked up alike
+  assign store_fix_valid  = fix_valid && !flush_walking;
 
   // Pool of copy entries
   ism_queue_copy_pool u_pool (
@@ -348,7 +477,7 @@ module ism_queue
       .i_fetch_copy_valid(fetch_copy_valid),
       .i_fetch_copy_entry(fetch_copy_entry),
       .o_fetch_copy      (fetched_copy),
-      .i_fix_valid       (fix_valid),
+      .i_fix_valid       (store_fix_valid),
       .i_fix_entry       (fix_entry),
       .i_fix_copy        (fix_copy),
       .o_fix_grant       (fix_grant),
@@ -366,6 +495,7 @@ module ism_queue
       .i_copy_first           (enqueue_first),
       .i_copy_last            (enqueue_last),
       .i_copy_tracked         (place && enqueue_linked),
+      .i_copy_owed            (enqueue_drop),
       .i_copy_port            (enqueue_port),
       .i_copy_entry           (alloc_entry),
       .i_copy_frame           (enqueue_frame),
@@ -393,7 +523,18 @@ module ism_queue
       .o_fix_valid            (fix_valid),
       .o_fix_entry            (fix_entry),
       .o_fix_copy             (fix_copy),
-      .i_fix_grant            (fix_grant)
+      .i_fix_grant            (fix_grant),
+      .i_pin_valid            (flush_detach && (flush_count != '0)),
+      .i_pin_copy             (flush_head_copy),
+      .i_flush_valid          (flush_remove),
+      .i_flush_copy           (flush_lookup_copy),
+      .i_flush_port           (flush_lookup_port),
+      .o_flush_bound          (flush_lookup_bound),
+      .o_flush_length         (flush_lookup_length),
+      .o_flush_ingress_cells  (flush_lookup_ingress_cells),
+      .o_owed_valid           (owed_valid),
+      .o_owed                 (owed),
+      .i_owed_ready           (owed_ready)
   );
 
   assign o_writer_end_notify = notify;
@@ -450,11 +591,58 @@ module ism_queue
       .i_finish_head      (i_finish_head),
       .i_finish_aborted   (i_finish_aborted),
       .o_finish_ready     (o_finish_ready),
+      .i_flush_valid      (flush_state_valid),
+      .i_flush_head       (flush_state_head),
+      .i_flush_direct     (flush_state_direct),
+      .o_flush_ready      (flush_state_ready),
       .i_release_room     (request_room),
       .o_release_valid    (request_valid),
       .o_release_head     (request_head),
       .o_release_head_only(request_head_only)
   );
+
+  // Report a copy dropped for lack of an entry. A store-and-forward copy returns
+  // its charges now, a cut-through copy once its writer has ended.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_valid_r        <= 1'b0;
+      drop_return_valid_r <= 1'b0;
+    end else begin
+      drop_valid_r        <= fire && enqueue_drop;
+      drop_return_valid_r <= fire && enqueue_drop && !enqueue_frame.cut_through;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_queue_r <= queue_of(enqueue_port, enqueue_frame.class_id);
+    drop_return_r <= '{
+        queue_id: queue_of(enqueue_port, enqueue_frame.class_id),
+        src_port: enqueue_frame.src_port,
+        cells: cells_of(enqueue_frame.length),
+        ingress_cells: enqueue_copy.ingress_cells
+    };
+  end
+
+  assign o_copy_pool_drop_valid = drop_valid_r;
+  assign o_copy_pool_drop_queue = drop_queue_r;
+
+  // Return charges one a cycle: drops first, then owed charges, then flush removals
+  assign owed_ready = !drop_return_valid_r;
+  assign flush_return_ready = !drop_return_valid_r && !owed_valid;
+  assign o_charge_return_valid = drop_return_valid_r || owed_valid || flush_return_valid;
+
+  always_comb begin
+    if (drop_return_valid_r) begin
+      o_charge_return = drop_return_r;
+    end else if (owed_valid) begin
+      o_charge_return = owed;
+    end else begin
+      o_charge_return = flush_return;
+    end
+  end
+
+  assign o_flushed_valid = flush_remove;
+  assign o_flushed_queue = flush_queue;
 
   // Descriptors and releases
   ism_queue_release u_release (
@@ -493,6 +681,16 @@ module ism_queue
       .i_rst_n (i_rst_n),
       .o_enable(checks_on)
   );
+
+  a_one_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
+      {drop_return_valid_r, owed_valid && owed_ready, flush_return_valid}
+  ))
+  else $error("%m: two charge returns in one cycle");
+
+  a_one_entry_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(heads_free_valid && flush_free_valid))
+  else $error("%m: head fetch and flush freed an entry in one cycle");
 
   a_grant_not_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (grant_queues & enqueue_blocked) == '0)

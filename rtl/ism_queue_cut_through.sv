@@ -11,6 +11,7 @@ module ism_queue_cut_through
     input  logic                   i_copy_first,
     input  logic                   i_copy_last,
     input  logic                   i_copy_tracked,
+    input  logic                   i_copy_owed,
     input  port_t                  i_copy_port,
     input  page_t                  i_copy_entry,
     // The destination map is expanded before it gets here
@@ -52,7 +53,30 @@ module ism_queue_cut_through
     output logic  o_fix_valid,
     output page_t o_fix_entry,
     output copy_t o_fix_copy,
-    input  logic  i_fix_grant
+    input  logic  i_fix_grant,
+
+    // Record of the detached head kept until the flush removes it
+    input logic  i_pin_valid,
+    // Only the frame identity of the detached head matters
+    /* verilator lint_off UNUSEDSIGNAL */
+    input copy_t i_pin_copy,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Lookup of a copy that the flush removes
+    input  logic        i_flush_valid,
+    // Only the frame identity and length of a removed copy matter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  copy_t       i_flush_copy,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  port_t       i_flush_port,
+    output logic        o_flush_bound,
+    output length_t     o_flush_length,
+    output cell_count_t o_flush_ingress_cells,
+
+    // Charges of removed or dropped copies, owed once their writer has ended
+    output logic    o_owed_valid,
+    output charge_t o_owed,
+    input  logic    i_owed_ready
 );
 
   localparam int CELL_SHIFT = $clog2(CELL_BYTES);
@@ -73,7 +97,51 @@ module ism_queue_cut_through
   cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_ingress_r;
   port_map_t   [NUM_PORTS-1:0]                record_cut_r;
   cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_cut_cells_r;
+  port_map_t   [NUM_PORTS-1:0]                record_owed_r;
+  port_map_t   [NUM_PORTS-1:0]                record_owed_nxt;
+  logic        [NUM_PORTS-1:0]                record_pin_r;
+  logic        [NUM_PORTS-1:0]                record_pin_nxt;
+  logic        [NUM_PORTS-1:0]                pin_match;
   logic                                       install_cut;
+
+  // Record fields selected by port
+  logic                                       end_valid;
+  logic                                       end_complete;
+  logic                                       end_ended;
+  page_t                                      end_head;
+  descriptor_t                                notice_desc;
+  logic                                       install_valid;
+  logic                                       install_ended;
+  page_t                                      install_head;
+  length_t                                    install_length;
+  logic                                       install_aborted;
+  cell_count_t                                install_ingress;
+  logic                                       install_dest_cut;
+  cell_count_t                                install_cut_cells;
+
+  // Flush lookup
+  port_t                                      flush_src;
+  logic                                       flush_match;
+  logic                                       flush_ended;
+  page_t                                      flush_head;
+  logic                                       flush_record;
+  length_t                                    flush_length;
+  cell_count_t                                flush_ingress;
+  logic                                       flush_dest_cut;
+  cell_count_t                                flush_cut_cells;
+  logic                                       flush_cut;
+
+  // Owed charges
+  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] owed_candidate;
+  logic                                       owed_keep;
+  logic                                       owed_found;
+  port_t                                      owed_src;
+  port_t                                      owed_dest;
+  charge_t                                    owed_charge;
+  logic                                       owed_valid_r;
+  port_t                                      owed_src_r;
+  port_t                                      owed_dest_r;
+  charge_t                                    owed_r;
 
   // Writer end in progress
   logic                                       notify_r;
@@ -93,39 +161,129 @@ module ism_queue_cut_through
   logic                                       fix_found;
   port_t                                      fix_src;
   port_t                                      fix_dest;
+  page_t                                      fix_entry;
+  copy_t                                      fix_copy;
+  logic                                       fix_removed;
   logic                                       fix_valid_r;
   port_t                                      fix_src_r;
   port_t                                      fix_dest_r;
   page_t                                      fix_entry_r;
   copy_t                                      fix_copy_r;
 
-  assign end_port = i_writer_end.src_port;
-  assign o_writer_end_ready = record_valid_r[end_port] && record_complete_r[end_port] &&
-      !record_ended_r[end_port] && (record_head_r[end_port] == i_writer_end.head) &&
+  assign end_port    = i_writer_end.src_port;
+  assign install_src = i_install_copy.src_port;
+  assign flush_src   = i_flush_copy.src_port;
+
+  // Select record fields by comparing every port, so that no port number reads past the last port
+  always_comb begin
+    end_valid         = 1'b0;
+    end_complete      = 1'b0;
+    end_ended         = 1'b0;
+    end_head          = '0;
+    notice_desc       = '0;
+    install_valid     = 1'b0;
+    install_ended     = 1'b0;
+    install_head      = '0;
+    install_length    = '0;
+    install_aborted   = 1'b0;
+    install_ingress   = '0;
+    install_dest_cut  = 1'b0;
+    install_cut_cells = '0;
+    flush_record      = 1'b0;
+    flush_ended       = 1'b0;
+    flush_head        = '0;
+    flush_length      = '0;
+    flush_ingress     = '0;
+    flush_dest_cut    = 1'b0;
+    flush_cut_cells   = '0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      if (end_port == PORT_W'(src)) begin
+        end_valid    = record_valid_r[src];
+        end_complete = record_complete_r[src];
+        end_ended    = record_ended_r[src];
+        end_head     = record_head_r[src];
+      end
+      if (notice_r.src_port == PORT_W'(src)) begin
+        notice_desc = record_desc_r[src];
+      end
+      if (install_src == PORT_W'(src)) begin
+        install_valid   = record_valid_r[src];
+        install_ended   = record_ended_r[src];
+        install_head    = record_head_r[src];
+        install_length  = record_desc_r[src].length;
+        install_aborted = record_aborted_r[src];
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          if (i_install_port == PORT_W'(dest)) begin
+            install_ingress   = record_ingress_r[src][dest];
+            install_dest_cut  = record_cut_r[src][dest];
+            install_cut_cells = record_cut_cells_r[src][dest];
+          end
+        end
+      end
+      if (flush_src == PORT_W'(src)) begin
+        flush_record = record_valid_r[src];
+        flush_ended  = record_ended_r[src];
+        flush_head   = record_head_r[src];
+        flush_length = record_desc_r[src].length;
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          if (i_flush_port == PORT_W'(dest)) begin
+            flush_ingress   = record_ingress_r[src][dest];
+            flush_dest_cut  = record_cut_r[src][dest];
+            flush_cut_cells = record_cut_cells_r[src][dest];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      pin_match[src] = i_pin_valid && i_pin_copy.cut_through && (i_pin_copy.src_port == PORT_W'(src)) &&
+          record_valid_r[src] && (record_head_r[src] == i_pin_copy.head);
+    end
+  end
+
+  assign o_writer_end_ready = end_valid && end_complete && !end_ended && (end_head == i_writer_end.head) &&
       !state_pending_r;
   assign accept = i_writer_end_valid && o_writer_end_ready;
 
   // Look up the record of a head being installed
-  assign install_src = i_install_copy.src_port;
-  assign install_match = i_install_copy.cut_through && record_valid_r[install_src] &&
-      (record_head_r[install_src] == i_install_copy.head);
-  assign o_install_bound = install_match && !record_ended_r[install_src];
-  assign install_cut = install_match && record_ended_r[install_src] && record_cut_r[install_src][i_install_port];
+  assign install_match = i_install_copy.cut_through && install_valid && (install_head == i_install_copy.head);
+  assign o_install_bound = install_match && !install_ended;
+  assign install_cut = install_match && install_ended && install_dest_cut;
 
   always_comb begin
     o_install_length = i_install_copy.length;
     o_install_aborted = i_install_copy.aborted;
     o_install_ingress_cells = i_install_copy.ingress_cells;
     o_install_cut = i_install_copy.cut;
-    if (install_match && record_ended_r[install_src]) begin
-      o_install_length = record_desc_r[install_src].length;
-      o_install_aborted = record_aborted_r[install_src];
-      o_install_ingress_cells = record_ingress_r[install_src][i_install_port];
+    if (install_match && install_ended) begin
+      o_install_length = install_length;
+      o_install_aborted = install_aborted;
+      o_install_ingress_cells = install_ingress;
     end
     if (install_cut) begin
-      o_install_length  = length_t'(record_cut_cells_r[install_src][i_install_port]) << CELL_SHIFT;
+      o_install_length  = length_t'(install_cut_cells) << CELL_SHIFT;
       o_install_aborted = 1'b1;
       o_install_cut     = 1'b1;
+    end
+  end
+
+  // Look up the record of a copy that the flush removes. A bound copy owes its
+  // charges until the writer ends, and any other copy returns them now.
+  assign flush_match = i_flush_copy.cut_through && flush_record && (flush_head == i_flush_copy.head);
+  assign flush_cut = flush_match && flush_ended && flush_dest_cut;
+  assign o_flush_bound = flush_match && !flush_ended;
+
+  always_comb begin
+    o_flush_length        = i_flush_copy.length;
+    o_flush_ingress_cells = i_flush_copy.ingress_cells;
+    if (flush_match && flush_ended) begin
+      o_flush_length        = flush_length;
+      o_flush_ingress_cells = flush_ingress;
+    end
+    if (flush_cut) begin
+      o_flush_length = length_t'(flush_cut_cells) << CELL_SHIFT;
     end
   end
 
@@ -143,12 +301,31 @@ module ism_queue_cut_through
     fix_found = 1'b0;
     fix_src   = '0;
     fix_dest  = '0;
+    fix_entry = '0;
+    fix_copy  = '0;
     for (int src = 0; src < NUM_PORTS; src++) begin
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         if (!fix_found && fix_candidate[src][dest]) begin
           fix_found = 1'b1;
-          fix_src   = PORT_W'(src);
-          fix_dest  = PORT_W'(dest);
+          fix_src = PORT_W'(src);
+          fix_dest = PORT_W'(dest);
+          fix_entry = record_entry_r[src][dest];
+          fix_copy = '{
+              head: record_head_r[src],
+              length: record_desc_r[src].length,
+              stream: record_desc_r[src].stream,
+              src_port: PORT_W'(src),
+              cut_through: 1'b1,
+              shared: 1'b1,
+              aborted: record_aborted_r[src],
+              cut: 1'b0,
+              ingress_cells: record_ingress_r[src][dest]
+          };
+          if (record_cut_r[src][dest]) begin
+            fix_copy.length  = length_t'(record_cut_cells_r[src][dest]) << CELL_SHIFT;
+            fix_copy.aborted = 1'b1;
+            fix_copy.cut     = 1'b1;
+          end
         end
       end
     end
@@ -161,36 +338,23 @@ module ism_queue_cut_through
   assign fix_next_dest = fix_keep ? fix_dest_r : fix_dest;
   assign fix_installed = i_install_valid && install_match && (install_src == fix_next_src) &&
       (i_install_port == fix_next_dest);
+  assign fix_removed = i_flush_valid && flush_match && (flush_src == fix_next_src) &&
+      (i_flush_port == fix_next_dest);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fix_valid_r <= 1'b0;
     end else begin
-      fix_valid_r <= (fix_keep || fix_found) && !fix_installed;
+      fix_valid_r <= (fix_keep || fix_found) && !fix_installed && !fix_removed;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!fix_keep) begin
-      fix_src_r <= fix_src;
-      fix_dest_r <= fix_dest;
-      fix_entry_r <= record_entry_r[fix_src][fix_dest];
-      fix_copy_r <= '{
-          head: record_head_r[fix_src],
-          length: record_desc_r[fix_src].length,
-          stream: record_desc_r[fix_src].stream,
-          src_port: fix_src,
-          cut_through: 1'b1,
-          shared: 1'b1,
-          aborted: record_aborted_r[fix_src],
-          cut: 1'b0,
-          ingress_cells: record_ingress_r[fix_src][fix_dest]
-      };
-      if (record_cut_r[fix_src][fix_dest]) begin
-        fix_copy_r.length  <= length_t'(record_cut_cells_r[fix_src][fix_dest]) << CELL_SHIFT;
-        fix_copy_r.aborted <= 1'b1;
-        fix_copy_r.cut     <= 1'b1;
-      end
+      fix_src_r   <= fix_src;
+      fix_dest_r  <= fix_dest;
+      fix_entry_r <= fix_entry;
+      fix_copy_r  <= fix_copy;
     end
   end
 
@@ -198,12 +362,73 @@ module ism_queue_cut_through
   assign o_fix_entry = fix_entry_r;
   assign o_fix_copy  = fix_copy_r;
 
+  // Offer the owed charges of ended records, one a cycle, leaving out the one offered now
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        owed_candidate[src][dest] = record_valid_r[src] && record_ended_r[src] && record_owed_r[src][dest] &&
+            !(owed_valid_r && (owed_src_r == PORT_W'(src)) && (owed_dest_r == PORT_W'(dest)));
+      end
+    end
+  end
+
+  always_comb begin
+    owed_found  = 1'b0;
+    owed_src    = '0;
+    owed_dest   = '0;
+    owed_charge = '0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (!owed_found && owed_candidate[src][dest]) begin
+          owed_found = 1'b1;
+          owed_src = PORT_W'(src);
+          owed_dest = PORT_W'(dest);
+          owed_charge.queue_id = queue_of(PORT_W'(dest), record_desc_r[src].class_id);
+          owed_charge.src_port = PORT_W'(src);
+          owed_charge.cells = record_cut_r[src][dest] ? record_cut_cells_r[src][dest] :
+              cells_of(record_desc_r[src].length);
+          owed_charge.ingress_cells = record_ingress_r[src][dest];
+        end
+      end
+    end
+  end
+
+  assign owed_keep = owed_valid_r && !i_owed_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_valid_r <= 1'b0;
+    end else begin
+      owed_valid_r <= owed_keep || owed_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!owed_keep) begin
+      owed_src_r  <= owed_src;
+      owed_dest_r <= owed_dest;
+      owed_r      <= owed_charge;
+    end
+  end
+
+  assign o_owed_valid = owed_valid_r;
+  assign o_owed       = owed_r;
+
   // Update records
   always_comb begin
     record_valid_nxt    = record_valid_r;
     record_complete_nxt = record_complete_r;
     record_ended_nxt    = record_ended_r;
     record_mask_nxt     = record_mask_r;
+    record_owed_nxt     = record_owed_r;
+    record_pin_nxt      = record_pin_r;
+
+    // Keep the record of a detached head, whose cached copy may miss the writer end
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      if (pin_match[src]) begin
+        record_pin_nxt[src] = 1'b1;
+      end
+    end
 
     if (i_copy_valid) begin
       if (i_copy_first) begin
@@ -211,9 +436,13 @@ module ism_queue_cut_through
         record_complete_nxt[i_copy_frame.src_port] = 1'b0;
         record_ended_nxt[i_copy_frame.src_port]    = 1'b0;
         record_mask_nxt[i_copy_frame.src_port]     = '0;
+        record_owed_nxt[i_copy_frame.src_port]     = '0;
       end
       if (i_copy_tracked) begin
         record_mask_nxt[i_copy_frame.src_port][i_copy_port] = 1'b1;
+      end
+      if (i_copy_owed) begin
+        record_owed_nxt[i_copy_frame.src_port][i_copy_port] = 1'b1;
       end
       if (i_copy_last) begin
         record_complete_nxt[i_copy_frame.src_port] = 1'b1;
@@ -232,9 +461,23 @@ module ism_queue_cut_through
       record_mask_nxt[fix_src_r][fix_dest_r] = 1'b0;
     end
 
-    // Free a record once every queued copy has its length
+    // A removed copy needs no fix, and a bound one owes its charges
+    if (i_flush_valid && flush_match) begin
+      record_mask_nxt[flush_src][i_flush_port] = 1'b0;
+      if (!flush_ended) begin
+        record_owed_nxt[flush_src][i_flush_port] = 1'b1;
+      end
+      record_pin_nxt[flush_src] = 1'b0;
+    end
+
+    if (owed_valid_r && i_owed_ready) begin
+      record_owed_nxt[owed_src_r][owed_dest_r] = 1'b0;
+    end
+
+    // Free a record once every queued copy has its length and every owed charge is paid
     for (int src = 0; src < NUM_PORTS; src++) begin
-      if (record_valid_r[src] && record_ended_r[src] && (record_mask_nxt[src] == '0)) begin
+      if (record_valid_r[src] && record_ended_r[src] && (record_mask_nxt[src] == '0) &&
+          (record_owed_nxt[src] == '0) && !record_pin_nxt[src]) begin
         record_valid_nxt[src] = 1'b0;
       end
     end
@@ -246,6 +489,8 @@ module ism_queue_cut_through
       record_complete_r <= '0;
       record_ended_r    <= '0;
       record_mask_r     <= '0;
+      record_owed_r     <= '0;
+      record_pin_r      <= '0;
       notify_r          <= 1'b0;
       state_pending_r   <= 1'b0;
     end else begin
@@ -253,6 +498,8 @@ module ism_queue_cut_through
       record_complete_r <= record_complete_nxt;
       record_ended_r    <= record_ended_nxt;
       record_mask_r     <= record_mask_nxt;
+      record_owed_r     <= record_owed_nxt;
+      record_pin_r      <= record_pin_nxt;
       notify_r          <= accept;
       if (accept) begin
         state_pending_r <= 1'b1;
@@ -297,7 +544,7 @@ module ism_queue_cut_through
   assign o_state_aborted  = notice_r.aborted;
   assign o_desc_valid     = notify_r;
   assign o_desc_page      = notice_r.head;
-  assign o_desc           = record_desc_r[notice_r.src_port];
+  assign o_desc           = notice_desc;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -331,6 +578,24 @@ module ism_queue_cut_through
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     fix_valid_r |-> record_valid_r[fix_src_r] && record_ended_r[fix_src_r] && record_mask_r[fix_src_r][fix_dest_r])
   else $error("%m: length fix offered for a copy that needs none");
+
+  a_owed_of_ended_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    owed_valid_r |-> record_valid_r[owed_src_r] && record_ended_r[owed_src_r] &&
+        record_owed_r[owed_src_r][owed_dest_r])
+  else $error("%m: owed charge offered for a copy that owes none");
+
+  a_owed_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    owed_valid_r && !i_owed_ready |=> owed_valid_r && $stable(
+      owed_r
+  ))
+  else $error("%m: owed charge changed before it was taken");
+
+  a_flush_owes_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_flush_valid && flush_match && !flush_ended |-> !record_owed_r[flush_src][i_flush_port])
+  else $error("%m: a removed copy owes its charges twice");
 
   a_notify_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) notify_r |=> !notify_r)

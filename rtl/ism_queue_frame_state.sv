@@ -36,6 +36,12 @@ module ism_queue_frame_state
     input  logic  [NUM_PORTS-1:0] i_finish_aborted,
     output logic  [NUM_PORTS-1:0] o_finish_ready,
 
+    // Flush of one copy, or the release of an unshared frame
+    input  logic  i_flush_valid,
+    input  page_t i_flush_head,
+    input  logic  i_flush_direct,
+    output logic  o_flush_ready,
+
     // Release requests
     input  logic  i_release_room,
     output logic  o_release_valid,
@@ -60,7 +66,8 @@ module ism_queue_frame_state
     OP_WRITER_END,
     OP_INIT,
     OP_DROP,
-    OP_RELEASE
+    OP_RELEASE,
+    OP_FLUSH
   } op_e;
 
   // Operation chosen this cycle
@@ -156,6 +163,9 @@ module ism_queue_frame_state
 
   assign o_finish_ready = finish_pick;
 
+  // Flushes take the slots that no walker wants
+  assign o_flush_ready  = finish_slot && !finish_any;
+
   always_comb begin
     op_valid   = 1'b1;
     op_kind    = OP_GRANT;
@@ -179,10 +189,17 @@ module ism_queue_frame_state
         op_kind = OP_DROP;
       end
     end else if (finish_slot && finish_any) begin
-      op_kind    = OP_FINISH;
-      op_head    = i_finish_head[finish_port];
-      op_port    = finish_port;
-      op_aborted = i_finish_aborted[finish_port];
+      op_kind = OP_FINISH;
+      op_port = finish_port;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (finish_port == PORT_W'(port)) begin
+          op_head    = i_finish_head[port];
+          op_aborted = i_finish_aborted[port];
+        end
+      end
+    end else if (i_flush_valid && o_flush_ready) begin
+      op_head = i_flush_head;
+      op_kind = i_flush_direct ? OP_RELEASE : OP_FLUSH;
     end else begin
       op_valid = 1'b0;
     end
@@ -256,7 +273,7 @@ module ism_queue_frame_state
       OP_GRANT: begin
         updated.lone = lone_now && !s1_aborted_r;
       end
-      OP_FINISH, OP_DROP: begin
+      OP_FINISH, OP_DROP, OP_FLUSH: begin
         updated.refcount = current.refcount - REFCOUNT_W'(1);
         updated.aborted  = current.aborted || s1_aborted_r;
         release_now      = (current.refcount == REFCOUNT_W'(1)) && !current.writing;
@@ -355,6 +372,11 @@ module ism_queue_frame_state
   a_enqueue_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_enqueue_valid |-> o_enqueue_ready)
   else $error("%m: enqueue operation without a slot");
+
+  a_flush_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_flush_valid && o_flush_ready |-> !i_grant_valid && !i_enqueue_valid && (i_finish_valid == '0))
+  else $error("%m: flush operation taken over a higher request");
 
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(o_finish_ready))

@@ -17,6 +17,7 @@ module ism_queue_grant
     input logic  [NUM_QUEUES-1:0] i_head_ready,
     input logic  [NUM_QUEUES-1:0] i_head_arriving,
     input logic  [NUM_QUEUES-1:0] i_head_blocked,
+    input logic  [NUM_QUEUES-1:0] i_head_flushing,
     input copy_t [NUM_QUEUES-1:0] i_head_copy,
     input logic  [NUM_QUEUES-1:0] i_head_bound,
     input logic  [NUM_QUEUES-1:0] i_head_fetch,
@@ -55,6 +56,7 @@ module ism_queue_grant
   logic       [NUM_PORTS-1:0] after_r;
   logic       [NUM_PORTS-1:0] offer_r;
   port_t                      offer_port_r;
+  class_t                     offer_class;
   logic       [NUM_PORTS-1:0] eligible;
   logic                       choice_any;
   port_t                      choice_port;
@@ -72,8 +74,9 @@ module ism_queue_grant
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
         queue_t queue;
-        queue                       = queue_of(PORT_W'(port), CLASS_W'(class_id));
-        class_ready[port][class_id] = i_head_ready[queue] && !i_head_blocked[queue];
+        queue = queue_of(PORT_W'(port), CLASS_W'(class_id));
+        class_ready[port][class_id] = i_head_ready[queue] && !i_head_blocked[queue] &&
+            !i_head_flushing[queue];
       end
     end
   end
@@ -82,8 +85,9 @@ module ism_queue_grant
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
         queue_t queue;
-        queue                      = queue_of(PORT_W'(port), CLASS_W'(class_id));
-        class_soon[port][class_id] = i_head_ready[queue] || i_head_arriving[queue];
+        queue = queue_of(PORT_W'(port), CLASS_W'(class_id));
+        class_soon[port][class_id] = (i_head_ready[queue] || i_head_arriving[queue]) &&
+            !i_head_flushing[queue];
       end
     end
   end
@@ -205,7 +209,18 @@ module ism_queue_grant
 
   assign o_grant_valid = (o_deq_ready != '0);
   assign o_grant_port  = offer_port_r;
-  assign o_grant_queue = queue_of(offer_port_r, i_deq_class[offer_port_r]);
+
+  // Select the chosen port's class by comparing every port
+  always_comb begin
+    offer_class = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (offer_port_r == PORT_W'(port)) begin
+        offer_class = i_deq_class[port];
+      end
+    end
+  end
+
+  assign o_grant_queue = queue_of(offer_port_r, offer_class);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -233,6 +248,10 @@ module ism_queue_grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_grant_valid |-> i_deq_valid[o_grant_port] && i_walker_idle[o_grant_port] && offer_r[o_grant_port])
   else $error("%m: grant without a request, an idle walker or the choice");
+
+  a_grant_not_flushing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_grant_queues & i_head_flushing) == '0)
+  else $error("%m: grant of a queue being flushed");
 
   a_granted_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

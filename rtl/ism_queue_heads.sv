@@ -66,9 +66,18 @@ module ism_queue_heads
     output length_t [NUM_QUEUES-1:0] o_q_head_length,
     output logic    [NUM_QUEUES-1:0] o_q_head_bound,
 
-    // Free entries, read only by the conservation check
+    // Flush: the queue is emptied at the detach and its copies handed over
+    input  queue_t                    i_flush_queue,
+    input  logic                      i_flush_detach,
+    output logic                      o_flush_fetching,
+    output logic   [PAGE_COUNT_W-1:0] o_flush_count,
+    output page_t                     o_flush_head,
+    output copy_t                     o_flush_copy,
+
+    // Free entries and entries held by the flush, read only by the conservation check
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [PAGE_COUNT_W-1:0] i_pool_free_count
+    input logic [PAGE_COUNT_W-1:0] i_pool_free_count,
+    input logic [PAGE_COUNT_W-1:0] i_flush_entries
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -92,6 +101,7 @@ module ism_queue_heads
   logic   [NUM_QUEUES-1:0] bound_r;
   logic   [NUM_QUEUES-1:0] bound_nxt;
   logic   [NUM_QUEUES-1:0] installing;
+  logic   [NUM_QUEUES-1:0] detach;
 
   // Head fetch pipeline
   logic                    f0_valid_r;
@@ -135,6 +145,32 @@ module ism_queue_heads
   end
 
   assign installing = f3_valid_r ? f3_queues_r : '0;
+
+  // Decode the detached queue
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      detach[queue] = i_flush_detach && (i_flush_queue == QUEUE_W'(queue));
+    end
+  end
+
+  // Hand the detached queue's state to the flush
+  always_comb begin
+    o_flush_count = '0;
+    o_flush_head  = '0;
+    o_flush_copy  = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (i_flush_queue == QUEUE_W'(queue)) begin
+        o_flush_count = count_r[queue];
+        o_flush_head  = head_r[queue];
+        o_flush_copy  = head_copy_r[queue];
+      end
+    end
+  end
+
+  // A head fetch of the flushed queue must land before the detach
+  assign o_flush_fetching = (f0_valid_r && (f0_queue_r == i_flush_queue)) ||
+      (f1_valid_r && (f1_queue_r == i_flush_queue)) || (f2_valid_r && (f2_queue_r == i_flush_queue)) ||
+      (f3_valid_r && (f3_queue_r == i_flush_queue));
 
   // Update the queues
   always_comb begin
@@ -181,6 +217,12 @@ module ism_queue_heads
         bound_nxt[queue]      = i_install_bound;
       end
 
+      // Empty a detached queue; grants, placements and fetches are held off it then
+      if (detach[queue]) begin
+        count_nxt[queue]      = '0;
+        head_ready_nxt[queue] = 1'b0;
+        bound_nxt[queue]      = 1'b0;
+      end
     end
   end
 
@@ -209,6 +251,10 @@ module ism_queue_heads
           single_nxt[queue] = single_r[queue];
         end
       endcase
+      if (detach[queue]) begin
+        linked_nxt[queue] = 1'b0;
+        single_nxt[queue] = 1'b0;
+      end
     end
   end
 
@@ -286,7 +332,12 @@ module ism_queue_heads
       if (!head_ready_r[queue]) begin
         o_q_head_length[queue] = LEN_W'(MAX_FRAME_LEN);
       end else if (bound_r[queue]) begin
-        o_q_head_length[queue] = i_port_max_length[head_copy_r[queue].src_port];
+        o_q_head_length[queue] = '0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (head_copy_r[queue].src_port == PORT_W'(port)) begin
+            o_q_head_length[queue] = i_port_max_length[port];
+          end
+        end
       end else begin
         o_q_head_length[queue] = head_copy_r[queue].length;
       end
@@ -317,6 +368,17 @@ module ism_queue_heads
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_place_valid && !i_place_linked |-> ((head_ready_r & i_place_queues) == '0))
   else $error("%m: new head placed over a cached one");
+
+  a_detach_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_flush_detach |-> !o_flush_fetching && ((i_grant_queues | (i_place_valid ? i_place_queues : '0)) &
+        detach) == '0)
+  else $error("%m: queue detached under a grant, a placement or a head fetch");
+
+  a_detach_head_cached :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_flush_detach |-> ((head_ready_r & detach) != '0) == (o_flush_count != '0))
+  else $error("%m: detached queue without its head cached");
 
   a_place_one_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_place_valid |-> $onehot(
@@ -349,7 +411,8 @@ module ism_queue_heads
   logic [PAGE_COUNT_W+QUEUE_W-1:0] entries_used;
 
   always_comb begin
-    entries_used = (PAGE_COUNT_W + QUEUE_W)'(f0_valid_r) + (PAGE_COUNT_W + QUEUE_W)'(f1_valid_r);
+    entries_used = (PAGE_COUNT_W + QUEUE_W)'(f0_valid_r) + (PAGE_COUNT_W + QUEUE_W)'(f1_valid_r) +
+        (PAGE_COUNT_W + QUEUE_W)'(i_flush_entries);
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       entries_used = entries_used + (PAGE_COUNT_W + QUEUE_W)'(count_r[queue]);
     end

@@ -22,6 +22,9 @@ module ism_queue_place
     input page_t [NUM_QUEUES-1:0] i_tail,
     input logic  [ NUM_PORTS-1:0] i_port_busy_next,
 
+    // Queues that take no copy this cycle, registered
+    input logic [NUM_QUEUES-1:0] i_queue_hold,
+
     // Pool
     input logic  i_alloc_valid,
     input page_t i_alloc_entry,
@@ -57,39 +60,41 @@ module ism_queue_place
   localparam int DROP_COUNT_W = 32;
 
   // Fire stage
-  logic                         valid_r;
-  frame_t                       frame_r;
-  port_t                        port_r;
-  logic                         first_r;
-  logic                         last_r;
-  refcount_t                    count_r;
-  logic      [  NUM_QUEUES-1:0] queues_r;
-  logic                         linked_r;
-  logic                         single_r;
-  page_t                        tail_r;
-  logic                         busy_r;
-  logic      [DROP_COUNT_W-1:0] drop_count_r;
+  logic                           valid_r;
+  frame_t                         frame_r;
+  port_t                          port_r;
+  logic                           first_r;
+  logic                           last_r;
+  refcount_t                      count_r;
+  logic        [  NUM_QUEUES-1:0] queues_r;
+  logic                           linked_r;
+  logic                           single_r;
+  page_t                          tail_r;
+  logic                           busy_r;
+  logic        [DROP_COUNT_W-1:0] drop_count_r;
 
   // Lookups
-  logic                         advance;
-  logic                         copy_linked;
-  logic                         copy_single;
-  page_t                        copy_tail;
-  logic                         copy_busy;
-  logic                         held_linked;
-  logic                         held_single;
-  logic                         held_busy;
+  logic                           advance;
+  logic                           copy_linked;
+  logic                           copy_single;
+  page_t                          copy_tail;
+  logic                           copy_busy;
+  logic                           held_linked;
+  logic                           held_single;
+  logic                           held_busy;
+  cell_count_t                    copy_ingress_cells;
 
   // Decision
-  logic                         shared;
-  logic                         drop;
-  logic                         state_needed;
-  logic                         state_ok;
-  logic                         desc_ok;
-  logic                         record_ok;
-  logic                         memory_ok;
-  logic                         fire;
-  logic                         place;
+  logic                           shared;
+  logic                           drop;
+  logic                           state_needed;
+  logic                           state_ok;
+  logic                           desc_ok;
+  logic                           record_ok;
+  logic                           memory_ok;
+  logic                           hold_ok;
+  logic                           fire;
+  logic                           place;
 
   assign advance     = !valid_r || fire;
   assign o_copy_take = i_copy_valid && advance;
@@ -97,7 +102,24 @@ module ism_queue_place
   // Look up the offered copy as this cycle leaves its queue and record
   assign copy_linked = ((i_linked_next & i_copy_queues) != '0);
   assign copy_single = ((i_single_next & i_copy_queues) != '0);
-  assign copy_busy   = i_port_busy_next[i_copy_frame.src_port];
+
+  // Select the busy flags of the source ports by comparing every port
+  always_comb begin
+    copy_busy = 1'b0;
+    held_busy = 1'b0;
+    copy_ingress_cells = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_copy_frame.src_port == PORT_W'(port)) begin
+        copy_busy = i_port_busy_next[port];
+      end
+      if (frame_r.src_port == PORT_W'(port)) begin
+        held_busy = i_port_busy_next[port];
+      end
+      if (port_r == PORT_W'(port)) begin
+        copy_ingress_cells = frame_r.ingress_cells[port];
+      end
+    end
+  end
 
   // Forward the tail that a copy placed now on the same queue leaves behind
   always_comb begin
@@ -113,7 +135,6 @@ module ism_queue_place
   // Refresh a held copy, whose queue may be granted while it waits
   assign held_linked = ((i_linked_next & queues_r) != '0);
   assign held_single = ((i_single_next & queues_r) != '0);
-  assign held_busy   = i_port_busy_next[frame_r.src_port];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -157,7 +178,8 @@ module ism_queue_place
   assign desc_ok = !first_r || !i_end_desc_valid || (i_end_desc_macro != frame_r.head[MACRO_W-1:0]);
   assign record_ok = !first_r || !frame_r.cut_through || !busy_r;
   assign memory_ok = drop || (i_alloc_valid && (!linked_r || (i_link_free && i_store_free)));
-  assign fire = valid_r && state_ok && desc_ok && record_ok && memory_ok;
+  assign hold_ok = ((queues_r & i_queue_hold) == '0);
+  assign fire = valid_r && state_ok && desc_ok && record_ok && memory_ok && hold_ok;
   assign place = fire && !drop;
 
   assign o_fire = fire;
@@ -182,7 +204,7 @@ module ism_queue_place
           shared: shared,
           aborted: 1'b0,
           cut: 1'b0,
-          ingress_cells: frame_r.ingress_cells[port_r]
+          ingress_cells: copy_ingress_cells
       };
 
   // Hold grants off a lone head while a copy is linked behind it

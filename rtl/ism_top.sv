@@ -105,14 +105,24 @@ module ism_top
   setting_t                         shared_limit;
   setting_t        [NUM_QUEUES-1:0] candidate_reservation;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the scrubber, the sweep and the flush once they are in place
+  // Read by the scrubber and the sweep once they are in place
   setting_t                         scrub_interval;
   logic            [          31:0] sweep_timeout;
   logic                             sweep_start;
-  logic                             flush_start;
-  queue_t                           flush_queue;
   logic            [          31:0] link_inject;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Queue flush and copy-pool drops
+  logic                             flush_start;
+  queue_t                           flush_queue;
+  logic            [          31:0] flush_status;
+  logic                             flush_done;
+  logic                             flushed_valid;
+  queue_t                           flushed_queue;
+  logic                             copy_pool_drop_valid;
+  queue_t                           copy_pool_drop_queue;
+  logic                             queue_return_valid;
+  charge_t                          queue_return;
 
   // Admission nets
   setting_t                         candidate_use;
@@ -551,37 +561,47 @@ module ism_top
 
   // Queues, frame state and scheduler interface
   ism_queue u_queue (
-      .i_clk              (i_clk),
-      .i_rst_n            (core_rst_n),
-      .i_open             (core_open),
-      .i_settings         (settings),
-      .i_enqueue_valid    (enqueue_valid),
-      .i_enqueue_frame    (enqueue_frame),
-      .o_enqueue_ready    (enqueue_ready),
-      .o_enqueue_backlog  (enqueue_backlog),
-      .i_writer_end_valid (writer_end_valid),
-      .i_writer_end       (writer_end),
-      .o_writer_end_ready (writer_end_ready),
-      .o_writer_end_notify(writer_end_notify),
-      .o_writer_end_notice(writer_end_notice),
-      .i_deq_valid        (i_deq_valid),
-      .i_deq_class        (i_deq_class),
-      .o_deq_ready        (deq_ready),
-      .o_q_nonempty       (q_nonempty),
-      .o_q_head_length    (o_q_head_length),
-      .o_q_head_bound     (o_q_head_bound),
-      .i_walker_idle      (walker_idle),
-      .o_walk_valid       (walk_valid),
-      .o_walk             (walk),
-      .o_walk_lone_valid  (walk_lone_valid),
-      .o_walk_lone        (walk_lone),
-      .i_finish_valid     (finish_valid),
-      .i_finish_head      (finish_head),
-      .i_finish_aborted   (finish_aborted),
-      .o_finish_ready     (finish_ready),
-      .o_release_valid    (release_valid),
-      .o_release          (release_frame),
-      .i_release_ready    (release_ready)
+      .i_clk                 (i_clk),
+      .i_rst_n               (core_rst_n),
+      .i_open                (core_open),
+      .i_settings            (settings),
+      .i_enqueue_valid       (enqueue_valid),
+      .i_enqueue_frame       (enqueue_frame),
+      .o_enqueue_ready       (enqueue_ready),
+      .o_enqueue_backlog     (enqueue_backlog),
+      .i_writer_end_valid    (writer_end_valid),
+      .i_writer_end          (writer_end),
+      .o_writer_end_ready    (writer_end_ready),
+      .o_writer_end_notify   (writer_end_notify),
+      .o_writer_end_notice   (writer_end_notice),
+      .i_deq_valid           (i_deq_valid),
+      .i_deq_class           (i_deq_class),
+      .o_deq_ready           (deq_ready),
+      .o_q_nonempty          (q_nonempty),
+      .o_q_head_length       (o_q_head_length),
+      .o_q_head_bound        (o_q_head_bound),
+      .i_walker_idle         (walker_idle),
+      .o_walk_valid          (walk_valid),
+      .o_walk                (walk),
+      .o_walk_lone_valid     (walk_lone_valid),
+      .o_walk_lone           (walk_lone),
+      .i_finish_valid        (finish_valid),
+      .i_finish_head         (finish_head),
+      .i_finish_aborted      (finish_aborted),
+      .o_finish_ready        (finish_ready),
+      .o_release_valid       (release_valid),
+      .o_release             (release_frame),
+      .i_release_ready       (release_ready),
+      .i_flush_start         (flush_start),
+      .i_flush_queue         (flush_queue),
+      .o_flush_status        (flush_status),
+      .o_flush_done          (flush_done),
+      .o_flushed_valid       (flushed_valid),
+      .o_flushed_queue       (flushed_queue),
+      .o_copy_pool_drop_valid(copy_pool_drop_valid),
+      .o_copy_pool_drop_queue(copy_pool_drop_queue),
+      .o_charge_return_valid (queue_return_valid),
+      .o_charge_return       (queue_return)
   );
 
   // Egress walkers
@@ -702,9 +722,8 @@ module ism_top
       .o_ingress_cells        (decision_ingress_cells),
       .i_return_valid         (return_valid),
       .i_return               (return_charge),
-      // No queue flush yet
-      .i_flush_return_valid   (1'b0),
-      .i_flush_return         ('0),
+      .i_flush_return_valid   (queue_return_valid),
+      .i_flush_return         (queue_return),
       .i_uncharged_add_valid  (uncharged_add_valid),
       .i_uncharged_add        (uncharged_add),
       .i_uncharged_free       (uncharged_free),
@@ -772,6 +791,8 @@ module ism_top
     irq_event_nxt[IRQ_LIST_UNCORRECTABLE] = (list_rvalid & list_uncorrectable) != '0;
     irq_event_nxt[IRQ_RECLAIM_UNCORRECTABLE] = reclaim_uncorrectable;
     irq_event_nxt[IRQ_LINK_CORRECTED] = link_corrected;
+    irq_event_nxt[IRQ_FLUSH_DONE] = flush_done;
+    irq_event_nxt[IRQ_COPY_POOL_EMPTY] = copy_pool_drop_valid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -875,8 +896,7 @@ module ism_top
       .i_audit_allocated      ('0),
       // No leak sweep yet
       .i_sweep_status         ('0),
-      // No queue flush yet
-      .i_flush_status         ('0),
+      .i_flush_status         (flush_status),
       .i_rx_error             (rx_error),
       .i_tx_aborted           (tx_aborted_r),
       .i_ingress_shared       (ingress_shared),
@@ -907,12 +927,10 @@ module ism_top
       .i_cell_copies         (decision_copies),
       .i_cell_refused        (decision_refused),
       .i_cell_refused_reason (decision_reason),
-      // The queue unit reports no copy-pool drop
-      .i_copy_pool_drop_valid(1'b0),
-      .i_copy_pool_drop_queue('0),
-      // No queue flush yet
-      .i_flush_valid         (1'b0),
-      .i_flush_queue         ('0),
+      .i_copy_pool_drop_valid(copy_pool_drop_valid),
+      .i_copy_pool_drop_queue(copy_pool_drop_queue),
+      .i_flush_valid         (flushed_valid),
+      .i_flush_queue         (flushed_queue),
       .i_queue_depth         (queue_depth),
       .i_bank_state          (bank_state),
       .i_bank_light_sleep    (bank_light_sleep),

@@ -82,6 +82,9 @@ class Bench:
         dut.i_finish_valid.value = 0
         dut.i_finish_head.value = 0
         dut.i_finish_aborted.value = 0
+        dut.i_flush_valid.value = 0
+        dut.i_flush_head.value = 0
+        dut.i_flush_direct.value = 0
         dut.i_release_room.value = 1
 
     def pick_heads(self, count):

@@ -129,6 +129,8 @@ class Bench:
         dut.i_finish_head.value = 0
         dut.i_finish_aborted.value = 0
         dut.i_release_ready.value = 0
+        dut.i_flush_start.value = 0
+        dut.i_flush_queue.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         for _ in range(5):
