@@ -315,10 +315,9 @@ These rules apply to the handshake:
   loaded, and that queue is not being flushed.
 * A request whose queue empties is not an error and is not granted. It may be
   held, and it is granted once the queue shows a frame again and the port is
-  chosen. Flushes are not built yet. When they are, ``o_deq_ready`` will be low
-  for a queue from the cycle its flush takes effect, also on a port that was
-  chosen in the cycle before, and a request held on that queue is treated as
-  on an empty queue.
+  chosen. ``o_deq_ready`` is low for a queue from the cycle its flush takes
+  effect until the flush is done, also on a port that was chosen in the cycle
+  before, and a request held on that queue is treated as on an empty queue.
 * While a copy is being enqueued behind the only copy of a queue,
   ``o_deq_ready`` is low for that queue. This lasts one cycle, or longer if
   the enqueue has to wait.
@@ -577,7 +576,7 @@ Flush and the active writer of  The copy is removed, admission stops charging
 a cut-through copy              it, and its charges are returned. The writer
                                 goes on for the other copies. The frame's pages
                                 are freed only after the writer and all other
-                                copy are done with them.
+                                copies are done with them.
 Frame-state updates of one      Grants, finishes, flushes and the writer's end
 frame in one cycle              are applied one after another. The frame is
                                 released exactly once.
@@ -1335,11 +1334,18 @@ bit 3 and the pages freed by the last sweep in [31:16], saturating.
 
 A flush removes all copies that are in the queue when the flush takes effect,
 one per cycle, and returns each copy's charges. Copies enqueued later stay in
-the queue. The flush takes effect within 16 core cycles of the write.
+the queue and can be granted once the flush is done. The flush takes effect
+within 16 core cycles of the write. A removal can wait a cycle for a head
+fetch, a walker finish or a charge return of another queue, so a flush of
+``n`` copies takes at least ``n`` cycles after it takes effect. Each removed
+copy counts in ``FLUSHED`` of its queue, and the interrupt ``FLUSH_DONE`` is
+raised when the flush ends. A removed copy whose cut-through writer
+is still active returns its charges when the writer ends.
 ``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
 while a flush runs, or a queue number not in the build), the queue in [14:8]
 and the copies removed by the last flush in [31:16]. Only one flush runs at a
-time.
+time. A refused ``START`` changes nothing else, and the next accepted one
+clears ``REFUSED``.
 
 Counters
 ~~~~~~~~
@@ -1425,12 +1431,9 @@ test of them is expected to fail until they land.
   and ``SCRUB_UNCORRECTABLE`` is raised only through ``IRQ_SET``.
   ``LINK_CAPTURE`` holds the page and ``VALID``, while its access kind and
   ``UNCORRECTABLE`` read zero.
-* Queue flush. ``FLUSH_CTRL`` is accepted but starts nothing,
-  ``FLUSH_STATUS`` and the ``FLUSHED`` counters read zero, and
-  ``FLUSH_DONE`` is raised only through ``IRQ_SET``.
-* Copy-pool drops are not reported by the queues, so ``DROP_COPY_POOL``
-  stays at zero and ``COPY_POOL_EMPTY`` is raised only through ``IRQ_SET``.
-  A copy dropped for lack of a copy entry does not return its charges.
+* Admission goes on charging a cut-through copy that a flush removed while
+  its writer was active, and one dropped for lack of a copy entry, until the
+  writer ends. All these charges are returned then, once.
 * Pages that the leak sweep would free are not counted out of the shared use,
   so pages left behind an uncorrectable link stay in ``U`` until the next core
   reset.

@@ -711,6 +711,9 @@ module ism_queue
       if (tracked) begin
         live_r[enqueue_frame.head] <= 1'b1;
       end
+      if (flush_state_valid && flush_state_ready && flush_state_direct) begin
+        live_r[flush_state_head] <= 1'b1;
+      end
       if (o_release_valid && i_release_ready) begin
         live_r[o_release.head] <= 1'b0;
       end

@@ -82,6 +82,7 @@ module ism_queue_frame_state
   port_t                        finish_port;
   logic                         finish_any;
   port_t                        finish_last_r;
+  logic                         flush_urgent_r;
 
   // Read stage
   logic                         s0_valid_r;
@@ -151,7 +152,7 @@ module ism_queue_frame_state
 
   // Arbitrate: grant, writer end, enqueue, then walkers
   assign o_writer_ready = !i_grant_valid && i_release_room;
-  assign o_enqueue_ready = !i_grant_valid && !i_writer_valid && i_release_room;
+  assign o_enqueue_ready = !i_grant_valid && !i_writer_valid && i_release_room && !flush_urgent_r;
   assign finish_slot = o_enqueue_ready && !i_enqueue_pending;
 
   always_comb begin
@@ -163,8 +164,18 @@ module ism_queue_frame_state
 
   assign o_finish_ready = finish_pick;
 
-  // Flushes take the slots that no walker wants
-  assign o_flush_ready  = finish_slot && !finish_any;
+  // Flushes take the slots that no walker wants, or after a refused cycle the
+  // enqueue slot, because a copy waiting to enqueue can wait on the flush itself
+  assign o_flush_ready = flush_urgent_r ? (!i_grant_valid && !i_writer_valid && i_release_room) :
+      (finish_slot && !finish_any);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_urgent_r <= 1'b0;
+    end else begin
+      flush_urgent_r <= i_flush_valid && !o_flush_ready;
+    end
+  end
 
   always_comb begin
     op_valid   = 1'b1;
@@ -375,7 +386,7 @@ module ism_queue_frame_state
 
   a_flush_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_flush_valid && o_flush_ready |-> !i_grant_valid && !i_enqueue_valid && (i_finish_valid == '0))
+    i_flush_valid && o_flush_ready |-> !i_grant_valid && !i_enqueue_valid && (o_finish_ready == '0))
   else $error("%m: flush operation taken over a higher request");
 
   a_grant_room :

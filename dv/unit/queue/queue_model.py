@@ -80,6 +80,11 @@ class Geometry:
             ("cut_cells", self.ports * self.cell_count_w),
         ])
         self.release = Layout([("head", self.page_w), ("cells", self.cell_count_w), ("head_only", 1)])
+        self.queue_w = clog2(self.queues)
+        self.charge = Layout([
+            ("queue_id", self.queue_w), ("src_port", self.port_w), ("cells", self.cell_count_w),
+            ("ingress_cells", self.cell_count_w),
+        ])
 
     def queue_of(self, port, class_id):
         return port * self.classes + class_id

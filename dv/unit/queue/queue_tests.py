@@ -2,6 +2,7 @@
 
 import os
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -108,6 +109,17 @@ class Bench:
         self.stats = dict(grants=0, releases=0, lone=0, notify_grants=0, bound_grants=0, finishes_in_a_row=0,
                           backlog=0, frames=0, drops=0, head_only=0)
         self.last_finish_head = None
+
+        # Flush and charge returns
+        self.flush_start = None
+        self.flushing = None
+        self.flush_removed = 0
+        self.flush_refused = False
+        self.flush_status = None
+        self.flush_done = 0
+        self.expected_returns = Counter()
+        self.returns_seen = 0
+        self.pool_drops_seen = 0
 
     # Set-up
 
@@ -254,6 +266,8 @@ class Bench:
         self.drive_walkers()
         dut.i_release_ready.value = int(rng.random() < self.release_rate)
         dut.i_open.value = self.open
+        dut.i_flush_start.value = int(self.flush_start is not None)
+        dut.i_flush_queue.value = self.flush_start or 0
 
     def drive_requests(self):
         geo = self.geo
@@ -292,6 +306,8 @@ class Bench:
         self.check_writer_end()
         self.check_lone()
         self.check_grants()
+        self.check_flush()
+        self.check_returns()
         self.check_enqueue()
         if int(dut.o_enqueue_backlog.value):
             self.stats["backlog"] += 1
@@ -351,6 +367,8 @@ class Bench:
             bound = bounds >> queue & 1
             if length == MAX_FRAME_LEN and not bound:
                 assert not exact, f"cycle {self.cycle}: queue {queue} head not cached after settling"
+                continue
+            if queue == self.flushing:
                 continue
             frame = model[0]
             want_bound = frame.bound_at(self.cycle, export=True)
@@ -439,6 +457,7 @@ class Bench:
         assert walker.state == "idle", f"cycle {self.cycle}: grant on busy walker {port}"
         queue = geo.queue_of(port, class_id)
         assert self.queues[queue], f"cycle {self.cycle}: grant of empty queue {queue}"
+        assert queue != self.flushing, f"cycle {self.cycle}: grant of queue {queue} while it is flushed"
         frame = self.queues[queue].pop(0)
         self.history[queue].append((self.cycle, "grant", frame.ident, frame.head))
         self.outstanding -= 1
@@ -487,6 +506,77 @@ class Bench:
         self.aimed[port] = False
         self.stats["grants"] += 1
         self.last_grant = self.cycle
+
+    def expect_return(self, frame, dest):
+        queue = self.geo.queue_of(dest, frame.class_id)
+        charge = (queue, frame.src, cells_of(frame.final_length(dest)), frame.final_ingress(dest))
+        self.expected_returns[charge] += 1
+
+    def check_flush(self):
+        dut = self.dut
+        geo = self.geo
+        status = int(dut.o_flush_status.value)
+        busy = status & 1
+        if int(dut.o_flushed_valid.value):
+            queue = int(dut.o_flushed_queue.value)
+            assert queue == self.flushing, f"cycle {self.cycle}: removal from queue {queue}, flushing {self.flushing}"
+            assert self.queues[queue], f"cycle {self.cycle}: removal from queue {queue} that the model holds empty"
+            frame = self.queues[queue].pop(0)
+            self.history[queue].append((self.cycle, "flush", frame.ident, frame.head))
+            self.outstanding -= 1
+            self.flush_removed += 1
+            self.expect_return(frame, queue // geo.classes)
+            if frame.shared:
+                frame.finished += 1
+                self.check_due(frame)
+            else:
+                frame.release_due = self.cycle
+                frame.releasable = True
+        if int(dut.o_flush_done.value):
+            assert self.flushing is not None, f"cycle {self.cycle}: flush done without a flush"
+            assert not busy, f"cycle {self.cycle}: flush done while busy"
+            removed = status >> 16
+            assert removed == self.flush_removed, \
+                f"cycle {self.cycle}: status counts {removed} removed copies, model {self.flush_removed}"
+            assert (status >> 8) & 0x7F == self.flushing, f"cycle {self.cycle}: status queue {(status >> 8) & 0x7F}"
+            self.flushing = None
+            self.flush_done += 1
+        elif self.flushing is not None and self.flush_start is None:
+            assert busy, f"cycle {self.cycle}: flush of queue {self.flushing} not busy"
+        if self.flush_start is not None:
+            if self.flushing is None:
+                self.flushing = self.flush_start
+                self.flush_removed = 0
+                self.flush_refused = False
+            else:
+                self.flush_refused = True
+            self.flush_start = None
+        elif self.flushing is None:
+            assert not busy, f"cycle {self.cycle}: flush busy without a flush"
+        self.flush_status = status
+
+    def check_returns(self):
+        dut = self.dut
+        if int(dut.o_copy_pool_drop_valid.value):
+            self.pool_drops_seen += 1
+        if not int(dut.o_charge_return_valid.value):
+            return
+        charge = self.geo.charge.unpack(int(dut.o_charge_return.value))
+        key = (charge["queue_id"], charge["src_port"], charge["cells"], charge["ingress_cells"])
+        assert self.expected_returns[key] > 0, \
+            f"cycle {self.cycle}: charge return {charge} not expected, expected {dict(+self.expected_returns)}"
+        self.expected_returns[key] -= 1
+        self.returns_seen += 1
+
+    async def flush(self, queue, limit=2000):
+        """Start a flush of one queue and step until it is done."""
+        self.flush_start = queue
+        done = self.flush_done
+        for _ in range(limit):
+            await self.step()
+            if self.flush_done > done:
+                return
+        raise AssertionError(f"flush of queue {queue} not done within {limit} cycles")
 
     def check_enqueue(self):
         dut = self.dut
@@ -599,6 +689,8 @@ class Bench:
         self.check_exports(exact=True)
         free = int(self.dut.u_pool.o_free_count.value)
         assert free == self.geo.pages, f"copy entries not returned: {free} of {self.geo.pages} free"
+        missing = dict(+self.expected_returns)
+        assert not missing, f"charge returns never made: {missing}"
 
 
 @cocotb.test()
@@ -733,6 +825,7 @@ async def pool_exhaustion(dut):
                     bench.queues[queue].remove(frame)
                     bench.outstanding -= 1
                     drops += 1
+                    bench.expect_return(frame, port)
             frame.placed = kept
             if kept == 0:
                 frame.release_due = bench.cycle
@@ -741,6 +834,7 @@ async def pool_exhaustion(dut):
             await bench.step()
         count = int(dut.u_place.drop_count_r.value)
         assert count == drops, f"round {round_index}: drop count {count}, want {drops}"
+        assert bench.pool_drops_seen == drops, f"round {round_index}: {bench.pool_drops_seen} drops reported"
         dut._log.info("round %d: %d copies placed, %d dropped", round_index, placed, drops)
         await bench.drain()
         placed = 0
@@ -1140,3 +1234,235 @@ async def enqueue_behind_grant(dut):
     assert seen["back_to_back"] > 0, "no copy looked up while the copy before it was placed on the same queue"
     assert seen["with_grant"] > 0, "no copy placed on a queue in the cycle its head was granted"
     assert seen["held"] > 0, "no grant held off a lone head while a copy was placed behind it"
+
+
+async def fill_queue(bench, port, class_id, count, cut_through=False, dests=None):
+    """Hand over frames that each put one copy on the queue of (port, class)."""
+    frames = []
+    for _ in range(count):
+        frame = await new_frame_when_room(bench, dests=dests or [port], cut_through=cut_through)
+        frame.class_id = class_id
+        await hand_over(bench, frame)
+        if cut_through:
+            frame.end_at = 10 ** 9
+        frames.append(frame)
+    return frames
+
+
+async def quiet(bench, cycles):
+    for _ in range(cycles):
+        await bench.step()
+
+
+async def drain_and_calm(bench):
+    """Drain, then drop the requests that the drain left aimed."""
+    await bench.drain()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    for port in range(bench.geo.ports):
+        bench.requests[port] = None
+        bench.aimed[port] = False
+
+
+@cocotb.test()
+async def flush_idle_queue(dut):
+    """A flush of an empty queue ends at once with nothing removed."""
+    bench = Bench(dut, "flush_idle_queue")
+    geo = bench.geo
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    await quiet(bench, 10)
+    for queue in (0, geo.queues - 1):
+        start = bench.cycle
+        await bench.flush(queue)
+        assert bench.cycle - start <= 16, f"flush of idle queue {queue} took {bench.cycle - start} cycles"
+        assert bench.flush_status >> 16 == 0
+    await bench.drain()
+    assert bench.returns_seen == 0
+
+
+@cocotb.test()
+async def flush_meets_grant(dut):
+    """A flush started while the scheduler asks for the same queue: a grant before the flush takes the
+    head whole, none comes after it, and every copy left is removed one a cycle."""
+    bench = Bench(dut, "flush_meets_grant")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    grants_before = 0
+    for round_index in range(8):
+        port = rng.randrange(geo.ports)
+        class_id = rng.randrange(geo.classes)
+        queue = geo.queue_of(port, class_id)
+        count = rng.randint(3, 12)
+        await fill_queue(bench, port, class_id, count)
+        await quiet(bench, 8)
+        bench.requests[port] = class_id
+        bench.aimed[port] = True
+        await quiet(bench, rng.randint(0, 3))
+        granted = bench.stats["grants"]
+        start = bench.cycle
+        await bench.flush(queue)
+        bench.aimed[port] = False
+        bench.requests[port] = None
+        grants_before += bench.stats["grants"] - granted
+        took = bench.cycle - start
+        removed = bench.flush_status >> 16
+        assert not bench.queues[queue], f"round {round_index}: queue {queue} not empty after the flush"
+        assert took <= removed + 16, f"round {round_index}: {removed} copies took {took} cycles"
+        await drain_and_calm(bench)
+    dut._log.info("done at cycle %d: %d grants met a flush start, %s", bench.cycle, grants_before, bench.stats)
+
+
+@cocotb.test()
+async def flush_meets_enqueue(dut):
+    """Copies keep arriving on the flushed queue: those in it when the flush takes effect are removed, later
+    ones stay and are granted afterwards."""
+    bench = Bench(dut, "flush_meets_enqueue")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    kept = 0
+    for round_index in range(6):
+        port = rng.randrange(geo.ports)
+        class_id = rng.randrange(geo.classes)
+        queue = geo.queue_of(port, class_id)
+        await fill_queue(bench, port, class_id, rng.randint(2, 6))
+        bench.flush_start = queue
+        done = bench.flush_done
+        while bench.flush_done == done:
+            frame = bench.new_frame(dests=[port], cut_through=rng.random() < 0.3)
+            if frame is not None:
+                frame.class_id = class_id
+                await hand_over(bench, frame)
+            else:
+                await bench.step()
+        kept += len(bench.queues[queue])
+        await drain_and_calm(bench)
+    dut._log.info("done at cycle %d: %d copies enqueued during flushes kept, %s", bench.cycle, kept, bench.stats)
+    assert kept > 0, "no copy arrived after a flush took effect"
+
+
+@cocotb.test()
+async def flush_multicast_reader(dut):
+    """A flush removes some copies of a multicast frame while another copy is being read: the frame is
+    released only when that walker finishes."""
+    bench = Bench(dut, "flush_multicast_reader")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    for round_index in range(4):
+        class_id = rng.randrange(geo.classes)
+        dests = list(range(geo.ports))
+        frames = await fill_queue(bench, 0, class_id, 1, cut_through=round_index % 2 == 1, dests=dests)
+        frame = frames[0]
+        await quiet(bench, 10)
+        bench.hold_walkers = True
+        bench.requests[0] = class_id
+        bench.aimed[0] = True
+        while bench.walkers[0].state != "busy":
+            await bench.step()
+        bench.aimed[0] = False
+        for port in range(1, geo.ports):
+            await bench.flush(geo.queue_of(port, class_id))
+        if frame.cut_through:
+            frame.end_at = bench.cycle
+            while frame.end_state != "accepted":
+                await bench.step()
+        await quiet(bench, 30)
+        assert not frame.released, f"round {round_index}: frame released while its walker reads"
+        bench.hold_walkers = False
+        bench.walkers[0].finish_at = bench.cycle
+        await quiet(bench, 40)
+        assert frame.released, f"round {round_index}: frame not released after its last reader"
+        await drain_and_calm(bench)
+
+
+@cocotb.test()
+async def flush_bound_copy(dut):
+    """A flush removes a cut-through copy whose writer is still active: its charges come back once the writer
+    ends, and the frame is released only after the writer and the other copies are done."""
+    bench = Bench(dut, "flush_bound_copy")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    for round_index in range(6):
+        class_id = rng.randrange(geo.classes)
+        if round_index % 2 == 0:
+            dests = [rng.randrange(geo.ports)]
+        else:
+            dests = sorted(rng.sample(range(geo.ports), min(geo.ports, 2)))
+        frames = await fill_queue(bench, dests[0], class_id, 1, cut_through=True, dests=dests)
+        frame = frames[0]
+        await quiet(bench, 12)
+        await bench.flush(geo.queue_of(dests[0], class_id))
+        await quiet(bench, 20)
+        assert frame.end_state == "waiting" and not frame.released, \
+            f"round {round_index}: frame {frame.ident} released before its writer ended"
+        returns = bench.returns_seen
+        frame.end_at = bench.cycle
+        await quiet(bench, 30)
+        assert bench.returns_seen == returns + 1, f"round {round_index}: owed charges not returned at the end"
+        await drain_and_calm(bench)
+
+
+@cocotb.test()
+async def flush_refused(dut):
+    """A start while a flush runs is refused and changes nothing, and the next start clears the refusal."""
+    bench = Bench(dut, "flush_refused")
+    geo = bench.geo
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    count = 6 if geo.variant == "formal" else 20
+    await fill_queue(bench, 0, 0, count)
+    await fill_queue(bench, geo.ports - 1, geo.classes - 1, 2)
+    await quiet(bench, 10)
+    bench.flush_start = 0
+    await quiet(bench, 3)
+    bench.flush_start = geo.queues - 1
+    await bench.step()
+    await bench.step()
+    assert bench.flush_status & 3 == 3, f"second start not refused: status {bench.flush_status:#x}"
+    assert bench.flushing == 0
+    while bench.flushing is not None:
+        await bench.step()
+    assert bench.flush_status >> 16 == count and bench.flush_status & 2, \
+        f"status {bench.flush_status:#x} after the first flush"
+    assert len(bench.queues[geo.queues - 1]) == 2, "refused flush removed copies"
+    await bench.flush(geo.queues - 1)
+    assert bench.flush_status & 3 == 0 and bench.flush_status >> 16 == 2, f"status {bench.flush_status:#x}"
+    await bench.drain()
+
+
+@cocotb.test()
+async def random_traffic_with_flushes(dut):
+    """Random traffic with flushes of random queues, while grants, enqueues and writer ends go on."""
+    bench = Bench(dut, "random_traffic_with_flushes")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.enqueue_on = True
+    bench.schedule_on = True
+    flushes = 0
+    for _ in range(3000):
+        if bench.flushing is None and bench.flush_start is None and rng.random() < 0.02:
+            busy = [q for q in range(geo.queues) if bench.queues[q]]
+            bench.flush_start = rng.choice(busy) if busy and rng.random() < 0.9 else rng.randrange(geo.queues)
+            flushes += 1
+        await bench.step()
+    while bench.flushing is not None or bench.flush_start is not None:
+        await bench.step()
+    await bench.drain()
+    dut._log.info("done at cycle %d: %d flushes, %d returns, %s", bench.cycle, flushes, bench.returns_seen,
+                  bench.stats)
+    assert flushes > 10 and bench.returns_seen > 0
