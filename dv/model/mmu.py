@@ -400,6 +400,9 @@ class MmuModel:
         frame.ended_copies = True
         self.bump("cut_through_aborted" if frame.bad_cell is not None else "cut_through_whole")
         for copy in frame.copies:
+            if copy.flushed:
+                self._release(copy)
+                continue
             stop = frame.bad_cell
             if copy.refused_cell is not None and (stop is None or copy.refused_cell < stop):
                 stop = copy.refused_cell
@@ -667,6 +670,11 @@ class MmuModel:
             if copy.enqueued >= start - ENQUEUE_LAG:
                 copy.flush_open = True
                 flush.opened.append(copy)
+
+            # Cells of an active writer may or may not be charged between the flush taking effect and the status
+            # that shows it done
+            if copy.frame.cut_through and not copy.frame.ended_copies and copy.charge is not None:
+                self.accounts.unsure(copy.charge)
         self.flushing[queue] = flush
         self.flushes.append(flush)
         self.version += 1
@@ -730,7 +738,10 @@ class MmuModel:
         copies = self.queues[copy.queue][copy.frame.src]
         copies.remove(copy)
         copy.flushed = True
-        self._release(copy, cycle)
+
+        # A removed copy whose writer is still active returns its charges when the writer ends
+        if not (copy.frame.cut_through and not copy.frame.ended_copies):
+            self._release(copy, cycle)
 
     # Egress frames as the sink collected them
     def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from model.geometry import CELL_BYTES
+from model.geometry import CELL_BYTES, NUM_CLASSES
 from model.mmu import FLUSH_EFFECT_CYCLES
 
 from .admission import COUNTER_DELAY, check_idle_accounts, hold_ports, read_counter, register
@@ -91,7 +91,7 @@ async def fill_queue(env, queue, sources, count, length=CELL_BYTES, class_id=Non
     """Queue copies of short unicast frames on a held queue, spread over some ingress ports, and wait until
     they are all in."""
     geometry = env.geometry
-    port, klass = divmod(queue, 8)
+    port, klass = divmod(queue, NUM_CLASSES)
     class_id = klass if class_id is None else class_id
     specs = []
     for number in range(count):

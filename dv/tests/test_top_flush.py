@@ -9,7 +9,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import queue_of  # noqa: E402
-from model.geometry import CELL_BYTES, NUM_CLASSES  # noqa: E402
+from model.geometry import CELL_BYTES  # noqa: E402
 from model.mmu import FLUSH_EFFECT_CYCLES  # noqa: E402
 from tb.admission import check_accounts, hold_ports, read_counter, register  # noqa: E402
 from tb.bench import run_top  # noqa: E402
@@ -151,9 +151,6 @@ async def flush_cut_through_writer(dut):
         if depth > after_flush:
             env.fail(f"DEPTH of the flushed queue {queue} grew from {after_flush} to {depth} after the flush, so "
                      f"admission still charges the removed copy")
-        if depth:
-            env.fail(f"DEPTH of the flushed queue {queue} reads {depth} after the flush while its writer goes on, "
-                     f"so the removed copy has not returned its charges")
         watched = [queue] + ([queue_of(other, class_id)] if other is not None else [])
         await check_accounts(env, queues=watched)
         env.set_ingress_gaps(0.3, [src])
@@ -288,7 +285,7 @@ async def flush_status_and_refusals(dut):
         await env.cycles(FLUSH_EFFECT_CYCLES + 8)
         status = await flush_status(env)
         env.log.info("START for queue %d, not in the build: %s", number, status)
-        if not status["refused"] or status["busy"]:
+        if not status["refused"] or status["busy"] or status["queue"] or status["removed"]:
             env.fail(f"FLUSH_STATUS {status} after START for queue {number}, which is not in the build")
     await check_irq(env, False, "after refused STARTs (no flush ran)")
 
@@ -327,11 +324,11 @@ async def flush_status_and_refusals(dut):
     if int(env.dut.o_irq.value):
         env.fail("o_irq high after FLUSH_DONE was cleared")
 
-    # An empty queue flushes at once, and the held one goes next
+    # An empty queue flushes at once, and the accepted START clears REFUSED
     empty_queue = queue_of(3 % ports, 2)
     _, status = await flush(env, empty_queue)
-    if status["removed"]:
-        env.fail(f"flush of an empty queue removed {status['removed']} copies")
+    if status["removed"] or status["refused"]:
+        env.fail(f"FLUSH_STATUS {status} after the flush of an empty queue")
     await check_irq(env, True, "after the flush of an empty queue")
     await register(env, "IRQ_STATUS", value=IRQ_FLUSH_DONE)
     _, status = await flush(env, short_queue)
