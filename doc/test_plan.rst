@@ -392,6 +392,63 @@ Tests
      - none
      - small
      - 161182
+   * - ``test_top_flush_beside_reader``
+     - Multicast frames to a slow reader port and a held port, with other
+       ports taking freed pages at once. The held queue is flushed while the
+       reader is inside a frame, in three rounds at different points. The
+       reader sends every frame whole, nothing leaves the flushed port,
+       ``FLUSH_STATUS`` counts the removed copies and ``FLUSHED`` agrees.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_flush_cut_through_writer``
+     - A cut-through frame of 120 cells from a slow writer, with one copy
+       flushed after 12 cells while the other copy reads behind the writer,
+       while the other copy is held, and when the flushed copy is the only
+       one. ``DEPTH`` of the flushed queue must not grow after the flush while
+       16 more cells are written, and must read zero after the writer's end.
+       With the writer paused, the accounts are compared with the model. The
+       other copy arrives whole, and the lone case returns every page.
+     - DR-3 (flush part)
+     - small
+     - fixed per test
+   * - ``test_top_flush_against_grants``
+     - Forty one-cell copies on a queue that the scheduler asks for all the
+       time, flushed after 2 to 14 grants in five rounds. No grant on the queue
+       comes later than 16 cycles after the flush write, and the copies
+       granted plus those removed make up the queue.
+     - none
+     - small, large
+     - fixed per test
+   * - ``test_top_flush_keeps_later_copies``
+     - A held queue of 150 copies from three ingress ports is flushed, and 30
+       more copies from two other ports arrive while it runs. The flush
+       removes at least the 150, and the later copies reach the queue, count
+       in ``DEPTH`` and are sent.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_flush_status_and_refusals``
+     - ``START`` for a queue beyond the build, and a second ``START`` while a
+       flush of 200 copies runs, set ``FLUSH_STATUS.REFUSED`` and leave the
+       second queue alone, and the next accepted ``START`` clears it.
+       ``FLUSH_DONE`` and ``o_irq`` after the flush and after the flush of an
+       empty queue, ``FLUSHED`` per queue and its clear.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_reclaim_share``
+     - ``RECLAIM_SHARE`` committed to 4. Long multicast frames queued on
+       pairs of ports are released on every port at once, so every walker
+       reads at full rate and each frame goes whole to reclaim when its later
+       copy ends. Over the cycles in which reclaim has at least 16 pages to
+       free, its frees per cycle must be at least one in the share plus the
+       link read turn-around (1/7), on average and in every window of 64
+       such cycles. The log gives the walker reads and the link accesses by
+       kind per cycle.
+     - none
+     - small
+     - fixed per test
 
 Known issues
 ------------

@@ -76,7 +76,10 @@ async def flush_beside_reader(dut):
         hold_ports(env, [flushed])
         await env.wait_for(lambda: any(walk.port == reader and walk.stream in streams
                                        for walk in env.pages.walks[walks:]), 20_000, "first reader grant", step=4)
-        await env.cycles(100 + 200 * round_number)
+        # Later rounds flush after the reader has finished some frames, whose flushed copy then releases them
+        await env.wait_for(lambda: len(deliveries_on(env, reader, streams, mark)) >= round_number, 40_000,
+                           f"{round_number} reader copies sent", step=8)
+        await env.cycles(100)
         sent_before = len(deliveries_on(env, reader, streams, mark))
         env.log.info("flush while the reader is inside frame %d of %d", sent_before + 1, len(specs))
         _, status = await flush(env, queue)
