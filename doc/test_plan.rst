@@ -476,6 +476,11 @@ These tests fail on the current RTL and are marked as expected failures:
   but the 65-byte test also commit power settings, which needs the register
   file.
 
+* ``test_top_flush_cut_through_writer``: admission goes on charging a
+  cut-through copy that a flush removed while its writer was active, so
+  ``DEPTH`` of the flushed queue grows after the flush (from 14 to 29 cells
+  in the first case). The specification lists this as not yet in the RTL.
+
 Limits of the model and the tests
 ---------------------------------
 
@@ -514,6 +519,15 @@ every allocatable bank. The small build has no idle-power figure of its own,
 and its idle test applies the large build's limit of 4 awake banks unscaled.
 The 65-byte test starts from two awake banks but does not keep them at two,
 because a pressure wake is part of the design.
+
+The reclaim-share test loads the link memories with about 0.8 accesses per
+cycle over all awake banks, so reclaim finds many free slots and frees well
+above its share. It shows that the share is kept under full walker load, but
+not that the link arbiter enforces it when the other kinds fill every slot.
+No test measures the order in which reclaim serves its chains. The flush tests
+learn that a flush is done from ``FLUSH_STATUS``, read about every 32 cycles,
+so the check that no grant comes while a flush runs covers the time from 16
+cycles after the write to that read.
 
 Planned cases
 -------------
