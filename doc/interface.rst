@@ -1340,7 +1340,10 @@ fetch, a walker finish or a charge return of another queue, so a flush of
 ``n`` copies takes at least ``n`` cycles after it takes effect. Each removed
 copy counts in ``FLUSHED`` of its queue, and the interrupt ``FLUSH_DONE`` is
 raised when the flush ends. A removed copy whose cut-through writer
-is still active returns its charges when the writer ends.
+is still active is charged for no cell that admission decides three or more
+cycles after the removal, and it returns the cells charged before when the
+writer ends. A cut-through copy dropped for lack of a copy entry is handled
+the same way.
 ``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
 while a flush runs, or a queue number not in the build), the queue in [14:8]
 and the copies removed by the last flush in [31:16]. Only one flush runs at a
@@ -1431,9 +1434,6 @@ test of them is expected to fail until they land.
   and ``SCRUB_UNCORRECTABLE`` is raised only through ``IRQ_SET``.
   ``LINK_CAPTURE`` holds the page and ``VALID``, while its access kind and
   ``UNCORRECTABLE`` read zero.
-* Admission goes on charging a cut-through copy that a flush removed while
-  its writer was active, and one dropped for lack of a copy entry, until the
-  writer ends. All these charges are returned then, once.
 * Pages that the leak sweep would free are not counted out of the shared use,
   so pages left behind an uncorrectable link stay in ``U`` until the next core
   reset.

@@ -23,12 +23,19 @@ module ism_admit
     input class_t    i_cell_class,
     input color_e    i_cell_color,
 
+    // Flush cut of a cut-through copy
+    input logic       i_flush_cut_valid,
+    input port_t      i_flush_cut_src,
+    input port_t      i_flush_cut_dest,
+    input frame_tag_t i_flush_cut_tag,
+
     // Decision
     output logic                         o_decision_valid,
     output port_map_t                    o_copies,
     output port_map_t                    o_refused,
     output drop_reason_e [NUM_PORTS-1:0] o_refused_reason,
     output cell_count_t  [NUM_PORTS-1:0] o_ingress_cells,
+    output port_map_t                    o_flush_cut,
 
     // Charge returns
     input logic    [NUM_PORTS-1:0] i_return_valid,
@@ -137,11 +144,16 @@ module ism_admit
       .i_cell_port_map   (i_cell_port_map),
       .i_cell_class      (i_cell_class),
       .i_cell_color      (i_cell_color),
+      .i_flush_cut_valid (i_flush_cut_valid),
+      .i_flush_cut_src   (i_flush_cut_src),
+      .i_flush_cut_dest  (i_flush_cut_dest),
+      .i_flush_cut_tag   (i_flush_cut_tag),
       .o_decision_valid  (o_decision_valid),
       .o_copies          (o_copies),
       .o_refused         (o_refused),
       .o_refused_reason  (o_refused_reason),
       .o_ingress_cells   (o_ingress_cells),
+      .o_flush_cut       (o_flush_cut),
       .i_queue_release   (queue_release),
       .i_port_release    (port_release),
       .o_queue_depth     (queue_depth),

@@ -29,12 +29,19 @@ module ism_admit_charge
     input class_t    i_cell_class,
     input color_e    i_cell_color,
 
+    // Flush cut of a cut-through copy, applied from the next cell of its frame
+    input logic       i_flush_cut_valid,
+    input port_t      i_flush_cut_src,
+    input port_t      i_flush_cut_dest,
+    input frame_tag_t i_flush_cut_tag,
+
     // Decision
     output logic                         o_decision_valid,
     output port_map_t                    o_copies,
     output port_map_t                    o_refused,
     output drop_reason_e [NUM_PORTS-1:0] o_refused_reason,
     output cell_count_t  [NUM_PORTS-1:0] o_ingress_cells,
+    output port_map_t                    o_flush_cut,
 
     // Registered returns of ended copies
     input logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] i_queue_release,
@@ -64,6 +71,15 @@ module ism_admit_charge
   cell_count_t  [ NUM_PORTS-1:0][NUM_PORTS-1:0] queue_cells_nxt;
   cell_count_t  [ NUM_PORTS-1:0][NUM_PORTS-1:0] ingress_cells_r;
   cell_count_t  [ NUM_PORTS-1:0][NUM_PORTS-1:0] ingress_cells_nxt;
+
+  // Frame tags and pending flush cuts per ingress port
+  frame_tag_t   [ NUM_PORTS-1:0]                tag_r;
+  frame_tag_t   [ NUM_PORTS-1:0]                tag_nxt;
+  port_map_t    [ NUM_PORTS-1:0]                flush_cut_r;
+  port_map_t    [ NUM_PORTS-1:0]                flush_cut_nxt;
+  port_map_t                                    port_flush_cut;
+  port_map_t                                    cut_now;
+  port_map_t                                    cut_out_r;
 
   // Accounts
   setting_t     [NUM_QUEUES-1:0]                depth_r;
@@ -131,8 +147,10 @@ module ism_admit_charge
     port_live          = '0;
     port_queue_cells   = '0;
     port_ingress_cells = '0;
+    port_flush_cut     = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (i_cell_port == PORT_W'(port)) begin
+        port_flush_cut     = flush_cut_r[port];
         port_cut           = cut_r[port];
         port_class         = class_r[port];
         port_yellow        = yellow_r[port];
@@ -182,8 +200,10 @@ module ism_admit_charge
 
       shared_ok = copy_under[copy] && port_open && (!class_scheduled || class_overflow);
       admit = !cell_red && ((class_scheduled && copy_below[copy]) || (!cell_backlog && shared_ok));
-      take[copy] = candidates[copy] && !i_cell_discard && admit;
-      refuse[copy] = candidates[copy] && !i_cell_discard && !admit;
+      // A copy that a flush cut is neither taken nor refused, and keeps its charges for its writer end
+      cut_now[copy] = candidates[copy] && !i_cell_first && cell_cut && port_flush_cut[copy];
+      take[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && admit;
+      refuse[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && !admit;
 
       // Store-and-forward copies that end here hand back what they hold
       refund[copy] = !cell_cut && candidates[copy] && (refuse[copy] || i_cell_discard);
@@ -240,6 +260,33 @@ module ism_admit_charge
     end
   end
 
+  // Count frames per port, and hold a flush cut for the next cell of the frame it names. A cut
+  // that meets the first cell of a later frame comes too late and is dropped.
+  always_comb begin
+    tag_nxt = tag_r;
+    flush_cut_nxt = flush_cut_r;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic hit;
+      logic request;
+      hit = i_cell_valid && (i_cell_port == PORT_W'(port));
+      request = i_flush_cut_valid && (i_flush_cut_src == PORT_W'(port)) && (tag_r[port] == i_flush_cut_tag) &&
+          !(hit && i_cell_first);
+      if (hit) begin
+        flush_cut_nxt[port] = '0;
+        if (i_cell_first) begin
+          tag_nxt[port] = tag_r[port] + FRAME_TAG_W'(1);
+        end
+      end
+      if (request) begin
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          if ((i_flush_cut_dest == PORT_W'(dest)) && live_r[port][dest]) begin
+            flush_cut_nxt[port][dest] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Keep the frame context of the cell's port
   always_comb begin
     live_nxt = live_r;
@@ -261,6 +308,9 @@ module ism_admit_charge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
+      tag_r <= '0;
+      flush_cut_r <= '0;
+      cut_out_r <= '0;
       cut_r <= '0;
       class_r <= '0;
       yellow_r <= '0;
@@ -275,6 +325,9 @@ module ism_admit_charge
       report_cells_r <= '0;
     end else begin
       live_r <= live_nxt;
+      tag_r <= tag_nxt;
+      flush_cut_r <= flush_cut_nxt;
+      cut_out_r <= cut_now;
       cut_r <= cut_nxt;
       class_r <= class_nxt;
       yellow_r <= yellow_nxt;
@@ -297,6 +350,7 @@ module ism_admit_charge
   assign o_refused = refused_r;
   assign o_refused_reason = reason_r;
   assign o_ingress_cells = report_cells_r;
+  assign o_flush_cut = cut_out_r;
   assign o_queue_depth = depth_r;
   assign o_ingress_shared = shared_r;
 
@@ -365,6 +419,11 @@ module ism_admit_charge
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       (refuse & ~candidates) == '0 && (take & ~candidates) == '0)
   else $error("%m: a decision for a copy that no longer survives");
+
+  a_flush_cut_of_live_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      ((cut_now & (take | refuse)) == '0) && ((cut_now & ~candidates) == '0))
+  else $error("%m: a flush cut of a copy that is taken, refused or gone");
 
   a_frame_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

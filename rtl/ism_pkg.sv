@@ -394,6 +394,12 @@ package ism_pkg;
   localparam int IRQ_PAGE_STALL = 15;
   /* verilator lint_on UNUSEDPARAM */
 
+  // Frame tags that match a flush cut to its frame in admission and the write context. Fewer
+  // frames than the tag counts are ever in flight between the two.
+  localparam int FRAME_TAG_W = 3;
+
+  typedef logic [FRAME_TAG_W-1:0] frame_tag_t;
+
   // Address helpers
   /* verilator lint_off UNUSEDSIGNAL */
   // Each helper reads one field of the page ID and leaves the other bits unused

@@ -62,7 +62,13 @@ module ism_queue
 
     // Charges of flushed and dropped copies, back to admission
     output logic    o_charge_return_valid,
-    output charge_t o_charge_return
+    output charge_t o_charge_return,
+
+    // Cuts of removed or dropped copies whose writer is still active
+    output logic  o_flush_cut_valid,
+    output port_t o_flush_cut_src,
+    output port_t o_flush_cut_dest,
+    output page_t o_flush_cut_head
 );
 
   // Queue heads
@@ -220,6 +226,10 @@ module ism_queue
   logic                           owed_valid;
   charge_t                        owed;
   logic                           owed_ready;
+  logic                           cut_valid_r;
+  port_t                          cut_src_r;
+  port_t                          cut_dest_r;
+  page_t                          cut_head_r;
 
   // Frame state and release
   logic                           state_enqueue_ready;
@@ -641,8 +651,34 @@ module ism_queue
     end
   end
 
-  assign o_flushed_valid = flush_remove;
-  assign o_flushed_queue = flush_queue;
+  // Ask the writer to stop charging a removed bound copy, else a dropped cut-through one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_valid_r <= 1'b0;
+    end else begin
+      cut_valid_r <= (flush_remove && flush_lookup_bound) || (fire && enqueue_drop && enqueue_frame.cut_through);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flush_remove && flush_lookup_bound) begin
+      cut_src_r  <= flush_lookup_copy.src_port;
+      cut_dest_r <= flush_lookup_port;
+      cut_head_r <= flush_lookup_copy.head;
+    end else begin
+      cut_src_r  <= enqueue_frame.src_port;
+      cut_dest_r <= enqueue_port;
+      cut_head_r <= enqueue_frame.head;
+    end
+  end
+
+  assign o_flush_cut_valid = cut_valid_r;
+  assign o_flush_cut_src   = cut_src_r;
+  assign o_flush_cut_dest  = cut_dest_r;
+  assign o_flush_cut_head  = cut_head_r;
+
+  assign o_flushed_valid   = flush_remove;
+  assign o_flushed_queue   = flush_queue;
 
   // Descriptors and releases
   ism_queue_release u_release (

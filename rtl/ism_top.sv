@@ -123,6 +123,15 @@ module ism_top
   queue_t                           copy_pool_drop_queue;
   logic                             queue_return_valid;
   charge_t                          queue_return;
+  logic                             flush_cut_valid;
+  port_t                            flush_cut_src;
+  port_t                            flush_cut_dest;
+  page_t                            flush_cut_head;
+  logic                             admit_flush_cut_valid;
+  port_t                            admit_flush_cut_src;
+  port_t                            admit_flush_cut_dest;
+  frame_tag_t                       admit_flush_cut_tag;
+  port_map_t                        decision_flush_cut;
 
   // Admission nets
   setting_t                         candidate_use;
@@ -357,6 +366,15 @@ module ism_top
       .i_decision_copies       (decision_copies),
       .i_decision_refused      (decision_refused),
       .i_decision_ingress_cells(decision_ingress_cells),
+      .i_decision_flush_cut    (decision_flush_cut),
+      .i_flush_cut_valid       (flush_cut_valid),
+      .i_flush_cut_src         (flush_cut_src),
+      .i_flush_cut_dest        (flush_cut_dest),
+      .i_flush_cut_head        (flush_cut_head),
+      .o_admit_flush_cut_valid (admit_flush_cut_valid),
+      .o_admit_flush_cut_src   (admit_flush_cut_src),
+      .o_admit_flush_cut_dest  (admit_flush_cut_dest),
+      .o_admit_flush_cut_tag   (admit_flush_cut_tag),
       .i_alloc_available       (alloc_available),
       .i_alloc_level           (alloc_level),
       .i_alloc_index           (alloc_index),
@@ -601,7 +619,11 @@ module ism_top
       .o_copy_pool_drop_valid(copy_pool_drop_valid),
       .o_copy_pool_drop_queue(copy_pool_drop_queue),
       .o_charge_return_valid (queue_return_valid),
-      .o_charge_return       (queue_return)
+      .o_charge_return       (queue_return),
+      .o_flush_cut_valid     (flush_cut_valid),
+      .o_flush_cut_src       (flush_cut_src),
+      .o_flush_cut_dest      (flush_cut_dest),
+      .o_flush_cut_head      (flush_cut_head)
   );
 
   // Egress walkers
@@ -715,11 +737,16 @@ module ism_top
       .i_cell_port_map        (admit_port_map),
       .i_cell_class           (admit_class),
       .i_cell_color           (admit_color),
+      .i_flush_cut_valid      (admit_flush_cut_valid),
+      .i_flush_cut_src        (admit_flush_cut_src),
+      .i_flush_cut_dest       (admit_flush_cut_dest),
+      .i_flush_cut_tag        (admit_flush_cut_tag),
       .o_decision_valid       (decision_valid),
       .o_copies               (decision_copies),
       .o_refused              (decision_refused),
       .o_refused_reason       (decision_reason),
       .o_ingress_cells        (decision_ingress_cells),
+      .o_flush_cut            (decision_flush_cut),
       .i_return_valid         (return_valid),
       .i_return               (return_charge),
       .i_flush_return_valid   (queue_return_valid),

@@ -33,6 +33,7 @@ module ism_write_admit
     input port_map_t                   i_decision_copies,
     input port_map_t                   i_decision_refused,
     input cell_count_t [NUM_PORTS-1:0] i_decision_ingress_cells,
+    input port_map_t                   i_decision_flush_cut,
 
     // Decided cell
     output logic                        o_valid,
@@ -145,19 +146,20 @@ module ism_write_admit
   always_ff @(posedge i_clk) begin
     if (decide_fresh_r) begin
       kept_copies_r  <= i_decision_copies;
-      kept_refused_r <= i_decision_refused;
+      kept_refused_r <= i_decision_refused | i_decision_flush_cut;
       kept_ingress_r <= i_decision_ingress_cells;
     end
   end
 
-  assign o_valid         = decide_valid_r;
-  assign o_port          = decide_port_r;
-  assign o_data          = decide_data_r;
-  assign o_info          = decide_info_r;
-  assign o_copies        = decide_fresh_r ? i_decision_copies : kept_copies_r;
-  assign o_refused       = decide_fresh_r ? i_decision_refused : kept_refused_r;
+  assign o_valid = decide_valid_r;
+  assign o_port = decide_port_r;
+  assign o_data = decide_data_r;
+  assign o_info = decide_info_r;
+  assign o_copies = decide_fresh_r ? i_decision_copies : kept_copies_r;
+  // A copy cut by a flush is cut here like a refused one
+  assign o_refused = decide_fresh_r ? (i_decision_refused | i_decision_flush_cut) : kept_refused_r;
   assign o_ingress_cells = decide_fresh_r ? i_decision_ingress_cells : kept_ingress_r;
-  assign o_speed_ok      = decide_speed_ok_r;
+  assign o_speed_ok = decide_speed_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -44,6 +44,16 @@ module ism_write_context
     input port_t i_enqueue_port,
     input logic  i_enqueue_cut_through,
 
+    // Flush cut of a copy whose writer is active, sent on to admission with its frame tag
+    input  logic       i_flush_cut_valid,
+    input  port_t      i_flush_cut_src,
+    input  port_t      i_flush_cut_dest,
+    input  page_t      i_flush_cut_head,
+    output logic       o_admit_cut_valid,
+    output port_t      o_admit_cut_src,
+    output port_t      o_admit_cut_dest,
+    output frame_tag_t o_admit_cut_tag,
+
     // Port status
     output logic [NUM_PORTS-1:0] o_pending_zero,
     output logic [NUM_PORTS-1:0] o_writer_active,
@@ -110,14 +120,23 @@ module ism_write_context
   // Per-destination charges and refusals of the cut-through frame
   typedef cell_count_t [NUM_PORTS-1:0] dest_cells_t;
 
-  dest_cells_t                 ct_ingress_r   [NUM_PORTS];
-  dest_cells_t                 ct_ingress_nxt [NUM_PORTS];
-  port_map_t                   cut_r          [NUM_PORTS];
-  port_map_t                   cut_nxt        [NUM_PORTS];
-  dest_cells_t                 cut_cells_r    [NUM_PORTS];
-  dest_cells_t                 cut_cells_nxt  [NUM_PORTS];
-  dest_cells_t                 cut_ingress_r  [NUM_PORTS];
-  dest_cells_t                 cut_ingress_nxt[NUM_PORTS];
+  dest_cells_t                 ct_ingress_r      [NUM_PORTS];
+  dest_cells_t                 ct_ingress_nxt    [NUM_PORTS];
+  port_map_t                   cut_r             [NUM_PORTS];
+  port_map_t                   cut_nxt           [NUM_PORTS];
+  dest_cells_t                 cut_cells_r       [NUM_PORTS];
+  dest_cells_t                 cut_cells_nxt     [NUM_PORTS];
+  dest_cells_t                 cut_ingress_r     [NUM_PORTS];
+  dest_cells_t                 cut_ingress_nxt   [NUM_PORTS];
+
+  // Frame tags and flush cuts
+  frame_tag_t  [NUM_PORTS-1:0] tag_r;
+  logic                        cut_open;
+  frame_tag_t                  cut_tag;
+  logic                        admit_cut_valid_r;
+  port_t                       admit_cut_src_r;
+  port_t                       admit_cut_dest_r;
+  frame_tag_t                  admit_cut_tag_r;
 
   // Writer end output
   logic        [NUM_PORTS-1:0] end_request;
@@ -314,13 +333,51 @@ module ism_write_context
     end
   end
 
-  assign o_writer_active = ws_active_r;
-  assign o_end_armed     = end_armed_r;
+  // Pass on a flush cut only while its frame is still open here, so that admission
+  // is at most a few frames ahead and the tag names one frame
+  always_comb begin
+    cut_open = 1'b0;
+    cut_tag  = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_flush_cut_src == PORT_W'(port)) begin
+        cut_open = ct_r[port] && (head_r[port] == i_flush_cut_head);
+        cut_tag  = tag_r[port];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r             <= '0;
+      admit_cut_valid_r <= 1'b0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (update_select[port] && i_update_first) begin
+          tag_r[port] <= tag_r[port] + FRAME_TAG_W'(1);
+        end
+      end
+      admit_cut_valid_r <= i_flush_cut_valid && cut_open;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    admit_cut_src_r  <= i_flush_cut_src;
+    admit_cut_dest_r <= i_flush_cut_dest;
+    admit_cut_tag_r  <= cut_tag;
+  end
+
+  assign o_admit_cut_valid = admit_cut_valid_r;
+  assign o_admit_cut_src   = admit_cut_src_r;
+  assign o_admit_cut_dest  = admit_cut_dest_r;
+  assign o_admit_cut_tag   = admit_cut_tag_r;
+
+  assign o_writer_active   = ws_active_r;
+  assign o_end_armed       = end_armed_r;
 
   // Send a writer end once its cells are committed and its frame is in the queue unit
-  assign end_request     = end_armed_r & pending_zero & ct_queued_r;
-  assign end_upper       = end_request & end_mask_r;
-  assign end_load        = (end_request != '0) && (!end_valid_r || i_writer_end_ready);
+  assign end_request       = end_armed_r & pending_zero & ct_queued_r;
+  assign end_upper         = end_request & end_mask_r;
+  assign end_load          = (end_request != '0) && (!end_valid_r || i_writer_end_ready);
 
   always_comb begin
     if (end_upper != '0) begin

@@ -168,6 +168,10 @@ class Bench:
         dut.i_return.value = 0
         dut.i_flush_return_valid.value = 0
         dut.i_flush_return.value = 0
+        dut.i_flush_cut_valid.value = 0
+        dut.i_flush_cut_src.value = 0
+        dut.i_flush_cut_dest.value = 0
+        dut.i_flush_cut_tag.value = 0
         dut.i_uncharged_add_valid.value = 0
         dut.i_uncharged_add.value = 0
         dut.i_uncharged_free.value = 0
@@ -775,3 +779,95 @@ async def random_traffic(dut):
     await bench.finish_frames(traffic)
     bench.report("random_traffic")
     await bench.drain()
+
+
+async def flush_cut_cell(bench, port, port_map, klass, first, last, cut=None):
+    """Drive one cut-through cell, with a flush cut (source, destination, tag) in the same cycle if given,
+    and return the copies taken, refused and cut by the decision."""
+    dut = bench.dut
+    dut.i_cell_valid.value = 1
+    dut.i_cell_port.value = port
+    dut.i_cell_first.value = int(first)
+    dut.i_cell_last.value = int(last)
+    dut.i_cell_discard.value = 0
+    dut.i_cell_cut_through.value = 1
+    dut.i_cell_port_map.value = port_map
+    dut.i_cell_class.value = klass
+    dut.i_cell_color.value = 0
+    drive_flush_cut(dut, cut)
+    await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_cell_valid.value = 0
+    drive_flush_cut(dut, None)
+    return int(dut.o_copies.value), int(dut.o_refused.value), int(dut.o_flush_cut.value)
+
+
+def drive_flush_cut(dut, cut):
+    dut.i_flush_cut_valid.value = int(cut is not None)
+    src, dest, tag = cut or (0, 0, 0)
+    dut.i_flush_cut_src.value = src
+    dut.i_flush_cut_dest.value = dest
+    dut.i_flush_cut_tag.value = tag
+
+
+async def idle_cycles(bench, cycles, cut=None):
+    dut = bench.dut
+    for index in range(cycles):
+        drive_flush_cut(dut, cut if index == 0 else None)
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+    drive_flush_cut(dut, None)
+
+
+def depth_of(bench, queue):
+    return field(int(bench.dut.o_queue_depth.value), queue, SETTING_W)
+
+
+@cocotb.test()
+async def flush_cuts(dut):
+    """A flush cut stops the charges of one copy of a cut-through frame from its frame's next cell on and
+    keeps the cells charged so far. A cut that names another frame by its tag, or comes after the frame's
+    last cell, changes nothing."""
+    bench = Bench(dut)
+    await bench.reset()
+    ports = bench.ports
+    klass = best_effort_class(bench)
+    src = 0
+    cut_dest = 1 % ports
+    other = (ports - 1) if ports > 2 else 0
+    port_map = (1 << cut_dest) | (1 << other)
+    cells = 8
+    cut_after = 3
+
+    # Frame tag 1 is the first frame of the port after reset
+    for frame_number in range(1, 5):
+        tag = frame_number & 7
+        base_cut = depth_of(bench, cut_dest * bench.classes + klass)
+        base_other = depth_of(bench, other * bench.classes + klass)
+        late = frame_number == 3
+        wrong_tag = frame_number == 2
+        seen_cut = 0
+        for index in range(cells):
+            first = index == 0
+            last = index == cells - 1
+            copies, refused, cut = await flush_cut_cell(bench, src, port_map, klass, first, last)
+            assert refused == 0, f"frame {frame_number} cell {index}: refused {refused:b}"
+            want_cut = cut_dest != other and not late and not wrong_tag and index == cut_after + 1
+            cut_gone = cut_dest != other and not late and not wrong_tag and index > cut_after
+            assert bool(cut >> cut_dest & 1) == want_cut, f"frame {frame_number} cell {index}: cut {cut:b}"
+            assert bool(copies >> cut_dest & 1) == (not cut_gone), f"frame {frame_number} cell {index}: copies {copies:b}"
+            assert copies >> other & 1, f"frame {frame_number} cell {index}: other copy not taken"
+            seen_cut |= cut
+            if index == cut_after and not late:
+                await idle_cycles(bench, 2, cut=(src, cut_dest, (tag + 1) & 7 if wrong_tag else tag))
+        if late:
+            await idle_cycles(bench, 2, cut=(src, cut_dest, tag))
+        await idle_cycles(bench, 3)
+        charged = depth_of(bench, cut_dest * bench.classes + klass) - base_cut
+        charged_other = depth_of(bench, other * bench.classes + klass) - base_other
+        cut_applied = cut_dest != other and not late and not wrong_tag
+        want = cut_after + 1 if cut_applied else cells
+        assert charged == want, f"frame {frame_number}: {charged} cells charged to the cut copy, want {want}"
+        if other != cut_dest:
+            assert charged_other == cells, f"frame {frame_number}: {charged_other} cells charged to the other copy"
+        dut._log.info("frame %d: cut copy charged %d cells, other %d", frame_number, charged, charged_other)

@@ -34,6 +34,7 @@ CASES = [
     "settings_under_traffic",
     "candidate_use",
     "random_traffic",
+    "flush_cuts",
 ]
 SEEDS = {"large": 41, "small": 43}
 

@@ -120,6 +120,8 @@ class Bench:
         self.expected_returns = Counter()
         self.returns_seen = 0
         self.pool_drops_seen = 0
+        self.cut_expect = []
+        self.cuts_seen = 0
 
     # Set-up
 
@@ -526,6 +528,10 @@ class Bench:
             self.outstanding -= 1
             self.flush_removed += 1
             self.expect_return(frame, queue // geo.classes)
+            # A copy removed while its writer is active asks the writer to stop charging it
+            if frame.cut_through and (frame.end_state == "waiting" or frame.notify_cycle is None):
+                self.cut_expect.append((self.cycle + 1, frame.src, queue // geo.classes, frame.head,
+                                        frame.end_state == "waiting"))
             if frame.shared:
                 frame.finished += 1
                 self.check_due(frame)
@@ -557,6 +563,14 @@ class Bench:
 
     def check_returns(self):
         dut = self.dut
+        due = [entry for entry in self.cut_expect if entry[0] == self.cycle]
+        self.cut_expect = [entry for entry in self.cut_expect if entry[0] > self.cycle]
+        if int(dut.o_flush_cut_valid.value):
+            got = (int(dut.o_flush_cut_src.value), int(dut.o_flush_cut_dest.value), int(dut.o_flush_cut_head.value))
+            assert any(entry[1:4] == got for entry in due), f"cycle {self.cycle}: flush cut {got} not expected"
+            self.cuts_seen += 1
+        else:
+            assert not any(entry[4] for entry in due), f"cycle {self.cycle}: flush cut missing for {due}"
         if int(dut.o_copy_pool_drop_valid.value):
             self.pool_drops_seen += 1
         if not int(dut.o_charge_return_valid.value):
@@ -1412,6 +1426,7 @@ async def flush_bound_copy(dut):
         frame.end_at = bench.cycle
         await quiet(bench, 30)
         assert bench.returns_seen == returns + 1, f"round {round_index}: owed charges not returned at the end"
+        assert bench.cuts_seen == round_index + 1, f"round {round_index}: {bench.cuts_seen} flush cuts sent"
         await drain_and_calm(bench)
 
 

@@ -23,6 +23,7 @@ DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_F
         ("small", "speed_check", 29),
         ("small", "refusals", 43),
         ("large", "refusals", 47),
+        ("small", "flush_cuts", 53),
         ("small", "bank_stalls", 31),
         ("small", "page_reuse", 37),
         ("formal", "page_reuse", 41),

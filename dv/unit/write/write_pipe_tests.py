@@ -115,6 +115,7 @@ class Bench:
         self.count_w = (state_w - 1 - self.page_w - self.ports) // (1 + 2 * self.ports)
         self.state_w = state_w
         self.decision = None
+        self.flush_cut_share = 0.0
         self.requests = [deque() for _ in range(self.ports)]
         self.chances = {
             "write_ready": 0.8,
@@ -148,7 +149,7 @@ class Bench:
         self.speeds = [SPEED_10G] * self.ports
         self.writer = [None] * self.ports
         self.expect_enqueue = [deque() for _ in range(self.ports)]
-        self.counts = {"cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
+        self.counts = {"flush_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
                        "discards": 0, "stalls": 0}
 
     # ------------------------------------------------------------------
@@ -222,6 +223,11 @@ class Bench:
         dut.i_decision_copies.value = 0
         dut.i_decision_refused.value = 0
         dut.i_decision_ingress_cells.value = 0
+        dut.i_decision_flush_cut.value = 0
+        dut.i_flush_cut_valid.value = 0
+        dut.i_flush_cut_src.value = 0
+        dut.i_flush_cut_dest.value = 0
+        dut.i_flush_cut_head.value = 0
 
     def settings_word(self):
         # Settings are packed with the port speeds just above the last 32 bits
@@ -293,11 +299,12 @@ class Bench:
         dut.i_discard_ready.value = int(discard_ready)
 
         # Admission stand-in, one cycle after the request: each copy is refused at the cell the frame names
-        decision = self.decision or (0, 0, 0)
+        decision = self.decision or (0, 0, 0, 0)
         dut.i_decision_valid.value = int(self.decision is not None)
         dut.i_decision_copies.value = decision[0]
         dut.i_decision_refused.value = decision[1]
         dut.i_decision_ingress_cells.value = decision[2]
+        dut.i_decision_flush_cut.value = decision[3]
 
         await Timer(1, unit="ns")
 
@@ -365,7 +372,15 @@ class Bench:
             if (candidates >> dest) & 1:
                 count = min(frame.refuse.get(dest, len(frame.cells)), index + int(bool((taken >> dest) & 1)))
                 ingress |= count << (dest * self.count_w)
-        return taken, refused, ingress
+        # A later cell can cut a copy for a flush instead, which the pipe must treat as a refusal
+        flush_cut = 0
+        if index > 0:
+            for dest in range(self.ports):
+                if (refused >> dest) & 1 and self.rng.random() < self.flush_cut_share:
+                    flush_cut |= 1 << dest
+            if flush_cut:
+                self.counts["flush_cuts"] += 1
+        return taken, refused & ~flush_cut, ingress, flush_cut
 
     def page_of(self, bank, index):
         return (bank << self.index_w) | index
@@ -594,6 +609,20 @@ async def mixed_traffic(dut):
 async def refusals(dut):
     """Copies refused at their first cell and later, in store-and-forward and cut-through frames."""
     bench = Bench(dut, seed_of(6), chances={"enqueue_ready": 0.6, "end_ready": 0.5})
+    await run_refusals(bench)
+
+
+@cocotb.test()
+async def flush_cuts(dut):
+    """Half of the later refusals come as flush cuts, which the pipe must cut like refusals."""
+    bench = Bench(dut, seed_of(8), chances={"enqueue_ready": 0.6, "end_ready": 0.5})
+    bench.flush_cut_share = 0.5
+    await run_refusals(bench)
+    assert bench.counts["flush_cuts"] > 0, "no flush cut was sent"
+
+
+async def run_refusals(bench):
+    dut = bench.dut
     await bench.reset()
     rng = bench.rng
     for number in range(60 * bench.ports):
