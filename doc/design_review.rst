@@ -42,7 +42,7 @@ that test is in the suite and passes.
      - Loss, wrong count
      - Whoever drops the reference count to zero releases the frame. A removed copy is marked in the write context. Charges are returned once per copy.
      - Flush and abort of cut-through frames in mid-write, with page and account totals checked afterwards
-     - Abort: ``test_top_cut_through_abort`` with page totals checked. Refused cut-through copies and charges returned once: ``test_top_cut_through_refusal`` and ``test_top_charges_returned`` (small build, accounts back to zero). Flush: not yet covered. ``test_top_flush_cut_through_writer`` (small build) flushes a cut-through copy mid-write, alone and beside another copy, and checks the page and account totals, but it fails because admission still charges the flushed copy while its writer goes on
+     - Abort: ``test_top_cut_through_abort`` with page totals checked. Refused cut-through copies and charges returned once: ``test_top_cut_through_refusal`` and ``test_top_charges_returned`` (small build, accounts back to zero). Flush: ``test_top_flush_cut_through_writer`` (small build, a cut-through copy flushed mid-write alone and beside another copy, the flushed copy charged no more, pages and accounts back to zero)
 
    * - DR-4
      - Eleven broadcast walkers finished on consecutive cycles. Their read-modify-writes of one reference count overlapped and one decrement was lost. Setting the abort flag could also overwrite the count.

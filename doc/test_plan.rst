@@ -476,11 +476,6 @@ These tests fail on the current RTL and are marked as expected failures:
   but the 65-byte test also commit power settings, which needs the register
   file.
 
-* ``test_top_flush_cut_through_writer``: admission goes on charging a
-  cut-through copy that a flush removed while its writer was active, so
-  ``DEPTH`` of the flushed queue grows after the flush (from 14 to 29 cells
-  in the first case). The specification lists this as not yet in the RTL.
-
 Limits of the model and the tests
 ---------------------------------
 
