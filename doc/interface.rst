@@ -617,7 +617,11 @@ Allocation of an allocated      Refused and counted, with an interrupt. Pages
 page, free of a free page       are not changed.
 Reads and writes in one data    First-cell reads go first, then scheduled
 bank                            reads. Writes and best-effort reads take turns
-                                when both wait.
+                                when both wait. The write turn is kept only
+                                for a write that could not be placed in the
+                                cycle before. Otherwise a best-effort read
+                                goes at once, and a write that arrives with
+                                it waits one cycle or goes to another bank.
 Counter update and read         Free. The read returns the value before or
                                 after the update, with both halves of a 48-bit
                                 counter from the same value.
@@ -1193,8 +1197,9 @@ Register                  Bits     Meaning
 ``RECLAIM_SHARE``         7:0      Reclaim gets at least one link slot in this
                                    many cycles in each bank while it waits
 ``SCRUB_INTERVAL``        15:0     Cycles between scrubber reads, 0 stops it
-``LIGHT_SLEEP_IDLE``      15:0     Idle cycles before a bank that takes no
-                                   writes enters light sleep, 0 disables it
+``LIGHT_SLEEP_IDLE``      15:0     Idle cycles before an awake bank enters
+                                   light sleep, 0 disables it. Cached free
+                                   pages do not keep a bank awake.
 ``MIN_AWAKE``             4:0      Minimum number of awake banks. Waking and
                                    draining banks count as awake. A commit
                                    that raises it wakes banks, one at a time,
@@ -1310,6 +1315,15 @@ Offset          Name                  Type Reset                 Description
 0x0140 + 4 × b  ``BANK_FREE``         RO   ``PAGES_PER_BANK``    Free pages of bank ``b``,
                                                                  [11:0]
 =============== ===================== ==== ===================== ==============================
+
+An awake bank enters light sleep after ``LIGHT_SLEEP_IDLE`` cycles with no
+read request and no write waiting for it, also when its cache holds free pages.
+A read request takes it out of light sleep, and the read is granted one cycle
+later. A write is only placed in a bank that can take it in that cycle. When
+no bank of the allocation set can, the cell waits, and in the next cycle every
+bank of the set that holds cached free pages leaves light sleep, so the cell
+can be written two cycles after it first waited. These waiting cycles count
+toward ``PRESSURE`` like any other wait for a bank slot.
 
 Leak sweep, audit and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -6,7 +6,7 @@ module ism_bank
     input logic                 i_clk,
     input logic                 i_rst_n,
     input logic [NUM_BANKS-1:0] i_shutdown,
-    input logic [NUM_BANKS-1:0] i_keep_awake,
+    input logic [NUM_BANKS-1:0] i_write_wait,
     input logic [         15:0] i_light_sleep_idle,
 
     // Cell writes
@@ -79,7 +79,7 @@ module ism_bank
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
         .i_shutdown           (i_shutdown[bank]),
-        .i_keep_awake         (i_keep_awake[bank]),
+        .i_write_wait         (i_write_wait[bank]),
         .i_light_sleep_idle   (i_light_sleep_idle),
         .i_first_request      (first_request[bank]),
         .i_scheduled_request  (scheduled_request[bank]),

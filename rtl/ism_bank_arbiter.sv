@@ -6,7 +6,7 @@ module ism_bank_arbiter
     input logic        i_clk,
     input logic        i_rst_n,
     input logic        i_shutdown,
-    input logic        i_keep_awake,
+    input logic        i_write_wait,
     input logic [15:0] i_light_sleep_idle,
 
     // Requests steered to this bank
@@ -27,6 +27,7 @@ module ism_bank_arbiter
 );
 
   localparam int IDLE_W = 16;
+  localparam int IDLE_SUM_W = IDLE_W + 1;
 
   typedef enum logic {
     TURN_WRITE,
@@ -39,6 +40,7 @@ module ism_bank_arbiter
   logic request_any;
   logic awake;
   logic write_go;
+  logic write_turn;
 
   assign first_any       = (i_first_request != '0);
   assign scheduled_any   = (i_scheduled_request != '0);
@@ -50,9 +52,11 @@ module ism_bank_arbiter
   logic              sleep_nxt;
   logic [IDLE_W-1:0] idle_count_r;
   logic [IDLE_W-1:0] idle_count_nxt;
+  logic              idle_due;
   logic              stay_awake;
 
-  assign stay_awake = request_any || i_keep_awake || i_shutdown;
+  // A bank with cached free pages sleeps like any other, and a write that waited for it wakes it
+  assign stay_awake = request_any || i_write_wait || i_shutdown;
 
   always_comb begin
     idle_count_nxt = idle_count_r;
@@ -63,12 +67,18 @@ module ism_bank_arbiter
     end
   end
 
-  // Leave light sleep one cycle after a request or a keep-awake
+  // Compare the registered count, so that only the stay-awake term comes from this cycle's requests.
+  // The count reaches the setting in this cycle when one more idle cycle gets it there, and a
+  // setting of zero turns light sleep off.
+  assign idle_due = (i_light_sleep_idle != '0) &&
+      (({1'b0, idle_count_r} + IDLE_SUM_W'(1)) >= {1'b0, i_light_sleep_idle});
+
+  // Leave light sleep one cycle after a request or a waiting write
   always_comb begin
     sleep_nxt = sleep_r;
     if (stay_awake) begin
       sleep_nxt = 1'b0;
-    end else if (idle_count_nxt >= i_light_sleep_idle) begin
+    end else if (idle_due) begin
       sleep_nxt = 1'b1;
     end
   end
@@ -86,12 +96,13 @@ module ism_bank_arbiter
   assign awake         = !sleep_r && !i_shutdown;
   assign o_light_sleep = sleep_r;
 
-  // Writes and best-effort reads take turns
+  // Writes and best-effort reads take turns. The write turn holds only for a write that waited for
+  // this bank in the last cycle, as a write in this cycle may still go to another bank.
   turn_e turn_r;
   turn_e turn_nxt;
 
-  assign o_write_ready = awake && !first_any && !scheduled_any &&
-      (!best_effort_any || (turn_r == TURN_WRITE));
+  assign write_turn = (turn_r == TURN_WRITE) && i_write_wait;
+  assign o_write_ready = awake && !first_any && !scheduled_any && (!best_effort_any || write_turn);
   assign write_go = i_write_hit && o_write_ready;
 
   // Pick reads round robin within the winning priority
@@ -131,9 +142,8 @@ module ism_bank_arbiter
     end
   end
 
-  // Decide reads without the write input, so the write choice stays off the read-grant path.
-  // A best-effort read on the write turn waits a cycle even when the write goes to another bank.
-  assign read_allowed = awake && (first_any || scheduled_any || (turn_r == TURN_READ));
+  // Decide reads without the write input, so the write choice stays off the read-grant path
+  assign read_allowed = awake && (first_any || scheduled_any || !write_turn);
   assign o_read_grant = read_allowed ? pick : '0;
 
   always_comb begin
@@ -143,11 +153,11 @@ module ism_bank_arbiter
     end
   end
 
-  // Alternate turns while best-effort reads wait
+  // Pass the turn to reads after a write, and keep it for writes after any read
   always_comb begin
     turn_nxt = turn_r;
     if (awake && !first_any && !scheduled_any && best_effort_any) begin
-      turn_nxt = (turn_r == TURN_WRITE) ? TURN_READ : TURN_WRITE;
+      turn_nxt = write_turn ? TURN_READ : TURN_WRITE;
     end
   end
 
@@ -201,11 +211,18 @@ module ism_bank_arbiter
       o_memory_enable |-> !sleep_r && !i_shutdown)
   else $error("%m: access to a sleeping or shut-down bank");
 
-  // Keep-awake banks never enter light sleep
-  a_keep_awake :
+  // A waiting write wakes the bank in one cycle
+  a_write_wait_wakes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_keep_awake |=> !sleep_r)
-  else $error("%m: bank entered light sleep while kept awake");
+      i_write_wait |=> !sleep_r)
+  else $error("%m: bank stayed in light sleep with a write waiting");
+
+  // Light sleep only after the idle setting, and never with the setting at zero
+  a_sleep_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !sleep_r ##1 sleep_r |-> ($past(i_light_sleep_idle) != '0) &&
+          (({1'b0, $past(idle_count_r)} + IDLE_SUM_W'(1)) >= {1'b0, $past(i_light_sleep_idle)}))
+  else $error("%m: light sleep entered before the idle setting");
 
   // Strict priority for first and scheduled reads
   a_first_wins :
@@ -218,19 +235,26 @@ module ism_bank_arbiter
       awake && !first_any && scheduled_any |-> (o_read_grant & i_scheduled_request) != '0)
   else $error("%m: scheduled read passed over");
 
-  // Work conserving while awake, but for the write turn held for a best-effort read
+  // Work conserving while awake, but for the write turn held for a waiting write
   a_work_conserving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      awake && (first_any || scheduled_any || (best_effort_any && (turn_r == TURN_READ)))
+      awake && (first_any || scheduled_any || (best_effort_any && !write_turn))
       |-> o_memory_enable)
   else $error("%m: awake bank idle with a read waiting");
 
-  // A best-effort read gets the next turn
+  // A best-effort read gets the turn after a write turn
   a_best_effort_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      awake && !first_any && !scheduled_any && best_effort_any && (turn_r == TURN_WRITE)
+      awake && !first_any && !scheduled_any && best_effort_any && write_turn
       |=> (turn_r == TURN_READ))
   else $error("%m: best-effort read lost its turn");
+
+  // A waiting write gets the turn after a best-effort read
+  a_write_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      awake && !first_any && !scheduled_any && best_effort_any && !write_turn
+      |=> (turn_r == TURN_WRITE))
+  else $error("%m: waiting write lost its turn");
 
   // A request wakes a sleeping bank after exactly one cycle
   a_wake_exit :

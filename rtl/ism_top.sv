@@ -532,7 +532,7 @@ module ism_top
       .i_clk             (i_clk),
       .i_rst_n           (core_rst_n),
       .i_shutdown        (bank_shutdown),
-      .i_keep_awake      (alloc_available & bank_alloc_set),
+      .i_write_wait      (alloc_available & bank_alloc_set & {NUM_BANKS{write_wait_r}}),
       .i_light_sleep_idle(settings.light_sleep_idle),
       .o_write_ready     (bank_write_ready),
       .i_write_valid     (bank_write_valid),
