@@ -55,7 +55,8 @@ def read_points(merged):
         kind = fields["t"]
         name = str(path.relative_to(ROOT))
         if kind == "line":
-            for span in fields["S"].split(","):
+            # A point without a line list, such as an empty else, stands on its own line
+            for span in fields.get("S", fields["l"]).split(","):
                 first, _, last = span.partition("-")
                 for line in range(int(first), int(last or first) + 1):
                     lines[name][line] += count
@@ -104,7 +105,9 @@ def main():
 
     # Count what was hit in each file, leaving out the exclusions
     rows = []
-    for name in sorted(set(lines) | set(branches)):
+    # List every RTL file, since a file of continuous assignments and instances alone has no point
+    files = {str(path.relative_to(ROOT)) for path in RTL.glob("*.sv")}
+    for name in sorted(files | set(lines) | set(branches)):
         line_hits = [count > 0 for line, count in lines[name].items() if not excluded(exclusions, name, line)]
         branch_hits = [count > 0 for (line, *_), count in branches[name].items()
                        if not excluded(exclusions, name, line)]
