@@ -30,9 +30,10 @@ def merge(data):
     merged = data / "merged" / "coverage.dat"
     merged.parent.mkdir(exist_ok=True)
     print(f"coverage: merging {len(runs)} runs into {merged}", flush=True)
-    subprocess.run([tool, "--write", str(merged), *map(str, runs)], check=True)
-    subprocess.run([tool, "--annotate", str(merged.parent / "annotated"), str(merged)], check=True,
-                   stdout=subprocess.DEVNULL)
+    for command in ([tool, "--write", str(merged), *map(str, runs)],
+                    [tool, "--annotate", str(merged.parent / "annotated"), str(merged)]):
+        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode:
+            fail(f"{command[1]} of verilator_coverage failed")
     return merged
 
 
