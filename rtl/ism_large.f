@@ -27,6 +27,8 @@ rtl/ism_egress_walk.sv
 rtl/ism_ingress.sv
 rtl/ism_link.sv
 rtl/ism_link_bank.sv
+rtl/ism_link_inject.sv
+rtl/ism_link_scrub.sv
 rtl/ism_power.sv
 rtl/ism_queue.sv
 rtl/ism_queue_copy_pool.sv

@@ -6,10 +6,13 @@ module ism_link
     parameter int CHAIN_QUEUE_DEPTH = 4,
     parameter int CHAIN_ORDER_DEPTH = 16
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [NUM_BANKS-1:0] i_bank_on,
-    input logic [          7:0] i_reclaim_share,
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic         [NUM_BANKS-1:0] i_bank_on,
+    input logic         [          7:0] i_reclaim_share,
+    input logic         [         15:0] i_light_sleep_idle,
+    input setting_t                     i_scrub_interval,
+    input link_inject_t                 i_inject,
 
     // Chain writes from the write pipeline
     input  logic                  i_chain_valid,
@@ -49,13 +52,17 @@ module ism_link
     output logic  o_reclaim_uncorrectable,
 
     // Status
-    output logic       [NUM_BANKS-1:0] o_access_valid,
-    output link_kind_e [NUM_BANKS-1:0] o_access_kind,
-    output logic       [         31:0] o_corrected_count,
-    output logic       [         31:0] o_uncorrectable_count,
-    output logic                       o_error_valid,
-    output page_t                      o_error_page,
-    output logic       [NUM_BANKS-1:0] o_bank_busy
+    output logic          [NUM_BANKS-1:0] o_access_valid,
+    output link_kind_e    [NUM_BANKS-1:0] o_access_kind,
+    output logic          [         31:0] o_corrected_count,
+    output logic          [         31:0] o_uncorrectable_count,
+    output logic                          o_error_valid,
+    output link_capture_t                 o_error_capture,
+    output logic                          o_scrub_pass,
+    output logic                          o_scrub_uncorrectable,
+    output logic                          o_inject_done,
+    output logic          [NUM_BANKS-1:0] o_light_sleep,
+    output logic          [NUM_BANKS-1:0] o_bank_busy
 );
 
   localparam int BANK_PENDING_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
@@ -143,9 +150,32 @@ module ism_link
       .o_check(chain_check)
   );
 
-  assign chain_code   = {chain_check, i_chain_next};
   assign chain_bank   = page_bank(i_chain_page);
   assign chain_accept = i_chain_valid && o_chain_ready[chain_bank];
+
+  // Error injection
+  logic [          1:0]      chain_flip;
+  logic [NUM_BANKS-1:0][1:0] list_flip;
+  logic [NUM_BANKS-1:0]      inject_written;
+
+  ism_link_inject u_inject (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_inject      (i_inject),
+      .i_chain_accept(chain_accept),
+      .i_chain_page  (i_chain_page),
+      .o_chain_flip  (chain_flip),
+      .i_list_valid  (i_list_valid),
+      .i_list_write  (i_list_write),
+      .i_list_null   (i_list_null),
+      .i_list_index  (i_list_index),
+      .i_list_ready  (o_list_ready),
+      .o_list_flip   (list_flip),
+      .i_written     (inject_written),
+      .o_done        (o_inject_done)
+  );
+
+  assign chain_code = {chain_check, i_chain_next} ^ LINK_W'(chain_flip);
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -153,11 +183,30 @@ module ism_link
     end
   end
 
+  // Scrubber
+  logic   [NUM_BANKS-1:0]                   scrub_request;
+  index_t                                   scrub_index;
+  logic   [NUM_BANKS-1:0]                   scrub_grant;
+  logic   [NUM_BANKS-1:0][BANK_COUNT_W-1:0] written_bound;
+
+  ism_link_scrub u_scrub (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_interval(i_scrub_interval),
+      .i_bank_on (i_bank_on),
+      .i_bound   (written_bound),
+      .o_request (scrub_request),
+      .o_index   (scrub_index),
+      .i_grant   (scrub_grant),
+      .o_pass    (o_scrub_pass)
+  );
+
   // Banks
   logic   [NUM_BANKS-1:0]                response_valid;
   logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] response_walk;
   logic   [NUM_BANKS-1:0]                response_list;
   logic   [NUM_BANKS-1:0]                response_reclaim;
+  logic   [NUM_BANKS-1:0]                response_scrub;
   index_t [NUM_BANKS-1:0]                response_index;
   page_t  [NUM_BANKS-1:0]                response_next;
   logic   [NUM_BANKS-1:0]                response_corrected;
@@ -170,9 +219,11 @@ module ism_link
         .i_clk                   (i_clk),
         .i_rst_n                 (i_rst_n),
         .i_bank_on               (i_bank_on[bank]),
+        .i_light_sleep_idle      (i_light_sleep_idle),
         .i_chain_push            (chain_push[bank]),
         .i_chain_index           (page_index(i_chain_page)),
         .i_chain_code            (chain_code),
+        .i_chain_inject          (chain_flip != '0),
         .o_chain_write           (chain_write[bank]),
         .i_walk_request          (walk_request[bank]),
         .i_walk_index            (walk_index),
@@ -183,21 +234,29 @@ module ism_link
         .i_list_null             (i_list_null[bank]),
         .i_list_index            (i_list_index[bank]),
         .i_list_wdata            (i_list_wdata[bank]),
+        .i_list_flip             (list_flip[bank]),
         .o_list_ready            (o_list_ready[bank]),
         .i_reclaim_request       (reclaim_request[bank]),
         .i_reclaim_index         (page_index(i_reclaim_page)),
         .i_reclaim_boost         (reclaim_boost),
         .o_reclaim_grant         (reclaim_grant[bank]),
+        .i_scrub_request         (scrub_request[bank]),
+        .i_scrub_index           (scrub_index),
+        .o_scrub_grant           (scrub_grant[bank]),
+        .o_written_bound         (written_bound[bank]),
         .o_response_valid        (response_valid[bank]),
         .o_response_walk         (response_walk[bank]),
         .o_response_list         (response_list[bank]),
         .o_response_reclaim      (response_reclaim[bank]),
+        .o_response_scrub        (response_scrub[bank]),
         .o_response_index        (response_index[bank]),
         .o_response_next         (response_next[bank]),
         .o_response_corrected    (response_corrected[bank]),
         .o_response_uncorrectable(response_uncorrectable[bank]),
         .o_access_valid          (o_access_valid[bank]),
         .o_access_kind           (o_access_kind[bank]),
+        .o_inject_written        (inject_written[bank]),
+        .o_light_sleep           (o_light_sleep[bank]),
         .o_busy                  (o_bank_busy[bank])
     );
   end
@@ -363,38 +422,48 @@ module ism_link
   assign o_reclaim_next          = reclaim_next_r;
   assign o_reclaim_uncorrectable = reclaim_uncorrectable_r;
 
-  // Register error flags per bank
-  logic   [NUM_BANKS-1:0] error_corrected_r;
-  logic   [NUM_BANKS-1:0] error_uncorrectable_r;
-  index_t [NUM_BANKS-1:0] error_index_r;
+  // Register error flags per bank; the access report of a read comes with its response
+  logic       [NUM_BANKS-1:0] error_corrected_r;
+  logic       [NUM_BANKS-1:0] error_uncorrectable_r;
+  index_t     [NUM_BANKS-1:0] error_index_r;
+  link_kind_e [NUM_BANKS-1:0] error_kind_r;
+  logic                       scrub_uncorrectable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_corrected_r     <= '0;
       error_uncorrectable_r <= '0;
+      scrub_uncorrectable_r <= 1'b0;
     end else begin
       error_corrected_r     <= response_corrected;
       error_uncorrectable_r <= response_uncorrectable;
+      scrub_uncorrectable_r <= (response_scrub & response_uncorrectable) != '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     error_index_r <= response_index;
+    error_kind_r  <= o_access_kind;
   end
 
+  assign o_scrub_uncorrectable = scrub_uncorrectable_r;
+
   // Capture the lowest-numbered bank with an error
-  logic  error_valid_nxt;
-  page_t error_page_nxt;
-  logic  error_valid_r;
-  page_t error_page_r;
+  logic          error_valid_nxt;
+  link_capture_t error_capture_nxt;
+  logic          error_valid_r;
+  link_capture_t error_capture_r;
 
   always_comb begin
-    error_valid_nxt = 1'b0;
-    error_page_nxt  = '0;
+    error_valid_nxt   = 1'b0;
+    error_capture_nxt = '0;
     for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
       if (error_corrected_r[bank] || error_uncorrectable_r[bank]) begin
-        error_valid_nxt = 1'b1;
-        error_page_nxt  = {BANK_W'(bank), error_index_r[bank]};
+        error_valid_nxt                 = 1'b1;
+        error_capture_nxt.valid         = 1'b1;
+        error_capture_nxt.uncorrectable = error_uncorrectable_r[bank];
+        error_capture_nxt.kind          = error_kind_r[bank];
+        error_capture_nxt.page          = 16'({BANK_W'(bank), error_index_r[bank]});
       end
     end
   end
@@ -408,11 +477,11 @@ module ism_link
   end
 
   always_ff @(posedge i_clk) begin
-    error_page_r <= error_page_nxt;
+    error_capture_r <= error_capture_nxt;
   end
 
-  assign o_error_valid = error_valid_r;
-  assign o_error_page  = error_page_r;
+  assign o_error_valid   = error_valid_r;
+  assign o_error_capture = error_capture_r;
 
   // Count errors in two steps to keep the adder off the flag fan-in
   error_inc_t                     corrected_inc_r;
@@ -479,7 +548,8 @@ module ism_link
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       response_single[bank] =
-          $onehot({response_walk[bank], response_list[bank], response_reclaim[bank]});
+          $onehot({response_walk[bank], response_list[bank], response_reclaim[bank],
+              response_scrub[bank]});
     end
   end
 

@@ -5,14 +5,16 @@ module ism_link_bank
 #(
     parameter int CHAIN_QUEUE_DEPTH = 4
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_bank_on,
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_bank_on,
+    input logic [15:0] i_light_sleep_idle,
 
     // Chain write queue
     input  logic                i_chain_push,
     input  index_t              i_chain_index,
     input  logic   [LINK_W-1:0] i_chain_code,
+    input  logic                i_chain_inject,
     output logic                o_chain_write,
 
     // Walker reads, already steered to this bank
@@ -22,12 +24,13 @@ module ism_link_bank
     output logic   [NUM_PORTS-1:0] o_walk_grant,
 
     // Free-list port
-    input  logic   i_list_valid,
-    input  logic   i_list_write,
-    input  logic   i_list_null,
-    input  index_t i_list_index,
-    input  page_t  i_list_wdata,
-    output logic   o_list_ready,
+    input  logic         i_list_valid,
+    input  logic         i_list_write,
+    input  logic         i_list_null,
+    input  index_t       i_list_index,
+    input  page_t        i_list_wdata,
+    input  logic   [1:0] i_list_flip,
+    output logic         o_list_ready,
 
     // Reclaim reads
     input  logic   i_reclaim_request,
@@ -35,11 +38,18 @@ module ism_link_bank
     input  logic   i_reclaim_boost,
     output logic   o_reclaim_grant,
 
+    // Scrubber reads
+    input  logic                      i_scrub_request,
+    input  index_t                    i_scrub_index,
+    output logic                      o_scrub_grant,
+    output logic   [BANK_COUNT_W-1:0] o_written_bound,
+
     // Read response, one cycle after the grant
     output logic                   o_response_valid,
     output logic   [NUM_PORTS-1:0] o_response_walk,
     output logic                   o_response_list,
     output logic                   o_response_reclaim,
+    output logic                   o_response_scrub,
     output index_t                 o_response_index,
     output page_t                  o_response_next,
     output logic                   o_response_corrected,
@@ -48,21 +58,27 @@ module ism_link_bank
     // Access report, one cycle after the access
     output logic       o_access_valid,
     output link_kind_e o_access_kind,
+    output logic       o_inject_written,
+    output logic       o_light_sleep,
 
     // Requests, queued writes or a read in flight
     output logic o_busy
 );
 
   localparam int QUEUE_PTR_W = $clog2(CHAIN_QUEUE_DEPTH);
+  localparam int IDLE_W = 16;
 
   typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
+  typedef logic [BANK_COUNT_W-1:0] bound_t;
 
   typedef enum logic [2:0] {
     GRANT_NONE,
     GRANT_WALK,
     GRANT_CHAIN,
     GRANT_LIST,
-    GRANT_RECLAIM
+    GRANT_RECLAIM,
+    GRANT_FIX,
+    GRANT_SCRUB
   } grant_e;
 
   // Chain write queue
@@ -70,6 +86,7 @@ module ism_link_bank
   logic       [CHAIN_QUEUE_DEPTH-1:0]             queue_valid_nxt;
   index_t     [CHAIN_QUEUE_DEPTH-1:0]             queue_index_r;
   logic       [CHAIN_QUEUE_DEPTH-1:0][LINK_W-1:0] queue_code_r;
+  logic       [CHAIN_QUEUE_DEPTH-1:0]             queue_inject_r;
   queue_ptr_t                                     queue_head_r;
   queue_ptr_t                                     queue_head_nxt;
   queue_ptr_t                                     queue_tail_r;
@@ -105,8 +122,9 @@ module ism_link_bank
 
   always_ff @(posedge i_clk) begin
     if (i_chain_push) begin
-      queue_index_r[queue_tail_r] <= i_chain_index;
-      queue_code_r[queue_tail_r]  <= i_chain_code;
+      queue_index_r[queue_tail_r]  <= i_chain_index;
+      queue_code_r[queue_tail_r]   <= i_chain_code;
+      queue_inject_r[queue_tail_r] <= i_chain_inject;
     end
   end
 
@@ -171,12 +189,72 @@ module ism_link_bank
     end
   end
 
-  // Arbitrate one access per cycle
+  // Scrubber write-back slot
+  logic   fix_valid_r;
+  logic   fix_valid_nxt;
+  index_t fix_index_r;
+  page_t  fix_next_r;
+  logic   fix_load;
+
+  // Read tracking, declared here for the scrubber and light-sleep rules
+  logic   read_valid_r;
+  logic   read_scrub_r;
+  index_t read_index_r;
+  logic   read_corrected;
+  logic   scrub_eligible;
+
+  // Take one scrubber read at a time, so that its write-back always finds the slot free
+  assign scrub_eligible = i_scrub_request && !fix_valid_r && !read_scrub_r;
+
+  // Count idle cycles toward light sleep
+  logic              sleep_r;
+  logic              sleep_nxt;
+  logic [IDLE_W-1:0] idle_count_r;
+  logic [IDLE_W-1:0] idle_count_nxt;
+  logic              activity;
+  logic              stay_awake;
+
+  assign activity = (i_walk_request != '0) || i_list_valid || i_reclaim_request || i_chain_push ||
+      (queue_valid_r != '0) || i_scrub_request || fix_valid_r || read_valid_r;
+  assign stay_awake = activity || !i_bank_on || (i_light_sleep_idle == '0);
+
+  always_comb begin
+    idle_count_nxt = idle_count_r;
+    if (stay_awake) begin
+      idle_count_nxt = '0;
+    end else if (idle_count_r != '1) begin
+      idle_count_nxt = idle_count_r + IDLE_W'(1);
+    end
+  end
+
+  // Leave light sleep one cycle after a request
+  always_comb begin
+    sleep_nxt = sleep_r;
+    if (stay_awake) begin
+      sleep_nxt = 1'b0;
+    end else if (idle_count_nxt >= i_light_sleep_idle) begin
+      sleep_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sleep_r      <= 1'b0;
+      idle_count_r <= '0;
+    end else begin
+      sleep_r      <= sleep_nxt;
+      idle_count_r <= idle_count_nxt;
+    end
+  end
+
+  assign o_light_sleep = sleep_r;
+
+  // Arbitrate one access per cycle, the scrubber last
   grant_e grant;
 
   always_comb begin
     grant = GRANT_NONE;
-    if (!i_bank_on) begin
+    if (!i_bank_on || sleep_r) begin
       grant = GRANT_NONE;
     end else if (reclaim_eligible && i_reclaim_boost) begin
       grant = GRANT_RECLAIM;
@@ -190,6 +268,10 @@ module ism_link_bank
       grant = GRANT_LIST;
     end else if (reclaim_eligible) begin
       grant = GRANT_RECLAIM;
+    end else if (fix_valid_r) begin
+      grant = GRANT_FIX;
+    end else if (scrub_eligible) begin
+      grant = GRANT_SCRUB;
     end
   end
 
@@ -198,6 +280,7 @@ module ism_link_bank
   assign o_chain_write   = chain_pop;
   assign o_list_ready    = (grant == GRANT_LIST);
   assign o_reclaim_grant = (grant == GRANT_RECLAIM);
+  assign o_scrub_grant   = (grant == GRANT_SCRUB);
 
   // Advance the round-robin mask past the granted walker
   always_comb begin
@@ -215,7 +298,7 @@ module ism_link_bank
     end
   end
 
-  // Encode free-list writes
+  // Encode free-list writes, flipping the injected bits
   page_t              list_page;
   logic  [ ECC_W-1:0] list_check;
   logic  [LINK_W-1:0] list_code;
@@ -229,7 +312,20 @@ module ism_link_bank
       .o_check(list_check)
   );
 
-  assign list_code = {list_check, list_page};
+  assign list_code = {list_check, list_page} ^ LINK_W'(i_list_flip);
+
+  // Encode the scrubber write-back
+  logic [ ECC_W-1:0] fix_check;
+  logic [LINK_W-1:0] fix_code;
+
+  ism_secded_encode #(
+      .DATA_W(PAGE_W)
+  ) u_fix_encode (
+      .i_data (fix_next_r),
+      .o_check(fix_check)
+  );
+
+  assign fix_code = {fix_check, fix_next_r};
 
   // Select the memory access
   logic                memory_enable;
@@ -263,6 +359,14 @@ module ism_link_bank
       GRANT_RECLAIM: begin
         memory_index = i_reclaim_index;
       end
+      GRANT_FIX: begin
+        memory_write = 1'b1;
+        memory_index = fix_index_r;
+        memory_wdata = fix_code;
+      end
+      GRANT_SCRUB: begin
+        memory_index = i_scrub_index;
+      end
       default: begin
       end
     endcase
@@ -280,17 +384,45 @@ module ism_link_bank
       .i_addr       (memory_index),
       .i_wdata      (memory_wdata),
       .o_rdata      (memory_rdata),
-      .i_light_sleep(1'b0),
+      .i_light_sleep(sleep_r),
       .i_shutdown   (!i_bank_on)
   );
 
+  assign o_inject_written = (chain_pop && queue_inject_r[queue_head_r]) ||
+      ((grant == GRANT_LIST) && i_list_write && (i_list_flip != '0));
+
+  // Track the entries written since the bank woke: a page leaves the bump region with a null
+  // write, so every entry below the highest null write has been written
+  bound_t bound_r;
+  bound_t bound_nxt;
+  logic   null_write;
+
+  assign null_write = (grant == GRANT_LIST) && i_list_write && i_list_null;
+
+  always_comb begin
+    bound_nxt = bound_r;
+    if (!i_bank_on) begin
+      bound_nxt = '0;
+    end else if (null_write && ({1'b0, i_list_index} >= bound_r)) begin
+      bound_nxt = {1'b0, i_list_index} + BANK_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r <= '0;
+    end else begin
+      bound_r <= bound_nxt;
+    end
+  end
+
+  assign o_written_bound = bound_r;
+
   // Track the requester of each read
-  logic                       read_valid_r;
   logic                       read_valid_nxt;
   logic       [NUM_PORTS-1:0] read_walk_r;
   logic                       read_list_r;
   logic                       read_reclaim_r;
-  index_t                     read_index_r;
   link_kind_e                 access_kind_nxt;
   logic                       access_valid_r;
   link_kind_e                 access_kind_r;
@@ -302,6 +434,8 @@ module ism_link_bank
     case (grant)
       GRANT_CHAIN:   access_kind_nxt = LINK_CHAIN_WRITE;
       GRANT_RECLAIM: access_kind_nxt = LINK_RECLAIM_READ;
+      GRANT_FIX:     access_kind_nxt = LINK_SCRUB_WRITE;
+      GRANT_SCRUB:   access_kind_nxt = LINK_SCRUB_READ;
       GRANT_LIST: begin
         if (!i_list_write) begin
           access_kind_nxt = LINK_LIST_POP;
@@ -322,6 +456,7 @@ module ism_link_bank
       read_walk_r    <= '0;
       read_list_r    <= 1'b0;
       read_reclaim_r <= 1'b0;
+      read_scrub_r   <= 1'b0;
       access_valid_r <= 1'b0;
       access_kind_r  <= LINK_WALK_READ;
     end else begin
@@ -329,6 +464,7 @@ module ism_link_bank
       read_walk_r    <= o_walk_grant;
       read_list_r    <= o_list_ready && !i_list_write;
       read_reclaim_r <= o_reclaim_grant;
+      read_scrub_r   <= o_scrub_grant;
       access_valid_r <= memory_enable;
       access_kind_r  <= access_kind_nxt;
     end
@@ -343,12 +479,11 @@ module ism_link_bank
   assign o_access_valid = access_valid_r;
 
   assign o_busy = (i_walk_request != '0) || i_list_valid || i_reclaim_request || i_chain_push ||
-      (queue_valid_r != '0) || read_valid_r;
+      (queue_valid_r != '0) || read_valid_r || (i_scrub_request && i_bank_on) || fix_valid_r;
   assign o_access_kind = access_kind_r;
 
   // Correct the read data
   page_t read_next;
-  logic  read_corrected;
   logic  read_uncorrectable;
 
   ism_secded_decode #(
@@ -361,14 +496,48 @@ module ism_link_bank
       .o_uncorrectable(read_uncorrectable)
   );
 
-  assign o_response_valid         = read_valid_r;
-  assign o_response_walk          = read_walk_r;
-  assign o_response_list          = read_list_r;
-  assign o_response_reclaim       = read_reclaim_r;
-  assign o_response_index         = read_index_r;
-  assign o_response_next          = read_next;
-  assign o_response_corrected     = read_valid_r && read_corrected;
+  assign o_response_valid = read_valid_r;
+  assign o_response_walk = read_walk_r;
+  assign o_response_list = read_list_r;
+  assign o_response_reclaim = read_reclaim_r;
+  assign o_response_scrub = read_scrub_r;
+  assign o_response_index = read_index_r;
+  assign o_response_next = read_next;
+  assign o_response_corrected = read_valid_r && read_corrected;
   assign o_response_uncorrectable = read_valid_r && read_uncorrectable;
+
+  // Keep a corrected scrubber read for write-back, unless the entry is written in the same cycle;
+  // drop it at any later write of the entry, as that write is newer
+  assign fix_load = read_scrub_r && read_corrected &&
+      !(memory_write && (memory_index == read_index_r));
+
+  always_comb begin
+    fix_valid_nxt = fix_valid_r;
+    if (memory_write && (memory_index == fix_index_r)) begin
+      fix_valid_nxt = 1'b0;
+    end
+    if (fix_load) begin
+      fix_valid_nxt = 1'b1;
+    end
+    if (!i_bank_on) begin
+      fix_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_valid_r <= 1'b0;
+    end else begin
+      fix_valid_r <= fix_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fix_load) begin
+      fix_index_r <= read_index_r;
+      fix_next_r  <= read_next;
+    end
+  end
 
   localparam int QUEUE_COUNT_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
 
@@ -401,14 +570,26 @@ module ism_link_bank
   // One access per cycle
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      $onehot0({o_walk_grant, chain_pop, o_list_ready, o_reclaim_grant}))
+      $onehot0({o_walk_grant, chain_pop, o_list_ready, o_reclaim_grant, o_scrub_grant,
+          grant == GRANT_FIX}))
   else $error("%m: more than one access granted");
 
-  // No access while shut down
+  // No access while shut down or in light sleep
   a_off_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !i_bank_on |-> !memory_enable)
   else $error("%m: access to a shut-down bank");
+
+  a_asleep_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      sleep_r |-> !memory_enable)
+  else $error("%m: access to a bank in light sleep");
+
+  // A request wakes a sleeping bank after exactly one cycle
+  a_sleep_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      sleep_r && activity |=> !sleep_r)
+  else $error("%m: light-sleep exit took more than one cycle");
 
   // Grants only to requesters
   a_walk_grant_requested :
@@ -426,6 +607,29 @@ module ism_link_bank
       o_reclaim_grant |-> i_reclaim_request)
   else $error("%m: reclaim granted without a request");
 
+  a_scrub_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_scrub_grant |-> i_scrub_request)
+  else $error("%m: scrubber granted without a request");
+
+  // The scrubber reads only written entries, and only in otherwise idle cycles
+  a_scrub_below_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_scrub_grant |-> ({1'b0, i_scrub_index} < bound_r))
+  else $error("%m: scrubber read of entry %0d above the written bound %0d", i_scrub_index, bound_r);
+
+  a_scrub_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (o_scrub_grant || grant == GRANT_FIX) |->
+          !chain_pending && (walk_eligible == '0) && !list_eligible && !reclaim_eligible)
+  else $error("%m: scrubber access took a cycle another requester could use");
+
+  // The write-back slot is free whenever a corrected scrubber read arrives
+  a_fix_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      fix_load |-> !fix_valid_r)
+  else $error("%m: scrubber write-back slot overwritten");
+
   // Queue never overflows
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -442,7 +646,7 @@ module ism_link_bank
   // Scheduled walker reads never wait behind anything but a boosted reclaim
   a_scheduled_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_bank_on && (walk_scheduled != '0) && !o_reclaim_grant |->
+      i_bank_on && !sleep_r && (walk_scheduled != '0) && !o_reclaim_grant |->
           (o_walk_grant & walk_scheduled) != '0)
   else $error("%m: scheduled walker read passed over");
 

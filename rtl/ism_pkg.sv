@@ -394,6 +394,24 @@ package ism_pkg;
   localparam int IRQ_PAGE_STALL = 15;
   /* verilator lint_on UNUSEDPARAM */
 
+  // Link error injection and capture register words
+  typedef struct packed {
+    logic        arm;
+    logic [11:0] reserved;
+    logic        next_push;
+    logic        next_chain;
+    logic        double_error;
+    logic [15:0] page;
+  } link_inject_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        uncorrectable;
+    logic [10:0] reserved;
+    link_kind_e  kind;
+    logic [15:0] page;
+  } link_capture_t;
+
   // Address helpers
   /* verilator lint_off UNUSEDSIGNAL */
   // Each helper reads one field of the page ID and leaves the other bits unused

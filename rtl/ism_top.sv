@@ -104,14 +104,14 @@ module ism_top
   admit_settings_t                  admit_settings;
   setting_t                         shared_limit;
   setting_t        [NUM_QUEUES-1:0] candidate_reservation;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the scrubber, the sweep and the flush once they are in place
   setting_t                         scrub_interval;
+  logic            [          31:0] link_inject;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the sweep and the flush once they are in place
   logic            [          31:0] sweep_timeout;
   logic                             sweep_start;
   logic                             flush_start;
   queue_t                           flush_queue;
-  logic            [          31:0] link_inject;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission nets
@@ -187,7 +187,14 @@ module ism_top
   logic          [                31:0]                    link_corrected_count;
   logic          [                31:0]                    link_uncorrectable_count;
   logic                                                    link_error_valid;
-  page_t                                                   link_error_page;
+  link_capture_t                                           link_error_capture;
+  logic                                                    link_inject_done;
+  logic                                                    scrub_pass;
+  logic                                                    scrub_uncorrectable;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Link light sleep is not reported in a register
+  logic          [       NUM_BANKS-1:0]                    link_light_sleep;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [       NUM_BANKS-1:0]                    bank_light_sleep;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bank accesses and link access kinds are observation points only
@@ -489,6 +496,9 @@ module ism_top
       .i_rst_n                (core_rst_n),
       .i_bank_on              (~bank_shutdown),
       .i_reclaim_share        (settings.reclaim_share),
+      .i_light_sleep_idle     (settings.light_sleep_idle),
+      .i_scrub_interval       (scrub_interval),
+      .i_inject               (link_inject),
       .i_chain_valid          (chain_valid),
       .i_chain_page           (chain_page),
       .i_chain_next           (chain_next),
@@ -523,7 +533,11 @@ module ism_top
       .o_corrected_count      (link_corrected_count),
       .o_uncorrectable_count  (link_uncorrectable_count),
       .o_error_valid          (link_error_valid),
-      .o_error_page           (link_error_page),
+      .o_error_capture        (link_error_capture),
+      .o_scrub_pass           (scrub_pass),
+      .o_scrub_uncorrectable  (scrub_uncorrectable),
+      .o_inject_done          (link_inject_done),
+      .o_light_sleep          (link_light_sleep),
       .o_bank_busy            (link_busy)
   );
 
@@ -771,6 +785,7 @@ module ism_top
     irq_event_nxt[IRQ_WALK_UNCORRECTABLE] = (walk_link_rvalid & walk_link_uncorrectable) != '0;
     irq_event_nxt[IRQ_LIST_UNCORRECTABLE] = (list_rvalid & list_uncorrectable) != '0;
     irq_event_nxt[IRQ_RECLAIM_UNCORRECTABLE] = reclaim_uncorrectable;
+    irq_event_nxt[IRQ_SCRUB_UNCORRECTABLE] = scrub_uncorrectable;
     irq_event_nxt[IRQ_LINK_CORRECTED] = link_corrected;
   end
 
@@ -840,8 +855,7 @@ module ism_top
       .o_flush_start          (flush_start),
       .o_flush_queue          (flush_queue),
       .o_link_inject          (link_inject),
-      // No link error injection yet
-      .i_link_inject_done     (1'b0),
+      .i_link_inject_done     (link_inject_done),
       .i_free_count           (free_count),
       .i_shared_use           (shared_use),
       .i_uncharged            (uncharged_pages),
@@ -862,9 +876,8 @@ module ism_top
       .i_link_corrected       (link_corrected),
       .i_link_uncorrectable   (link_uncorrectable),
       .i_link_capture_valid   (link_error_valid),
-      .i_link_capture         (32'(link_error_page)),
-      // No scrubber yet
-      .i_scrub_pass           (1'b0),
+      .i_link_capture         (link_error_capture),
+      .i_scrub_pass           (scrub_pass),
       .i_list_cut             (list_cut_r),
       // No page-state memory yet
       .i_page_fault_valid     (1'b0),

@@ -27,6 +27,7 @@ from .geometry import (
     queue_of,
     unpack_tx_user,
 )
+from .pages import PageLedger
 
 
 class ModelError(AssertionError):
@@ -142,6 +143,7 @@ class MmuModel:
         self.errors = []
         self.allocated_pages = None
         self.timeline = SettingsTimeline(Settings.reset_values(geometry))
+        self.pages = PageLedger(geometry, self.log)
         self.reset()
 
     @property
@@ -170,6 +172,7 @@ class MmuModel:
         self.version = getattr(self, "version", 0) + 1
         self.frame_number = getattr(self, "frame_number", 0)
         self.recent = {}
+        self.pages.reset()
 
     def set_page_source(self, allocated):
         """Give the model a function that returns the allocated pages seen at the current edge."""

@@ -22,7 +22,24 @@ RECLAIM_READ = 2
 LIST_PUSH = 3
 LIST_POP = 4
 NULL_WRITE = 5
-KIND_NAMES = {0: "chain write", 1: "walk read", 2: "reclaim read", 3: "list push", 4: "list pop", 5: "null write"}
+SCRUB_READ = 6
+SCRUB_WRITE = 7
+KIND_NAMES = {
+    0: "chain write",
+    1: "walk read",
+    2: "reclaim read",
+    3: "list push",
+    4: "list pop",
+    5: "null write",
+    6: "scrub read",
+    7: "scrub write",
+}
+
+# LINK_INJECT fields
+INJECT_DOUBLE = 1 << 16
+INJECT_NEXT_CHAIN = 1 << 17
+INJECT_NEXT_PUSH = 1 << 18
+INJECT_ARM = 1 << 31
 
 READ_LATENCY = 2
 LINK_NULL = 0
@@ -46,6 +63,8 @@ class Record:
     walk_ready: int
     list_ready: int
     reclaim_ready: bool
+    asleep: list
+    access: list
     grants: dict = field(default_factory=dict)
 
 
@@ -77,9 +96,28 @@ class LinkBench:
         self.corrected = 0
         self.uncorrectable = 0
         self.error_pages = []
+        self.captured = []
         self.cycle = 0
         self.reclaim_waits = []
         self.current_wait = 0
+
+        # Scrubber, injection and light-sleep state of the model
+        self.bound = [0] * self.banks
+        self.fix = [None] * self.banks
+        self.scrub_reads = []
+        self.scrub_writes = 0
+        self.scrub_passes = []
+        self.scrub_uncorrectable = 0
+        self.scrub_uncorrectable_seen = 0
+        self.captures = []
+        self.inject_taken = False
+        self.inject_bank = None
+        self.inject_done_due = []
+        self.inject_done_seen = 0
+        self.injected = []
+        self.sleep = [False] * self.banks
+        self.idle_count = [0] * self.banks
+        self.sleep_cycles = [0] * self.banks
 
         # Requests held by the driver
         self.walk = [None] * self.ports
@@ -89,6 +127,12 @@ class LinkBench:
         self.bank_on = [True] * self.banks
         self.share = 8
         self.chain_ready = 0
+        self.scrub_interval = 0
+        self.sleep_idle = 0
+        self.inject = 0
+        self.arm_low = 0
+        self.driven_interval = 0
+        self.interval_changed = 0
 
     # Address helpers
     def page(self, bank, index):
@@ -140,6 +184,13 @@ class LinkBench:
         dut = self.dut
         dut.i_bank_on.value = self.pack(self.bank_on, 1)
         dut.i_reclaim_share.value = self.share
+        if self.scrub_interval != self.driven_interval:
+            self.interval_changed = self.cycle
+            self.driven_interval = self.scrub_interval
+        dut.i_scrub_interval.value = self.scrub_interval
+        dut.i_light_sleep_idle.value = self.sleep_idle
+        dut.i_inject.value = self.inject
+        self.arm_low = 0 if self.inject & INJECT_ARM else self.arm_low + 1
         if self.chain is not None:
             page, next_page, tag = self.chain
             dut.i_chain_valid.value = 1
@@ -202,9 +253,21 @@ class LinkBench:
         if self.previous is not None:
             self.check_arbitration(self.previous)
         self.check_done()
+        self.check_events(cycle)
+        asleep = self.check_sleep(cycle)
+
+        # Memory accesses of this cycle, with the model contents before its writes
+        access = []
+        for bank in range(self.banks):
+            ram = self.dut.g_bank[bank].u_bank
+            if int(ram.memory_enable.value):
+                index = int(ram.memory_index.value)
+                access.append((int(ram.memory_write.value), index, int(ram.memory_wdata.value), self.code.get((bank, index))))
+            else:
+                access.append(None)
 
         # Requests seen this cycle
-        snapshot = [set(index for index, _ in queue) for queue in self.pending]
+        snapshot = [set(index for index, *_ in queue) for queue in self.pending]
         boost = self.reclaim_wait + 1 >= self.share
         record = Record(
             cycle,
@@ -217,6 +280,8 @@ class LinkBench:
             walk_ready,
             list_ready,
             reclaim_ready,
+            asleep,
+            access,
         )
 
         # Reads capture the model contents before this cycle's writes
@@ -252,18 +317,36 @@ class LinkBench:
         else:
             self.current_wait = 0
 
-        # Writes accepted this cycle
+        # Writes accepted this cycle, with the one an armed injection corrupts
+        chain_flip, list_flip = self.inject_pick(record.list_req, list_ready)
         for bank, request in enumerate(record.list_req):
             if request is not None and (list_ready >> bank) & 1 and request[0]:
                 _, null, index, wdata = request
-                self.code[(bank, index)] = self.codeword(LINK_NULL if null else wdata)
+                flip = list_flip if bank == self.inject_bank else 0
+                self.code[(bank, index)] = self.codeword(LINK_NULL if null else wdata) ^ flip
+                if flip:
+                    self.inject_done_due.append(cycle + 1)
+                    self.injected.append(("push" if not null else "null", bank, index, flip))
+                if null:
+                    self.bound[bank] = max(self.bound[bank], index + 1)
+                fix = self.fix[bank]
+                if fix is not None and fix[0] == index:
+                    self.fix[bank] = None
         if self.chain is not None:
             page, next_page, tag = self.chain
             bank, index = self.split(page)
-            self.pending[bank].append((index, next_page))
+            self.pending[bank].append((index, next_page, bool(chain_flip)))
             self.order.append((bank, tag))
-            self.code[(bank, index)] = self.codeword(next_page)
+            self.code[(bank, index)] = self.codeword(next_page) ^ chain_flip
+            if chain_flip:
+                self.injected.append(("chain", bank, index, chain_flip))
             self.chain = None
+
+        # A shut-down bank loses its contents, its written bound and its write-back
+        for bank in range(self.banks):
+            if not self.bank_on[bank]:
+                self.bound[bank] = 0
+                self.fix[bank] = None
 
         # Reclaim wait as seen by the share rule
         if record.reclaim is not None and not reclaim_ready:
@@ -281,6 +364,8 @@ class LinkBench:
             self.uncorrectable += uncorrectable
             if corrected or uncorrectable:
                 self.error_pages.append(self.page(bank, index))
+                kind = {"walk": WALK_READ, "list": LIST_POP, "reclaim": RECLAIM_READ}[destination[0]]
+                self.captures.append((self.page(bank, index), kind, int(uncorrectable)))
         self.expect.setdefault(cycle + READ_LATENCY, []).append((destination, bank, index, result))
 
     def check_responses(self, cycle):
@@ -359,9 +444,9 @@ class LinkBench:
                 request_bank, index = self.split(record.reclaim)
                 reclaim_ok = request_bank == bank and self.eligible(record, bank, index)
 
-            if not record.bank_on[bank]:
+            if not record.bank_on[bank] or record.asleep[bank]:
                 if kind is not None or grant is not None:
-                    raise CheckError(f"{where}: access to a shut-down bank")
+                    raise CheckError(f"{where}: access to a shut-down bank or one in light sleep")
                 continue
 
             # Expected winner by priority
@@ -383,12 +468,18 @@ class LinkBench:
             if expected == "chain":
                 if grant is not None or kind != CHAIN_WRITE:
                     raise CheckError(f"{where}: expected a chain write, got grant {grant} kind {kind}")
-                index, _ = self.pending[bank].popleft()
+                index, _, injected = self.pending[bank].popleft()
+                if injected:
+                    self.inject_done_due.append(record.cycle + 1)
+                fix = self.fix[bank]
+                if fix is not None and fix[0] == index:
+                    self.fix[bank] = None
                 self.kinds[CHAIN_WRITE] += 1
                 continue
             if expected is None:
-                if grant is not None or kind is not None:
-                    raise CheckError(f"{where}: access {grant} kind {kind} with nothing eligible")
+                if grant is not None:
+                    raise CheckError(f"{where}: grant {grant} with nothing eligible")
+                self.check_scrub_access(record, bank, kind)
                 continue
             if grant is None or grant[0] != expected:
                 raise CheckError(f"{where}: granted {grant}, expected {expected}")
@@ -411,6 +502,118 @@ class LinkBench:
                 raise CheckError(f"{where}: access reported as {KIND_NAMES.get(kind, kind)}, expected {KIND_NAMES[wanted]}")
             self.kinds[wanted] += 1
 
+    def check_scrub_access(self, record, bank, kind):
+        """With nothing else eligible, a bank may serve the scrubber: its write-back first."""
+        where = f"cycle {record.cycle} bank {bank}"
+        fix = self.fix[bank]
+        if fix is not None and fix[2] <= record.cycle:
+            if kind != SCRUB_WRITE:
+                raise CheckError(f"{where}: write-back of entry {fix[0]} due, got kind {kind}")
+            write, index, wdata, _ = record.access[bank]
+            if not write or index != fix[0] or wdata != fix[1]:
+                raise CheckError(f"{where}: write-back of entry {index} data {wdata:#x}, expected entry {fix[0]} data {fix[1]:#x}")
+            # A chain write taken in the cycle of the write-back lands after it
+            if not any(entry[0] == index for entry in self.pending[bank]):
+                self.code[(bank, index)] = wdata
+            self.fix[bank] = None
+            self.scrub_writes += 1
+            self.kinds[SCRUB_WRITE] += 1
+            return
+        if kind is None:
+            return
+        if kind != SCRUB_READ:
+            raise CheckError(f"{where}: access reported as {KIND_NAMES.get(kind, kind)} with nothing eligible")
+        if self.scrub_interval == 0:
+            raise CheckError(f"{where}: scrubber read while the scrubber is stopped")
+        if fix is not None:
+            raise CheckError(f"{where}: scrubber read with a write-back waiting")
+        write, index, _, stored = record.access[bank]
+        if write or index >= self.bound[bank]:
+            raise CheckError(f"{where}: scrubber read of entry {index}, written bound {self.bound[bank]}")
+        # A request made under the old interval may still be served after a change
+        previous = self.scrub_reads[-1][0] if self.scrub_reads else None
+        if previous is not None and previous > self.interval_changed + 1 and previous + self.scrub_interval > record.cycle:
+            raise CheckError(f"{where}: scrubber reads at cycles {self.scrub_reads[-1][0]} and {record.cycle}, interval {self.scrub_interval}")
+        self.scrub_reads.append((record.cycle, bank, index))
+        self.kinds[SCRUB_READ] += 1
+        if stored is None:
+            raise CheckError(f"{where}: scrubber read of never-written entry {index}")
+        data, corrected, uncorrectable = decode(stored & ((1 << self.page_w) - 1), stored >> self.page_w, self.page_w)
+        self.corrected += corrected
+        self.uncorrectable += uncorrectable
+        if corrected or uncorrectable:
+            self.error_pages.append(self.page(bank, index))
+            self.captures.append((self.page(bank, index), SCRUB_READ, int(uncorrectable)))
+        if uncorrectable:
+            self.scrub_uncorrectable += 1
+        if corrected:
+            self.fix[bank] = (index, self.codeword(data), record.cycle + 2)
+
+    def inject_pick(self, list_requests, list_ready):
+        """Predict which write of this cycle an armed injection corrupts, and track ARM."""
+        self.inject_bank = None
+        word = self.inject
+        if not word & INJECT_ARM:
+            self.inject_taken = False
+            return 0, 0
+        if self.inject_taken:
+            return 0, 0
+        flip = 3 if word & INJECT_DOUBLE else 1
+        page_mode = not word & (INJECT_NEXT_CHAIN | INJECT_NEXT_PUSH)
+        target = word & 0xFFFF
+        if self.chain is not None and (word & INJECT_NEXT_CHAIN or (page_mode and self.chain[0] == target)):
+            self.inject_taken = True
+            return flip, 0
+        for bank, request in enumerate(list_requests):
+            if request is None or not request[0]:
+                continue
+            _, null, index, _ = request
+            if (word & INJECT_NEXT_PUSH and not null) or (page_mode and self.page(bank, index) == target):
+                if (list_ready >> bank) & 1:
+                    self.inject_bank = bank
+                    self.inject_taken = True
+                    return 0, flip
+                break
+        return 0, 0
+
+    def check_events(self, cycle):
+        """Scrubber passes and uncorrectable reads, injection completions and error captures."""
+        if self.get("o_scrub_pass"):
+            self.scrub_passes.append(cycle)
+        if self.get("o_scrub_uncorrectable"):
+            self.scrub_uncorrectable_seen += 1
+        if self.get("o_inject_done"):
+            if cycle not in self.inject_done_due:
+                raise CheckError(f"cycle {cycle}: injection done without a corrupted write reaching the memory")
+            self.inject_done_due.remove(cycle)
+            self.inject_done_seen += 1
+            # The register file clears ARM
+            self.inject &= ~INJECT_ARM
+        late = [due for due in self.inject_done_due if due < cycle]
+        if late:
+            raise CheckError(f"cycle {cycle}: injection done due at cycle {late[0]} never came, last corrupted {self.injected[-1:]}")
+        if self.get("o_error_valid"):
+            word = self.get("o_error_capture")
+            self.captured.append((word & 0xFFFF, (word >> 16) & 7, (word >> 30) & 1))
+
+    def check_sleep(self, cycle):
+        """Follow the light-sleep rule from the busy outputs and compare the sleep state."""
+        asleep = self.bits("o_light_sleep", self.banks)
+        busy = self.bits("o_bank_busy", self.banks)
+        for bank in range(self.banks):
+            if bool(asleep[bank]) != self.sleep[bank]:
+                raise CheckError(f"cycle {cycle} bank {bank}: light sleep {asleep[bank]}, expected {int(self.sleep[bank])}")
+            self.sleep_cycles[bank] += asleep[bank]
+            stay = busy[bank] or not self.bank_on[bank] or self.sleep_idle == 0
+            if stay:
+                self.idle_count[bank] = 0
+                self.sleep[bank] = False
+            else:
+                self.idle_count[bank] = min(self.idle_count[bank] + 1, 0xFFFF)
+                if self.idle_count[bank] >= self.sleep_idle:
+                    self.sleep[bank] = True
+        return [bool(bit) for bit in asleep]
+
     def check_counters(self):
         corrected = self.get("o_corrected_count")
         uncorrectable = self.get("o_uncorrectable_count")
@@ -427,7 +630,21 @@ class LinkBench:
             raise CheckError("chain writes never performed")
         if self.expect:
             raise CheckError("read responses never arrived")
+        if self.inject_done_due:
+            raise CheckError("a corrupted write never reported done")
+        if self.scrub_uncorrectable_seen != self.scrub_uncorrectable:
+            raise CheckError(f"{self.scrub_uncorrectable_seen} uncorrectable scrubber reads reported, expected {self.scrub_uncorrectable}")
         self.check_counters()
+        self.check_memory()
+
+    def check_memory(self):
+        """Every written entry of an awake bank holds what the model holds."""
+        for (bank, index), stored in self.code.items():
+            if not self.bank_on[bank] or any(entry[0] == index for entry in self.pending[bank]):
+                continue
+            held = int(self.sram(bank).mem[index].value)
+            if held != stored:
+                raise CheckError(f"entry {bank}:{index} holds {held:#x}, expected {stored:#x}")
 
     # Memory access for error injection
     def sram(self, bank):

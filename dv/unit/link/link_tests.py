@@ -2,7 +2,20 @@
 
 import cocotb
 
-from link_bench import CHAIN_WRITE, LIST_POP, RECLAIM_READ, WALK_READ, CheckError, LinkBench
+from link_bench import (
+    CHAIN_WRITE,
+    INJECT_ARM,
+    INJECT_DOUBLE,
+    INJECT_NEXT_CHAIN,
+    INJECT_NEXT_PUSH,
+    LIST_POP,
+    RECLAIM_READ,
+    SCRUB_READ,
+    SCRUB_WRITE,
+    WALK_READ,
+    CheckError,
+    LinkBench,
+)
 
 RANDOM_CYCLES = 3000
 
@@ -218,7 +231,7 @@ async def ecc_errors(dut):
 
     def sample():
         if bench.get("o_error_valid"):
-            seen.append(bench.get("o_error_page"))
+            seen.append(bench.get("o_error_capture") & 0xFFFF)
         original()
 
     bench.sample = sample
@@ -250,6 +263,12 @@ async def ecc_errors(dut):
         raise CheckError(f"model counted {bench.corrected}/{bench.uncorrectable} errors for {len(patterns)} patterns")
     if seen != bench.error_pages:
         raise CheckError(f"error pages {seen}, expected {bench.error_pages}")
+    if bench.captured != bench.captures:
+        raise CheckError(f"captures {bench.captured[:4]}..., expected {bench.captures[:4]}...")
+    kinds = sorted(set(kind for _, kind, _ in bench.captured))
+    dut._log.info("captured access kinds %s, uncorrectable in %d", kinds, sum(bad for *_, bad in bench.captured))
+    if kinds != sorted([WALK_READ, LIST_POP, RECLAIM_READ]):
+        raise CheckError(f"captured kinds {kinds}")
 
 
 @cocotb.test()
@@ -286,3 +305,357 @@ async def bank_off(dut):
     await bench.run(300, random_policy(used))
     await bench.idle(20)
     bench.check_quiet()
+
+
+async def fill_bump(bench, bounds):
+    """Take entries out of the bump region in order with null writes, then store values in half of them."""
+    todo = {bank: list(range(bound)) for bank, bound in bounds.items()}
+    values = {bank: [index for index in range(bound) if bench.rng.random() < 0.5] for bank, bound in bounds.items()}
+
+    def policy(bench):
+        for bank in todo:
+            if bench.list_req[bank] is not None:
+                continue
+            if todo[bank]:
+                bench.list_req[bank] = (1, 1, todo[bank].pop(0), 0)
+            elif values[bank]:
+                bench.list_req[bank] = (1, 0, values[bank].pop(), bench.rng.getrandbits(bench.page_w))
+
+    for _ in range(8 * bench.pages_per_bank + 16):
+        await bench.step(policy)
+        if not any(todo.values()) and not any(values.values()) and all(request is None for request in bench.list_req):
+            break
+    else:
+        raise CheckError("bump fill did not finish")
+    await bench.idle(4)
+    for bank, bound in bounds.items():
+        if bench.bound[bank] != bound:
+            raise CheckError(f"bank {bank}: written bound {bench.bound[bank]}, expected {bound}")
+
+
+def corrupt(bench, bank, index, bits):
+    """Flip bits of a stored entry, through the model so that reads expect the error."""
+    link_w = bench.page_w + bench.check_w
+    positions = bench.rng.sample(range(link_w), bits)
+    pattern = sum(1 << position for position in positions)
+    bench.poke(bank, index, bench.code[(bank, index)] ^ pattern)
+
+
+def garbage_above(bench, bounds, count=6):
+    """Fill entries above each bound with uncorrectable words the model does not know of."""
+    link_w = bench.page_w + bench.check_w
+    for bank, bound in bounds.items():
+        for index in range(bound, min(bound + count, bench.pages_per_bank)):
+            word = bench.codeword(bench.rng.getrandbits(bench.page_w)) ^ 0b11
+            bench.sram(bank).mem[index].value = word & ((1 << link_w) - 1)
+
+
+@cocotb.test()
+async def scrub_pass(dut):
+    """A pass reads every written entry of the awake banks once, corrects single errors and writes them back."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 7)
+    await bench.start()
+    size = min(bench.pages_per_bank, 24)
+    bounds = {bank: bench.rng.choice([0, 1, size // 2, size]) for bank in range(bench.banks)}
+    bounds[0] = size
+    bounds[bench.banks - 1] = 0
+    await fill_bump(bench, bounds)
+    singles, doubles = [], []
+
+    def plant(bench):
+        garbage_above(bench, bounds)
+        for bank, bound in bounds.items():
+            for index in range(bound):
+                draw = bench.rng.random()
+                if draw < 0.25:
+                    corrupt(bench, bank, index, 1)
+                    singles.append((bank, index))
+                elif draw < 0.35:
+                    corrupt(bench, bank, index, 2)
+                    doubles.append((bank, index))
+
+    await bench.step(plant)
+    dut._log.info("bounds %s, %d single and %d double errors planted", bounds, len(singles), len(doubles))
+
+    interval = 3
+    bench.scrub_interval = interval
+    entries = sum(bounds.values())
+    for _ in range((entries + bench.banks + 4) * interval * 4):
+        await bench.step()
+        if len(bench.scrub_passes) >= 3:
+            break
+    else:
+        raise CheckError(f"scrubber finished {len(bench.scrub_passes)} passes")
+    bench.scrub_interval = 0
+    await bench.idle(10)
+
+    # Each pass reads every entry below the bound once, in order
+    expected = [(bank, index) for bank in range(bench.banks) for index in range(bounds[bank])]
+    start = 0
+    for number, end in enumerate(bench.scrub_passes):
+        reads = [(bank, index) for cycle, bank, index in bench.scrub_reads if start <= cycle < end]
+        dut._log.info("pass %d ended at cycle %d with %d reads", number + 1, end, len(reads))
+        if reads != expected:
+            raise CheckError(f"pass {number + 1} read {reads[:6]}..., expected {expected[:6]}...")
+        start = end
+
+    # Reads of one bank follow each other at exactly the interval
+    for before, after in zip(bench.scrub_reads, bench.scrub_reads[1:]):
+        if before[1] == after[1] and after[2] == before[2] + 1 and after[0] - before[0] != interval:
+            raise CheckError(f"scrubber reads at cycles {before[0]} and {after[0]}, interval {interval}")
+
+    # Single errors are written back once, double errors stay and are reported in every pass
+    if bench.scrub_writes != len(singles):
+        raise CheckError(f"{bench.scrub_writes} write-backs for {len(singles)} single errors")
+    for bank, index in singles:
+        held = int(bench.sram(bank).mem[index].value)
+        clean = bench.codeword(bench.model_read(bank, index)[0])
+        if held != clean:
+            raise CheckError(f"entry {bank}:{index} holds {held:#x} after the scrub, expected {clean:#x}")
+    passes = len(bench.scrub_passes)
+    if bench.corrected != len(singles) or bench.uncorrectable < (passes - 1) * len(doubles):
+        raise CheckError(f"counted {bench.corrected}/{bench.uncorrectable} errors in {passes} passes")
+    if bench.captured != bench.captures or any(kind != SCRUB_READ for _, kind, _ in bench.captured):
+        raise CheckError(f"captures {bench.captured[:4]}..., expected {bench.captures[:4]}...")
+    bench.check_quiet()
+    dut._log.info("%d write-backs, %d uncorrectable scrubber reads, accesses by kind %s", bench.scrub_writes,
+                  bench.scrub_uncorrectable_seen, dict(bench.kinds))
+
+
+@cocotb.test()
+async def scrub_race(dut):
+    """A write after the scrubber read of an entry wins over the write-back."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 8)
+    await bench.start()
+    bounds = {bank: 0 for bank in range(bench.banks)}
+    bounds[0] = 4
+    await fill_bump(bench, bounds)
+    raced = {"same cycle": 0, "while waiting": 0}
+    bench.scrub_interval = 12
+    value = 0x3 & ((1 << bench.page_w) - 1)
+
+    for round_number in range(6):
+        await bench.step(lambda bench: (corrupt(bench, 0, 1, 1), corrupt(bench, 0, 2, 1)))
+        state = {"stage": None, "cycles": 0}
+
+        # Write entry 1 in the cycle after its scrubber read, and entry 2 while its write-back waits
+        def policy(bench):
+            record = bench.previous
+            scrubbed = (
+                record is not None
+                and record.access[0] is not None
+                and not record.access[0][0]
+                and 0 not in record.grants
+            )
+            if scrubbed and record.access[0][1] == 1 and state["stage"] is None:
+                bench.list_req[0] = (1, 0, 1, value + round_number)
+                raced["same cycle"] += 1
+                state["stage"] = "first"
+            elif scrubbed and record.access[0][1] == 2 and state["stage"] == "first":
+                state["stage"] = "second"
+                state["cycles"] = 0
+            if state["stage"] == "second":
+                state["cycles"] += 1
+                if state["cycles"] <= 4:
+                    for port in range(bench.ports):
+                        if bench.walk[port] is None:
+                            bench.walk[port] = (bench.page(0, 3), 1)
+                if state["cycles"] == 2:
+                    bench.chain = (bench.page(0, 2), value + round_number + 1, 0)
+                    raced["while waiting"] += 1
+                if state["cycles"] > 4:
+                    state["stage"] = "done"
+
+        for _ in range(200):
+            await bench.step(policy)
+            if state["stage"] == "done":
+                break
+        else:
+            raise CheckError(f"round {round_number}: the scrubber never reached entries 1 and 2")
+        await bench.idle(8)
+        for index in (1, 2):
+            if bench.model_read(0, index)[1]:
+                raise CheckError(f"round {round_number}: entry {index} still holds the planted error in the model")
+    bench.scrub_interval = 0
+    await bench.idle(20)
+    bench.check_quiet()
+    dut._log.info("races %s, %d write-backs", raced, bench.scrub_writes)
+    if min(raced.values()) == 0:
+        raise CheckError(f"a race was never set up: {raced}")
+
+
+async def write_once(bench, kind, bank, index, value):
+    """Issue one chain write or one free-list write and wait until the model has taken it."""
+
+    def policy(bench):
+        if kind == "chain":
+            if bench.chain is None and (bench.chain_ready >> bank) & 1 and not issued:
+                bench.chain = (bench.page(bank, index), value, 0)
+                issued.append(1)
+        elif bench.list_req[bank] is None and not issued:
+            bench.list_req[bank] = (1, int(kind == "null"), index, value)
+            issued.append(1)
+
+    issued = []
+    for _ in range(40):
+        await bench.step(policy)
+        if issued and bench.chain is None and bench.list_req[bank] is None:
+            break
+    await bench.idle(6)
+
+
+@cocotb.test()
+async def injection(dut):
+    """LINK_INJECT corrupts exactly one write, of the named page, the next chain write or the next push."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 9)
+    await bench.start()
+    size = min(bench.pages_per_bank, 8)
+    bounds = {bank: size - 2 for bank in range(bench.banks)}
+    await fill_bump(bench, bounds)
+    cases = []
+    for double in (0, 1):
+        for mode in ("page chain", "page push", "page null", "next chain", "next push"):
+            cases.append((mode, double))
+    bench.rng.shuffle(cases)
+    flags = {"next chain": INJECT_NEXT_CHAIN, "next push": INJECT_NEXT_PUSH}
+    for mode, double in cases:
+        bank = bench.rng.randrange(bench.banks)
+        index = bench.rng.randrange(size - 2)
+        if mode == "page null":
+            index = bench.bound[bank]
+            if index >= bench.pages_per_bank:
+                continue
+        other = (index + 1) % (size - 2)
+        target = bench.page(bank, index)
+        bench.inject = INJECT_ARM | (INJECT_DOUBLE if double else 0) | flags.get(mode, 0) | target
+        logged = len(bench.injected)
+        done = bench.inject_done_seen
+
+        # A write that must not match, then the one that must, then the same again
+        if mode == "page chain":
+            await write_once(bench, "chain", bank, other, 5)
+            await write_once(bench, "chain", bank, index, 6)
+            await write_once(bench, "chain", bank, index, 7)
+        elif mode == "page push":
+            await write_once(bench, "push", bank, other, 5)
+            await write_once(bench, "push", bank, index, 6)
+            await write_once(bench, "push", bank, index, 7)
+        elif mode == "page null":
+            await write_once(bench, "push", bank, other, 5)
+            await write_once(bench, "null", bank, index, 0)
+            await write_once(bench, "push", bank, index, 7)
+        elif mode == "next chain":
+            await write_once(bench, "push", bank, other, 5)
+            await write_once(bench, "chain", bank, index, 6)
+            await write_once(bench, "chain", bank, index, 7)
+        else:
+            await write_once(bench, "chain", bank, other, 5)
+            await write_once(bench, "push", bank, index, 6)
+            await write_once(bench, "push", bank, index, 7)
+        new = bench.injected[logged:]
+        want_kind = {"page chain": "chain", "next chain": "chain", "page null": "null"}.get(mode, "push")
+        want = [(want_kind, bank, index, 3 if double else 1)]
+        if new != want:
+            raise CheckError(f"{mode}, double {double}: corrupted {new}, expected {want}")
+        if bench.inject & INJECT_ARM or bench.inject_done_seen != done + 1:
+            raise CheckError(f"{mode}, double {double}: ARM not cleared once ({bench.inject_done_seen - done} done pulses)")
+
+        # The third write replaced the corrupted word, so plant the same flip again and read it back
+        flip = 3 if double else 1
+        before = (bench.corrected, bench.uncorrectable)
+
+        def read_back(bench):
+            bench.poke(bank, index, bench.code[(bank, index)] ^ flip)
+            bench.walk[0] = (target, 0)
+
+        await bench.step(read_back)
+        await bench.idle(6)
+        counted = (bench.corrected - before[0], bench.uncorrectable - before[1])
+        if counted != ((0, 1) if double else (1, 0)):
+            raise CheckError(f"{mode}, double {double}: read back counted {counted}")
+        await bench.step(lambda bench: bench.poke(bank, index, bench.code[(bank, index)] ^ flip))
+        dut._log.info("%s, double %d: corrupted %s and cleared ARM", mode, double, new[0][:3])
+    bench.check_quiet()
+
+
+@cocotb.test()
+async def random_scrub_inject_sleep(dut):
+    """Random traffic with the scrubber, random injections, planted errors and light sleep."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 10)
+    await bench.start()
+    size = min(bench.pages_per_bank, 6)
+    bounds = {bank: size for bank in range(bench.banks)}
+    await fill_bump(bench, bounds)
+    used = {bank: list(range(size)) for bank in range(bench.banks)}
+    modes = [0, INJECT_NEXT_CHAIN, INJECT_NEXT_PUSH, INJECT_NEXT_CHAIN | INJECT_NEXT_PUSH]
+
+    def extras(bench):
+        rng = bench.rng
+        # Software arms again only after the register file has shown ARM low for a cycle
+        if not bench.inject & INJECT_ARM and bench.arm_low > 0 and rng.random() < 0.02:
+            bank = rng.randrange(bench.banks)
+            page = bench.page(bank, rng.randrange(size))
+            bench.inject = INJECT_ARM | (INJECT_DOUBLE if rng.random() < 0.5 else 0) | rng.choice(modes) | page
+        if rng.random() < 0.03:
+            bank = rng.randrange(bench.banks)
+            index = rng.randrange(size)
+            if bench.bank_on[bank] and not any(entry[0] == index for entry in bench.pending[bank]):
+                corrupt(bench, bank, index, 1 if rng.random() < 0.8 else 2)
+
+    phases = [
+        ("busy, scrub every cycle", 1, 0, random_policy(used)),
+        ("busy, scrub every 3 cycles", 3, 0, random_policy(used, walk_rate=0.8, chain_rate=0.8)),
+        ("light load with light sleep", 2, 4, random_policy(used, walk_rate=0.02, list_rate=0.02, reclaim_rate=0.02, chain_rate=0.05)),
+        ("idle with light sleep and a slow scrub", 40, 3, None),
+    ]
+    for label, interval, sleep_idle, traffic in phases:
+        bench.scrub_interval = interval
+        bench.sleep_idle = sleep_idle
+        reads = len(bench.scrub_reads)
+
+        def policy(bench):
+            if traffic is not None:
+                traffic(bench)
+            extras(bench)
+
+        await bench.run(RANDOM_CYCLES // 2, policy)
+        bench.inject &= ~INJECT_ARM
+        await bench.idle(30)
+        bench.check_quiet()
+        dut._log.info("%s: %d scrubber reads, %d write-backs, %d injections, sleep cycles %s", label,
+                      len(bench.scrub_reads) - reads, bench.scrub_writes, len(bench.injected), bench.sleep_cycles)
+    if bench.scrub_writes == 0 or not bench.injected or sum(bench.sleep_cycles) == 0:
+        raise CheckError("random run missed the write-back, the injection or light sleep")
+
+
+@cocotb.test()
+async def light_sleep(dut):
+    """Idle banks enter light sleep after the set idle time, also when they hold free-list entries, and wake in one cycle."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 11)
+    await bench.start()
+    used = {bank: list(range(min(4, bench.pages_per_bank))) for bank in range(bench.banks)}
+    await fill(bench, used)
+    idle = 6
+    bench.sleep_idle = idle
+    await bench.idle(idle + 2)
+    asleep = bench.bits("o_light_sleep", bench.banks)
+    if not all(asleep):
+        raise CheckError(f"banks asleep {asleep} after {idle + 2} idle cycles")
+
+    # A walker read of a sleeping bank is granted one cycle later than on an awake bank
+    bench.walk[0] = (bench.page(0, 1), 1)
+    await bench.step()
+    if bench.previous.walk_ready & 1:
+        raise CheckError("read granted by a bank in light sleep")
+    await bench.step()
+    if not bench.previous.walk_ready & 1:
+        raise CheckError("bank did not wake for a read in one cycle")
+    await bench.idle(idle + 4)
+
+    # No sleep with the idle time set to zero
+    bench.sleep_idle = 0
+    await bench.idle(40)
+    if any(bench.bits("o_light_sleep", bench.banks)):
+        raise CheckError("bank in light sleep with the idle time at zero")
+    bench.check_quiet()
+    dut._log.info("sleep cycles per bank %s", bench.sleep_cycles)

@@ -17,6 +17,8 @@ SOURCES = [
     "rtl/ism_secded_encode.sv",
     "rtl/ism_secded_decode.sv",
     "rtl/ism_link_bank.sv",
+    "rtl/ism_link_inject.sv",
+    "rtl/ism_link_scrub.sv",
     "rtl/ism_link.sv",
 ]
 DEFINES = {"small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_FORMAL": 1}}

@@ -1,0 +1,405 @@
+# Link errors: free-list cuts and rebuild, broken chains, corrected links and the scrubber
+
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import queue_of  # noqa: E402
+from model.pages import KIND_LIST_POP, KIND_SCRUB_READ, KIND_WALK_READ, Injection  # noqa: E402
+from tb.admission import apply_settings, hold_ports, settings_with  # noqa: E402
+from tb.bench import run_top  # noqa: E402
+from tb.errors import COUNTER_DELAY, ErrorsEnv, irq_mask  # noqa: E402
+
+SCHEDULED = 7
+BURST_LENGTH = 1500
+NEAR_CUT = 12
+
+
+async def trigger_push(env, injection, src, dst):
+    # Short frames through an idle block return their pages to full caches, so their frees are pushed
+    hold_ports(env, [])
+    for _ in range(40):
+        env.send(env.forwarding.unicast(src, dst, env.rng.randint(65, 300), class_id=1))
+        await env.wait_for(env.sources_idle, 5_000, "trigger frame sent")
+        await env.cycles(300)
+        if not (await env.read("LINK_INJECT")) >> 31:
+            break
+    await env.wait_fired(injection)
+
+
+async def cut_list(env, variant, held, others):
+    """Allocate from held queues until a pop meets the corrupted entry, and return the cycle o_irq showed it."""
+    rng = env.rng
+    ports = env.geometry.num_ports
+    hold_ports(env, held)
+    await env.write("IRQ_ENABLE", irq_mask("LIST_UNCORRECTABLE"))
+    stop = None
+    if variant != "allocations only":
+        # Walkers on the other ports free pages into every bank while the list is cut and rebuilt
+        gap = 12 if variant == "frees into the bank" else 4
+        stop = env.background(gap, destinations=others, longest=700)
+    for round_number in range(3):
+        for _ in range(30):
+            for src in range(ports):
+                env.send(env.forwarding.unicast(src, rng.choice(held), BURST_LENGTH, class_id=0))
+            for _ in range(60):
+                await env.cycles(8)
+                if env._irq_high():
+                    if stop:
+                        # Keep the other traffic going through the rebuild
+                        env.stop_background = stop
+                    return env.cycle()
+        env.log.info("%s: no cut after round %d, draining the held queues and trying again", variant, round_number)
+        hold_ports(env, [])
+        await env.wait_settled(60_000)
+        hold_ports(env, held)
+    env.fail(f"{variant}: the corrupted free-list entry was never popped")
+
+
+@cocotb.test()
+async def list_cut_rebuild(dut):
+    env = ErrorsEnv(dut, watchdog=1_500_000)
+    await env.start()
+    geometry = env.geometry
+    ports = geometry.num_ports
+    await env.setting("SCRUB_INTERVAL", 0)
+    env.scheduler.enabled = True
+
+    # Pages through the awake banks, so that the free lists hold pages
+    env.log.info("warm-up: random traffic until the free lists hold pages")
+    env.random_frames(20 * ports)
+    await env.drain(limit=100_000)
+
+    held = [0, 1, 2]
+    others = [3, 4, 5]
+    variants = ("allocations only", "frees into the bank", "pops on both lists")
+    for number, variant in enumerate(variants, 1):
+        env.log.info("cut %d (%s): a double-bit error on the next free-list push", number, variant)
+        await env.clear_irqs()
+        injection = Injection("push", True)
+        await env.arm(injection)
+        await trigger_push(env, injection, 4, 5)
+        await env.drain(limit=60_000)
+
+        # Pops of held allocations reach the corrupted entry, which cuts the bank's lists
+        env.stop_background = None
+        mark_free = len(env.pages.free_log)
+        mark_alloc = len(env.pages.alloc_log)
+        seen = await cut_list(env, variant, held, others)
+        rebuilding = await env.read("BANK_REBUILD")
+        status = await env.fields("STATUS")
+        banks = [bank for bank in range(geometry.num_banks) if rebuilding >> bank & 1]
+        env.log.info("cut %d: o_irq at cycle %d, BANK_REBUILD 0x%x, STATUS %s", number, seen, rebuilding, status)
+        if len(banks) != 1 or not status["REBUILD"]:
+            env.fail(f"cut {number}: BANK_REBUILD 0x{rebuilding:x} and STATUS.REBUILD {status['REBUILD']} after a cut")
+        bank = banks[0]
+
+        # The rebuild ends with its own interrupt
+        await env.write("IRQ_ENABLE", irq_mask("REBUILD_DONE"))
+        done = await env.wait_irq(100_000, f"cut {number}: REBUILD_DONE")
+        if env.stop_background:
+            env.stop_background()
+        await env.write("IRQ_ENABLE", 0)
+        frees = [(cycle, page) for cycle, _, page in env.pages.free_log[mark_free:] if env.ledger.bank_of(page) == bank]
+        allocs = [cycle for cycle, page in env.pages.alloc_log[mark_alloc:] if env.ledger.bank_of(page) == bank]
+        near = sum(1 for cycle, _ in frees if seen - NEAR_CUT <= cycle <= seen)
+        during = sum(1 for cycle, _ in frees if seen < cycle <= done)
+        taken = sum(1 for cycle in allocs if seen + NEAR_CUT < cycle <= done)
+        env.log.info("cut %d in bank %d: rebuild done by cycle %d (%d cycles), frees into the bank %d in the %d "
+                     "cycles before the interrupt and %d during the rebuild, %d allocations from it during the "
+                     "rebuild", number, bank, done, done - seen, near, NEAR_CUT, during, taken)
+        env.cut_report = getattr(env, "cut_report", []) + [(variant, bank, near, during)]
+
+        # Traffic goes on, and every page comes back once it is quiet
+        hold_ports(env, [])
+        env.random_frames(10 * ports)
+        await env.drain(limit=120_000)
+        capture = await env.fields("LINK_CAPTURE")
+        env.log.info("cut %d: LINK_CAPTURE %s", number, capture)
+        if capture["KIND"] != KIND_LIST_POP or not capture["UNCORRECTABLE"] or not capture["VALID"] \
+                or env.ledger.bank_of(capture["PAGE"]) != bank:
+            env.fail(f"cut {number}: LINK_CAPTURE {capture}, expected an uncorrectable pop in bank {bank}")
+        await env.expect_irqs(["LIST_UNCORRECTABLE", "REBUILD_DONE"],
+                              absent=["WALK_UNCORRECTABLE", "RECLAIM_UNCORRECTABLE", "SCRUB_UNCORRECTABLE"])
+        await env.expect_counter("LIST_CUTS", number)
+        await env.expect_counter("LINK_UNCORRECTABLE", number)
+        await env.expect_counter("BANK_REBUILD", 0)
+        await env.expect_counter("BANK_FREE", geometry.pages_per_bank, bank)
+        await env.check_pages(f"after cut {number}", 0)
+
+    for variant, bank, near, during in env.cut_report:
+        env.log.info("%s: bank %d, %d frees just before the cut, %d during the rebuild", variant, bank, near, during)
+
+
+async def walker_error(env, label, src, destinations, cells, at, class_id=0, held=()):
+    """A frame with a broken link read by its walkers. Return the pages it leaves."""
+    geometry = env.geometry
+    aborted = [await env.read("TX_ABORTED", port) for port in destinations]
+    uncorrectable = await env.read("LINK_UNCORRECTABLE")
+    await env.clear_irqs()
+    spec, pages, frame = await env.injected_frame(src, destinations, cells, at, class_id=class_id, held=held)
+    leaked = await env.release_broken(frame, destinations, held=held)
+    await env.cycles(COUNTER_DELAY)
+
+    # One count per walker read of the link, and one for reclaim when the frame is released whole
+    shared = len(destinations) > 1
+    await env.expect_counter("LINK_UNCORRECTABLE", uncorrectable + frame.uncorrectable_reads())
+    for port, before in zip(destinations, aborted):
+        await env.expect_counter("TX_ABORTED", before + 1, port)
+    await env.expect_capture(pages[at], KIND_WALK_READ, True)
+    wanted = ["WALK_UNCORRECTABLE"] + (["RECLAIM_UNCORRECTABLE"] if shared else [])
+    await env.expect_irqs(wanted, absent=[] if shared else ["RECLAIM_UNCORRECTABLE"])
+    env.log.info("%s: %d pages left by a frame of %d cells broken at cell %d on a %s build", label, len(leaked), cells,
+                 at, "shared" if shared else "lone", geometry.name)
+    return leaked
+
+
+@cocotb.test()
+async def walk_uncorrectable(dut):
+    env = ErrorsEnv(dut, watchdog=800_000)
+    await env.start()
+    ports = env.geometry.num_ports
+    await env.setting("SCRUB_INTERVAL", 0)
+    env.scheduler.enabled = True
+
+    # A lone walker, then two walkers and reclaim on one broken chain
+    lone = await walker_error(env, "lone walker", 1, [4], 10, 3)
+    await env.check_pages("after the lone walker", len(lone))
+    shared = await walker_error(env, "multicast", 2, [0, 3], 12, 5)
+    leaked = len(lone) + len(shared)
+    await env.check_pages("after the multicast frame", leaked)
+
+    # Traffic goes on around the pages left behind
+    env.log.info("random traffic with %d pages left for the sweep", leaked)
+    env.set_backpressure(0.7)
+    env.random_frames(12 * ports)
+    await env.drain_leaving(leaked, leaked, limit=100_000)
+    env.set_backpressure(1.0)
+    await env.check_pages("before the sweep", leaked)
+
+    # The sweep frees exactly those pages
+    status = await env.sweep("recovery")
+    if status["FREED"] != leaked:
+        env.fail(f"sweep freed {status['FREED']} pages, {leaked} were left behind")
+    await env.check_pages("after the sweep", 0)
+    env.random_frames(6 * ports)
+    await env.drain(limit=60_000)
+    await env.check_clean("end")
+
+
+@cocotb.test()
+async def uncorrectable_reservations(dut):
+    env = ErrorsEnv(dut, watchdog=1_500_000)
+    await env.start()
+    geometry = env.geometry
+    ports = geometry.num_ports
+    rng = env.rng
+    await env.setting("SCRUB_INTERVAL", 0)
+    congested = 0
+    scheduled_ports = [2, 3]
+    reserved = 600
+    queues = {queue_of(port, SCHEDULED): reserved for port in scheduled_ports}
+    shared_size = geometry.num_pages - 512 - reserved * len(queues)
+    await apply_settings(env, settings_with(env, reservations=queues, shared_size=shared_size))
+    env.scheduler.enabled = True
+
+    # Best effort fills its threshold on a queue nobody serves
+    env.log.info("best effort congests queue (%d, 0) with a shared pool of %d pages", congested, shared_size)
+    hold_ports(env, [congested])
+    for _ in range(shared_size // 24 + 20):
+        env.send(env.forwarding.unicast(rng.choice([1, 4, 5]), congested, 1500, class_id=0))
+    await env.wait_for(env.sources_idle, 200_000, "congesting frames sent")
+    await env.cycles(2_000)
+
+    # A long best-effort frame loses most of its chain and returns all its charges
+    leaked = await walker_error(env, "long best-effort frame", 1, [1], 120, 2, class_id=1, held=[congested])
+    env.log.info("%d pages left by the broken frame, charged to no queue", len(leaked))
+
+    # Best effort takes the returned charges again, then the scheduled queues fill to their reservations
+    for _ in range(len(leaked) // 24 + 10):
+        env.send(env.forwarding.unicast(rng.choice([1, 4, 5]), congested, 1500, class_id=0))
+    await env.wait_for(env.sources_idle, 100_000, "refilling frames sent")
+    hold_ports(env, [congested] + scheduled_ports)
+    frames = reserved // 24
+    for port in scheduled_ports:
+        for number in range(frames):
+            env.send(env.forwarding.unicast([1, 4, 5][number % 3], port, 1500, class_id=SCHEDULED))
+    await env.wait_for(env.sources_idle, 100_000, "scheduled frames sent")
+    await env.cycles(2_000)
+    stall = await env.read("STALL_CYCLES")
+    env.log.info("scheduled queues filled with %d frames each, STALL_CYCLES %d, free_count %d", frames, stall,
+                 env.free_count())
+
+    # Every scheduled frame within its reservation leaves, and the rest drains
+    hold_ports(env, [])
+    await env.drain_leaving(len(leaked), len(leaked), limit=200_000)
+    scheduled = [d for d in env.model.deliveries if d.copy.class_id == SCHEDULED]
+    if len(scheduled) != frames * len(scheduled_ports):
+        env.fail(f"{len(scheduled)} scheduled frames delivered of {frames * len(scheduled_ports)}")
+    await env.sweep("recovery")
+    await env.check_pages("after the sweep", 0)
+
+
+async def scrub_until(env, passes, limit=400_000):
+    start = await env.read("SCRUB_PASSES")
+    began = env.cycle()
+    while True:
+        current = await env.read("SCRUB_PASSES")
+        if current >= start + passes:
+            return current
+        if env.cycle() - began > limit:
+            env.fail(f"SCRUB_PASSES went from {start} to {current} in {limit} cycles")
+        await env.cycles(512)
+
+
+@cocotb.test()
+async def link_corrected(dut):
+    env = ErrorsEnv(dut, watchdog=1_500_000)
+    await env.start()
+    await env.setting("SCRUB_INTERVAL", 0)
+    env.scheduler.enabled = True
+    corrected = 0
+
+    # A walker corrects the link inline, and every read of the entry counts
+    for label, src, destinations, cells, at in (("unicast", 1, [4], 9, 2), ("multicast", 2, [0, 3], 7, 4)):
+        await env.clear_irqs()
+        spec, pages, _ = await env.injected_frame(src, destinations, cells, at, double=False)
+        await env.release(destinations)
+        await env.cycles(COUNTER_DELAY)
+        corrected += len(destinations) + (1 if len(destinations) > 1 else 0)
+        await env.expect_counter("LINK_CORRECTED", corrected)
+        await env.expect_counter("LINK_UNCORRECTABLE", 0)
+        await env.expect_capture(pages[at], KIND_WALK_READ, False)
+        await env.expect_irqs(["LINK_CORRECTED"], absent=["WALK_UNCORRECTABLE", "RECLAIM_UNCORRECTABLE"])
+        await env.drain(limit=30_000)
+        env.log.info("%s: single-bit error corrected inline, LINK_CORRECTED %d", label, corrected)
+
+    # The scrubber finds a held frame's error and writes the entry back once
+    env.log.info("scrubber against a single-bit error in a held frame")
+    spec, pages, _ = await env.injected_frame(1, [5], 8, 3, double=False)
+    writes = env.link_accesses("scrub_write")
+    await env.clear_irqs()
+    await env.setting("SCRUB_INTERVAL", 1)
+    passes = await scrub_until(env, 2)
+    corrected += 1
+    await env.cycles(COUNTER_DELAY)
+    await env.expect_counter("LINK_CORRECTED", corrected)
+    await env.expect_capture(pages[3], KIND_SCRUB_READ, False)
+    written = env.link_accesses("scrub_write") - writes
+    env.log.info("scrubber: %d passes, %d write-backs", passes, written)
+    if written != 1:
+        env.fail(f"{written} scrubber write-backs for one single-bit error")
+
+    # A later pass and the walker read the corrected entry and count nothing
+    await scrub_until(env, 1)
+    await env.setting("SCRUB_INTERVAL", 0)
+    await env.release([5])
+    await env.cycles(COUNTER_DELAY)
+    await env.expect_counter("LINK_CORRECTED", corrected)
+    if env.link_accesses("scrub_write") - writes != 1:
+        env.fail("the scrubber wrote the corrected entry back again")
+    await env.drain(limit=30_000)
+
+    # A double-bit error found by the scrubber is counted and left as it is
+    env.log.info("scrubber against a double-bit error in a held frame")
+    spec, pages, frame = await env.injected_frame(1, [5], 8, 3, double=True)
+    writes = env.link_accesses("scrub_write")
+    await env.clear_irqs()
+    await env.setting("SCRUB_INTERVAL", 1)
+    await scrub_until(env, 1)
+    await env.setting("SCRUB_INTERVAL", 0)
+    await env.cycles(COUNTER_DELAY)
+    await env.expect_capture(pages[3], KIND_SCRUB_READ, True)
+    await env.expect_irqs(["SCRUB_UNCORRECTABLE"])
+    scrubbed = await env.read("LINK_UNCORRECTABLE")
+    if scrubbed < 1 or env.link_accesses("scrub_write") != writes:
+        env.fail(f"LINK_UNCORRECTABLE {scrubbed} and {env.link_accesses('scrub_write') - writes} write-backs after "
+                 "the scrubber met a double-bit error")
+    leaked = await env.release_broken(frame, [5])
+    await env.cycles(COUNTER_DELAY)
+    await env.expect_counter("LINK_UNCORRECTABLE", scrubbed + 1)
+    await env.sweep("recovery")
+    await env.check_pages("end", 0)
+    env.log.info("%d pages recovered after the scrubbed double-bit error", len(leaked))
+
+
+@cocotb.test()
+async def scrub_random_state(dut):
+    env = ErrorsEnv(dut, watchdog=2_000_000)
+    await env.start()
+    ports = env.geometry.num_ports
+    env.scheduler.enabled = True
+    env.scheduler.request_share = 0.7
+    env.set_backpressure(0.8)
+
+    # From random memory contents, with the scrubber at its shortest interval, no error is reported
+    for round_number in range(2):
+        await env.setting("SCRUB_INTERVAL", 1)
+        env.log.info("round %d: random traffic with the scrubber reading every cycle", round_number)
+        env.random_frames(25 * ports)
+        await env.drain(limit=200_000)
+        await scrub_until(env, 2)
+        await env.cycles(COUNTER_DELAY)
+        passes = await env.read("SCRUB_PASSES")
+        env.log.info("round %d: %d scrubber passes, %d scrub reads", round_number, passes,
+                     env.link_accesses("scrub_read"))
+        await env.expect_counter("LINK_CORRECTED", 0)
+        await env.expect_counter("LINK_UNCORRECTABLE", 0)
+        await env.expect_irqs([], absent=["LINK_CORRECTED", "SCRUB_UNCORRECTABLE", "WALK_UNCORRECTABLE",
+                                          "LIST_UNCORRECTABLE", "RECLAIM_UNCORRECTABLE"])
+        if env.link_accesses("scrub_write"):
+            env.fail(f"{env.link_accesses('scrub_write')} scrubber write-backs with no error injected")
+        await env.check_clean(f"round {round_number}")
+        if round_number == 0:
+            # Link entries above the new bump pointers hold what the last round left
+            await env.core_reset()
+
+    # Corrected links written back while chain writes and pushes reuse the same entries
+    env.log.info("single-bit errors on chain writes and pushes with the scrubber reading every cycle")
+    stop = env.background(6)
+    injected = 0
+    for number in range(16):
+        injection = Injection("chain" if number % 2 == 0 else "push", False)
+        await env.arm(injection)
+        await env.wait_fired(injection, limit=50_000)
+        injected += 1
+        await env.cycles(env.rng.randint(50, 400))
+    stop()
+    await env.drain(limit=200_000)
+    await env.cycles(COUNTER_DELAY)
+    corrected = await env.read("LINK_CORRECTED")
+    env.log.info("%d single-bit errors injected under traffic: LINK_CORRECTED %d, %d write-backs", injected, corrected,
+                 env.link_accesses("scrub_write"))
+    await env.expect_counter("LINK_UNCORRECTABLE", 0)
+    if not corrected:
+        env.fail("no single-bit error was counted")
+    await env.check_pages("end", 0)
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_list_cut_rebuild(which):
+    run_top(which, __file__, "list_cut_rebuild")
+
+
+@pytest.mark.parametrize("which", ["small", "large"])
+def test_top_walk_uncorrectable(which):
+    run_top(which, __file__, "walk_uncorrectable")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_uncorrectable_reservations(which):
+    run_top(which, __file__, "uncorrectable_reservations")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_link_corrected(which):
+    run_top(which, __file__, "link_corrected")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_scrub_random_state(which):
+    run_top(which, __file__, "scrub_random_state")

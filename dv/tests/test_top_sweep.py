@@ -1,0 +1,146 @@
+# Leak sweep: under multicast traffic with slow reclaim, blocked by an old frame, and after a core reset
+
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from tb.admission import hold_ports  # noqa: E402
+from tb.bench import run_top  # noqa: E402
+from tb.errors import COUNTER_DELAY, ErrorsEnv  # noqa: E402
+
+SLOW_RECLAIM = 255
+SHORT_TIMEOUT = 3_000
+
+
+async def leak(env, label, src, destinations, cells, at, held=()):
+    """Leave the pages of a frame behind an injected double-bit link. Return how many."""
+    spec, pages, frame = await env.injected_frame(src, destinations, cells, at, held=held)
+    leaked = await env.release_broken(frame, destinations, held=held)
+    env.log.info("%s: %d pages left in epoch %d", label, len(leaked), frame.epoch)
+    return len(leaked)
+
+
+@cocotb.test()
+async def sweep_under_multicast(dut):
+    env = ErrorsEnv(dut, watchdog=2_000_000)
+    await env.start()
+    await env.setting("SCRUB_INTERVAL", 0)
+    await env.setting("RECLAIM_SHARE", SLOW_RECLAIM)
+    env.scheduler.enabled = True
+    env.scheduler.request_share = 0.6
+    reports = []
+
+    for round_number in range(2):
+        # Pages left behind by a lone walker and by reclaim, in the epoch before the sweep
+        leaked = await leak(env, f"round {round_number} lone", 1, [4], 9, 2)
+        leaked += await leak(env, f"round {round_number} multicast", 2, [0, 3, 5], 11, 4)
+        await env.check_pages(f"round {round_number} before the sweeps", leaked)
+
+        # Repeated sweeps while multicast frames wait for slow reclaim, with backpressure on the walkers
+        env.set_backpressure(0.6)
+        stop = env.background(10, multicast=0.7, longest=1200)
+        await env.cycles(3_000)
+        for number in range(3):
+            status = await env.sweep(f"round {round_number} sweep {number}")
+            reports.append((round_number, number, status["FREED"]))
+            await env.cycles(env.rng.randint(200, 1500))
+        stop()
+        env.set_backpressure(1.0)
+        await env.drain(limit=200_000)
+        await env.check_pages(f"round {round_number} after the sweeps", 0)
+    env.log.info("pages freed per sweep (round, sweep, freed): %s", reports)
+
+
+@cocotb.test()
+async def sweep_blocked(dut):
+    env = ErrorsEnv(dut, watchdog=1_500_000)
+    await env.start()
+    await env.setting("SCRUB_INTERVAL", 0)
+    await env.write("SWEEP_TIMEOUT", SHORT_TIMEOUT)
+    env.scheduler.enabled = True
+    waiting = 5
+
+    # A leak and an old-epoch frame on a queue that the scheduler does not serve
+    leaked = await leak(env, "before the blocked sweep", 1, [4], 10, 3)
+    hold_ports(env, [waiting])
+    env.send(env.forwarding.unicast(2, waiting, 900, class_id=2))
+    await env.wait_for(env.sources_idle, 5_000, "held frame sent")
+    await env.cycles(500)
+
+    # The sweep waits for that frame until its timeout, and frees nothing
+    start = env.cycle()
+    await env.sweep("held frame", blocked=True)
+    env.log.info("sweep blocked after %d cycles with a timeout of %d", env.cycle() - start, SHORT_TIMEOUT)
+    await env.check_pages("after the blocked sweep", leaked)
+
+    # Once the frame has left, later sweeps recover the leak
+    hold_ports(env, [])
+    await env.drain_leaving(leaked, leaked, limit=60_000)
+    await env.write("SWEEP_TIMEOUT", 0x00100000)
+    for number in range(2):
+        await env.sweep(f"after the release, sweep {number}")
+        if not env.ledger.leaked:
+            break
+    await env.check_pages("after the later sweeps", 0)
+
+
+@cocotb.test()
+async def sweep_after_reset(dut):
+    env = ErrorsEnv(dut, watchdog=1_500_000)
+    await env.start()
+    rng = env.rng
+    ports = env.geometry.num_ports
+    env.scheduler.enabled = True
+
+    # Many pages allocated across the banks when the core is reset, so the page state holds stale marks
+    env.log.info("frames held on three ports up to the core reset")
+    hold_ports(env, [0, 1, 2])
+    for number in range(90):
+        env.send(env.forwarding.unicast(rng.randrange(ports), number % 3, rng.randint(800, 1500), class_id=0))
+    env.random_frames(4 * ports, destinations=[3, 4, 5])
+    await env.wait_for(env.sources_idle, 100_000, "frames sent")
+    await env.cycles(1_000)
+    env.catch_up()
+    marks = list(env.ledger.high_water)
+    env.log.info("highest index allocated per bank before the reset: %s, %d pages allocated", marks,
+                 len(env.ledger.allocated))
+    hold_ports(env, [])
+    for source in env.sources:
+        source.clear()
+    await env.core_reset()
+
+    # A little traffic after the reset keeps the bump pointers low
+    await env.setting("SCRUB_INTERVAL", 0)
+    env.random_frames(3 * ports, longest=600)
+    await env.drain(limit=60_000)
+    env.catch_up()
+    env.log.info("highest index allocated per bank after the reset: %s", env.ledger.high_water)
+
+    # Nothing was leaked since the reset, so the sweep frees nothing, above the bump pointers least of all
+    for number in range(2):
+        status = await env.sweep(f"after the reset, sweep {number}")
+        if status["FREED"] or env.ledger.frees["sweep"]:
+            env.fail(f"sweep {number} after the reset freed {status['FREED']} pages")
+    await env.cycles(COUNTER_DELAY)
+    env.random_frames(6 * ports)
+    await env.drain(limit=60_000)
+    await env.check_pages("end", 0)
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_sweep_under_multicast(which):
+    run_top(which, __file__, "sweep_under_multicast")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_sweep_blocked(which):
+    run_top(which, __file__, "sweep_blocked")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_sweep_after_reset(which):
+    run_top(which, __file__, "sweep_after_reset")

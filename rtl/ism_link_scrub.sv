@@ -1,0 +1,145 @@
+// Link memory scrubber
+
+module ism_link_scrub
+  import ism_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input setting_t                                   i_interval,
+    input logic     [NUM_BANKS-1:0]                   i_bank_on,
+    input logic     [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bound,
+
+    // Read requests to the banks
+    output logic   [NUM_BANKS-1:0] o_request,
+    output index_t                 o_index,
+    input  logic   [NUM_BANKS-1:0] i_grant,
+
+    // One pulse per pass over every awake bank
+    output logic o_pass
+);
+
+  typedef logic [BANK_COUNT_W-1:0] bound_t;
+
+  // Position of the next read
+  bank_t    bank_r;
+  bank_t    bank_nxt;
+  bound_t   index_r;
+  bound_t   index_nxt;
+  setting_t elapsed_r;
+  setting_t elapsed_nxt;
+  logic     request_r;
+  logic     request_nxt;
+  logic     pass_r;
+  logic     pass_nxt;
+  logic     enabled;
+  logic     due;
+  logic     in_range;
+  logic     granted;
+  logic     skip;
+  logic     last_bank;
+  bound_t   bound;
+
+  assign enabled   = (i_interval != '0);
+  assign due       = enabled && (elapsed_r >= i_interval);
+  assign bound     = i_bound[bank_r];
+  assign in_range  = i_bank_on[bank_r] && (index_r < bound);
+  assign granted   = request_r && i_grant[bank_r];
+  assign last_bank = (bank_r == BANK_W'(NUM_BANKS - 1));
+
+  // Move to the next bank once this one has no entry left at the position
+  assign skip      = due && !request_r && !in_range;
+
+  always_comb begin
+    bank_nxt    = bank_r;
+    index_nxt   = index_r;
+    elapsed_nxt = elapsed_r;
+    pass_nxt    = 1'b0;
+    if (elapsed_r != '1) begin
+      elapsed_nxt = elapsed_r + SETTING_W'(1);
+    end
+
+    if (granted) begin
+      index_nxt   = index_r + BANK_COUNT_W'(1);
+      elapsed_nxt = SETTING_W'(1);
+    end
+
+    // Wrapping past the last bank ends a pass and takes one interval, so an empty memory does
+    // not count passes every few cycles
+    if (skip) begin
+      index_nxt = '0;
+      bank_nxt  = last_bank ? '0 : bank_r + BANK_W'(1);
+      if (last_bank) begin
+        pass_nxt    = 1'b1;
+        elapsed_nxt = SETTING_W'(1);
+      end
+    end
+  end
+
+  // Request one cycle ahead, so that reads of a free bank are exactly one interval apart
+  logic in_range_next;
+
+  assign in_range_next = granted ? (i_bank_on[bank_r] && ((index_r + BANK_COUNT_W'(1)) < bound)) :
+      in_range;
+  assign request_nxt = enabled && !skip && in_range_next && (elapsed_nxt >= i_interval);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r    <= '0;
+      index_r   <= '0;
+      elapsed_r <= '0;
+      request_r <= 1'b0;
+      pass_r    <= 1'b0;
+    end else begin
+      bank_r    <= bank_nxt;
+      index_r   <= index_nxt;
+      elapsed_r <= elapsed_nxt;
+      request_r <= request_nxt;
+      pass_r    <= pass_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      o_request[bank] = request_r && (bank_r == BANK_W'(bank));
+    end
+  end
+
+  assign o_index = index_r[INDEX_W-1:0];
+  assign o_pass  = pass_r;
+
+  // Check only after the first reset, as simulation starts from random state
+  logic checks_on;
+
+`ifndef SYNTHESIS
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+`else
+  assign checks_on = 1'b1;
+`endif
+
+  // verilog_format: off
+  // Grants only to the requested bank
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (i_grant & ~o_request) == '0)
+  else $error("%m: scrubber read granted without a request");
+
+  // A request to an awake bank is in_range its written entries
+  a_request_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      request_r && i_bank_on[bank_r] |-> in_range)
+  else $error("%m: scrubber request at index %0d of bank %0d outside the written entries",
+      index_r, bank_r);
+
+  // Reads are at least one interval apart
+  a_interval :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      request_r |-> $past(enabled) && (elapsed_r >= $past(i_interval)))
+  else $error("%m: scrubber request before its interval");
+  // verilog_format: on
+
+endmodule
