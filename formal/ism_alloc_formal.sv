@@ -41,6 +41,7 @@ module ism_alloc_formal
   page_t  [       NUM_BANKS-1:0]                    list_rdata;
   logic   [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
   page_count_t                                      free_count;
+  logic   [       NUM_BANKS-1:0]                    bank_busy;
 
   // Shadow ownership, one bit per page
   logic   [       NUM_PAGES-1:0]                    live_r;
@@ -59,6 +60,7 @@ module ism_alloc_formal
       .i_rst_n             (i_rst_n),
       .i_bank_awake        ('1),
       .i_bank_draining     (i_draining),
+      .i_bank_restart      ('0),
       .o_alloc_available   (alloc_available),
       .o_alloc_level       (alloc_level),
       .o_alloc_index       (alloc_index),
@@ -77,7 +79,8 @@ module ism_alloc_formal
       .i_list_rdata        (list_rdata),
       .i_list_uncorrectable('0),
       .o_bank_free_count   (bank_free_count),
-      .o_free_count        (free_count)
+      .o_free_count        (free_count),
+      .o_bank_busy         (bank_busy)
   );
 
   // Pop only from a bank that offers a page
@@ -163,6 +166,7 @@ module ism_alloc_formal
   localparam int PUSH_PTR_W = $clog2(PUSH_DEPTH);
   localparam int NUM_LISTS = 2;
   localparam int HOLDER_W = 6;
+  localparam bit LISTS_USED = FREE_CACHE_DEPTH < PAGES_PER_BANK;
 
   typedef logic [HOLDER_W-1:0] holder_count_t;
   typedef logic [CACHE_PTR_W-1:0] cache_ptr_t;
@@ -178,6 +182,7 @@ module ism_alloc_formal
 
   logic          [NUM_BANKS-1:0]                     bank_shape_ok;
   logic          [NUM_BANKS-1:0]                     read_aligned;
+  bank_count_t   [NUM_BANKS-1:0]                     bank_live;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_owner
     logic        [  FREE_CACHE_DEPTH-1:0][INDEX_W-1:0] cache;
@@ -255,11 +260,15 @@ module ism_alloc_formal
     end
 
     // List every place a free index can sit in the bank
+    // The push FIFO and list places are left out where the lists are never used, as a_lists_idle
+    // proves them empty there and they only slow the induction.
+    localparam int PUSH_SLOTS = LISTS_USED ? PUSH_DEPTH : 0;
+    localparam int CHAIN_SLOTS = LISTS_USED ? PAGES_PER_BANK : 0;
     localparam int CACHE_BASE = PAGES_PER_BANK;
     localparam int PUSH_BASE = CACHE_BASE + FREE_CACHE_DEPTH;
-    localparam int PENDING_BASE = PUSH_BASE + PUSH_DEPTH;
-    localparam int CHAIN_BASE = PENDING_BASE + NUM_LISTS;
-    localparam int STAGE_SLOT = CHAIN_BASE + NUM_LISTS * PAGES_PER_BANK;
+    localparam int PENDING_BASE = PUSH_BASE + PUSH_SLOTS;
+    localparam int CHAIN_BASE = PENDING_BASE + (LISTS_USED ? NUM_LISTS : 0);
+    localparam int STAGE_SLOT = CHAIN_BASE + NUM_LISTS * CHAIN_SLOTS;
     localparam int NUM_SLOTS = STAGE_SLOT + 1;
 
     logic   [NUM_SLOTS-1:0] slot_valid;
@@ -275,14 +284,14 @@ module ism_alloc_formal
             CACHE_LEVEL_W'(cache_distance(cache_head, cache_ptr_t'(slot))) < level;
         slot_index[CACHE_BASE+slot] = cache[slot];
       end
-      for (int slot = 0; slot < PUSH_DEPTH; slot++) begin
+      for (int slot = 0; slot < PUSH_SLOTS; slot++) begin
         slot_valid[PUSH_BASE+slot] = 3'(push_distance(push_read, push_ptr_t'(slot))) < push_count;
         slot_index[PUSH_BASE+slot] = push_fifo[slot];
       end
-      for (int list = 0; list < NUM_LISTS; list++) begin
+      for (int list = 0; list < (LISTS_USED ? NUM_LISTS : 0); list++) begin
         slot_valid[PENDING_BASE+list] = list_pending[list];
         slot_index[PENDING_BASE+list] = list_head[list];
-        for (int step = 0; step < PAGES_PER_BANK; step++) begin
+        for (int step = 0; step < CHAIN_SLOTS; step++) begin
           slot_valid[CHAIN_BASE+list*PAGES_PER_BANK+step] = bank_count_t'(step) < list_count[list];
           slot_index[CHAIN_BASE+list*PAGES_PER_BANK+step] = ghost_r[list][step];
         end
@@ -329,6 +338,12 @@ module ism_alloc_formal
       end
     end
 
+    // Show the lists and their pipelines empty
+    logic lists_idle;
+
+    assign lists_idle = (list_count == '0) && (list_pending == '0) && (pipe_valid == '0) &&
+        (push_count == '0) && (reserved == '0);
+
     // Count the live pages of the bank
     bank_count_t live;
 
@@ -338,6 +353,8 @@ module ism_alloc_formal
         live += bank_count_t'(live_r[bank*PAGES_PER_BANK+index]);
       end
     end
+
+    assign bank_live[bank] = live;
 
     // Count the free pages the bank holds
     holder_count_t held;
@@ -379,13 +396,25 @@ module ism_alloc_formal
     end
   end
 
-  // Count live pages
+  // Count live pages as the sum of the bank counts
+  // A second adder tree over all pages would leave the prover to show two popcounts equal, which
+  // the induction does not finish.
   page_count_t live_count;
 
   always_comb begin
     live_count = '0;
-    for (int page = 0; page < NUM_PAGES; page++) begin
-      live_count += page_count_t'(live_r[page]);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      live_count += page_count_t'(bank_live[bank]);
+    end
+  end
+
+  // Sum the bank free counts
+  page_count_t bank_sum;
+
+  always_comb begin
+    bank_sum = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_sum += page_count_t'(bank_free_count[bank]);
     end
   end
 
@@ -415,6 +444,7 @@ module ism_alloc_formal
     always_comb begin
       if (checks_on) begin
         a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
+        a_bank_sum : assert (free_count == bank_sum);
       end
     end
   end
@@ -465,6 +495,15 @@ module ism_alloc_formal
         end
       end
 
+      // A cache as deep as the bank holds every free page, so no free reaches the lists
+      if (!LISTS_USED) begin : g_idle
+        always_comb begin
+          if (checks_on) begin
+            a_lists_idle : assert (g_owner[bank].lists_idle);
+          end
+        end
+      end
+
     end
   end
 `else
@@ -473,6 +512,10 @@ module ism_alloc_formal
   assert property (@(posedge i_clk) disable iff (!checks_on)
       free_count == page_count_t'(NUM_PAGES) - live_count)
   else $error("%m: free count %0d with %0d live pages", free_count, live_count);
+
+  a_bank_sum_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) free_count == bank_sum)
+  else $error("%m: free count %0d differs from the bank sum %0d", free_count, bank_sum);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_sim
     a_pop_not_live_sim :
@@ -518,6 +561,12 @@ module ism_alloc_formal
     a_all_held_sim :
     assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].all_held)
     else $error("%m: page neither live nor free");
+
+    if (!LISTS_USED) begin : g_idle
+      a_lists_idle_sim :
+      assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].lists_idle)
+      else $error("%m: list used although the cache holds the whole bank");
+    end
   end
 `endif
 
