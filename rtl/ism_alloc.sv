@@ -18,10 +18,40 @@ module ism_alloc
     input  logic                                      i_alloc_valid,
     input  bank_t                                     i_alloc_bank,
 
-    // Frees
-    input  logic  [NUM_FREE_SOURCES-1:0] i_free_valid,
-    input  page_t [NUM_FREE_SOURCES-1:0] i_free_page,
-    output logic  [NUM_FREE_SOURCES-1:0] o_free_ready,
+    // Frees of walkers, reclaim and the sweep
+    input  logic  [NUM_FREE_REQUESTERS-1:0] i_free_valid,
+    input  page_t [NUM_FREE_REQUESTERS-1:0] i_free_page,
+    input  logic  [NUM_FREE_REQUESTERS-1:0] i_free_head,
+    output logic  [NUM_FREE_REQUESTERS-1:0] o_free_ready,
+
+    // Audit checks of frees, three cycles from check to verdict
+    output logic  o_check_valid,
+    output page_t o_check_page,
+    output logic  o_check_head,
+    input  logic  i_verdict_valid,
+    input  page_t i_verdict_page,
+    input  logic  i_verdict_refused,
+    input  logic  i_verdict_push,
+
+    // Audit checks of pages entering a cache
+    output logic   [NUM_BANKS-1:0] o_entry_valid,
+    output index_t [NUM_BANKS-1:0] o_entry_index,
+    input  logic   [NUM_BANKS-1:0] i_entry_ready,
+    input  logic   [NUM_BANKS-1:0] i_entry_done,
+    input  logic   [NUM_BANKS-1:0] i_entry_refused,
+    input  index_t [NUM_BANKS-1:0] i_entry_index,
+
+    // Free-list rebuild
+    output logic  [NUM_BANKS-1:0] o_rebuild_start,
+    output logic  [NUM_BANKS-1:0] o_rebuilding,
+    input  logic  [NUM_BANKS-1:0] i_rebuild_done,
+    input  logic                  i_rebuild_push_valid,
+    input  page_t                 i_rebuild_push_page,
+    output logic                  o_rebuild_push_ready,
+
+    // Sweep: sources still holding a free from before the drain point
+    input  logic i_free_drain,
+    output logic o_free_busy,
 
     // Link list port per bank
     output logic   [NUM_BANKS-1:0] o_list_valid,
@@ -36,38 +66,40 @@ module ism_alloc
 
     // Free page counts
     output logic [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] o_bank_free_count,
+    output logic [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] o_bank_bump,
     output logic [PAGE_COUNT_W-1:0]                   o_free_count,
+    output logic [PAGE_COUNT_W-1:0]                   o_checked_free_count,
     output logic [   NUM_BANKS-1:0]                   o_bank_busy
 );
 
-  localparam int CUT_COUNT_W = 16;
   localparam int BANK_SUM_W = $clog2(NUM_BANKS + 1);
 
-  typedef logic [NUM_FREE_SOURCES-1:0] source_mask_t;
+  typedef logic [NUM_FREE_REQUESTERS-1:0] source_mask_t;
   typedef logic [BANK_COUNT_W-1:0] bank_count_t;
 
   // Free source arbitration
   source_mask_t                    priority_mask_r;
   source_mask_t                    priority_mask_nxt;
+  source_mask_t                    source_room;
+  source_mask_t                    request;
   source_mask_t                    request_high;
   source_mask_t                    request_pick;
   source_mask_t                    grant;
   page_t                           grant_page;
+  logic                            grant_head;
   logic                            free_take;
-
-  // Free stage
-  logic                            stage_valid_r;
-  logic                            stage_valid_nxt;
-  page_t                           stage_page_r;
-  page_t                           stage_page_nxt;
-  logic                            stage_open;
-  logic                            stage_deliver;
+  source_mask_t                    drain_r;
+  source_mask_t                    drain_nxt;
 
   // Bank signals
   logic         [   NUM_BANKS-1:0] bank_pop;
-  logic         [   NUM_BANKS-1:0] bank_free_valid;
-  logic         [   NUM_BANKS-1:0] bank_free_accept;
-  logic         [   NUM_BANKS-1:0] bank_free_counted;
+  logic         [   NUM_BANKS-1:0] bank_free_room;
+  logic         [   NUM_BANKS-1:0] bank_free_taken;
+  logic         [   NUM_BANKS-1:0] bank_verdict;
+  logic         [   NUM_BANKS-1:0] bank_free_dropped;
+  logic         [   NUM_BANKS-1:0] bank_entry_refused;
+  logic         [   NUM_BANKS-1:0] bank_rebuild_push;
+  logic         [   NUM_BANKS-1:0] bank_rebuild_ready;
   bank_count_t  [   NUM_BANKS-1:0] bank_lost;
   logic         [   NUM_BANKS-1:0] bank_lost_pending;
   logic         [   NUM_BANKS-1:0] bank_lost_ack_r;
@@ -78,21 +110,35 @@ module ism_alloc
   // Totals
   logic         [PAGE_COUNT_W-1:0] free_count_r;
   logic         [PAGE_COUNT_W-1:0] free_count_nxt;
-  logic         [ CUT_COUNT_W-1:0] cut_count_r;
-  logic         [ CUT_COUNT_W-1:0] cut_count_nxt;
-  logic         [  BANK_SUM_W-1:0] cut_events;
+  logic         [PAGE_COUNT_W-1:0] checked_count_r;
+  logic         [PAGE_COUNT_W-1:0] checked_count_nxt;
+  logic         [  BANK_SUM_W-1:0] dropped_sum;
+  logic         [  BANK_SUM_W-1:0] entry_refused_sum;
+  logic                            verdict_refused;
+  logic                            verdict_kept;
+  logic                            rebuild_take;
+
+  // Take a free only when its bank keeps a push slot for it
+  always_comb begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      source_room[source] = bank_free_room[page_bank(i_free_page[source])];
+    end
+  end
 
   // Round robin: lowest requester above the last grant, else the lowest
-  assign request_high = i_free_valid & priority_mask_r;
-  assign request_pick = (request_high != '0) ? request_high : i_free_valid;
-  assign grant = stage_open ? (request_pick & (~request_pick + source_mask_t'(1))) : '0;
+  assign request = i_free_valid & source_room;
+  assign request_high = request & priority_mask_r;
+  assign request_pick = (request_high != '0) ? request_high : request;
+  assign grant = request_pick & (~request_pick + source_mask_t'(1));
   assign free_take = (grant != '0);
   assign o_free_ready = grant;
 
   always_comb begin
     grant_page = '0;
-    for (int source = 0; source < NUM_FREE_SOURCES; source++) begin
+    grant_head = 1'b0;
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
       grant_page |= grant[source] ? i_free_page[source] : '0;
+      grant_head |= grant[source] && i_free_head[source];
     end
   end
 
@@ -103,21 +149,33 @@ module ism_alloc
     end
   end
 
-  // Hold the accepted free for one cycle, then hand it to its bank
-  assign stage_deliver = stage_valid_r && bank_free_accept[page_bank(stage_page_r)];
-  assign stage_open = !stage_valid_r || stage_deliver;
+  assign o_check_valid = free_take;
+  assign o_check_page  = grant_page;
+  assign o_check_head  = grant_head;
 
+  // Sources with a free waiting at the drain point stay busy until it is taken
   always_comb begin
-    stage_valid_nxt = free_take || (stage_valid_r && !stage_deliver);
-    stage_page_nxt  = free_take ? grant_page : stage_page_r;
+    drain_nxt = drain_r & i_free_valid & ~grant;
+    if (i_free_drain) begin
+      drain_nxt = i_free_valid & ~grant;
+    end
   end
 
+  assign o_free_busy = (drain_r != '0);
+
   // Per-bank strobes
+  assign verdict_refused = i_verdict_valid && i_verdict_refused;
+  assign verdict_kept = i_verdict_valid && !i_verdict_refused;
+  assign o_rebuild_push_ready = bank_rebuild_ready[page_bank(i_rebuild_push_page)];
+  assign rebuild_take = i_rebuild_push_valid && o_rebuild_push_ready;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_pop[bank] = i_alloc_valid && (i_alloc_bank == bank_t'(bank));
-      bank_free_valid[bank] = stage_valid_r && (page_bank(stage_page_r) == bank_t'(bank));
-      bank_free_counted[bank] = free_take && (page_bank(grant_page) == bank_t'(bank));
+      bank_free_taken[bank] = free_take && (page_bank(grant_page) == bank_t'(bank));
+      bank_verdict[bank] = i_verdict_valid && (page_bank(i_verdict_page) == bank_t'(bank));
+      bank_rebuild_push[bank] = i_rebuild_push_valid &&
+          (page_bank(i_rebuild_push_page) == bank_t'(bank));
       bank_lost_pending[bank] = (bank_lost[bank] != '0);
     end
   end
@@ -153,10 +211,25 @@ module ism_alloc
         .o_level             (o_alloc_level[bank]),
         .o_index             (o_alloc_index[bank]),
         .i_pop               (bank_pop[bank]),
-        .i_free_valid        (bank_free_valid[bank]),
-        .i_free_index        (page_index(stage_page_r)),
-        .o_free_accept       (bank_free_accept[bank]),
-        .i_free_counted      (bank_free_counted[bank]),
+        .i_free_taken        (bank_free_taken[bank]),
+        .o_free_room         (bank_free_room[bank]),
+        .i_verdict_valid     (bank_verdict[bank]),
+        .i_verdict_index     (page_index(i_verdict_page)),
+        .i_verdict_refused   (i_verdict_refused),
+        .i_verdict_push      (i_verdict_push),
+        .o_free_dropped      (bank_free_dropped[bank]),
+        .o_entry_valid       (o_entry_valid[bank]),
+        .o_entry_index       (o_entry_index[bank]),
+        .i_entry_ready       (i_entry_ready[bank]),
+        .i_entry_done        (i_entry_done[bank]),
+        .i_entry_refused     (i_entry_refused[bank]),
+        .i_entry_index       (i_entry_index[bank]),
+        .o_entry_refused     (bank_entry_refused[bank]),
+        .o_rebuilding        (o_rebuilding[bank]),
+        .i_rebuild_done      (i_rebuild_done[bank]),
+        .i_rebuild_push_valid(bank_rebuild_push[bank]),
+        .i_rebuild_push_index(page_index(i_rebuild_push_page)),
+        .o_rebuild_push_ready(bank_rebuild_ready[bank]),
         .o_list_valid        (o_list_valid[bank]),
         .o_list_write        (o_list_write[bank]),
         .o_list_null         (o_list_null[bank]),
@@ -169,51 +242,51 @@ module ism_alloc
         .o_free_count        (o_bank_free_count[bank]),
         .o_lost_count        (bank_lost[bank]),
         .i_lost_ack          (bank_lost_ack_r[bank]),
+        .o_bump              (o_bank_bump[bank]),
         .o_cut               (bank_cut[bank]),
         .o_busy              (o_bank_busy[bank])
     );
   end
 
-  // Total free pages and list cuts
+  assign o_rebuild_start = bank_cut;
+
+  // Total free pages, counted at the take; the audit's count waits for the verdict
   always_comb begin
-    cut_events = '0;
+    dropped_sum = '0;
+    entry_refused_sum = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      cut_events += BANK_SUM_W'(bank_cut[bank]);
+      dropped_sum += BANK_SUM_W'(bank_free_dropped[bank]);
+      entry_refused_sum += BANK_SUM_W'(bank_entry_refused[bank]);
     end
   end
 
   always_comb begin
     free_count_nxt = free_count_r + PAGE_COUNT_W'(free_take) - PAGE_COUNT_W'(i_alloc_valid) -
-        PAGE_COUNT_W'(lost_pick);
-    cut_count_nxt = cut_count_r;
-    if (cut_count_r > CUT_COUNT_W'((1 << CUT_COUNT_W) - 1) - CUT_COUNT_W'(cut_events)) begin
-      cut_count_nxt = '1;
-    end else begin
-      cut_count_nxt = cut_count_r + CUT_COUNT_W'(cut_events);
-    end
+        PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(verdict_refused) - PAGE_COUNT_W'(dropped_sum) -
+        PAGE_COUNT_W'(entry_refused_sum) + PAGE_COUNT_W'(rebuild_take);
+    checked_count_nxt = checked_count_r + PAGE_COUNT_W'(verdict_kept) -
+        PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(dropped_sum) -
+        PAGE_COUNT_W'(entry_refused_sum) + PAGE_COUNT_W'(rebuild_take);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       priority_mask_r <= '0;
-      stage_valid_r <= 1'b0;
+      drain_r <= '0;
       bank_lost_ack_r <= '0;
       free_count_r <= PAGE_COUNT_W'(NUM_PAGES);
-      cut_count_r <= '0;
+      checked_count_r <= PAGE_COUNT_W'(NUM_PAGES);
     end else begin
       priority_mask_r <= priority_mask_nxt;
-      stage_valid_r <= stage_valid_nxt;
+      drain_r <= drain_nxt;
       bank_lost_ack_r <= bank_lost_ack_nxt;
       free_count_r <= free_count_nxt;
-      cut_count_r <= cut_count_nxt;
+      checked_count_r <= checked_count_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    stage_page_r <= stage_page_nxt;
-  end
-
   assign o_free_count = free_count_r;
+  assign o_checked_free_count = checked_count_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -253,6 +326,20 @@ module ism_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_alloc_valid |-> o_alloc_available[i_alloc_bank])
   else $error("%m: allocation from bank %0d, which has no page", i_alloc_bank);
+
+  a_verdict_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_check_valid |-> ##3 i_verdict_valid && (i_verdict_page == $past(
+      o_check_page, 3
+  )))
+  else $error("%m: free verdict not three cycles after its check");
+
+  a_rebuild_push_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_rebuild_push_valid |-> o_rebuilding[page_bank(
+      i_rebuild_push_page
+  )])
+  else $error("%m: rebuild push into a bank that is not rebuilt");
 
   a_total_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) free_count_r == bank_count_sum)

@@ -17,11 +17,30 @@ module ism_alloc_bank
     output index_t                     o_index,
     input  logic                       i_pop,
 
-    // Frees from the shared free stage
-    input  logic   i_free_valid,
-    input  index_t i_free_index,
-    output logic   o_free_accept,
-    input  logic   i_free_counted,
+    // Frees: counted when taken, placed at their audit verdict
+    input  logic   i_free_taken,
+    output logic   o_free_room,
+    input  logic   i_verdict_valid,
+    input  index_t i_verdict_index,
+    input  logic   i_verdict_refused,
+    input  logic   i_verdict_push,
+    output logic   o_free_dropped,
+
+    // Pages entering the cache, checked by the audit
+    output logic   o_entry_valid,
+    output index_t o_entry_index,
+    input  logic   i_entry_ready,
+    input  logic   i_entry_done,
+    input  logic   i_entry_refused,
+    input  index_t i_entry_index,
+    output logic   o_entry_refused,
+
+    // Free-list rebuild
+    output logic   o_rebuilding,
+    input  logic   i_rebuild_done,
+    input  logic   i_rebuild_push_valid,
+    input  index_t i_rebuild_push_index,
+    output logic   o_rebuild_push_ready,
 
     // Link list port
     output logic   o_list_valid,
@@ -38,6 +57,7 @@ module ism_alloc_bank
     output logic [BANK_COUNT_W-1:0] o_free_count,
     output logic [BANK_COUNT_W-1:0] o_lost_count,
     input  logic                    i_lost_ack,
+    output logic [BANK_COUNT_W-1:0] o_bump,
     output logic                    o_cut,
     output logic                    o_busy
 );
@@ -49,12 +69,19 @@ module ism_alloc_bank
   localparam int PUSH_DEPTH = 4;
   localparam int PUSH_PTR_W = $clog2(PUSH_DEPTH);
   localparam int PUSH_COUNT_W = $clog2(PUSH_DEPTH + 1);
+  localparam int SLACK_W = PUSH_COUNT_W + 1;
+  localparam int ENTRY_DEPTH = 4;
+  localparam int ENTRY_PTR_W = $clog2(ENTRY_DEPTH);
+  localparam int ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
+  localparam int FLIGHT_W = 3;
   localparam int RESERVED_W = $clog2(NUM_LISTS + 1);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK);
 
   typedef logic [BANK_COUNT_W-1:0] bank_count_t;
   typedef logic [CACHE_PTR_W-1:0] cache_ptr_t;
   typedef logic [PUSH_PTR_W-1:0] push_ptr_t;
+  typedef logic [ENTRY_PTR_W-1:0] entry_ptr_t;
+  typedef logic [FLIGHT_W-1:0] flight_t;
 
   function automatic cache_ptr_t cache_step(cache_ptr_t ptr, logic [1:0] step);
     logic [CACHE_PTR_W:0] sum;
@@ -67,6 +94,10 @@ module ism_alloc_bank
 
   function automatic push_ptr_t push_step(push_ptr_t ptr);
     return (ptr == push_ptr_t'(PUSH_DEPTH - 1)) ? '0 : ptr + push_ptr_t'(1);
+  endfunction
+
+  function automatic entry_ptr_t entry_step(entry_ptr_t ptr);
+    return (ptr == entry_ptr_t'(ENTRY_DEPTH - 1)) ? '0 : ptr + entry_ptr_t'(1);
   endfunction
 
   // Cache of free indices
@@ -97,11 +128,13 @@ module ism_alloc_bank
   logic                                push_select_r;
   logic                                push_select_nxt;
 
-  // Pops in flight, one stage per cycle of read latency
+  // Pops in flight, one stage per cycle of read latency; a cut drops them
   logic        [LINK_READ_LATENCY-1:0] pop_pipe_valid_r;
   logic        [LINK_READ_LATENCY-1:0] pop_pipe_valid_nxt;
   logic        [LINK_READ_LATENCY-1:0] pop_pipe_list_r;
   logic        [LINK_READ_LATENCY-1:0] pop_pipe_list_nxt;
+  logic        [LINK_READ_LATENCY-1:0] pop_pipe_drop_r;
+  logic        [LINK_READ_LATENCY-1:0] pop_pipe_drop_nxt;
 
   // Frees waiting for a list push
   index_t      [       PUSH_DEPTH-1:0] push_fifo_r;
@@ -112,6 +145,30 @@ module ism_alloc_bank
   push_ptr_t                           push_write_nxt;
   logic        [     PUSH_COUNT_W-1:0] push_count_r;
   logic        [     PUSH_COUNT_W-1:0] push_count_nxt;
+
+  // Frees taken and not yet judged
+  logic        [     PUSH_COUNT_W-1:0] pending_r;
+  logic        [     PUSH_COUNT_W-1:0] pending_nxt;
+  logic        [          SLACK_W-1:0] push_booked;
+
+  // Refill pages waiting for their audit verdict
+  index_t      [      ENTRY_DEPTH-1:0] entry_fifo_r;
+  index_t      [      ENTRY_DEPTH-1:0] entry_fifo_nxt;
+  entry_ptr_t                          entry_read_r;
+  entry_ptr_t                          entry_read_nxt;
+  entry_ptr_t                          entry_write_r;
+  entry_ptr_t                          entry_write_nxt;
+  logic        [    ENTRY_COUNT_W-1:0] entry_count_r;
+  logic        [    ENTRY_COUNT_W-1:0] entry_count_nxt;
+  flight_t                             entry_flight_r;
+  flight_t                             entry_flight_nxt;
+  flight_t                             entry_drop_r;
+  flight_t                             entry_drop_nxt;
+  flight_t                             entry_checking;
+
+  // Rebuild
+  logic                                rebuild_r;
+  logic                                rebuild_nxt;
 
   // Counts
   bank_count_t                         free_count_r;
@@ -134,16 +191,28 @@ module ism_alloc_bank
   logic                                push_accept;
   logic                                response;
   logic                                response_list;
+  logic                                response_live;
   logic                                cut;
-  logic                                free_take;
+  logic                                verdict_place;
+  logic                                verdict_drop;
   logic                                free_to_cache;
+  logic                                free_to_list;
+  logic                                rebuild_put;
   logic                                fifo_put;
+  index_t                              fifo_index;
   logic                                refill_put;
   index_t                              refill_index;
+  logic                                entry_send;
+  logic                                entry_live;
+  logic                                entry_put;
+  logic                                entry_refused;
 
-  assign occupancy   = OCCUPANCY_W'(level_r) + OCCUPANCY_W'(reserved_r);
-  assign refill_want = i_awake && !i_draining && (occupancy < OCCUPANCY_W'(REFILL_MARK));
-  assign bump_left   = (bump_r != bank_count_t'(PAGES_PER_BANK));
+  assign entry_checking = entry_flight_r - entry_drop_r;
+  assign occupancy = OCCUPANCY_W'(level_r) + OCCUPANCY_W'(reserved_r) +
+      OCCUPANCY_W'(entry_count_r) + OCCUPANCY_W'(entry_checking);
+  assign refill_want = i_awake && !i_draining && !rebuild_r &&
+      (occupancy < OCCUPANCY_W'(REFILL_MARK));
+  assign bump_left = (bump_r != bank_count_t'(PAGES_PER_BANK));
 
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_poppable
     assign list_poppable[list] = (list_count_r[list] != '0) && !list_pending_r[list];
@@ -154,7 +223,7 @@ module ism_alloc_bank
   assign push_list = list_pending_r[push_select_r] ? !push_select_r : push_select_r;
 
   // Refill from the bump region first, then by list pops; pushes take the idle slots
-  assign do_bump = refill_want && bump_left;
+  assign do_bump = refill_want && bump_left && (entry_count_r != ENTRY_COUNT_W'(ENTRY_DEPTH));
   assign do_pop = refill_want && !bump_left && (list_poppable != '0);
   assign do_push = i_awake && !do_bump && !do_pop && (push_count_r != '0) && (list_pending_r != '1);
 
@@ -182,40 +251,59 @@ module ism_alloc_bank
   assign pop_accept = do_pop && i_list_ready;
   assign push_accept = do_push && i_list_ready;
 
-  // Pop responses
+  // Pop responses; a response dropped by an earlier cut changes nothing
   assign response = i_awake && pop_pipe_valid_r[LINK_READ_LATENCY-1];
   assign response_list = pop_pipe_list_r[LINK_READ_LATENCY-1];
-  assign cut = response && i_list_uncorrectable;
+  assign response_live = response && !pop_pipe_drop_r[LINK_READ_LATENCY-1];
+  assign cut = response_live && i_list_uncorrectable;
 
-  // Free placement
-  assign o_free_accept = (occupancy < OCCUPANCY_W'(FREE_CACHE_DEPTH)) ||
-      (push_count_r != PUSH_COUNT_W'(PUSH_DEPTH));
-  assign free_take = i_free_valid && o_free_accept;
-  assign free_to_cache = free_take && ((occupancy < OCCUPANCY_W'(FREE_CACHE_DEPTH)) || i_pop);
-  assign fifo_put = free_take && !free_to_cache;
+  // Free verdicts: a bank under rebuild takes only the frees the scan has passed
+  assign verdict_place = i_verdict_valid && !i_verdict_refused && (!rebuild_r || i_verdict_push);
+  assign verdict_drop = i_verdict_valid && !i_verdict_refused && rebuild_r && !i_verdict_push;
+  assign free_to_cache = verdict_place && !rebuild_r &&
+      ((occupancy < OCCUPANCY_W'(FREE_CACHE_DEPTH)) || i_pop);
+  assign free_to_list = verdict_place && !free_to_cache;
 
-  // Bump and pop arrivals never meet, as pops start only once the bump region is empty
-  assign refill_put = bump_accept || response;
+  // Keep a push slot for every free in flight, and one more for a rebuild push
+  assign push_booked = SLACK_W'(push_count_r) + SLACK_W'(pending_r);
+  assign o_free_room = (push_booked < SLACK_W'(PUSH_DEPTH));
+  assign o_rebuild_push_ready = rebuild_r && !i_verdict_valid &&
+      (push_booked + SLACK_W'(1) < SLACK_W'(PUSH_DEPTH));
+  assign rebuild_put = i_rebuild_push_valid && o_rebuild_push_ready;
+
+  assign fifo_put = free_to_list || rebuild_put;
+  assign fifo_index = free_to_list ? i_verdict_index : i_rebuild_push_index;
+
+  // Refill pages go to the audit before the cache; bump and pop arrivals never meet
+  assign refill_put = bump_accept || (response_live && !i_list_uncorrectable);
   assign refill_index = bump_accept ? bump_r[INDEX_W-1:0] : list_head_r[response_list];
+
+  assign o_entry_valid = (entry_count_r != '0);
+  assign o_entry_index = entry_fifo_r[entry_read_r];
+  assign entry_send = o_entry_valid && i_entry_ready;
+
+  assign entry_live = i_entry_done && (entry_drop_r == '0);
+  assign entry_put = entry_live && !i_entry_refused;
+  assign entry_refused = entry_live && i_entry_refused;
 
   // Cache update
   always_comb begin
     cache_nxt = cache_r;
     if (free_to_cache) begin
-      cache_nxt[cache_tail_r] = i_free_index;
+      cache_nxt[cache_tail_r] = i_verdict_index;
     end
-    if (refill_put) begin
-      cache_nxt[cache_step(cache_tail_r, {1'b0, free_to_cache})] = refill_index;
+    if (entry_put) begin
+      cache_nxt[cache_step(cache_tail_r, {1'b0, free_to_cache})] = i_entry_index;
     end
   end
 
   always_comb begin
     cache_head_nxt = cache_step(cache_head_r, {1'b0, i_pop});
-    cache_tail_nxt = cache_step(cache_tail_r, 2'(free_to_cache) + 2'(refill_put));
-    level_nxt = level_r + CACHE_LEVEL_W'(free_to_cache) + CACHE_LEVEL_W'(refill_put) -
+    cache_tail_nxt = cache_step(cache_tail_r, 2'(free_to_cache) + 2'(entry_put));
+    level_nxt = level_r + CACHE_LEVEL_W'(free_to_cache) + CACHE_LEVEL_W'(entry_put) -
         CACHE_LEVEL_W'(i_pop);
-    reserved_nxt = reserved_r + RESERVED_W'(pop_accept) - RESERVED_W'(response);
-    if (i_restart) begin
+    reserved_nxt = reserved_r + RESERVED_W'(pop_accept) - RESERVED_W'(response_live);
+    if (i_restart || cut) begin
       cache_head_nxt = '0;
       cache_tail_nxt = '0;
       level_nxt = '0;
@@ -251,13 +339,16 @@ module ism_alloc_bank
       pop_select_nxt = !pop_list;
     end
 
-    // Take the next head; an uncorrectable next pointer cuts the rest of the list
     if (response) begin
-      list_head_nxt[response_list] = page_index(i_list_rdata);
       list_pending_nxt[response_list] = 1'b0;
-      if (i_list_uncorrectable) begin
-        list_count_nxt[response_list] = '0;
-      end
+    end
+    if (response_live) begin
+      list_head_nxt[response_list] = page_index(i_list_rdata);
+    end
+
+    // Drop both lists at an uncorrectable next pointer, and rebuild them from the audit
+    if (cut) begin
+      list_count_nxt = '0;
     end
 
     if (i_restart) begin
@@ -272,8 +363,13 @@ module ism_alloc_bank
   always_comb begin
     pop_pipe_valid_nxt = {pop_pipe_valid_r[LINK_READ_LATENCY-2:0], pop_accept};
     pop_pipe_list_nxt  = {pop_pipe_list_r[LINK_READ_LATENCY-2:0], pop_list};
+    pop_pipe_drop_nxt  = {pop_pipe_drop_r[LINK_READ_LATENCY-2:0], 1'b0};
+    if (cut) begin
+      pop_pipe_drop_nxt = '1;
+    end
     if (i_restart) begin
       pop_pipe_valid_nxt = '0;
+      pop_pipe_drop_nxt  = '0;
     end
   end
 
@@ -283,28 +379,72 @@ module ism_alloc_bank
     push_read_nxt  = push_read_r;
     push_write_nxt = push_write_r;
     if (fifo_put) begin
-      push_fifo_nxt[push_write_r] = i_free_index;
+      push_fifo_nxt[push_write_r] = fifo_index;
       push_write_nxt = push_step(push_write_r);
     end
     if (push_accept) begin
       push_read_nxt = push_step(push_read_r);
     end
     push_count_nxt = push_count_r + PUSH_COUNT_W'(fifo_put) - PUSH_COUNT_W'(push_accept);
-    if (i_restart) begin
+    if (i_restart || cut) begin
       push_read_nxt  = '0;
       push_write_nxt = '0;
       push_count_nxt = '0;
     end
   end
 
-  // Free and lost counts
+  assign pending_nxt = pending_r + PUSH_COUNT_W'(i_free_taken) - PUSH_COUNT_W'(i_verdict_valid);
+
+  // Entry FIFO and the verdicts a cut leaves to be ignored
+  always_comb begin
+    entry_fifo_nxt  = entry_fifo_r;
+    entry_write_nxt = entry_write_r;
+    entry_read_nxt  = entry_read_r;
+    if (refill_put) begin
+      entry_fifo_nxt[entry_write_r] = refill_index;
+      entry_write_nxt = entry_step(entry_write_r);
+    end
+    if (entry_send) begin
+      entry_read_nxt = entry_step(entry_read_r);
+    end
+    entry_count_nxt  = entry_count_r + ENTRY_COUNT_W'(refill_put) - ENTRY_COUNT_W'(entry_send);
+    entry_flight_nxt = entry_flight_r + flight_t'(entry_send) - flight_t'(i_entry_done);
+    entry_drop_nxt   = entry_drop_r - flight_t'(i_entry_done && (entry_drop_r != '0));
+    if (cut) begin
+      entry_read_nxt  = '0;
+      entry_write_nxt = '0;
+      entry_count_nxt = '0;
+      entry_drop_nxt  = entry_flight_nxt;
+    end
+    if (i_restart) begin
+      entry_read_nxt   = '0;
+      entry_write_nxt  = '0;
+      entry_count_nxt  = '0;
+      entry_flight_nxt = '0;
+      entry_drop_nxt   = '0;
+    end
+  end
+
+  // Rebuild from the cut until the audit's scan has pushed every free page
+  always_comb begin
+    rebuild_nxt = rebuild_r;
+    if (i_rebuild_done) begin
+      rebuild_nxt = 1'b0;
+    end
+    if (cut) begin
+      rebuild_nxt = 1'b1;
+    end
+  end
+
+  // Free and lost counts: a cut loses every held page, and the scan finds them again
   always_comb begin
     lost_nxt = i_lost_ack ? '0 : lost_r;
+    free_count_nxt = free_count_r + bank_count_t'(i_free_taken) - bank_count_t'(i_pop) -
+        (i_lost_ack ? lost_r : '0) - bank_count_t'(i_verdict_valid && i_verdict_refused) -
+        bank_count_t'(verdict_drop) - bank_count_t'(entry_refused) + bank_count_t'(rebuild_put);
     if (cut) begin
-      lost_nxt = lost_nxt + list_count_r[response_list];
+      lost_nxt = free_count_nxt - bank_count_t'(pending_nxt);
     end
-    free_count_nxt = free_count_r + bank_count_t'(i_free_counted) - bank_count_t'(i_pop) -
-        (i_lost_ack ? lost_r : '0);
     if (i_restart) begin
       lost_nxt = '0;
       free_count_nxt = bank_count_t'(PAGES_PER_BANK);
@@ -323,9 +463,17 @@ module ism_alloc_bank
       pop_select_r <= 1'b0;
       push_select_r <= 1'b0;
       pop_pipe_valid_r <= '0;
+      pop_pipe_drop_r <= '0;
       push_read_r <= '0;
       push_write_r <= '0;
       push_count_r <= '0;
+      pending_r <= '0;
+      entry_read_r <= '0;
+      entry_write_r <= '0;
+      entry_count_r <= '0;
+      entry_flight_r <= '0;
+      entry_drop_r <= '0;
+      rebuild_r <= 1'b0;
       lost_r <= '0;
       free_count_r <= bank_count_t'(PAGES_PER_BANK);
     end else begin
@@ -339,9 +487,17 @@ module ism_alloc_bank
       pop_select_r <= pop_select_nxt;
       push_select_r <= push_select_nxt;
       pop_pipe_valid_r <= pop_pipe_valid_nxt;
+      pop_pipe_drop_r <= pop_pipe_drop_nxt;
       push_read_r <= push_read_nxt;
       push_write_r <= push_write_nxt;
       push_count_r <= push_count_nxt;
+      pending_r <= pending_nxt;
+      entry_read_r <= entry_read_nxt;
+      entry_write_r <= entry_write_nxt;
+      entry_count_r <= entry_count_nxt;
+      entry_flight_r <= entry_flight_nxt;
+      entry_drop_r <= entry_drop_nxt;
+      rebuild_r <= rebuild_nxt;
       lost_r <= lost_nxt;
       free_count_r <= free_count_nxt;
     end
@@ -353,18 +509,23 @@ module ism_alloc_bank
     list_head_r <= list_head_nxt;
     pop_pipe_list_r <= pop_pipe_list_nxt;
     push_fifo_r <= push_fifo_nxt;
+    entry_fifo_r <= entry_fifo_nxt;
   end
 
-  assign o_available = i_awake && !i_draining && (level_r != '0);
+  assign o_available = i_awake && !i_draining && !rebuild_r && (level_r != '0);
   assign o_level = level_r;
   assign o_index = cache_r[cache_head_r];
+  assign o_free_dropped = verdict_drop;
+  assign o_entry_refused = entry_refused;
+  assign o_rebuilding = rebuild_r;
   assign o_free_count = free_count_r;
   assign o_lost_count = lost_r;
+  assign o_bump = bump_r;
   assign o_cut = cut;
 
-  // Report frees and list accesses still to reach the link bank
-  assign o_busy = i_free_valid || (push_count_r != '0) || (pop_pipe_valid_r != '0) ||
-      (reserved_r != '0);
+  // Report frees, refills and list accesses still to reach the link bank, and a rebuild
+  assign o_busy = (pending_r != '0) || (push_count_r != '0) || (pop_pipe_valid_r != '0) ||
+      (reserved_r != '0) || (entry_count_r != '0) || (entry_flight_r != '0) || rebuild_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -380,7 +541,8 @@ module ism_alloc_bank
 
   assign held_count = bank_count_t'(PAGES_PER_BANK) - bump_r + list_count_r[0] + list_count_r[1] +
       bank_count_t'(level_r) + bank_count_t'(reserved_r) + bank_count_t'(push_count_r) +
-      bank_count_t'(i_free_valid) + lost_r;
+      bank_count_t'(pending_r) + bank_count_t'(entry_count_r) +
+      bank_count_t'(entry_checking) + lost_r;
 
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_pop |-> o_available)
@@ -396,6 +558,26 @@ module ism_alloc_bank
       fifo_put |-> push_count_r != PUSH_COUNT_W'(PUSH_DEPTH))
   else $error("%m: push FIFO overflow");
 
+  a_free_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      push_booked <= SLACK_W'(PUSH_DEPTH))
+  else $error("%m: more frees in flight than push slots");
+
+  a_entry_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      refill_put |-> entry_count_r != ENTRY_COUNT_W'(ENTRY_DEPTH) || entry_send)
+  else $error("%m: entry FIFO overflow");
+
+  a_entry_verdict_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_entry_done |-> entry_flight_r != '0)
+  else $error("%m: entry verdict with no entry in flight");
+
+  a_verdict_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_verdict_valid |-> pending_r != '0)
+  else $error("%m: free verdict with no free in flight");
+
   a_response_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_awake |-> i_list_rvalid == pop_pipe_valid_r[LINK_READ_LATENCY-1])
@@ -407,15 +589,25 @@ module ism_alloc_bank
 
   a_next_in_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      response && !i_list_uncorrectable && list_count_r[response_list] != '0
+      response_live && !i_list_uncorrectable && list_count_r[response_list] != '0
       |-> page_bank(
       i_list_rdata
   ) == BANK_ID)
   else $error("%m: list pointer leaves its bank");
 
   a_free_awake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_free_valid |-> i_awake)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (i_free_taken || i_verdict_valid) |-> i_awake)
   else $error("%m: free into a sleeping bank");
+
+  a_no_pop_in_rebuild :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      rebuild_r |-> !pop_accept && !bump_accept && !o_available)
+  else $error("%m: refill or allocation during a rebuild");
+
+  a_cut_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) cut |-> !rebuild_r)
+  else $error("%m: list cut during a rebuild");
 
   a_restart_all_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -424,12 +616,13 @@ module ism_alloc_bank
 
   a_restart_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_restart |-> pop_pipe_valid_r == '0 && push_count_r == '0)
-  else $error("%m: bank restarted with a list access pending");
+      i_restart |-> pop_pipe_valid_r == '0 && push_count_r == '0 && pending_r == '0 &&
+      entry_count_r == '0 && entry_flight_r == '0 && !rebuild_r)
+  else $error("%m: bank restarted with a list access, free or refill pending");
 
   a_asleep_no_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      !i_awake |-> !o_list_valid && !o_available)
+      !i_awake |-> !o_list_valid && !o_available && !o_entry_valid)
   else $error("%m: list access or allocation while the bank sleeps");
 
   a_sleep_all_free :

@@ -17,10 +17,13 @@ module ism_audit
     // Frees, with their verdicts three cycles later
     input  logic  i_free_valid,
     input  page_t i_free_page,
+    input  logic  i_free_head,
     output logic  o_free_done,
     output page_t o_free_page,
     output logic  o_free_refused,
     output logic  o_free_push,
+    output logic  o_free_head,
+    output logic  o_free_epoch,
 
     // Pages entering a bank's cache
     input  logic   [NUM_BANKS-1:0] i_entry_valid,
@@ -37,8 +40,9 @@ module ism_audit
     input logic i_frame_end_epoch,
 
     // Allocator counts
-    input logic [PAGE_COUNT_W-1:0] i_free_count,
-    input logic                    i_free_busy,
+    input  logic [PAGE_COUNT_W-1:0] i_free_count,
+    input  logic                    i_free_busy,
+    output logic                    o_free_drain,
 
     // Leak sweep
     input  logic         i_sweep_start,
@@ -66,10 +70,12 @@ module ism_audit
     output logic [PAGE_COUNT_W-1:0] o_audit_allocated,
 
     // Page faults: double allocations in [15:0], double frees in [31:16]
-    input  logic [ 1:0] i_fault_count_clear,
-    output logic [31:0] o_fault_counts,
-    input  logic        i_capture_clear,
-    output logic [31:0] o_capture,
+    input  logic  [ 1:0] i_fault_count_clear,
+    output logic  [31:0] o_fault_counts,
+    input  logic         i_capture_clear,
+    output logic  [31:0] o_capture,
+    output page_t        o_fault_alloc_page,
+    output page_t        o_fault_free_page,
 
     output logic [IRQ_W-1:0] o_irq_event
 );
@@ -91,10 +97,14 @@ module ism_audit
   typedef logic [FAULT_W-1:0] fault_count_t;
 
   typedef enum logic [1:0] {
-    SWEEP_IDLE = 2'd0,
-    SWEEP_WAIT = 2'd1,
-    SWEEP_SCAN = 2'd2
+    SWEEP_IDLE  = 2'd0,
+    SWEEP_WAIT  = 2'd1,
+    SWEEP_SCAN  = 2'd2,
+    SWEEP_DRAIN = 2'd3
   } sweep_state_e;
+
+  localparam int SETTLE_CYCLES = 3;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   function automatic word_t word_of(index_t index);
     return word_t'(index >> OFFSET_W);
@@ -114,6 +124,9 @@ module ism_audit
   page_t                         alloc_update_page_r;
   logic                          free_read_r;
   page_t                         free_page_r;
+  logic                          free_head_r;
+  logic                          free_load_head_r;
+  logic                          free_update_head_r;
   logic                          free_load_r;
   page_t                         free_load_page_r;
   logic                          free_load_push_r;
@@ -128,6 +141,7 @@ module ism_audit
   logic         [ NUM_BANKS-1:0] bank_alloc_refused;
   logic         [ NUM_BANKS-1:0] bank_free_done;
   logic         [ NUM_BANKS-1:0] bank_free_refused;
+  logic         [ NUM_BANKS-1:0] bank_free_epoch;
   logic         [ NUM_BANKS-1:0] bank_rebuild_read;
   logic         [ NUM_BANKS-1:0] bank_rebuild_grant;
   logic         [ NUM_BANKS-1:0] bank_sweep_read;
@@ -182,7 +196,8 @@ module ism_audit
   logic                          sweep_scan_start;
   logic                          sweep_end_done;
   logic                          sweep_end_blocked;
-  logic                          free_pipe_empty;
+  logic         [  SETTLE_W-1:0] settle_r;
+  logic         [  SETTLE_W-1:0] settle_nxt;
   page_count_t  [           1:0] live_r;
   page_count_t  [           1:0] live_nxt;
 
@@ -214,6 +229,8 @@ module ism_audit
   logic         [     IRQ_W-1:0] irq_event_nxt;
   logic                          fault_free;
   page_t                         fault_page;
+  page_t                         fault_alloc_page_r;
+  page_t                         fault_free_page_r;
 
   // Register requests
   always_ff @(posedge i_clk) begin
@@ -237,6 +254,7 @@ module ism_audit
     end
     if (i_free_valid) begin
       free_page_r <= i_free_page;
+      free_head_r <= i_free_head;
     end
     if (alloc_read_r) begin
       alloc_load_page_r <= alloc_page_r;
@@ -245,10 +263,12 @@ module ism_audit
     if (free_read_r) begin
       free_load_page_r <= free_page_r;
       free_load_push_r <= free_read_push;
+      free_load_head_r <= free_head_r;
     end
     if (free_load_r) begin
       free_update_page_r <= free_load_page_r;
       free_update_push_r <= free_load_push_r;
+      free_update_head_r <= free_load_head_r;
     end
   end
 
@@ -284,6 +304,7 @@ module ism_audit
         .i_free_index    (page_index(free_page_r)),
         .o_free_done     (bank_free_done[bank]),
         .o_free_refused  (bank_free_refused[bank]),
+        .o_free_epoch    (bank_free_epoch[bank]),
         .i_entry_valid   (i_entry_valid[bank]),
         .i_entry_index   (i_entry_index[bank]),
         .o_entry_ready   (o_entry_ready[bank]),
@@ -311,6 +332,8 @@ module ism_audit
   assign o_free_page = free_update_page_r;
   assign o_free_refused = free_refused;
   assign o_free_push = free_update_r && !free_refused && free_update_push_r;
+  assign o_free_head = free_update_r && free_update_head_r;
+  assign o_free_epoch = ((bank_free_done & bank_free_epoch) != '0);
 
   // Collect scan words: the rebuild wants free pages, the sweep allocated pages of the old epoch
   always_comb begin
@@ -415,14 +438,15 @@ module ism_audit
     end
   end
 
-  // Scan only once no free can still change an old-epoch page
-  assign free_pipe_empty = !i_free_valid && !i_free_busy && !free_read_r && !free_load_r;
-
-  // Sweep: flip the epoch, wait for the old epoch's frames, then scan
+  // Sweep: flip the epoch, wait for the old epoch's frames, drain their frees, then scan
+  // Once the old epoch has no frame, a free of an old page can only be one already waiting at a
+  // source, so the drain waits for those and for the checks in flight, not for later frees.
   always_comb begin
     sweep_state_nxt = sweep_state_r;
     epoch_nxt = epoch_r;
     sweep_wait_nxt = sweep_wait_r;
+    settle_nxt = settle_r;
+    o_free_drain = 1'b0;
     sweep_done_nxt = sweep_done_r;
     sweep_blocked_nxt = sweep_blocked_r;
     sweep_freed_nxt = sweep_freed_r;
@@ -443,15 +467,27 @@ module ism_audit
       end
 
       SWEEP_WAIT: begin
-        if ((live_r[!epoch_r] == '0) && free_pipe_empty) begin
-          sweep_state_nxt  = SWEEP_SCAN;
-          sweep_scan_start = 1'b1;
+        if (live_r[!epoch_r] == '0) begin
+          sweep_state_nxt = SWEEP_DRAIN;
+          settle_nxt = '0;
+          o_free_drain = 1'b1;
         end else if (sweep_wait_r >= i_sweep_timeout) begin
           sweep_state_nxt   = SWEEP_IDLE;
           sweep_blocked_nxt = 1'b1;
           sweep_end_blocked = 1'b1;
         end else begin
           sweep_wait_nxt = sweep_wait_r + 32'd1;
+        end
+      end
+
+      SWEEP_DRAIN: begin
+        if (i_free_busy) begin
+          settle_nxt = '0;
+        end else if (settle_r != SETTLE_W'(SETTLE_CYCLES)) begin
+          settle_nxt = settle_r + SETTLE_W'(1);
+        end else begin
+          sweep_state_nxt  = SWEEP_SCAN;
+          sweep_scan_start = 1'b1;
         end
       end
 
@@ -550,6 +586,7 @@ module ism_audit
       sweep_state_r <= SWEEP_IDLE;
       epoch_r <= 1'b0;
       sweep_wait_r <= '0;
+      settle_r <= '0;
       sweep_done_r <= 1'b0;
       sweep_blocked_r <= 1'b0;
       sweep_freed_r <= '0;
@@ -567,6 +604,7 @@ module ism_audit
       sweep_state_r <= sweep_state_nxt;
       epoch_r <= epoch_nxt;
       sweep_wait_r <= sweep_wait_nxt;
+      settle_r <= settle_nxt;
       sweep_done_r <= sweep_done_nxt;
       sweep_blocked_r <= sweep_blocked_nxt;
       sweep_freed_r <= sweep_freed_nxt;
@@ -602,6 +640,23 @@ module ism_audit
     irq_event_nxt[IRQ_SWEEP_BLOCKED] = sweep_end_blocked;
     irq_event_nxt[IRQ_REBUILD_DONE] = rebuild_finished;
   end
+
+  // Keep the page of the latest fault of each kind
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_alloc_page_r <= '0;
+      fault_free_page_r  <= '0;
+    end else if (fault_seen) begin
+      if (fault_free) begin
+        fault_free_page_r <= fault_page;
+      end else begin
+        fault_alloc_page_r <= fault_page;
+      end
+    end
+  end
+
+  assign o_fault_alloc_page = fault_alloc_page_r;
+  assign o_fault_free_page  = fault_free_page_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

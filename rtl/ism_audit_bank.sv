@@ -23,6 +23,7 @@ module ism_audit_bank
     input  index_t i_free_index,
     output logic   o_free_done,
     output logic   o_free_refused,
+    output logic   o_free_epoch,
 
     input  logic   i_entry_valid,
     input  index_t i_entry_index,
@@ -347,6 +348,7 @@ module ism_audit_bank
 
   assign o_free_done = check_update_valid_r && (check_update_kind_r == CHECK_FREE);
   assign o_free_refused = o_free_done && !check_update_page_r;
+  assign o_free_epoch = check_update_epoch_r[offset_of(check_update_index_r)];
 
   assign o_entry_done = check_update_valid_r && (check_update_kind_r == CHECK_ENTRY);
   assign o_entry_refused = o_entry_done && check_update_page_r;

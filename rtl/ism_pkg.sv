@@ -74,6 +74,10 @@ package ism_pkg;
   localparam int FREE_SOURCE_RECLAIM = NUM_PORTS;
   localparam int NUM_FREE_SOURCES = NUM_PORTS + 1;
 
+  // Leak sweep free source, above reclaim
+  localparam int FREE_SOURCE_SWEEP = NUM_FREE_SOURCES;
+  localparam int NUM_FREE_REQUESTERS = NUM_FREE_SOURCES + 1;
+
   // Post-reset initialization, in core cycles after the synchronized release
   localparam int INIT_CYCLES = 16;
 

@@ -25,11 +25,13 @@ module ism_reclaim
     // Frees
     output logic  o_free_valid,
     output page_t o_free_page,
+    output logic  o_free_head,
     input  logic  i_free_ready,
 
-    // Status
-    output logic o_busy,
-    output logic o_uncorrectable
+    // Status, with the pages an uncorrectable link leaves to the sweep
+    output logic        o_busy,
+    output logic        o_uncorrectable,
+    output cell_count_t o_left_pages
 );
 
   localparam int NUM_WALKS = 4;
@@ -98,6 +100,8 @@ module ism_reclaim
   // Free FIFO
   page_t       [       FREE_DEPTH-1:0] free_fifo_r;
   page_t       [       FREE_DEPTH-1:0] free_fifo_nxt;
+  logic        [       FREE_DEPTH-1:0] free_head_r;
+  logic        [       FREE_DEPTH-1:0] free_head_nxt;
   free_ptr_t                           free_read_r;
   free_ptr_t                           free_read_nxt;
   free_ptr_t                           free_write_r;
@@ -106,6 +110,7 @@ module ism_reclaim
   logic        [     FREE_COUNT_W-1:0] free_count_nxt;
 
   logic                                uncorrectable_r;
+  cell_count_t                         left_pages_r;
 
   // Decisions
   walk_mask_t                          idle;
@@ -124,6 +129,7 @@ module ism_reclaim
   logic                                response;
   logic                                response_put;
   logic                                end_put;
+  logic                                end_head;
   page_t                               end_page;
   logic                                free_pop;
   logic        [           BOOK_W-1:0] booked;
@@ -190,6 +196,7 @@ module ism_reclaim
   assign end_id = walk_id(end_grant);
   assign end_put = (end_grant != '0);
   assign end_page = (state_r[end_id] == WALK_LAST) ? current_r[end_id] : head_r[end_id];
+  assign end_head = (state_r[end_id] != WALK_LAST);
 
   // Walk state
   always_comb begin
@@ -240,12 +247,15 @@ module ism_reclaim
 
   always_comb begin
     free_fifo_nxt  = free_fifo_r;
+    free_head_nxt  = free_head_r;
     free_write_nxt = free_write_r;
     if (response_put) begin
       free_fifo_nxt[free_write_r] = current_r[response_id];
+      free_head_nxt[free_write_r] = 1'b0;
     end
     if (end_put) begin
       free_fifo_nxt[response_put?free_step(free_write_r) : free_write_r] = end_page;
+      free_head_nxt[response_put?free_step(free_write_r) : free_write_r] = end_head;
     end
     if (response_put && end_put) begin
       free_write_nxt = free_step(free_step(free_write_r));
@@ -288,12 +298,16 @@ module ism_reclaim
     at_head_r <= at_head_nxt;
     flight_walk_r <= flight_walk_nxt;
     free_fifo_r <= free_fifo_nxt;
+    free_head_r <= free_head_nxt;
+    left_pages_r <= left_r[response_id];
   end
 
   assign o_free_valid = (free_count_r != '0);
   assign o_free_page = free_fifo_r[free_read_r];
+  assign o_free_head = free_head_r[free_read_r];
   assign o_busy = (idle != '1) || (free_count_r != '0);
   assign o_uncorrectable = uncorrectable_r;
+  assign o_left_pages = left_pages_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -99,212 +99,259 @@ module ism_top
   assign core_open = init_done_r && core_rst_n;
 
   // Active settings from the register file
-  settings_t                        settings;
-  power_settings_t                  power_settings;
-  admit_settings_t                  admit_settings;
-  setting_t                         shared_limit;
-  setting_t        [NUM_QUEUES-1:0] candidate_reservation;
-  setting_t                         scrub_interval;
-  logic            [          31:0] link_inject;
+  settings_t                          settings;
+  power_settings_t                    power_settings;
+  admit_settings_t                    admit_settings;
+  setting_t                           shared_limit;
+  setting_t        [  NUM_QUEUES-1:0] candidate_reservation;
+  setting_t                           scrub_interval;
+  logic            [            31:0] link_inject;
+  logic            [            31:0] sweep_timeout;
+  logic                               sweep_start;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the sweep and the flush once they are in place
-  logic            [          31:0] sweep_timeout;
-  logic                             sweep_start;
-  logic                             flush_start;
-  queue_t                           flush_queue;
+  // Read by the flush once it is in place
+  logic                               flush_start;
+  queue_t                             flush_queue;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission nets
-  setting_t                         candidate_use;
-  logic                             candidate_valid;
-  setting_t                         shared_use;
-  setting_t                         uncharged_pages;
-  setting_t                         reserved_use;
-  setting_t        [NUM_QUEUES-1:0] queue_depth;
-  setting_t        [ NUM_PORTS-1:0] ingress_shared;
+  setting_t                           candidate_use;
+  logic                               candidate_valid;
+  setting_t                           shared_use;
+  setting_t                           uncharged_pages;
+  setting_t                           reserved_use;
+  setting_t        [  NUM_QUEUES-1:0] queue_depth;
+  setting_t        [   NUM_PORTS-1:0] ingress_shared;
 
   // Admission request and decision
-  logic                             admit_valid;
-  port_t                            admit_port;
-  logic                             admit_first;
-  logic                             admit_last;
-  logic                             admit_discard;
-  logic                             admit_cut_through;
-  port_map_t                        admit_port_map;
-  class_t                           admit_class;
-  color_e                           admit_color;
-  logic                             decision_valid;
-  port_map_t                        decision_copies;
-  port_map_t                        decision_refused;
-  drop_reason_e    [ NUM_PORTS-1:0] decision_reason;
-  cell_count_t     [ NUM_PORTS-1:0] decision_ingress_cells;
-  logic                             decided_discard_r;
-  port_map_t                        decided_port_map_r;
-  class_t                           decided_class_r;
-  logic                             decided_last_r;
+  logic                               admit_valid;
+  port_t                              admit_port;
+  logic                               admit_first;
+  logic                               admit_last;
+  logic                               admit_discard;
+  logic                               admit_cut_through;
+  port_map_t                          admit_port_map;
+  class_t                             admit_class;
+  color_e                             admit_color;
+  logic                               decision_valid;
+  port_map_t                          decision_copies;
+  port_map_t                          decision_refused;
+  drop_reason_e    [   NUM_PORTS-1:0] decision_reason;
+  cell_count_t     [   NUM_PORTS-1:0] decision_ingress_cells;
+  logic                               decided_discard_r;
+  port_map_t                          decided_port_map_r;
+  class_t                             decided_class_r;
+  logic                               decided_last_r;
 
   // Charge returns of the walkers
-  logic            [ NUM_PORTS-1:0] return_valid;
-  charge_t         [ NUM_PORTS-1:0] return_charge;
+  logic            [   NUM_PORTS-1:0] return_valid;
+  charge_t         [   NUM_PORTS-1:0] return_charge;
 
   // Pages handed to reclaim, counted in shared use until reclaim frees them
-  logic                             reclaim_release_taken;
-  logic                             reclaim_discard_taken;
-  logic                             uncharged_add_valid;
-  cell_count_t                      uncharged_add;
-  logic                             uncharged_free;
+  logic                               reclaim_release_taken;
+  logic                               reclaim_discard_taken;
+  logic                               uncharged_add_valid;
+  cell_count_t                        uncharged_add;
+  logic                               uncharged_free;
+  cell_count_t                        reclaim_left_pages;
+  logic            [PAGE_COUNT_W-1:0] left_uncharged_r;
+  logic            [PAGE_COUNT_W-1:0] left_uncharged_nxt;
+  logic                               sweep_free_taken;
 
   // Power state
   localparam int STATE_W = 2;
   localparam int AWAKE_COUNT_W = 5;
 
-  logic [NUM_BANKS-1:0] bank_awake;
-  logic [NUM_BANKS-1:0] bank_waking;
-  logic [NUM_BANKS-1:0] bank_draining;
-  logic [NUM_BANKS-1:0] bank_shutdown;
-  logic [NUM_BANKS-1:0] bank_restart;
-  logic [NUM_BANKS-1:0] bank_powered_up;
-  logic [NUM_BANKS-1:0] bank_alloc_set;
-  logic [NUM_BANKS-1:0][STATE_W-1:0] bank_state;
-  logic [NUM_BANKS-1:0] bank_busy;
-  logic [NUM_BANKS-1:0] data_busy;
-  logic [NUM_BANKS-1:0] link_busy;
-  logic [NUM_BANKS-1:0] list_busy;
-  logic write_wait_r;
-  logic wake_request_r;
-  logic current_epoch;
-
-  assign current_epoch = 1'b0;
+  logic          [          NUM_BANKS-1:0]                    bank_awake;
+  logic          [          NUM_BANKS-1:0]                    bank_waking;
+  logic          [          NUM_BANKS-1:0]                    bank_draining;
+  logic          [          NUM_BANKS-1:0]                    bank_shutdown;
+  logic          [          NUM_BANKS-1:0]                    bank_restart;
+  logic          [          NUM_BANKS-1:0]                    bank_powered_up;
+  logic          [          NUM_BANKS-1:0]                    bank_alloc_set;
+  logic          [          NUM_BANKS-1:0][      STATE_W-1:0] bank_state;
+  logic          [          NUM_BANKS-1:0]                    bank_busy;
+  logic          [          NUM_BANKS-1:0]                    data_busy;
+  logic          [          NUM_BANKS-1:0]                    link_busy;
+  logic          [          NUM_BANKS-1:0]                    list_busy;
+  logic                                                       write_wait_r;
+  logic                                                       wake_request_r;
+  logic                                                       current_epoch;
 
   // Status nets
-  logic          [       NUM_PORTS-1:0][              2:0] ingress_error;
-  logic                                                    alloc_stall;
-  logic          [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
-  logic          [    PAGE_COUNT_W-1:0]                    free_count;
-  logic                                                    enqueue_backlog;
-  logic                                                    reclaim_busy;
-  logic                                                    reclaim_uncorrectable;
-  logic          [                31:0]                    link_corrected_count;
-  logic          [                31:0]                    link_uncorrectable_count;
-  logic                                                    link_error_valid;
-  link_capture_t                                           link_error_capture;
-  logic                                                    link_inject_done;
-  logic                                                    scrub_pass;
-  logic                                                    scrub_uncorrectable;
+  logic          [          NUM_PORTS-1:0][              2:0] ingress_error;
+  logic                                                       alloc_stall;
+  logic          [          NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
+  logic          [       PAGE_COUNT_W-1:0]                    free_count;
+  logic                                                       enqueue_backlog;
+  logic                                                       reclaim_busy;
+  logic                                                       reclaim_uncorrectable;
+  logic          [                   31:0]                    link_corrected_count;
+  logic          [                   31:0]                    link_uncorrectable_count;
+  logic                                                       link_error_valid;
+  link_capture_t                                              link_error_capture;
+  logic                                                       link_inject_done;
+  logic                                                       scrub_pass;
+  logic                                                       scrub_uncorrectable;
   /* verilator lint_off UNUSEDSIGNAL */
   // Link light sleep is not reported in a register
-  logic          [       NUM_BANKS-1:0]                    link_light_sleep;
+  logic          [          NUM_BANKS-1:0]                    link_light_sleep;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [       NUM_BANKS-1:0]                    bank_light_sleep;
+  logic          [          NUM_BANKS-1:0]                    bank_light_sleep;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bank accesses and link access kinds are observation points only
-  link_kind_e    [       NUM_BANKS-1:0]                    link_access_kind;
-  logic          [       NUM_BANKS-1:0]                    link_access_valid;
-  logic          [       NUM_BANKS-1:0]                    bank_access;
+  link_kind_e    [          NUM_BANKS-1:0]                    link_access_kind;
+  logic          [          NUM_BANKS-1:0]                    link_access_valid;
+  logic          [          NUM_BANKS-1:0]                    bank_access;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Ingress to write pipeline
-  logic          [       NUM_PORTS-1:0]                    cell_valid;
-  logic          [       NUM_PORTS-1:0]                    cell_ready;
-  cell_data_t    [       NUM_PORTS-1:0]                    cell_data;
-  cell_info_t    [       NUM_PORTS-1:0]                    cell_info;
-  logic          [       NUM_PORTS-1:0]                    rx_tready;
-  logic          [       NUM_PORTS-1:0]                    tx_tvalid;
-  logic          [      NUM_QUEUES-1:0]                    q_nonempty;
-  logic          [       NUM_PORTS-1:0]                    deq_ready;
+  logic          [          NUM_PORTS-1:0]                    cell_valid;
+  logic          [          NUM_PORTS-1:0]                    cell_ready;
+  cell_data_t    [          NUM_PORTS-1:0]                    cell_data;
+  cell_info_t    [          NUM_PORTS-1:0]                    cell_info;
+  logic          [          NUM_PORTS-1:0]                    rx_tready;
+  logic          [          NUM_PORTS-1:0]                    tx_tvalid;
+  logic          [         NUM_QUEUES-1:0]                    q_nonempty;
+  logic          [          NUM_PORTS-1:0]                    deq_ready;
 
   // Allocation
-  logic          [       NUM_BANKS-1:0]                    alloc_available;
-  logic          [       NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
-  index_t        [       NUM_BANKS-1:0]                    alloc_index;
-  logic                                                    alloc_valid;
-  bank_t                                                   alloc_bank;
+  logic          [          NUM_BANKS-1:0]                    alloc_available;
+  logic          [          NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
+  index_t        [          NUM_BANKS-1:0]                    alloc_index;
+  logic                                                       alloc_valid;
+  bank_t                                                      alloc_bank;
 
   // Frees
-  logic          [NUM_FREE_SOURCES-1:0]                    free_valid;
-  page_t         [NUM_FREE_SOURCES-1:0]                    free_page;
-  logic          [NUM_FREE_SOURCES-1:0]                    free_ready;
+  logic          [NUM_FREE_REQUESTERS-1:0]                    free_valid;
+  page_t         [NUM_FREE_REQUESTERS-1:0]                    free_page;
+  logic          [NUM_FREE_REQUESTERS-1:0]                    free_head;
+  logic          [NUM_FREE_REQUESTERS-1:0]                    free_ready;
+
+  // Page audit
+  logic                                                       check_valid;
+  page_t                                                      check_page;
+  logic                                                       check_head;
+  logic                                                       verdict_valid;
+  page_t                                                      verdict_page;
+  logic                                                       verdict_refused;
+  logic                                                       verdict_push;
+  logic                                                       verdict_head;
+  logic                                                       verdict_epoch;
+  logic          [          NUM_BANKS-1:0]                    entry_valid;
+  index_t        [          NUM_BANKS-1:0]                    entry_index;
+  logic          [          NUM_BANKS-1:0]                    entry_ready;
+  logic          [          NUM_BANKS-1:0]                    entry_done;
+  logic          [          NUM_BANKS-1:0]                    entry_refused;
+  index_t        [          NUM_BANKS-1:0]                    entry_done_index;
+  logic          [          NUM_BANKS-1:0]                    rebuild_start;
+  logic          [          NUM_BANKS-1:0]                    bank_rebuilding;
+  logic          [          NUM_BANKS-1:0]                    audit_rebuilding;
+  logic          [          NUM_BANKS-1:0]                    rebuild_done;
+  logic                                                       rebuild_push_valid;
+  page_t                                                      rebuild_push_page;
+  logic                                                       rebuild_push_ready;
+  logic                                                       free_drain;
+  logic                                                       free_busy;
+  logic          [          NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_bump;
+  logic          [       PAGE_COUNT_W-1:0]                    checked_free_count;
+  logic                                                       frame_start;
+  logic                                                       frame_end;
+  logic                                                       sweep_busy;
+  logic                                                       sweep_done;
+  logic                                                       sweep_blocked;
+  logic          [                   15:0]                    sweep_freed;
+  logic                                                       audit_mismatch;
+  logic          [       PAGE_COUNT_W-1:0]                    audit_allocated;
+  logic          [                   31:0]                    fault_counts;
+  page_t                                                      fault_alloc_page;
+  page_t                                                      fault_free_page;
+  logic          [              IRQ_W-1:0]                    audit_irq_event;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The register file keeps its own fault capture
+  logic          [                   31:0]                    audit_capture;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Free-list link port
-  logic          [       NUM_BANKS-1:0]                    list_valid;
-  logic          [       NUM_BANKS-1:0]                    list_write;
-  logic          [       NUM_BANKS-1:0]                    list_null;
-  index_t        [       NUM_BANKS-1:0]                    list_index;
-  page_t         [       NUM_BANKS-1:0]                    list_wdata;
-  logic          [       NUM_BANKS-1:0]                    list_ready;
-  logic          [       NUM_BANKS-1:0]                    list_rvalid;
-  page_t         [       NUM_BANKS-1:0]                    list_rdata;
-  logic          [       NUM_BANKS-1:0]                    list_uncorrectable;
+  logic          [          NUM_BANKS-1:0]                    list_valid;
+  logic          [          NUM_BANKS-1:0]                    list_write;
+  logic          [          NUM_BANKS-1:0]                    list_null;
+  index_t        [          NUM_BANKS-1:0]                    list_index;
+  page_t         [          NUM_BANKS-1:0]                    list_wdata;
+  logic          [          NUM_BANKS-1:0]                    list_ready;
+  logic          [          NUM_BANKS-1:0]                    list_rvalid;
+  page_t         [          NUM_BANKS-1:0]                    list_rdata;
+  logic          [          NUM_BANKS-1:0]                    list_uncorrectable;
 
   // Data writes
-  logic          [       NUM_BANKS-1:0]                    bank_write_ready;
-  logic                                                    bank_write_valid;
-  page_t                                                   bank_write_page;
-  cell_data_t                                              bank_write_data;
+  logic          [          NUM_BANKS-1:0]                    bank_write_ready;
+  logic                                                       bank_write_valid;
+  page_t                                                      bank_write_page;
+  cell_data_t                                                 bank_write_data;
 
   // Chain link writes
-  logic                                                    chain_valid;
-  page_t                                                   chain_page;
-  page_t                                                   chain_next;
-  port_t                                                   chain_tag;
-  logic          [       NUM_BANKS-1:0]                    chain_ready;
-  logic                                                    chain_done;
-  port_t                                                   chain_done_tag;
+  logic                                                       chain_valid;
+  page_t                                                      chain_page;
+  page_t                                                      chain_next;
+  port_t                                                      chain_tag;
+  logic          [          NUM_BANKS-1:0]                    chain_ready;
+  logic                                                       chain_done;
+  port_t                                                      chain_done_tag;
 
   // Enqueue and writer state
-  logic                                                    enqueue_valid;
-  frame_t                                                  enqueue_frame;
-  logic                                                    enqueue_ready;
-  writer_state_t [       NUM_PORTS-1:0]                    writer_state;
-  logic                                                    writer_end_valid;
-  writer_end_t                                             writer_end;
-  logic                                                    writer_end_ready;
-  logic                                                    writer_end_notify;
-  writer_end_t                                             writer_end_notice;
+  logic                                                       enqueue_valid;
+  frame_t                                                     enqueue_frame;
+  logic                                                       enqueue_ready;
+  writer_state_t [          NUM_PORTS-1:0]                    writer_state;
+  logic                                                       writer_end_valid;
+  writer_end_t                                                writer_end;
+  logic                                                       writer_end_ready;
+  logic                                                       writer_end_notify;
+  writer_end_t                                                writer_end_notice;
 
   // Discarded chains and released frames
-  logic                                                    discard_valid;
-  release_t                                                discard;
-  logic                                                    discard_ready;
-  logic                                                    release_valid;
-  release_t                                                release_frame;
-  logic                                                    release_ready;
+  logic                                                       discard_valid;
+  release_t                                                   discard;
+  logic                                                       discard_ready;
+  logic                                                       release_valid;
+  release_t                                                   release_frame;
+  logic                                                       release_ready;
 
   // Walkers
-  logic          [       NUM_PORTS-1:0]                    walker_idle;
-  logic          [       NUM_PORTS-1:0]                    walk_valid;
-  walk_t         [       NUM_PORTS-1:0]                    walk;
-  logic          [       NUM_PORTS-1:0]                    walk_lone_valid;
-  logic          [       NUM_PORTS-1:0]                    walk_lone;
-  logic          [       NUM_PORTS-1:0]                    finish_valid;
-  page_t         [       NUM_PORTS-1:0]                    finish_head;
-  logic          [       NUM_PORTS-1:0]                    finish_aborted;
-  logic          [       NUM_PORTS-1:0]                    finish_ready;
+  logic          [          NUM_PORTS-1:0]                    walker_idle;
+  logic          [          NUM_PORTS-1:0]                    walk_valid;
+  walk_t         [          NUM_PORTS-1:0]                    walk;
+  logic          [          NUM_PORTS-1:0]                    walk_lone_valid;
+  logic          [          NUM_PORTS-1:0]                    walk_lone;
+  logic          [          NUM_PORTS-1:0]                    finish_valid;
+  page_t         [          NUM_PORTS-1:0]                    finish_head;
+  logic          [          NUM_PORTS-1:0]                    finish_aborted;
+  logic          [          NUM_PORTS-1:0]                    finish_ready;
 
   // Data reads
-  logic          [       NUM_PORTS-1:0]                    read_valid;
-  page_t         [       NUM_PORTS-1:0]                    read_page;
-  read_prio_e    [       NUM_PORTS-1:0]                    read_prio;
-  logic          [       NUM_PORTS-1:0]                    read_ready;
-  logic          [       NUM_PORTS-1:0]                    read_rvalid;
-  cell_data_t    [       NUM_PORTS-1:0]                    read_data;
+  logic          [          NUM_PORTS-1:0]                    read_valid;
+  page_t         [          NUM_PORTS-1:0]                    read_page;
+  read_prio_e    [          NUM_PORTS-1:0]                    read_prio;
+  logic          [          NUM_PORTS-1:0]                    read_ready;
+  logic          [          NUM_PORTS-1:0]                    read_rvalid;
+  cell_data_t    [          NUM_PORTS-1:0]                    read_data;
 
   // Walker link reads
-  logic          [       NUM_PORTS-1:0]                    walk_link_valid;
-  page_t         [       NUM_PORTS-1:0]                    walk_link_page;
-  logic          [       NUM_PORTS-1:0]                    walk_link_scheduled;
-  logic          [       NUM_PORTS-1:0]                    walk_link_ready;
-  logic          [       NUM_PORTS-1:0]                    walk_link_rvalid;
-  page_t         [       NUM_PORTS-1:0]                    walk_link_next;
-  logic          [       NUM_PORTS-1:0]                    walk_link_uncorrectable;
+  logic          [          NUM_PORTS-1:0]                    walk_link_valid;
+  page_t         [          NUM_PORTS-1:0]                    walk_link_page;
+  logic          [          NUM_PORTS-1:0]                    walk_link_scheduled;
+  logic          [          NUM_PORTS-1:0]                    walk_link_ready;
+  logic          [          NUM_PORTS-1:0]                    walk_link_rvalid;
+  page_t         [          NUM_PORTS-1:0]                    walk_link_next;
+  logic          [          NUM_PORTS-1:0]                    walk_link_uncorrectable;
 
   // Reclaim link reads
-  logic                                                    reclaim_link_valid;
-  page_t                                                   reclaim_link_page;
-  logic                                                    reclaim_link_ready;
-  logic                                                    reclaim_link_rvalid;
-  page_t                                                   reclaim_link_next;
-  logic                                                    reclaim_link_uncorrectable;
+  logic                                                       reclaim_link_valid;
+  page_t                                                      reclaim_link_page;
+  logic                                                       reclaim_link_ready;
+  logic                                                       reclaim_link_rvalid;
+  page_t                                                      reclaim_link_next;
+  logic                                                       reclaim_link_uncorrectable;
 
   // Link status
 
@@ -397,7 +444,29 @@ module ism_top
       .i_alloc_bank        (alloc_bank),
       .i_free_valid        (free_valid),
       .i_free_page         (free_page),
+      .i_free_head         (free_head),
       .o_free_ready        (free_ready),
+      .o_check_valid       (check_valid),
+      .o_check_page        (check_page),
+      .o_check_head        (check_head),
+      .i_verdict_valid     (verdict_valid),
+      .i_verdict_page      (verdict_page),
+      .i_verdict_refused   (verdict_refused),
+      .i_verdict_push      (verdict_push),
+      .o_entry_valid       (entry_valid),
+      .o_entry_index       (entry_index),
+      .i_entry_ready       (entry_ready),
+      .i_entry_done        (entry_done),
+      .i_entry_refused     (entry_refused),
+      .i_entry_index       (entry_done_index),
+      .o_rebuild_start     (rebuild_start),
+      .o_rebuilding        (bank_rebuilding),
+      .i_rebuild_done      (rebuild_done),
+      .i_rebuild_push_valid(rebuild_push_valid),
+      .i_rebuild_push_page (rebuild_push_page),
+      .o_rebuild_push_ready(rebuild_push_ready),
+      .i_free_drain        (free_drain),
+      .o_free_busy         (free_busy),
       .o_list_valid        (list_valid),
       .o_list_write        (list_write),
       .o_list_null         (list_null),
@@ -408,9 +477,78 @@ module ism_top
       .i_list_rdata        (list_rdata),
       .i_list_uncorrectable(list_uncorrectable),
       .o_bank_free_count   (bank_free_count),
+      .o_bank_bump         (bank_bump),
       .o_free_count        (free_count),
+      .o_checked_free_count(checked_free_count),
       .o_bank_busy         (list_busy)
   );
+
+  // Page audit: page state, page-count audit, leak sweep and free-list rebuild
+  // A frame starts with the allocation of its first page and ends when reclaim frees its head,
+  // and the head's page state gives the epoch, so both ends count against the same epoch.
+  assign frame_start = alloc_valid && !chain_valid;
+  assign frame_end   = verdict_valid && verdict_head && !verdict_refused;
+
+  ism_audit u_audit (
+      .i_clk              (i_clk),
+      .i_rst_n            (core_rst_n),
+      .i_bank_awake       (bank_powered_up),
+      .i_bump             (bank_bump),
+      .i_alloc_valid      (alloc_valid),
+      .i_alloc_page       ({alloc_bank, alloc_index[alloc_bank]}),
+      .i_alloc_epoch      (current_epoch),
+      .i_free_valid       (check_valid),
+      .i_free_page        (check_page),
+      .i_free_head        (check_head),
+      .o_free_done        (verdict_valid),
+      .o_free_page        (verdict_page),
+      .o_free_refused     (verdict_refused),
+      .o_free_push        (verdict_push),
+      .o_free_head        (verdict_head),
+      .o_free_epoch       (verdict_epoch),
+      .i_entry_valid      (entry_valid),
+      .i_entry_index      (entry_index),
+      .o_entry_ready      (entry_ready),
+      .o_entry_done       (entry_done),
+      .o_entry_refused    (entry_refused),
+      .o_entry_index      (entry_done_index),
+      .i_frame_start      (frame_start),
+      .i_frame_start_epoch(current_epoch),
+      .i_frame_end        (frame_end),
+      .i_frame_end_epoch  (verdict_epoch),
+      .i_free_count       (checked_free_count),
+      .i_free_busy        (free_busy),
+      .o_free_drain       (free_drain),
+      .i_sweep_start      (sweep_start),
+      .i_sweep_timeout    (sweep_timeout),
+      .o_sweep_free_valid (free_valid[FREE_SOURCE_SWEEP]),
+      .o_sweep_free_page  (free_page[FREE_SOURCE_SWEEP]),
+      .i_sweep_free_ready (free_ready[FREE_SOURCE_SWEEP]),
+      .o_sweep_busy       (sweep_busy),
+      .o_sweep_done       (sweep_done),
+      .o_sweep_blocked    (sweep_blocked),
+      .o_sweep_freed      (sweep_freed),
+      .o_epoch            (current_epoch),
+      .i_rebuild_start    (rebuild_start),
+      .o_rebuilding       (audit_rebuilding),
+      .o_rebuild_done     (rebuild_done),
+      .o_push_valid       (rebuild_push_valid),
+      .o_push_page        (rebuild_push_page),
+      .i_push_ready       (rebuild_push_ready),
+      .o_audit_mismatch   (audit_mismatch),
+      // The register file holds the sticky bit, so the audit raises it again while the sums differ
+      .i_audit_clear      (1'b1),
+      .o_audit_allocated  (audit_allocated),
+      .i_fault_count_clear(2'b00),
+      .o_fault_counts     (fault_counts),
+      .i_capture_clear    (1'b0),
+      .o_capture          (audit_capture),
+      .o_fault_alloc_page (fault_alloc_page),
+      .o_fault_free_page  (fault_free_page),
+      .o_irq_event        (audit_irq_event)
+  );
+
+  assign free_head[FREE_SOURCE_SWEEP] = 1'b0;
 
   // Bank power manager
   // Split the page waits: no page in the allocation set asks for a wake, and a page without a
@@ -647,6 +785,7 @@ module ism_top
     );
 
     assign o_tx_tuser[port] = tx_user;
+    assign free_head[port]  = 1'b0;
   end
 
   // Show every queue empty while the core is closed
@@ -675,16 +814,42 @@ module ism_top
       .i_link_uncorrectable(reclaim_link_uncorrectable),
       .o_free_valid        (free_valid[FREE_SOURCE_RECLAIM]),
       .o_free_page         (free_page[FREE_SOURCE_RECLAIM]),
+      .o_free_head         (free_head[FREE_SOURCE_RECLAIM]),
       .i_free_ready        (free_ready[FREE_SOURCE_RECLAIM]),
       .o_busy              (reclaim_busy),
-      .o_uncorrectable     (reclaim_uncorrectable)
+      .o_uncorrectable     (reclaim_uncorrectable),
+      .o_left_pages        (reclaim_left_pages)
   );
 
   // Admission
   assign reclaim_release_taken = release_valid && release_ready;
   assign reclaim_discard_taken = discard_valid && discard_ready;
-  assign uncharged_add_valid   = reclaim_release_taken || reclaim_discard_taken;
-  assign uncharged_free        = free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM];
+  assign uncharged_add_valid = reclaim_release_taken || reclaim_discard_taken;
+  assign sweep_free_taken = free_valid[FREE_SOURCE_SWEEP] && free_ready[FREE_SOURCE_SWEEP];
+
+  // Pages reclaim leaves behind an uncorrectable link stay in shared use until the sweep frees
+  // them. The sweep also frees pages a walker left, which were never in shared use, so only as
+  // many sweep frees as reclaim left are taken out of it.
+  assign uncharged_free = (free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM]) ||
+      (sweep_free_taken && (left_uncharged_r != '0));
+
+  always_comb begin
+    left_uncharged_nxt = left_uncharged_r;
+    if (sweep_free_taken && (left_uncharged_r != '0)) begin
+      left_uncharged_nxt = left_uncharged_nxt - PAGE_COUNT_W'(1);
+    end
+    if (reclaim_uncorrectable) begin
+      left_uncharged_nxt = left_uncharged_nxt + PAGE_COUNT_W'(reclaim_left_pages);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      left_uncharged_r <= '0;
+    end else begin
+      left_uncharged_r <= left_uncharged_nxt;
+    end
+  end
 
   always_comb begin
     uncharged_add = discard.cells;
@@ -815,6 +980,44 @@ module ism_top
     end
   end
 
+  // Page faults to the register file one a cycle, from the audit's counts, so a burst is counted
+  // whole; the page is that of the latest fault of the kind
+  logic  [15:0] alloc_faults_taken_r;
+  logic  [15:0] free_faults_taken_r;
+  logic         alloc_fault_pending;
+  logic         free_fault_pending;
+  logic         page_fault_valid;
+  logic         page_fault_free;
+  page_t        page_fault_page;
+
+  assign alloc_fault_pending = (alloc_faults_taken_r != fault_counts[15:0]);
+  assign free_fault_pending  = (free_faults_taken_r != fault_counts[31:16]);
+  assign page_fault_valid    = alloc_fault_pending || free_fault_pending;
+  assign page_fault_free     = free_fault_pending;
+  assign page_fault_page     = free_fault_pending ? fault_free_page : fault_alloc_page;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      alloc_faults_taken_r <= '0;
+      free_faults_taken_r  <= '0;
+    end else begin
+      free_faults_taken_r <= free_faults_taken_r + 16'(free_fault_pending);
+      alloc_faults_taken_r <= alloc_faults_taken_r + 16'(alloc_fault_pending && !free_fault_pending);
+    end
+  end
+
+  // Sweep status word
+  logic [31:0] sweep_status;
+
+  always_comb begin
+    sweep_status        = '0;
+    sweep_status[0]     = sweep_busy;
+    sweep_status[1]     = sweep_done;
+    sweep_status[2]     = sweep_blocked;
+    sweep_status[3]     = current_epoch;
+    sweep_status[31:16] = sweep_freed;
+  end
+
   // Register file
   logic                  counter_valid;
   logic [APB_ADDR_W-1:0] counter_addr;
@@ -864,30 +1067,25 @@ module ism_top
       .i_reclaim_busy         (reclaim_busy),
       .i_backlog              (enqueue_backlog),
       .i_epoch                (current_epoch),
-      // No free-list rebuild yet
-      .i_rebuild              (1'b0),
+      .i_rebuild              (audit_rebuilding != '0),
       .i_bank_awake           (bank_awake),
       .i_bank_draining        (bank_draining),
       .i_bank_light_sleep     (bank_light_sleep),
-      // No free-list rebuild yet
-      .i_bank_rebuild         ('0),
+      .i_bank_rebuild         (audit_rebuilding),
       .i_bank_free_count      (bank_free_count),
-      .i_irq_event            (irq_event_r),
+      .i_irq_event            (irq_event_r | audit_irq_event),
       .i_link_corrected       (link_corrected),
       .i_link_uncorrectable   (link_uncorrectable),
       .i_link_capture_valid   (link_error_valid),
       .i_link_capture         (link_error_capture),
       .i_scrub_pass           (scrub_pass),
       .i_list_cut             (list_cut_r),
-      // No page-state memory yet
-      .i_page_fault_valid     (1'b0),
-      .i_page_fault_free      (1'b0),
-      .i_page_fault_page      ('0),
-      // No page-count audit yet
-      .i_audit_mismatch       (1'b0),
-      .i_audit_allocated      ('0),
-      // No leak sweep yet
-      .i_sweep_status         ('0),
+      .i_page_fault_valid     (page_fault_valid),
+      .i_page_fault_free      (page_fault_free),
+      .i_page_fault_page      (page_fault_page),
+      .i_audit_mismatch       (audit_mismatch),
+      .i_audit_allocated      (16'(audit_allocated)),
+      .i_sweep_status         (sweep_status),
       // No queue flush yet
       .i_flush_status         ('0),
       .i_rx_error             (rx_error),
@@ -946,23 +1144,28 @@ module ism_top
       .o_enable(checks_on)
   );
 
-  // Pages after an uncorrectable link that reclaim leaves to the sweep stay counted, so the check
-  // ends at the first such link
-  logic reclaim_gave_up_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      reclaim_gave_up_r <= 1'b0;
-    end else if (reclaim_uncorrectable) begin
-      reclaim_gave_up_r <= 1'b1;
-    end
-  end
-
+  // Pages that reclaim leaves to the sweep stay counted until the sweep frees them
   a_uncharged_idle :
-  assert property (@(posedge i_clk)
-      disable iff (!core_rst_n || !checks_on || reclaim_gave_up_r || reclaim_uncorrectable)
-      !reclaim_busy && !release_valid && !discard_valid |-> uncharged_pages == '0)
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || reclaim_uncorrectable)
+      !reclaim_busy && !release_valid && !discard_valid && (left_uncharged_r == '0)
+      |-> uncharged_pages == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
+
+  // Free plus allocated pages equal the total, unless a list is rebuilt or a fault was refused
+  a_pages_conserved :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+      (audit_rebuilding == '0) && ($past(
+      audit_rebuilding
+  ) == '0) &&
+      (fault_counts == '0) |-> checked_free_count + audit_allocated == PAGE_COUNT_W'(NUM_PAGES))
+  else $error("%m: %0d free and %0d allocated pages", checked_free_count, audit_allocated);
+
+  a_rebuild_agrees :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+      (bank_rebuilding & ~audit_rebuilding & ~$past(
+      rebuild_start
+  )) == '0)
+  else $error("%m: allocator rebuilds a bank the audit does not");
 `endif
 
 endmodule

@@ -24,7 +24,7 @@ def pack(values, width):
 
 
 class Bench:
-    """Drives the allocator as the write pipeline, the walkers and the link memory would."""
+    """Drives the allocator and its page audit as the write pipeline, the walkers and the link memory would."""
 
     def __init__(self, dut, ready_chance=0.7, max_cycles=100_000):
         self.dut = dut
@@ -55,6 +55,10 @@ class Bench:
         self.draining = [0] * self.banks
         self.restart = [0] * self.banks
         self.cut_seen = 0
+        self.refused_at = -10
+        self.swept = set()
+        self.rebuild_pushes = 0
+        self.refusals = 0
 
         # Requests held until taken
         self.free_pending = {}
@@ -93,6 +97,7 @@ class Bench:
         dut.i_list_rvalid.value = 0
         dut.i_list_rdata.value = 0
         dut.i_list_uncorrectable.value = 0
+        dut.i_sweep_start.value = 0
         for _ in range(5):
             await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -145,8 +150,9 @@ class Bench:
         free_count = dut.o_free_count.value.to_unsigned()
         bank_counts = dut.o_bank_free_count.value.to_unsigned()
 
-        # Free counts add up
-        if self.cut_seen == 0:
+        # Free counts add up, except while a bank is rebuilt or a refused free is in flight
+        rebuilding = dut.o_rebuilding.value.to_unsigned()
+        if rebuilding == 0 and self.cycle - self.refused_at > 5:
             assert free_count + len(self.live) == self.num_pages, (
                 f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} != {self.num_pages}"
             )
@@ -155,7 +161,7 @@ class Bench:
                 assert count + self.live_per_bank[bank] == self.pages_per_bank, (
                     f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live"
                 )
-        else:
+        elif rebuilding:
             assert free_count + len(self.live) <= self.num_pages
 
         # Availability follows the power masks
@@ -213,6 +219,19 @@ class Bench:
             self.live_per_bank[choice] += 1
             self.allocs += 1
 
+        # Audit verdicts and sweep frees of this edge
+        if int(dut.o_rebuild_free_push.value):
+            self.rebuild_pushes += 1
+        if int(dut.o_free_refused.value):
+            self.refusals += 1
+        if int(dut.o_sweep_free_taken.value):
+            page = int(dut.o_sweep_free_page.value)
+            assert page in self.live, f"cycle {self.cycle}: sweep frees page {page:#x}, which is not allocated"
+            assert page not in self.free_pending.values(), f"cycle {self.cycle}: sweep frees page {page:#x} twice"
+            self.live.remove(page)
+            self.live_per_bank[self.bank_of(page)] -= 1
+            self.swept.add(page)
+
         # Free handshakes
         ready_mask = dut.o_free_ready.value.to_unsigned()
         taken = [s for s in sources if (ready_mask >> s) & 1]
@@ -220,8 +239,11 @@ class Bench:
         assert len(taken) <= 1, f"cycle {self.cycle}: {len(taken)} frees taken"
         for source in taken:
             page = self.free_pending.pop(source)
-            self.live.remove(page)
-            self.live_per_bank[self.bank_of(page)] -= 1
+            if page in self.live:
+                self.live.remove(page)
+                self.live_per_bank[self.bank_of(page)] -= 1
+            else:
+                self.refused_at = self.cycle
             self.frees += 1
 
         # Link accesses
@@ -423,20 +445,25 @@ async def uncorrectable_pop(dut):
     # Allocate again with corrupted pops
     bench.uncorrectable_chance = 0.02
     free_before = dut.o_free_count.value.to_unsigned()
+    rebuilds = 0
     while bench.cut_seen == 0:
         await bench.step(alloc_policy="fullest")
         assert bench.cycle < total * 20
     bench.uncorrectable_chance = 0.0
-    left = await bench.drain(limit=total * 3 + 1000)
+    await bench.step(alloc_policy="fullest")
+    while dut.o_rebuilding.value.to_unsigned():
+        rebuilds += 1
+        await bench.step(alloc_policy="fullest")
+        assert rebuilds < total * 8, "watchdog: rebuild did not end"
+    await bench.drain(limit=total * 3 + 1000)
     await bench.settle(8)
-    cuts = dut.cut_count_r.value.to_unsigned()
     left = dut.o_free_count.value.to_unsigned()
     lost = total - len(bench.live)
     bench.report("cut")
-    dut._log.info(f"{bench.cut_seen} cut(s), {lost} pages lost, counter {cuts}, {free_before} free before")
-    assert cuts == bench.cut_seen, f"cut counter {cuts} for {bench.cut_seen} cuts"
-    assert lost > 0, "no page was lost to the cut"
-    assert left == bench.num_pages - total, f"free count {left} after the drain, lost pages still counted"
+    dut._log.info(f"{bench.cut_seen} cut(s), rebuilt in {rebuilds} cycles, {lost} pages lost, {free_before} free before")
+    assert rebuilds > 0, "no rebuild followed the cut"
+    assert lost == 0, f"{lost} pages lost to the cut"
+    assert left == bench.num_pages - total, f"free count {left} after the drain"
 
 
 @cocotb.test()
@@ -471,7 +498,7 @@ async def push_during_pop(dut):
     await bench.reset()
     total = awake_pages(bench)
     bank = 0
-    unit = dut.g_bank[bank].u_bank
+    unit = dut.u_alloc.g_bank[bank].u_bank
 
     # Use up the bump region and return every page, so the cache is full and the lists hold the rest
     await bench.drain(limit=total * 3 + 1000)
@@ -515,6 +542,13 @@ async def push_during_pop(dut):
             pops_at = pops_at[-3:] + [bench.cycle]
         if int(unit.list_pending_r.value) == 3 and int(unit.push_count_r.value):
             both_wait += 1
+        if os.environ.get("ALLOC_DEBUG"):
+            stats = bench.__dict__.setdefault("debug", [0, 0, 0])
+            stats[0] += int(unit.list_pending_r.value) == 3
+            stats[1] += int(unit.push_count_r.value) != 0
+            stats[2] += int(unit.pending_r.value) != 0
+            if (bench.cycle - start) % 500 == 0:
+                dut._log.info(f"debug {stats}")
         if (bench.cycle - start) % 1000 == 0:
             bench.report("progress")
             dut._log.info(f"{near_pop} pushes within two cycles of a pop, {both_wait} cycles with frees waiting "
@@ -531,3 +565,133 @@ async def push_during_pop(dut):
     assert len(bench.live) == total, f"only {len(bench.live)} of {total} pages came back"
     assert near_pop > 0, "no push came while a pop was in flight"
     assert both_wait > 0, "no free waited while both lists had a pop in flight"
+
+
+@cocotb.test()
+async def double_free(dut):
+    """A free of a free page is refused, counted once, and the page is never handed out twice."""
+    bench = Bench(dut, ready_chance=0.8)
+    await bench.reset()
+    await bench.settle(10)
+    while len(bench.live) < 64:
+        await bench.step(alloc_policy="fullest")
+    victims = bench.rng.sample(sorted(bench.live), 3)
+    for page in victims:
+        bench.free(page)
+    while bench.free_pending:
+        await bench.step(alloc_policy=None)
+    await bench.settle(8)
+
+    # Free each page again, one at a time
+    for page in victims:
+        bench.free_pending[bench.rng.randrange(bench.sources)] = page
+        while bench.free_pending:
+            await bench.step(alloc_policy=None)
+        await bench.settle(8)
+    faults = dut.o_fault_counts.value.to_unsigned()
+    bench.report("double free")
+    dut._log.info(f"{bench.refusals} refused frees, fault counts {faults:#010x}")
+    assert bench.refusals == len(victims), f"{bench.refusals} refusals for {len(victims)} double frees"
+    assert faults >> 16 == len(victims) and faults & 0xFFFF == 0, f"fault counts {faults:#010x}"
+    assert not int(dut.o_audit_mismatch.value), "page-count audit flagged a refused free"
+
+    # Every page comes back exactly once
+    await bench.free_all(limit=bench.num_pages * 4)
+    await bench.settle(20)
+    left = await bench.drain(limit=bench.num_pages * 3 + 1000)
+    assert left == 0 and len(bench.live) == bench.num_pages, f"{len(bench.live)} pages after the drain"
+
+
+@cocotb.test()
+async def rebuild_free_push(dut):
+    """Frees into a bank under rebuild are pushed once the scan has passed them, and no page is lost or doubled."""
+    bench = Bench(dut, ready_chance=0.9)
+    bench.awake = [int(b < 1) for b in range(bench.banks)]
+    await bench.reset()
+    total = awake_pages(bench)
+    await bench.drain(limit=total * 3 + 1000)
+    await bench.free_all(limit=total * 4 + 1000)
+    await bench.settle(20)
+
+    rounds = 0
+    while bench.rebuild_pushes == 0 and rounds < 8:
+        rounds += 1
+        # Hold half of the bank, then pop with a corrupted pointer
+        while len(bench.live) < total // 2:
+            await bench.step(alloc_policy="fullest")
+        bench.uncorrectable_chance = 0.2
+        cuts = bench.cut_seen
+        while bench.cut_seen == cuts:
+            await bench.step(alloc_policy="fullest")
+            assert bench.cycle < total * 40
+        bench.uncorrectable_chance = 0.0
+
+        # Free live pages of the bank, low indices first, once the scan is well under way
+        order = sorted(bench.freeable(), key=bench.index_of)
+        cycles = 0
+        while dut.o_rebuilding.value.to_unsigned() or cycles < 4:
+            while cycles > 100 and order and len(bench.free_pending) < 2:
+                page = order.pop(0)
+                if page in bench.live:
+                    bench.free(page)
+            await bench.step(alloc_policy=None)
+            cycles += 1
+            assert cycles < total * 8, "watchdog: rebuild did not end"
+        bench.report(f"rebuild round {rounds}")
+        dut._log.info(f"round {rounds}: {bench.rebuild_pushes} frees pushed during rebuilds")
+
+    assert bench.rebuild_pushes > 0, "no free was pushed during a rebuild"
+    await bench.free_all(limit=total * 4 + 1000)
+    await bench.settle(20)
+    left = await bench.drain(limit=total * 3 + 1000)
+    bench.report("rebuild push")
+    assert left == bench.num_pages - total, f"free count {left} after the drain"
+    assert len(bench.live) == total, f"only {len(bench.live)} of {total} pages came back"
+
+
+async def run_sweep(bench, limit):
+    dut = bench.dut
+    dut.i_sweep_start.value = 1
+    await bench.step(alloc_policy=None)
+    dut.i_sweep_start.value = 0
+    start = bench.cycle
+    while True:
+        await bench.step(alloc_policy=None)
+        if not int(dut.o_sweep_busy.value):
+            break
+        assert bench.cycle - start < limit, "watchdog: sweep did not end"
+    return int(dut.o_sweep_done.value), int(dut.o_sweep_freed.value)
+
+
+@cocotb.test()
+async def sweep_smoke(dut):
+    """A sweep with nothing leaked frees nothing, one after leaks frees exactly the leaked pages."""
+    bench = Bench(dut, ready_chance=0.8)
+    await bench.reset()
+    await bench.settle(10)
+
+    # Traffic, then every page back: no page stays marked allocated
+    for _ in range(600):
+        if bench.rng.random() < 0.5 and len(bench.free_pending) < 3 and bench.freeable():
+            bench.free(bench.rng.choice(bench.freeable()))
+        await bench.step(alloc_policy="fullest" if bench.rng.random() < 0.6 else None)
+    await bench.free_all(limit=bench.num_pages * 4)
+    await bench.settle(10)
+    allocated = dut.o_audit_allocated.value.to_unsigned()
+    assert allocated == 0, f"{allocated} pages still marked allocated after traffic"
+    done, freed = await run_sweep(bench, limit=bench.num_pages * 4)
+    dut._log.info(f"sweep with nothing leaked: done {done}, {freed} pages freed")
+    assert done and freed == 0, f"sweep freed {freed} pages with nothing leaked"
+
+    # Leak pages: the unit has no frames, so every page marked allocated is a leak
+    while len(bench.live) < 40:
+        await bench.step(alloc_policy="random")
+    leaked = set(bench.live)
+    done, freed = await run_sweep(bench, limit=bench.num_pages * 4)
+    await bench.settle(10)
+    dut._log.info(f"sweep after {len(leaked)} leaks: done {done}, {freed} pages freed")
+    assert done and freed == len(leaked) and bench.swept == leaked, f"sweep freed {freed} of {len(leaked)} leaks"
+    allocated = dut.o_audit_allocated.value.to_unsigned()
+    assert allocated == 0, f"{allocated} pages marked allocated after the sweep"
+    assert dut.o_free_count.value.to_unsigned() == bench.num_pages
+    assert not int(dut.o_audit_mismatch.value), "page-count audit flagged a sweep"

@@ -10,14 +10,25 @@ from sim import build as build_image, run as run_image
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-SOURCES = ["dv/unit/alloc/package_waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_alloc_bank.sv", "rtl/ism_alloc.sv"]
+SOURCES = [
+    "dv/unit/alloc/package_waivers.vlt",
+    "rtl/ism_pkg.sv",
+    "rtl/ism_check_enable.sv",
+    "rtl/ism_sram_1r1w.sv",
+    "rtl/ism_alloc_bank.sv",
+    "rtl/ism_alloc.sv",
+    "rtl/ism_audit_bank.sv",
+    "rtl/ism_audit_scan.sv",
+    "rtl/ism_audit.sv",
+    "dv/unit/alloc/ism_alloc_unit.sv",
+]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_FORMAL": 1}}
 
 
 def run(variant, testcase, seed, env=None):
     """Run one cocotb test on one size through the shared runner, which fails unless it passed."""
     print(f"alloc: running {testcase} on the {variant} size, seed {seed}", flush=True)
-    image = build_image("ism_alloc", sources=SOURCES, defines=DEFINES[variant], build_dir="build/alloc")
+    image = build_image("ism_alloc_unit", sources=SOURCES, defines=DEFINES[variant], build_dir="build/alloc")
     run_image(image, "alloc_tests", testcase=testcase, seed=seed, extra_env={"ALLOC_SEED": seed, **(env or {})})
     print(f"alloc: {testcase} passed", flush=True)
 
@@ -45,6 +56,18 @@ def test_small_list_refill_rate():
 
 def test_small_push_during_pop():
     run("small", "push_during_pop", seed=53, env={"ALLOC_CYCLES": "3000"})
+
+
+def test_small_double_free():
+    run("small", "double_free", seed=59)
+
+
+def test_small_rebuild_free_push():
+    run("small", "rebuild_free_push", seed=61)
+
+
+def test_small_sweep_smoke():
+    run("small", "sweep_smoke", seed=67)
 
 
 def test_large_random_traffic():

@@ -136,6 +136,7 @@ class Bench:
         dut.i_frame_end_epoch.value = 0
         dut.i_free_count.value = self.geometry.pages
         dut.i_free_busy.value = 0
+        dut.i_free_head.value = 0
         dut.i_sweep_start.value = 0
         dut.i_sweep_free_ready.value = 0
         dut.i_rebuild_start.value = 0
