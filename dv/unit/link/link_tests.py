@@ -575,6 +575,34 @@ async def injection(dut):
             raise CheckError(f"{mode}, double {double}: read back counted {counted}")
         await bench.step(lambda bench: bench.poke(bank, index, bench.code[(bank, index)] ^ flip))
         dut._log.info("%s, double %d: corrupted %s and cleared ARM", mode, double, new[0][:3])
+
+    # Back-to-back matching writes, and pushes to every bank in one cycle: only the first is corrupted
+    for flag, label in ((INJECT_NEXT_CHAIN, "chain"), (INJECT_NEXT_PUSH, "push")):
+        logged = len(bench.injected)
+        bench.inject = INJECT_ARM | flag
+        writes = [(bank, index) for bank in range(bench.banks) for index in (0, 1)]
+
+        def policy(bench):
+            if label == "chain":
+                ready = [entry for entry in writes if (bench.chain_ready >> entry[0]) & 1]
+                if ready and bench.chain is None:
+                    writes.remove(ready[0])
+                    bench.chain = (bench.page(*ready[0]), 9, 0)
+            else:
+                for bank in range(bench.banks):
+                    if bench.list_req[bank] is None and (bank, 0) in writes:
+                        writes.remove((bank, 0))
+                        bench.list_req[bank] = (1, 0, 0, 9)
+
+        for _ in range(40):
+            await bench.step(policy)
+        await bench.idle(8)
+        new = bench.injected[logged:]
+        dut._log.info("back-to-back %s writes: corrupted %s", label, new)
+        if len(new) != 1 or new[0][0] != label or bench.inject & INJECT_ARM:
+            raise CheckError(f"back-to-back {label} writes corrupted {new}, ARM {bench.inject >> 31}")
+        bench.inject = 0
+        await bench.step(lambda bench: bench.poke(new[0][1], new[0][2], bench.code[new[0][1:3]] ^ new[0][3]))
     bench.check_quiet()
 
 
