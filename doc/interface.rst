@@ -1297,6 +1297,25 @@ Bits   Name             Description
                         has been corrupted
 ====== ================ ========================================================
 
+With ``PAGE``, the next chain write, free-list push or null write of that page
+is corrupted. A scrubber write-back is never corrupted. When several writes
+match in one cycle, a chain write is corrupted first, otherwise the free-list
+write of the lowest-numbered bank. Only the stored codeword is changed, and
+the next write of the entry replaces it. A chain write can wait in its bank's
+queue for a few cycles, and ``ARM`` is cleared only once the corrupted
+codeword is in the memory. If you clear ``ARM`` yourself before that, a
+corruption already picked still takes place.
+
+The scrubber reads one link entry every ``SCRUB_INTERVAL`` cycles, bank by
+bank and in each awake bank every entry below the bump pointer. A read takes
+only a cycle in which no other access of the bank is waiting, so it can be
+later than the interval, and the next interval counts from the read that was
+made. A corrected entry is written back in a later free cycle of its bank. A
+pass ends when the scrubber moves from the last bank back to bank 0, which
+takes one interval, and then ``SCRUB_PASSES`` counts up. When several banks
+report a link error in the same cycle, ``LINK_CAPTURE`` takes the one of the
+lowest-numbered bank.
+
 Banks
 ~~~~~
 
@@ -1420,11 +1439,6 @@ test of them is expected to fail until they land.
   ``DOUBLE_ALLOC``, ``DOUBLE_FREE``, ``AUDIT_MISMATCH``, ``SWEEP_DONE``,
   ``SWEEP_BLOCKED`` and ``REBUILD_DONE`` are raised only through
   ``IRQ_SET``.
-* Scrubber and error injection. ``LINK_INJECT`` holds what you write but
-  corrupts nothing and ``ARM`` is never cleared, ``SCRUB_PASSES`` reads zero,
-  and ``SCRUB_UNCORRECTABLE`` is raised only through ``IRQ_SET``.
-  ``LINK_CAPTURE`` holds the page and ``VALID``, while its access kind and
-  ``UNCORRECTABLE`` read zero.
 * Queue flush. ``FLUSH_CTRL`` is accepted but starts nothing,
   ``FLUSH_STATUS`` and the ``FLUSHED`` counters read zero, and
   ``FLUSH_DONE`` is raised only through ``IRQ_SET``.
