@@ -13,7 +13,7 @@ from .review_env import ReviewEnv
 from .traffic import GREEN, YELLOW
 
 COUNTER_DELAY = 600
-SWEEP_LIMIT = 200_000
+SWEEP_LIMIT = 40_000
 SOURCE_HOLD = 200
 
 
@@ -78,9 +78,13 @@ class ErrorsEnv(ReviewEnv):
         status = await self.regs.commit()
         if status & (1 << 2):
             self.fail(f"commit of {name} = 0x{value:x} refused, COMMIT_STATUS 0x{status:08x}")
-        active = await self.read("ACTIVE_" + name)
-        if active != value:
-            self.fail(f"ACTIVE_{name} reads 0x{active:x} after committing 0x{value:x}")
+
+        # A checked commit applies at a cell boundary within 256 cycles
+        start = self.cycle()
+        while (active := await self.read("ACTIVE_" + name)) != value:
+            if self.cycle() - start > 512:
+                self.fail(f"ACTIVE_{name} reads 0x{active:x} 512 cycles after committing 0x{value:x}")
+            await self.cycles(32)
         self.log.info("%s set to %d", name, value)
 
     async def irqs(self):

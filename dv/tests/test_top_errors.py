@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import queue_of  # noqa: E402
+from model import ClassProfile, queue_of  # noqa: E402
 from model.pages import KIND_LIST_POP, KIND_SCRUB_READ, KIND_WALK_READ, Injection  # noqa: E402
 from tb.admission import apply_settings, hold_ports, settings_with  # noqa: E402
 from tb.bench import run_top  # noqa: E402
@@ -17,6 +17,7 @@ from tb.errors import COUNTER_DELAY, ErrorsEnv, irq_mask  # noqa: E402
 SCHEDULED = 7
 BURST_LENGTH = 1500
 NEAR_CUT = 12
+IRQ_DELAY = 4
 
 
 async def trigger_push(env, injection, src, dst):
@@ -98,8 +99,9 @@ async def list_cut_rebuild(dut):
             env.fail(f"cut {number}: BANK_REBUILD 0x{rebuilding:x} and STATUS.REBUILD {status['REBUILD']} after a cut")
         bank = banks[0]
 
-        # The rebuild ends with its own interrupt
+        # The rebuild ends with its own interrupt, which may already be set when it is enabled
         await env.write("IRQ_ENABLE", irq_mask("REBUILD_DONE"))
+        enabled = env.cycle()
         done = await env.wait_irq(100_000, f"cut {number}: REBUILD_DONE")
         if env.stop_background:
             env.stop_background()
@@ -108,10 +110,19 @@ async def list_cut_rebuild(dut):
         allocs = [cycle for cycle, page in env.pages.alloc_log[mark_alloc:] if env.ledger.bank_of(page) == bank]
         near = sum(1 for cycle, _ in frees if seen - NEAR_CUT <= cycle <= seen)
         during = sum(1 for cycle, _ in frees if seen < cycle <= done)
-        taken = sum(1 for cycle in allocs if seen + NEAR_CUT < cycle <= done)
         env.log.info("cut %d in bank %d: rebuild done by cycle %d (%d cycles), frees into the bank %d in the %d "
-                     "cycles before the interrupt and %d during the rebuild, %d allocations from it during the "
-                     "rebuild", number, bank, done, done - seen, near, NEAR_CUT, during, taken)
+                     "cycles before the interrupt and %d during the rebuild", number, bank, done, done - seen, near,
+                     NEAR_CUT, during)
+
+        # The bank gives no page until its rebuild ends, which is known to the cycle only if the interrupt rose late
+        if done > enabled + IRQ_DELAY:
+            taken = [cycle for cycle in allocs if seen < cycle <= done - 2 * IRQ_DELAY]
+            if taken:
+                env.fail(f"cut {number}: {len(taken)} pages of bank {bank} allocated during its rebuild, first at "
+                         f"cycle {taken[0]}")
+        else:
+            env.log.info("cut %d: the rebuild ended before its interrupt was enabled, so allocations from the bank "
+                         "during it are not checked", number)
         env.cut_report = getattr(env, "cut_report", []) + [(variant, bank, near, during)]
 
         # Traffic goes on, and every page comes back once it is quiet
@@ -199,44 +210,49 @@ async def uncorrectable_reservations(dut):
     ports = geometry.num_ports
     rng = env.rng
     await env.setting("SCRUB_INTERVAL", 0)
-    congested = 0
-    scheduled_ports = [2, 3]
-    reserved = 600
+
+    # Reservations take every page that the shared pool and the commit margin leave
+    shared_size = 3000
+    scheduled_ports = [2, 3, 4, 5]
+    reserved = (geometry.num_pages - 512 - shared_size) // len(scheduled_ports)
     queues = {queue_of(port, SCHEDULED): reserved for port in scheduled_ports}
-    shared_size = geometry.num_pages - 512 - reserved * len(queues)
-    await apply_settings(env, settings_with(env, reservations=queues, shared_size=shared_size))
+    eager = {0: ClassProfile(green_shift=3), 1: ClassProfile(green_shift=3)}
+    await apply_settings(env, settings_with(env, reservations=queues, shared_size=shared_size, profiles=eager))
     env.scheduler.enabled = True
 
-    # Best effort fills its threshold on a queue nobody serves
-    env.log.info("best effort congests queue (%d, 0) with a shared pool of %d pages", congested, shared_size)
-    hold_ports(env, [congested])
-    for _ in range(shared_size // 24 + 20):
-        env.send(env.forwarding.unicast(rng.choice([1, 4, 5]), congested, 1500, class_id=0))
+    # Long best-effort frames lose their chains early and return all their charges, leaving more than the margin
+    leaked = 0
+    for number in range(3):
+        pages = await walker_error(env, f"long best-effort frame {number}", 1, [1], 250, 2, class_id=2)
+        leaked += len(pages)
+    await env.check_pages("after the broken frames", leaked)
+
+    # Best effort with alpha 8 on four held queues fills the shared pool
+    congested = [0, 1]
+    hold_ports(env, congested)
+    env.log.info("best effort fills queues of classes 0 and 1 on ports %s, shared pool %d pages", congested,
+                 shared_size)
+    for number in range(shared_size // 24 + 8):
+        env.send(env.forwarding.unicast(rng.randrange(ports), congested[number % 2], 1536, class_id=number // 2 % 2))
     await env.wait_for(env.sources_idle, 200_000, "congesting frames sent")
-    await env.cycles(2_000)
+    await env.cycles(1_000)
 
-    # A long best-effort frame loses most of its chain and returns all its charges
-    leaked = await walker_error(env, "long best-effort frame", 1, [1], 120, 2, class_id=1, held=[congested])
-    env.log.info("%d pages left by the broken frame, charged to no queue", len(leaked))
-
-    # Best effort takes the returned charges again, then the scheduled queues fill to their reservations
-    for _ in range(len(leaked) // 24 + 10):
-        env.send(env.forwarding.unicast(rng.choice([1, 4, 5]), congested, 1500, class_id=0))
-    await env.wait_for(env.sources_idle, 100_000, "refilling frames sent")
-    hold_ports(env, [congested] + scheduled_ports)
-    frames = reserved // 24
-    for port in scheduled_ports:
-        for number in range(frames):
-            env.send(env.forwarding.unicast([1, 4, 5][number % 3], port, 1500, class_id=SCHEDULED))
-    await env.wait_for(env.sources_idle, 100_000, "scheduled frames sent")
-    await env.cycles(2_000)
+    # Scheduled queues then fill to their reservations while the best-effort queues stay full
+    hold_ports(env, congested + scheduled_ports)
+    cells = 30
+    frames = reserved // cells
+    for number in range(frames):
+        for port in scheduled_ports:
+            env.send(env.forwarding.unicast(rng.choice(congested), port, cells * 64, class_id=SCHEDULED))
+    await env.wait_for(env.sources_idle, 200_000, "scheduled frames sent")
+    await env.cycles(1_000)
     stall = await env.read("STALL_CYCLES")
-    env.log.info("scheduled queues filled with %d frames each, STALL_CYCLES %d, free_count %d", frames, stall,
-                 env.free_count())
+    env.log.info("%d pages leaked, %d scheduled frames of %d cells on each of %d queues, STALL_CYCLES %d, "
+                 "free_count %d", leaked, frames, cells, len(scheduled_ports), stall, env.free_count())
 
     # Every scheduled frame within its reservation leaves, and the rest drains
     hold_ports(env, [])
-    await env.drain_leaving(len(leaked), len(leaked), limit=200_000)
+    await env.drain_leaving(leaked, leaked, limit=300_000)
     scheduled = [d for d in env.model.deliveries if d.copy.class_id == SCHEDULED]
     if len(scheduled) != frames * len(scheduled_ports):
         env.fail(f"{len(scheduled)} scheduled frames delivered of {frames * len(scheduled_ports)}")
