@@ -13,8 +13,12 @@ module ism_alloc_formal
     input logic   [       NUM_BANKS-1:0] i_draining,
     input logic                          i_alloc_want,
     input bank_t                         i_alloc_bank,
-    input logic   [NUM_FREE_SOURCES-1:0] i_free_want,
-    input page_t  [NUM_FREE_SOURCES-1:0] i_free_page,
+    input logic   [NUM_FREE_REQUESTERS-1:0] i_free_want,
+    input page_t  [NUM_FREE_REQUESTERS-1:0] i_free_page,
+    input logic   [NUM_FREE_REQUESTERS-1:0] i_free_head,
+    input logic                          i_free_drain,
+    input logic   [       NUM_BANKS-1:0] i_entry_take,
+    input logic   [       NUM_BANKS-1:0] i_entry_answer,
     input logic   [       NUM_BANKS-1:0] i_list_grant,
     input logic   [       NUM_BANKS-1:0] i_chain_want,
     input index_t [       NUM_BANKS-1:0] i_chain_index,
@@ -29,8 +33,8 @@ module ism_alloc_formal
   logic   [       NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
   index_t [       NUM_BANKS-1:0]                    alloc_index;
   logic                                             alloc_valid;
-  logic   [NUM_FREE_SOURCES-1:0]                    free_valid;
-  logic   [NUM_FREE_SOURCES-1:0]                    free_ready;
+  logic   [NUM_FREE_REQUESTERS-1:0]                    free_valid;
+  logic   [NUM_FREE_REQUESTERS-1:0]                    free_ready;
   logic   [       NUM_BANKS-1:0]                    list_valid;
   logic   [       NUM_BANKS-1:0]                    list_write;
   logic   [       NUM_BANKS-1:0]                    list_null;
@@ -41,12 +45,36 @@ module ism_alloc_formal
   page_t  [       NUM_BANKS-1:0]                    list_rdata;
   logic   [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
   page_count_t                                      free_count;
+  page_count_t                                      checked_free_count;
   logic   [       NUM_BANKS-1:0]                    bank_busy;
+  logic   [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_bump;
+  logic                                             check_valid;
+  page_t                                            check_page;
+  logic                                             check_head;
+  logic   [       NUM_BANKS-1:0]                    entry_valid;
+  index_t [       NUM_BANKS-1:0]                    entry_index;
+  logic   [       NUM_BANKS-1:0]                    entry_ready;
+  logic   [       NUM_BANKS-1:0]                    entry_done;
+  index_t [       NUM_BANKS-1:0]                    entry_answer_index;
+  logic   [       NUM_BANKS-1:0]                    rebuild_start;
+  logic   [       NUM_BANKS-1:0]                    rebuilding;
+  logic                                             rebuild_push_ready;
+  logic                                             free_busy;
 
   // Shadow ownership, one bit per page
   logic   [       NUM_PAGES-1:0]                    live_r;
   logic   [       NUM_PAGES-1:0]                    live_nxt;
   page_t                                            pop_page;
+
+  // Audit model: free verdicts after a fixed latency, cache entries answered in order per bank
+  localparam int VERDICT_LATENCY = 3;
+  localparam int AUDIT_DEPTH = 4;
+
+  logic   [VERDICT_LATENCY-1:0]                  verdict_valid_r;
+  page_t  [VERDICT_LATENCY-1:0]                  verdict_page_r;
+  index_t [      NUM_BANKS-1:0][AUDIT_DEPTH-1:0] audit_index_r;
+  logic   [      NUM_BANKS-1:0][            2:0] audit_count_r;
+  logic   [      NUM_BANKS-1:0]                  entry_send;
 
   // Link memory model
   page_t  [       NUM_BANKS-1:0][PAGES_PER_BANK-1:0] link_r;
@@ -68,7 +96,29 @@ module ism_alloc_formal
       .i_alloc_bank        (i_alloc_bank),
       .i_free_valid        (free_valid),
       .i_free_page         (i_free_page),
+      .i_free_head         (i_free_head),
       .o_free_ready        (free_ready),
+      .o_check_valid       (check_valid),
+      .o_check_page        (check_page),
+      .o_check_head        (check_head),
+      .i_verdict_valid     (verdict_valid_r[VERDICT_LATENCY-1]),
+      .i_verdict_page      (verdict_page_r[VERDICT_LATENCY-1]),
+      .i_verdict_refused   (1'b0),
+      .i_verdict_push      (1'b0),
+      .o_entry_valid       (entry_valid),
+      .o_entry_index       (entry_index),
+      .i_entry_ready       (entry_ready),
+      .i_entry_done        (entry_done),
+      .i_entry_refused     ('0),
+      .i_entry_index       (entry_answer_index),
+      .o_rebuild_start     (rebuild_start),
+      .o_rebuilding        (rebuilding),
+      .i_rebuild_done      ('0),
+      .i_rebuild_push_valid(1'b0),
+      .i_rebuild_push_page ('0),
+      .o_rebuild_push_ready(rebuild_push_ready),
+      .i_free_drain        (i_free_drain),
+      .o_free_busy         (free_busy),
       .o_list_valid        (list_valid),
       .o_list_write        (list_write),
       .o_list_null         (list_null),
@@ -79,7 +129,9 @@ module ism_alloc_formal
       .i_list_rdata        (list_rdata),
       .i_list_uncorrectable('0),
       .o_bank_free_count   (bank_free_count),
+      .o_bank_bump         (bank_bump),
       .o_free_count        (free_count),
+      .o_checked_free_count(checked_free_count),
       .o_bank_busy         (bank_busy)
   );
 
@@ -89,7 +141,7 @@ module ism_alloc_formal
 
   // Free only live pages, each from one source at a time
   always_comb begin
-    for (int source = 0; source < NUM_FREE_SOURCES; source++) begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
       free_valid[source] = i_free_want[source] && live_r[i_free_page[source]];
       for (int other = 0; other < source; other++) begin
         if (i_free_want[other] && i_free_page[other] == i_free_page[source]) begin
@@ -104,7 +156,7 @@ module ism_alloc_formal
     if (alloc_valid) begin
       live_nxt[pop_page] = 1'b1;
     end
-    for (int source = 0; source < NUM_FREE_SOURCES; source++) begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
       if (free_valid[source] && free_ready[source]) begin
         live_nxt[i_free_page[source]] = 1'b0;
       end
@@ -116,6 +168,44 @@ module ism_alloc_formal
       live_r <= '0;
     end else begin
       live_r <= live_nxt;
+    end
+  end
+
+  // Answer every free three cycles after its check, never refused, as only live pages are freed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_valid_r <= '0;
+    end else begin
+      verdict_valid_r <= {verdict_valid_r[VERDICT_LATENCY-2:0], check_valid};
+    end
+    verdict_page_r <= {verdict_page_r[VERDICT_LATENCY-2:0], check_page};
+  end
+
+  // Take cache entries and answer them in order at will, never refused
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      entry_ready[bank] = i_entry_take[bank] && (audit_count_r[bank] < 3'(AUDIT_DEPTH));
+      entry_send[bank] = entry_valid[bank] && entry_ready[bank];
+      entry_done[bank] = i_entry_answer[bank] && (audit_count_r[bank] != '0);
+      entry_answer_index[bank] = audit_index_r[bank][0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!i_rst_n) begin
+        audit_count_r[bank] <= '0;
+      end else begin
+        audit_count_r[bank] <= audit_count_r[bank] + 3'(entry_send[bank]) - 3'(entry_done[bank]);
+      end
+      if (entry_done[bank]) begin
+        audit_index_r[bank] <= {audit_index_r[bank][0], audit_index_r[bank][AUDIT_DEPTH-1:1]};
+        if (entry_send[bank]) begin
+          audit_index_r[bank][audit_count_r[bank]-3'(1)] <= entry_index[bank];
+        end
+      end else if (entry_send[bank]) begin
+        audit_index_r[bank][audit_count_r[bank][1:0]] <= entry_index[bank];
+      end
     end
   end
 
@@ -164,6 +254,8 @@ module ism_alloc_formal
   localparam int CACHE_PTR_W = $clog2(FREE_CACHE_DEPTH);
   localparam int PUSH_DEPTH = 4;
   localparam int PUSH_PTR_W = $clog2(PUSH_DEPTH);
+  localparam int ENTRY_DEPTH = 4;
+  localparam int ENTRY_PTR_W = $clog2(ENTRY_DEPTH);
   localparam int NUM_LISTS = 2;
   localparam int HOLDER_W = 6;
   localparam bit LISTS_USED = FREE_CACHE_DEPTH < PAGES_PER_BANK;
@@ -171,12 +263,17 @@ module ism_alloc_formal
   typedef logic [HOLDER_W-1:0] holder_count_t;
   typedef logic [CACHE_PTR_W-1:0] cache_ptr_t;
   typedef logic [PUSH_PTR_W-1:0] push_ptr_t;
+  typedef logic [ENTRY_PTR_W-1:0] entry_ptr_t;
 
   function automatic cache_ptr_t cache_distance(cache_ptr_t from, cache_ptr_t to);
     return to - from;
   endfunction
 
   function automatic push_ptr_t push_distance(push_ptr_t from, push_ptr_t to);
+    return to - from;
+  endfunction
+
+  function automatic entry_ptr_t entry_distance(entry_ptr_t from, entry_ptr_t to);
     return to - from;
   endfunction
 
@@ -201,6 +298,14 @@ module ism_alloc_formal
     logic        [        PUSH_PTR_W-1:0]              push_write;
     logic        [                   2:0]              push_count;
     bank_count_t                                       lost;
+    logic        [                   2:0]              pending;
+    index_t      [       ENTRY_DEPTH-1:0]              entry_fifo;
+    entry_ptr_t                                        entry_read;
+    entry_ptr_t                                        entry_write;
+    logic        [                   2:0]              entry_count;
+    logic        [                   2:0]              entry_flight;
+    logic        [                   2:0]              entry_drop;
+    logic        [ LINK_READ_LATENCY-1:0]              pipe_drop;
 
     assign cache        = u_alloc.g_bank[bank].u_bank.cache_r;
     assign cache_head   = u_alloc.g_bank[bank].u_bank.cache_head_r;
@@ -218,6 +323,14 @@ module ism_alloc_formal
     assign push_write   = u_alloc.g_bank[bank].u_bank.push_write_r;
     assign push_count   = u_alloc.g_bank[bank].u_bank.push_count_r;
     assign lost         = u_alloc.g_bank[bank].u_bank.lost_r;
+    assign pending      = u_alloc.g_bank[bank].u_bank.pending_r;
+    assign entry_fifo   = u_alloc.g_bank[bank].u_bank.entry_fifo_r;
+    assign entry_read   = u_alloc.g_bank[bank].u_bank.entry_read_r;
+    assign entry_write  = u_alloc.g_bank[bank].u_bank.entry_write_r;
+    assign entry_count  = u_alloc.g_bank[bank].u_bank.entry_count_r;
+    assign entry_flight = u_alloc.g_bank[bank].u_bank.entry_flight_r;
+    assign entry_drop   = u_alloc.g_bank[bank].u_bank.entry_drop_r;
+    assign pipe_drop    = u_alloc.g_bank[bank].u_bank.pop_pipe_drop_r;
 
     // Mirror each list as an array, head first, moved by the bank's own list decisions
     index_t [NUM_LISTS-1:0][PAGES_PER_BANK-1:0] ghost_r;
@@ -268,8 +381,10 @@ module ism_alloc_formal
     localparam int PUSH_BASE = CACHE_BASE + FREE_CACHE_DEPTH;
     localparam int PENDING_BASE = PUSH_BASE + PUSH_SLOTS;
     localparam int CHAIN_BASE = PENDING_BASE + (LISTS_USED ? NUM_LISTS : 0);
-    localparam int STAGE_SLOT = CHAIN_BASE + NUM_LISTS * CHAIN_SLOTS;
-    localparam int NUM_SLOTS = STAGE_SLOT + 1;
+    localparam int VERDICT_BASE = CHAIN_BASE + NUM_LISTS * CHAIN_SLOTS;
+    localparam int ENTRY_BASE = VERDICT_BASE + VERDICT_LATENCY;
+    localparam int AUDIT_BASE = ENTRY_BASE + ENTRY_DEPTH;
+    localparam int NUM_SLOTS = AUDIT_BASE + AUDIT_DEPTH;
 
     logic   [NUM_SLOTS-1:0] slot_valid;
     index_t [NUM_SLOTS-1:0] slot_index;
@@ -296,9 +411,20 @@ module ism_alloc_formal
           slot_index[CHAIN_BASE+list*PAGES_PER_BANK+step] = ghost_r[list][step];
         end
       end
-      slot_valid[STAGE_SLOT] = u_alloc.stage_valid_r &&
-          page_bank(u_alloc.stage_page_r) == bank_t'(bank);
-      slot_index[STAGE_SLOT] = page_index(u_alloc.stage_page_r);
+      for (int stage = 0; stage < VERDICT_LATENCY; stage++) begin
+        slot_valid[VERDICT_BASE+stage] = verdict_valid_r[stage] &&
+            page_bank(verdict_page_r[stage]) == bank_t'(bank);
+        slot_index[VERDICT_BASE+stage] = page_index(verdict_page_r[stage]);
+      end
+      for (int slot = 0; slot < ENTRY_DEPTH; slot++) begin
+        slot_valid[ENTRY_BASE+slot] =
+            3'(entry_distance(entry_read, entry_ptr_t'(slot))) < entry_count;
+        slot_index[ENTRY_BASE+slot] = entry_fifo[slot];
+      end
+      for (int slot = 0; slot < AUDIT_DEPTH; slot++) begin
+        slot_valid[AUDIT_BASE+slot] = 3'(slot) < audit_count_r[bank];
+        slot_index[AUDIT_BASE+slot] = audit_index_r[bank][slot];
+      end
     end
 
     // Every index is live or in exactly one place, never both
@@ -362,12 +488,29 @@ module ism_alloc_formal
     assign held = holder_count_t'(PAGES_PER_BANK) - holder_count_t'(bump) +
         holder_count_t'(list_count[0]) + holder_count_t'(list_count[1]) +
         holder_count_t'(level) + holder_count_t'(reserved) + holder_count_t'(push_count) +
-        holder_count_t'(u_alloc.stage_valid_r && page_bank(u_alloc.stage_page_r) == bank_t'(bank));
+        holder_count_t'(pending) + holder_count_t'(entry_count) + holder_count_t'(entry_flight);
+
+    // Count the frees of the bank waiting for their verdict
+    logic [2:0] verdicts_due;
+
+    always_comb begin
+      verdicts_due = '0;
+      for (int stage = 0; stage < VERDICT_LATENCY; stage++) begin
+        verdicts_due += 3'(verdict_valid_r[stage] && page_bank(verdict_page_r[stage]) == bank_t'(bank));
+      end
+    end
 
     // Pointers, levels and the pop pipeline agree
     always_comb begin
       bank_shape_ok[bank] = (level <= CACHE_LEVEL_W'(FREE_CACHE_DEPTH)) &&
-          (CACHE_LEVEL_W'(level) + CACHE_LEVEL_W'(reserved) <= CACHE_LEVEL_W'(FREE_CACHE_DEPTH)) &&
+          (HOLDER_W'(level) + HOLDER_W'(reserved) + HOLDER_W'(entry_count) +
+           HOLDER_W'(entry_flight) <= HOLDER_W'(FREE_CACHE_DEPTH)) &&
+          (pending == verdicts_due) &&
+          (HOLDER_W'(pending) + HOLDER_W'(push_count) <= HOLDER_W'(PUSH_DEPTH)) &&
+          (entry_count <= 3'(ENTRY_DEPTH)) &&
+          (entry_write == entry_read + ENTRY_PTR_W'(entry_count)) &&
+          (entry_flight == audit_count_r[bank]) && (audit_count_r[bank] <= 3'(AUDIT_DEPTH)) &&
+          (entry_drop == '0) && (pipe_drop == '0) && !rebuilding[bank] &&
           (cache_tail == cache_head + CACHE_PTR_W'(level)) &&
           (push_count <= 3'(PUSH_DEPTH)) &&
           (push_write == push_read + PUSH_PTR_W'(push_count)) &&

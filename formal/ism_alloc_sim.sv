@@ -12,8 +12,12 @@ module ism_alloc_sim
   logic   [             NUM_BANKS-1:0]  draining;
   logic                                  alloc_want;
   bank_t                                 alloc_bank;
-  logic   [      NUM_FREE_SOURCES-1:0]  free_want;
-  page_t  [      NUM_FREE_SOURCES-1:0]  free_page;
+  logic   [      NUM_FREE_REQUESTERS-1:0]  free_want;
+  page_t  [      NUM_FREE_REQUESTERS-1:0]  free_page;
+  logic   [      NUM_FREE_REQUESTERS-1:0]  free_head;
+  logic                                  free_drain;
+  logic   [             NUM_BANKS-1:0]  entry_take;
+  logic   [             NUM_BANKS-1:0]  entry_answer;
   logic   [             NUM_BANKS-1:0]  list_grant;
   logic   [             NUM_BANKS-1:0]  chain_want;
   index_t [             NUM_BANKS-1:0]  chain_index;
@@ -27,6 +31,10 @@ module ism_alloc_sim
       .i_alloc_bank (alloc_bank),
       .i_free_want  (free_want),
       .i_free_page  (free_page),
+      .i_free_head  (free_head),
+      .i_free_drain (free_drain),
+      .i_entry_take (entry_take),
+      .i_entry_answer(entry_answer),
       .i_list_grant (list_grant),
       .i_chain_want (chain_want),
       .i_chain_index(chain_index),
@@ -98,6 +106,10 @@ module ism_alloc_sim
     alloc_bank = '0;
     free_want = '0;
     free_page = '0;
+    free_head = '0;
+    free_drain = 1'b0;
+    entry_take = '0;
+    entry_answer = '0;
     list_grant = '0;
     chain_want = '0;
     chain_index = '0;
@@ -134,11 +146,15 @@ module ism_alloc_sim
       end
       alloc_want = $urandom_range(99, 0) < alloc_rate;
       alloc_bank = bank_t'($urandom);
-      for (int source = 0; source < NUM_FREE_SOURCES; source++) begin
+      for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
         free_want[source] = $urandom_range(99, 0) < free_rate;
         free_page[source] = pick_free_page();
       end
+      free_head  = NUM_FREE_REQUESTERS'($urandom);
+      free_drain = $urandom_range(99, 0) < 5;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        entry_take[bank]   = $urandom_range(99, 0) < grant_rate;
+        entry_answer[bank] = $urandom_range(99, 0) < grant_rate;
         list_grant[bank]  = $urandom_range(99, 0) < grant_rate;
         chain_want[bank]  = $urandom_range(99, 0) < 30;
         chain_index[bank] = index_t'($urandom);
