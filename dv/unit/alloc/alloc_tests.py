@@ -542,13 +542,7 @@ async def push_during_pop(dut):
             pops_at = pops_at[-3:] + [bench.cycle]
         if int(unit.list_pending_r.value) == 3 and int(unit.push_count_r.value):
             both_wait += 1
-        if os.environ.get("ALLOC_DEBUG"):
-            stats = bench.__dict__.setdefault("debug", [0, 0, 0])
-            stats[0] += int(unit.list_pending_r.value) == 3
-            stats[1] += int(unit.push_count_r.value) != 0
-            stats[2] += int(unit.pending_r.value) != 0
-            if (bench.cycle - start) % 500 == 0:
-                dut._log.info(f"debug {stats}")
+
         if (bench.cycle - start) % 1000 == 0:
             bench.report("progress")
             dut._log.info(f"{near_pop} pushes within two cycles of a pop, {both_wait} cycles with frees waiting "
