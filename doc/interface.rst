@@ -606,15 +606,23 @@ Scrubber write-back and a write The newer write wins. A write-back is dropped
 to one link entry               when the entry was written after the scrubber
                                 read it.
 Leak sweep and frees            The sweep scans only after all frames of the
-                                old epoch is released and the free pipeline is
+                                old epoch are released and the free pipeline is
                                 empty. Later frees are of new-epoch pages,
                                 which the sweep never frees. In each bank it
                                 scans only indices below the bump pointer.
+                                The free pipeline counts as empty once every
+                                free that was waiting at a source when the last
+                                old frame ended has been taken and checked.
+                                Frees requested after that point do not hold
+                                the scan back.
 Free into a bank being rebuilt  The page is pushed on the list only if the
                                 rebuild scan has passed its index, otherwise
                                 the scan finds it.
 Allocation of an allocated      Refused and counted, with an interrupt. Pages
-page, free of a free page       are not changed.
+page, free of a free page       are not changed. A refused free is taken and
+                                counted in ``free_count`` like any other, and
+                                taken out again when it is refused, 3 cycles
+                                later.
 Reads and writes in one data    First-cell reads go first, then scheduled
 bank                            reads. Writes and best-effort reads take turns
                                 when both wait.
@@ -652,6 +660,12 @@ the allocation and free observation points.
 * The leak sweep flips the epoch, waits until all frames of the old epoch are
   released, then frees the pages still marked allocated in the old epoch. In
   each awake bank it scans only indices below that bank's bump pointer.
+* A frame belongs to the epoch in which its head page is allocated, and it is
+  live from that allocation until reclaim frees its head page. Every head page
+  is freed by reclaim, after a lone walker as well. A sweep free of a page
+  that reclaim left behind an uncorrectable link takes that page out of
+  ``U``. The sweep also frees pages that a walker left, which were never in
+  ``U``, so ``U`` falls by at most the number of pages that reclaim left.
 
 The model checks of the page ownership protocol (see the model document) fixed
 these further rules. Each was needed to remove a counterexample.
@@ -694,7 +708,10 @@ Double-bit error on a walker read    Copy ends with ``tlast`` and ``abort``,
 Double-bit error on a free-list pop  List cut, bank rebuilt by a scan, counted
                                      in ``LIST_CUTS``, interrupts
                                      ``LIST_UNCORRECTABLE`` and, at the end,
-                                     ``REBUILD_DONE``.
+                                     ``REBUILD_DONE``. The bank gives no page
+                                     and is not shut down until its rebuild
+                                     ends. Banks are rebuilt one at a time,
+                                     lowest first.
 Double-bit error on a reclaim read   Reclaim walk stops, head freed, rest left
                                      to the sweep, interrupt
                                      ``RECLAIM_UNCORRECTABLE``.
@@ -710,7 +727,11 @@ Copy-entry pool empty                Copy dropped, ``DROP_COPY_POOL``,
                                      interrupt ``COPY_POOL_EMPTY``. Cannot
                                      happen with legal settings.
 Page-count audit mismatch            ``AUDIT_STATUS.MISMATCH``, interrupt
-                                     ``AUDIT_MISMATCH``.
+                                     ``AUDIT_MISMATCH``. Raised when the sum
+                                     differs for more than 8 cycles in a row,
+                                     never while a bank is rebuilt, and raised
+                                     again after a clear while it still
+                                     differs.
 Invalid commit                       Refused, active settings unchanged,
                                      ``COMMIT_STATUS.REFUSED`` with the reason,
                                      interrupt ``COMMIT_REFUSED``.
@@ -1426,25 +1447,14 @@ Features not yet in the RTL
 The current RTL builds the unicast and multicast main path: ingress, the write
 pipeline, admission, the allocator, the link memory with SECDED, the data banks
 with light sleep and shutdown, the bank power manager, the queues with frame
-state, the egress walkers, reclaim, the register file and the statistics
-unit. The parts below are specified here but not yet in the top level, and a
-test of them is expected to fail until they land.
+state, the egress walkers, reclaim, the page audit with the leak sweep and the
+free-list rebuild, the register file and the statistics unit. The parts below
+are specified here but not yet in the top level, and a test of them is
+expected to fail until they land.
 
-* Page-state memory, page-count audit, leak sweep and the free-list rebuild.
-  A free list cut by an uncorrectable pop is dropped, and its pages stay lost
-  until the next core reset. Double allocation and double free are not
-  refused. ``SWEEP_CTRL`` is accepted but starts nothing, ``SWEEP_STATUS``,
-  ``AUDIT_STATUS``, ``AUDIT_ALLOCATED``, ``PAGE_FAULTS``, ``PAGE_CAPTURE``,
-  ``BANK_REBUILD`` and ``STATUS.REBUILD`` read zero, and the interrupts
-  ``DOUBLE_ALLOC``, ``DOUBLE_FREE``, ``AUDIT_MISMATCH``, ``SWEEP_DONE``,
-  ``SWEEP_BLOCKED`` and ``REBUILD_DONE`` are raised only through
-  ``IRQ_SET``.
 * Queue flush. ``FLUSH_CTRL`` is accepted but starts nothing,
   ``FLUSH_STATUS`` and the ``FLUSHED`` counters read zero, and
   ``FLUSH_DONE`` is raised only through ``IRQ_SET``.
 * Copy-pool drops are not reported by the queues, so ``DROP_COPY_POOL``
   stays at zero and ``COPY_POOL_EMPTY`` is raised only through ``IRQ_SET``.
   A copy dropped for lack of a copy entry does not return its charges.
-* Pages that the leak sweep would free are not counted out of the shared use,
-  so pages left behind an uncorrectable link stay in ``U`` until the next core
-  reset.
