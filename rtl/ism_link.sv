@@ -154,9 +154,9 @@ module ism_link
   assign chain_accept = i_chain_valid && o_chain_ready[chain_bank];
 
   // Error injection
-  logic [          1:0]      chain_flip;
-  logic [NUM_BANKS-1:0][1:0] list_flip;
-  logic [NUM_BANKS-1:0]      inject_written;
+  link_flip_t                 chain_flip;
+  link_flip_t [NUM_BANKS-1:0] list_flip;
+  logic       [NUM_BANKS-1:0] inject_written;
 
   ism_link_inject u_inject (
       .i_clk         (i_clk),

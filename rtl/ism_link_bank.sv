@@ -24,13 +24,13 @@ module ism_link_bank
     output logic   [NUM_PORTS-1:0] o_walk_grant,
 
     // Free-list port
-    input  logic         i_list_valid,
-    input  logic         i_list_write,
-    input  logic         i_list_null,
-    input  index_t       i_list_index,
-    input  page_t        i_list_wdata,
-    input  logic   [1:0] i_list_flip,
-    output logic         o_list_ready,
+    input  logic       i_list_valid,
+    input  logic       i_list_write,
+    input  logic       i_list_null,
+    input  index_t     i_list_index,
+    input  page_t      i_list_wdata,
+    input  link_flip_t i_list_flip,
+    output logic       o_list_ready,
 
     // Reclaim reads
     input  logic   i_reclaim_request,

@@ -12,32 +12,32 @@ module ism_link_inject
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Chain write taken this cycle
-    input  logic        i_chain_accept,
-    input  page_t       i_chain_page,
-    output logic  [1:0] o_chain_flip,
+    input  logic       i_chain_accept,
+    input  page_t      i_chain_page,
+    output link_flip_t o_chain_flip,
 
     // Free-list write requests and their grants
-    input  logic   [NUM_BANKS-1:0]      i_list_valid,
-    input  logic   [NUM_BANKS-1:0]      i_list_write,
-    input  logic   [NUM_BANKS-1:0]      i_list_null,
-    input  index_t [NUM_BANKS-1:0]      i_list_index,
-    input  logic   [NUM_BANKS-1:0]      i_list_ready,
-    output logic   [NUM_BANKS-1:0][1:0] o_list_flip,
+    input  logic       [NUM_BANKS-1:0] i_list_valid,
+    input  logic       [NUM_BANKS-1:0] i_list_write,
+    input  logic       [NUM_BANKS-1:0] i_list_null,
+    input  index_t     [NUM_BANKS-1:0] i_list_index,
+    input  logic       [NUM_BANKS-1:0] i_list_ready,
+    output link_flip_t [NUM_BANKS-1:0] o_list_flip,
 
     // A corrupted codeword reached the memory
     input  logic [NUM_BANKS-1:0] i_written,
     output logic                 o_done
 );
 
-  logic                 taken_r;
-  logic                 taken_nxt;
-  logic                 armed;
-  logic                 page_mode;
-  logic [          1:0] flip;
-  logic                 chain_hit;
-  logic [NUM_BANKS-1:0] list_hit;
-  logic [NUM_BANKS-1:0] list_pick;
-  logic                 list_taken;
+  logic                       taken_r;
+  logic                       taken_nxt;
+  logic                       armed;
+  logic                       page_mode;
+  link_flip_t                 flip;
+  logic                       chain_hit;
+  logic       [NUM_BANKS-1:0] list_hit;
+  logic       [NUM_BANKS-1:0] list_pick;
+  logic                       list_taken;
 
   // Corrupt one write per arming; the block clears ARM once that write is in the memory
   assign armed = i_inject.arm && !taken_r;

@@ -399,6 +399,8 @@ package ism_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // Link error injection and capture register words
+  typedef logic [1:0] link_flip_t;
+
   typedef struct packed {
     logic        arm;
     logic [11:0] reserved;
