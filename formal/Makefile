@@ -5,24 +5,88 @@ SHELL := bash
 
 SBY ?= sby
 BUILD_DIR ?= ../build/formal
-PROOFS := alloc_bmc alloc_cover
-OPEN := alloc_induction alloc_cover_deep
+PROOF_TIMEOUT ?= 900
+FORMAL_JOBS ?= 2
 
-.PHONY: all open clean $(PROOFS) $(OPEN)
+# Tasks of the four-bank harness and of the one-bank harness, the longest first
+ALLOC_PROOFS := alloc_prove alloc_cover alloc_lists_cover
+BANK_PROOFS := alloc_bank_lists_prove alloc_bank_prove alloc_bank_lists_cover
+PROOFS := alloc_prove alloc_bank_lists_prove alloc_bank_prove alloc_cover alloc_lists_cover \
+	alloc_bank_lists_cover
+OPEN := alloc_lists_prove
 
-all: $(PROOFS)
-	@echo "formal: $(words $(PROOFS)) proofs passed ($(PROOFS))"
+# Package copy with a 4-entry free cache, so that frees reach the lists at 8 pages a bank
+# The sby files name this path, so it does not follow BUILD_DIR.
+LISTS_PACKAGE := ../build/formal/ism_pkg_cache4.sv
 
-# Tasks that do not finish yet, kept out of all
+# Random simulation of the harnesses' concurrent assertions
+SIM_SEEDS ?= 1 2 3 4 5 6
+SIM_CYCLES ?= 50000
+SIM_COMMON := ../rtl/ism_check_enable.sv ../rtl/ism_alloc_bank.sv
+SIM_BENCHES := ism_alloc_sim ism_alloc_bank_sim
+ism_alloc_sim_SOURCES := ../rtl/ism_alloc.sv ism_alloc_formal.sv ism_alloc_sim.sv
+ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv
+
+include ../tools/formal_sim.mk
+
+.PHONY: all proofs open sim clean $(PROOFS) $(OPEN)
+
+# Run the two longest proofs side by side, as each solver takes one core
+all:
+	@started=$$(date +%s); \
+	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) --output-sync=target proofs; \
+	$(MAKE) --no-print-directory sim; \
+	echo "formal: $(words $(PROOFS)) proofs and the harness simulation passed in $$(( $$(date +%s) - started )) s"
+
+proofs: $(PROOFS)
+
+# Tasks that do not finish within the limit yet, kept out of all
 open: $(OPEN)
 
-# Run one task and fail unless its status reads PASS
-$(PROOFS) $(OPEN): alloc_%:
-	@mkdir -p $(BUILD_DIR)
-	@echo "formal: ism_alloc.sby task $* in $(BUILD_DIR)/$@"
-	@$(SBY) -f -d $(BUILD_DIR)/$@ ism_alloc.sby $* > $(BUILD_DIR)/$@.log 2>&1 || true
-	@tail -3 $(BUILD_DIR)/$@.log
-	@grep -q '^PASS' $(BUILD_DIR)/$@/status || { echo "formal: $@ did not pass"; exit 1; }
+$(LISTS_PACKAGE): ../rtl/ism_pkg.sv
+	@mkdir -p $(dir $@)
+	@sed 's/^\(  localparam int FREE_CACHE_DEPTH = \)8;/\14;/' $< > $@.tmp
+	@grep -q '^  localparam int FREE_CACHE_DEPTH = 4;' $@.tmp || \
+		{ echo "formal: FREE_CACHE_DEPTH = 8 not found in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+alloc_lists_cover alloc_lists_prove alloc_bank_lists_prove alloc_bank_lists_cover: $(LISTS_PACKAGE)
+
+# Run one task under a wall-clock limit and fail unless its status reads PASS
+define run_task
+@mkdir -p $(BUILD_DIR)
+@echo "formal: $(1) task $(2) in $(BUILD_DIR)/$@"
+@started=$$(date +%s); \
+timeout $(PROOF_TIMEOUT) $(SBY) -f -d $(BUILD_DIR)/$@ $(1) $(2) > $(BUILD_DIR)/$@.log 2>&1 || true; \
+echo "formal: $@ took $$(( $$(date +%s) - started )) s"
+@grep -h 'summary: *\(engine\|successful\|reached\)' $(BUILD_DIR)/$@.log | cut -c1-160 || true
+@grep -q '^PASS' $(BUILD_DIR)/$@/status 2>/dev/null || \
+	{ tail -n 5 $(BUILD_DIR)/$@.log; echo "formal: $@ did not pass"; exit 1; }
+endef
+
+$(ALLOC_PROOFS) alloc_lists_prove: alloc_%:
+	$(call run_task,ism_alloc.sby,$*)
+
+$(BANK_PROOFS): alloc_bank_%:
+	$(call run_task,ism_alloc_bank.sby,$*)
+
+# Run each harness testbench on both cache depths, one run a seed
+sim: $(LISTS_PACKAGE)
+	@mkdir -p $(BUILD_DIR)/sim
+	@$(foreach bench,$(SIM_BENCHES), \
+	for package in ../rtl/ism_pkg.sv $(LISTS_PACKAGE); do \
+		name=$(bench).$$(basename $$package .sv); \
+		printf '%s\n' +define+ISM_BUILD_FORMAL $$package $(SIM_COMMON) $($(bench)_SOURCES) \
+			> $(BUILD_DIR)/sim/$$name.f; \
+		for seed in $(SIM_SEEDS); do \
+			log=$(BUILD_DIR)/sim/$$name.seed$$seed.log; \
+			echo "formal: $(bench) with $$(basename $$package), seed $$seed, $(SIM_CYCLES) cycles"; \
+			$(call harness_sim,$(BUILD_DIR)/sim/$$name.f,$(bench),$$seed,$$log,CYCLES=$(SIM_CYCLES)); \
+			grep -q '^$(bench): done' $$log || { echo "formal: $$log has no end of run"; exit 1; }; \
+			grep '^$(bench): done' $$log; \
+		done; \
+	done;)
+	@echo "formal: harness simulation passed, $(words $(SIM_SEEDS)) seeds for each bench and cache depth"
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,34 +1,37 @@
 [tasks]
-bmc
+prove
 cover
-cover_deep
-induction
+lists_prove
+lists_cover
 
 [options]
-bmc: mode bmc
-bmc: depth 9
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 14
-cover_deep: mode cover
-cover_deep: depth 40
-induction: mode prove
-induction: depth 1
+lists_prove: mode prove
+lists_prove: depth 1
+lists_cover: mode cover
+lists_cover: depth 20
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
-cover_deep: smtbmc yices
-induction: smtbmc yices
+lists_prove: smtbmc bitwuzla
+lists_cover: smtbmc yices
 
 [script]
-bmc: read_slang -D ISM_BUILD_FORMAL -D FORMAL --top ism_alloc_formal ism_pkg.sv ism_check_enable.sv ism_alloc_bank.sv ism_alloc.sv ism_alloc_formal.sv
+prove: read_slang -D ISM_BUILD_FORMAL -D FORMAL --top ism_alloc_formal ism_pkg.sv ism_check_enable.sv ism_alloc_bank.sv ism_alloc.sv ism_alloc_formal.sv
 cover: read_slang -D ISM_BUILD_FORMAL -D FORMAL --top ism_alloc_formal ism_pkg.sv ism_check_enable.sv ism_alloc_bank.sv ism_alloc.sv ism_alloc_formal.sv
-cover_deep: read_slang -D ISM_BUILD_FORMAL -D FORMAL -G DEEP_COVERS=1 --top ism_alloc_formal ism_pkg.sv ism_check_enable.sv ism_alloc_bank.sv ism_alloc.sv ism_alloc_formal.sv
-induction: read_slang -D ISM_BUILD_FORMAL -D FORMAL -G PROVE_BANK=0 --top ism_alloc_formal ism_pkg.sv ism_check_enable.sv ism_alloc_bank.sv ism_alloc.sv ism_alloc_formal.sv
+lists_prove: read_slang -D ISM_BUILD_FORMAL -D FORMAL --top ism_alloc_formal ism_pkg.sv ism_check_enable.sv ism_alloc_bank.sv ism_alloc.sv ism_alloc_formal.sv
+lists_cover: read_slang -D ISM_BUILD_FORMAL -D FORMAL -G DEEP_COVERS=1 --top ism_alloc_formal ism_pkg.sv ism_check_enable.sv ism_alloc_bank.sv ism_alloc.sv ism_alloc_formal.sv
 prep -top ism_alloc_formal
 
 [files]
-../rtl/ism_pkg.sv
+prove: ../rtl/ism_pkg.sv
+cover: ../rtl/ism_pkg.sv
+lists_prove: ism_pkg.sv ../build/formal/ism_pkg_cache4.sv
+lists_cover: ism_pkg.sv ../build/formal/ism_pkg_cache4.sv
 ../rtl/ism_check_enable.sv
 ../rtl/ism_alloc_bank.sv
 ../rtl/ism_alloc.sv

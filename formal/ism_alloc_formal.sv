@@ -3,7 +3,6 @@
 module ism_alloc_formal
   import ism_pkg::*;
 #(
-    parameter int PROVE_BANK  = NUM_BANKS,
     parameter bit DEEP_COVERS = 1'b0
 ) (
     input logic i_clk,
@@ -583,12 +582,10 @@ module ism_alloc_formal
     end
   end
 
-  if (PROVE_BANK == NUM_BANKS) begin : g_total
-    always_comb begin
-      if (checks_on) begin
-        a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
-        a_bank_sum : assert (free_count == bank_sum);
-      end
+  always_comb begin
+    if (checks_on) begin
+      a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
+      a_bank_sum : assert (free_count == bank_sum);
     end
   end
 
@@ -615,38 +612,29 @@ module ism_alloc_formal
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     always_comb begin
       if (checks_on) begin
+        if (alloc_valid && i_alloc_bank == bank_t'(bank)) begin
+          a_pop_not_live : assert (!live_r[pop_page]);
+        end
+        a_bank_total :
+        assert (bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live);
+        a_bank_held : assert (holder_count_t'(bank_free_count[bank]) == g_owner[bank].held);
+        a_bank_shape : assert (bank_shape_ok[bank]);
+        a_read_aligned : assert (read_aligned[bank]);
+        a_links : assert (g_owner[bank].links_ok);
+        a_distinct : assert (g_owner[bank].distinct);
+        a_free_not_live : assert (g_owner[bank].free_not_live);
+        a_all_held : assert (g_owner[bank].all_held);
         a_bank_no_loss : assert (g_owner[bank].lost == '0);
       end
     end
 
-    // Check ownership on one bank per run, as no other bank touches its pages
-    if (bank == PROVE_BANK || PROVE_BANK == NUM_BANKS) begin : g_owned
+    // A cache as deep as the bank holds every free page, so no free reaches the lists
+    if (!LISTS_USED) begin : g_idle
       always_comb begin
         if (checks_on) begin
-          if (alloc_valid && i_alloc_bank == bank_t'(bank)) begin
-            a_pop_not_live : assert (!live_r[pop_page]);
-          end
-          a_bank_total :
-          assert (bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live);
-          a_bank_held : assert (holder_count_t'(bank_free_count[bank]) == g_owner[bank].held);
-          a_bank_shape : assert (bank_shape_ok[bank]);
-          a_read_aligned : assert (read_aligned[bank]);
-          a_links : assert (g_owner[bank].links_ok);
-          a_distinct : assert (g_owner[bank].distinct);
-          a_free_not_live : assert (g_owner[bank].free_not_live);
-          a_all_held : assert (g_owner[bank].all_held);
+          a_lists_idle : assert (g_owner[bank].lists_idle);
         end
       end
-
-      // A cache as deep as the bank holds every free page, so no free reaches the lists
-      if (!LISTS_USED) begin : g_idle
-        always_comb begin
-          if (checks_on) begin
-            a_lists_idle : assert (g_owner[bank].lists_idle);
-          end
-        end
-      end
-
     end
   end
 `else
