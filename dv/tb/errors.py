@@ -34,6 +34,7 @@ class ErrorsEnv(ReviewEnv):
         self.regs = registers(self)
         self.alloc_mark = 0
         self.free_mark = 0
+        self.deferred = []
         cocotb.start_soon(self._follow())
 
     async def _follow(self):
@@ -61,6 +62,15 @@ class ErrorsEnv(ReviewEnv):
         await super().core_reset(cycles)
         self.alloc_mark = len(self.pages.alloc_log)
         self.free_mark = len(self.pages.free_log)
+
+    def defer(self, message):
+        self.log.error("%s (the test goes on and fails at its end)", message)
+        self.deferred.append(message)
+
+    def finish(self):
+        if self.deferred:
+            self.fail(f"{len(self.deferred)} checks failed during the test, first: {self.deferred[0]}")
+        self.log.info("every check passed")
 
     # Registers by name
     async def read(self, name, index=0):
@@ -144,7 +154,8 @@ class ErrorsEnv(ReviewEnv):
         if allocated != leaked:
             wrong.append(f"AUDIT_ALLOCATED {allocated}")
         if shared != leaked or uncharged != leaked:
-            wrong.append(f"SHARED_USE {shared} and UNCHARGED_PAGES {uncharged}")
+            # Carry on, so the rest of the case still runs, and fail at the end
+            self.defer(f"{label}: with {leaked} pages leaked, SHARED_USE {shared} and UNCHARGED_PAGES {uncharged}")
         if wrong:
             self.fail(f"{label}: with {leaked} pages leaked, " + ", ".join(wrong))
         await self.check_clean(label)

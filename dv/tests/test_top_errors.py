@@ -144,6 +144,7 @@ async def list_cut_rebuild(dut):
 
     for variant, bank, near, during in env.cut_report:
         env.log.info("%s: bank %d, %d frees just before the cut, %d during the rebuild", variant, bank, near, during)
+    env.finish()
 
 
 async def walker_error(env, label, src, destinations, cells, at, class_id=0, held=()):
@@ -164,8 +165,8 @@ async def walker_error(env, label, src, destinations, cells, at, class_id=0, hel
     await env.expect_capture(pages[at], KIND_WALK_READ, True)
     wanted = ["WALK_UNCORRECTABLE"] + (["RECLAIM_UNCORRECTABLE"] if shared else [])
     await env.expect_irqs(wanted, absent=[] if shared else ["RECLAIM_UNCORRECTABLE"])
-    env.log.info("%s: %d pages left by a frame of %d cells broken at cell %d on a %s build", label, len(leaked), cells,
-                 at, "shared" if shared else "lone", geometry.name)
+    env.log.info("%s: %d pages left by a frame of %d cells broken at cell %d, %s, on the %s build", label, len(leaked),
+                 cells, at, "shared" if shared else "lone", geometry.name)
     return leaked
 
 
@@ -200,6 +201,7 @@ async def walk_uncorrectable(dut):
     env.random_frames(6 * ports)
     await env.drain(limit=60_000)
     await env.check_clean("end")
+    env.finish()
 
 
 @cocotb.test()
@@ -258,6 +260,7 @@ async def uncorrectable_reservations(dut):
         env.fail(f"{len(scheduled)} scheduled frames delivered of {frames * len(scheduled_ports)}")
     await env.sweep("recovery")
     await env.check_pages("after the sweep", 0)
+    env.finish()
 
 
 async def scrub_until(env, passes, limit=400_000):
@@ -294,11 +297,24 @@ async def link_corrected(dut):
         await env.drain(limit=30_000)
         env.log.info("%s: single-bit error corrected inline, LINK_CORRECTED %d", label, corrected)
 
+    # Freed pages that went to a cache keep their corrupted entries until written again, so scrub them first
+    await env.setting("SCRUB_INTERVAL", 1)
+    await scrub_until(env, 2)
+    await env.setting("SCRUB_INTERVAL", 0)
+    await env.cycles(COUNTER_DELAY)
+    stale = await env.read("LINK_CORRECTED") - corrected
+    env.log.info("%d corrupted entries of freed pages found by the scrubber, %d write-backs", stale,
+                 env.link_accesses("scrub_write"))
+    if not 0 <= stale <= 2:
+        env.fail(f"the scrubber found {stale} corrected errors where at most 2 entries were left corrupted")
+    corrected += stale
+
     # The scrubber finds a held frame's error and writes the entry back once
     env.log.info("scrubber against a single-bit error in a held frame")
     spec, pages, _ = await env.injected_frame(1, [5], 8, 3, double=False)
     writes = env.link_accesses("scrub_write")
     await env.clear_irqs()
+    await env.write("LINK_CAPTURE", 0)
     await env.setting("SCRUB_INTERVAL", 1)
     passes = await scrub_until(env, 2)
     corrected += 1
@@ -341,6 +357,7 @@ async def link_corrected(dut):
     await env.sweep("recovery")
     await env.check_pages("end", 0)
     env.log.info("%d pages recovered after the scrubbed double-bit error", len(leaked))
+    env.finish()
 
 
 @cocotb.test()
@@ -394,6 +411,7 @@ async def scrub_random_state(dut):
     if not corrected:
         env.fail("no single-bit error was counted")
     await env.check_pages("end", 0)
+    env.finish()
 
 
 @pytest.mark.parametrize("which", ["small"])

@@ -53,6 +53,7 @@ async def sweep_under_multicast(dut):
         await env.drain(limit=200_000)
         await env.check_pages(f"round {round_number} after the sweeps", 0)
     env.log.info("pages freed per sweep (round, sweep, freed): %s", reports)
+    env.finish()
 
 
 @cocotb.test()
@@ -75,7 +76,15 @@ async def sweep_blocked(dut):
     start = env.cycle()
     await env.sweep("held frame", blocked=True)
     env.log.info("sweep blocked after %d cycles with a timeout of %d", env.cycle() - start, SHORT_TIMEOUT)
-    await env.check_pages("after the blocked sweep", leaked)
+
+    # The leak and the held frame are both still allocated
+    env.catch_up()
+    allocated = await env.read("AUDIT_ALLOCATED")
+    env.log.info("after the blocked sweep: AUDIT_ALLOCATED %d, %d pages in the ledger, %d of them leaked", allocated,
+                 len(env.ledger.allocated), len(env.ledger.leaked))
+    if allocated != len(env.ledger.allocated) or len(env.ledger.leaked) != leaked:
+        env.fail(f"after the blocked sweep: AUDIT_ALLOCATED {allocated}, ledger {len(env.ledger.allocated)} "
+                 f"allocated and {len(env.ledger.leaked)} leaked, {leaked} leaked before")
 
     # Once the frame has left, later sweeps recover the leak
     hold_ports(env, [])
@@ -86,6 +95,7 @@ async def sweep_blocked(dut):
         if not env.ledger.leaked:
             break
     await env.check_pages("after the later sweeps", 0)
+    env.finish()
 
 
 @cocotb.test()
@@ -129,6 +139,7 @@ async def sweep_after_reset(dut):
     env.random_frames(6 * ports)
     await env.drain(limit=60_000)
     await env.check_pages("end", 0)
+    env.finish()
 
 
 @pytest.mark.parametrize("which", ["small"])
