@@ -14,6 +14,9 @@ module ism_link
     input setting_t                     i_scrub_interval,
     input link_inject_t                 i_inject,
 
+    // Bump pointers of the allocator, which bound the scrubber
+    input logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bump,
+
     // Chain writes from the write pipeline
     input  logic                  i_chain_valid,
     input  page_t                 i_chain_page,
@@ -184,17 +187,16 @@ module ism_link
   end
 
   // Scrubber
-  logic   [NUM_BANKS-1:0]                   scrub_request;
-  index_t                                   scrub_index;
-  logic   [NUM_BANKS-1:0]                   scrub_grant;
-  logic   [NUM_BANKS-1:0][BANK_COUNT_W-1:0] written_bound;
+  logic   [NUM_BANKS-1:0] scrub_request;
+  index_t                 scrub_index;
+  logic   [NUM_BANKS-1:0] scrub_grant;
 
   ism_link_scrub u_scrub (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_interval(i_scrub_interval),
       .i_bank_on (i_bank_on),
-      .i_bound   (written_bound),
+      .i_bound   (i_bump),
       .o_request (scrub_request),
       .o_index   (scrub_index),
       .i_grant   (scrub_grant),
@@ -243,7 +245,6 @@ module ism_link
         .i_scrub_request         (scrub_request[bank]),
         .i_scrub_index           (scrub_index),
         .o_scrub_grant           (scrub_grant[bank]),
-        .o_written_bound         (written_bound[bank]),
         .o_response_valid        (response_valid[bank]),
         .o_response_walk         (response_walk[bank]),
         .o_response_list         (response_list[bank]),
@@ -584,6 +585,12 @@ module ism_link
         (written_r[bank] <= outstanding_r[bank]) &&
             (outstanding_r[bank] <= BANK_PENDING_W'(CHAIN_QUEUE_DEPTH)))
     else $error("%m: chain write counts of bank %0d out of range", bank);
+
+    // The scrubber reads only entries below the bump pointer, which have been written
+    a_scrub_below_bump :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        scrub_grant[bank] |-> ({1'b0, scrub_index} < i_bump[bank]))
+    else $error("%m: scrubber read of entry %0d of bank %0d above the bump pointer", scrub_index, bank);
 
     // List reads answer exactly LINK_READ_LATENCY cycles after the grant
     a_list_latency :

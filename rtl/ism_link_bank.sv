@@ -39,10 +39,9 @@ module ism_link_bank
     output logic   o_reclaim_grant,
 
     // Scrubber reads
-    input  logic                      i_scrub_request,
-    input  index_t                    i_scrub_index,
-    output logic                      o_scrub_grant,
-    output logic   [BANK_COUNT_W-1:0] o_written_bound,
+    input  logic   i_scrub_request,
+    input  index_t i_scrub_index,
+    output logic   o_scrub_grant,
 
     // Read response, one cycle after the grant
     output logic                   o_response_valid,
@@ -69,7 +68,6 @@ module ism_link_bank
   localparam int IDLE_W = 16;
 
   typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
-  typedef logic [BANK_COUNT_W-1:0] bound_t;
 
   typedef enum logic [2:0] {
     GRANT_NONE,
@@ -391,33 +389,6 @@ module ism_link_bank
   assign o_inject_written = (chain_pop && queue_inject_r[queue_head_r]) ||
       ((grant == GRANT_LIST) && i_list_write && (i_list_flip != '0));
 
-  // Track the entries written since the bank woke: a page leaves the bump region with a null
-  // write, so every entry below the highest null write has been written
-  bound_t bound_r;
-  bound_t bound_nxt;
-  logic   null_write;
-
-  assign null_write = (grant == GRANT_LIST) && i_list_write && i_list_null;
-
-  always_comb begin
-    bound_nxt = bound_r;
-    if (!i_bank_on) begin
-      bound_nxt = '0;
-    end else if (null_write && ({1'b0, i_list_index} >= bound_r)) begin
-      bound_nxt = {1'b0, i_list_index} + BANK_COUNT_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bound_r <= '0;
-    end else begin
-      bound_r <= bound_nxt;
-    end
-  end
-
-  assign o_written_bound = bound_r;
-
   // Track the requester of each read
   logic                       read_valid_nxt;
   logic       [NUM_PORTS-1:0] read_walk_r;
@@ -612,12 +583,7 @@ module ism_link_bank
       o_scrub_grant |-> i_scrub_request)
   else $error("%m: scrubber granted without a request");
 
-  // The scrubber reads only written entries, and only in otherwise idle cycles
-  a_scrub_below_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_scrub_grant |-> ({1'b0, i_scrub_index} < bound_r))
-  else $error("%m: scrubber read of entry %0d above the written bound %0d", i_scrub_index, bound_r);
-
+  // The scrubber takes only otherwise idle cycles
   a_scrub_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       (o_scrub_grant || grant == GRANT_FIX) |->

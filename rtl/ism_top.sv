@@ -637,6 +637,7 @@ module ism_top
       .i_light_sleep_idle     (settings.light_sleep_idle),
       .i_scrub_interval       (scrub_interval),
       .i_inject               (link_inject),
+      .i_bump                 (bank_bump),
       .i_chain_valid          (chain_valid),
       .i_chain_page           (chain_page),
       .i_chain_next           (chain_next),

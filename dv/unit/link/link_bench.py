@@ -189,6 +189,8 @@ class LinkBench:
             self.driven_interval = self.scrub_interval
         dut.i_scrub_interval.value = self.scrub_interval
         dut.i_light_sleep_idle.value = self.sleep_idle
+        # The allocator's bump pointer counts the null writes since the bank woke
+        dut.i_bump.value = self.pack(self.bound, self.index_w + 1)
         dut.i_inject.value = self.inject
         self.arm_low = 0 if self.inject & INJECT_ARM else self.arm_low + 1
         if self.chain is not None:
