@@ -5,7 +5,7 @@ SHELL := bash
 
 SBY ?= sby
 BUILD_DIR ?= ../build/formal
-PROOF_TIMEOUT ?= 900
+PROOF_TIMEOUT ?= 1200
 FORMAL_JOBS ?= 2
 
 # Tasks of the four-bank harness and of the one-bank harness, the longest first

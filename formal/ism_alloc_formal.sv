@@ -539,8 +539,6 @@ module ism_alloc_formal
   end
 
   // Count live pages as the sum of the bank counts
-  // A second adder tree over all pages would leave the prover to show two popcounts equal, which
-  // the induction does not finish.
   page_count_t live_count;
 
   always_comb begin
