@@ -661,11 +661,9 @@ the allocation and free observation points.
   released, then frees the pages still marked allocated in the old epoch. In
   each awake bank it scans only indices below that bank's bump pointer.
 * A frame belongs to the epoch in which its head page is allocated, and it is
-  live from that allocation until reclaim frees its head page. Every head page
-  is freed by reclaim, after a lone walker as well. A sweep free of a page
-  that reclaim left behind an uncorrectable link takes that page out of
-  ``U``. The sweep also frees pages that a walker left, which were never in
-  ``U``, so ``U`` falls by at most the number of pages that reclaim left.
+  live from that allocation until its head page is freed, by the walker of an
+  unshared frame or by reclaim. A sweep free of a page that reclaim left
+  behind an uncorrectable link takes that page out of ``U``.
 
 The model checks of the page ownership protocol (see the model document) fixed
 these further rules. Each was needed to remove a counterexample.
@@ -1458,3 +1456,7 @@ expected to fail until they land.
 * Copy-pool drops are not reported by the queues, so ``DROP_COPY_POOL``
   stays at zero and ``COPY_POOL_EMPTY`` is raised only through ``IRQ_SET``.
   A copy dropped for lack of a copy entry does not return its charges.
+* Pages that a lone walker leaves behind an uncorrectable link are not
+  counted in ``U`` or ``UNCHARGED_PAGES``, although they stay allocated until
+  the sweep frees them. The sweep takes out of ``U`` at most as many pages as
+  reclaim left behind uncorrectable links.

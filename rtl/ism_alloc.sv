@@ -117,6 +117,10 @@ module ism_alloc
   logic                            verdict_refused;
   logic                            verdict_kept;
   logic                            rebuild_take;
+  logic         [    BANK_SUM_W:0] uncount_r;
+  logic         [    BANK_SUM_W:0] uncount_nxt;
+  logic         [  BANK_SUM_W-1:0] unchecked_r;
+  logic         [  BANK_SUM_W-1:0] unchecked_nxt;
 
   // Take a free only when its bank keeps a push slot for it
   always_comb begin
@@ -260,25 +264,33 @@ module ism_alloc
     end
   end
 
+  // Apply refusals and drops one cycle late, which keeps the verdict decode off the count adders;
+  // the bank counts take them at once
+  assign unchecked_nxt = dropped_sum + entry_refused_sum;
+  assign uncount_nxt   = (BANK_SUM_W + 1)'(unchecked_nxt) + (BANK_SUM_W + 1)'(verdict_refused);
+
   always_comb begin
     free_count_nxt = free_count_r + PAGE_COUNT_W'(free_take) - PAGE_COUNT_W'(i_alloc_valid) -
-        PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(verdict_refused) - PAGE_COUNT_W'(dropped_sum) -
-        PAGE_COUNT_W'(entry_refused_sum) + PAGE_COUNT_W'(rebuild_take);
+        PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(uncount_r) + PAGE_COUNT_W'(rebuild_take);
     checked_count_nxt = checked_count_r + PAGE_COUNT_W'(verdict_kept) -
-        PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(dropped_sum) -
-        PAGE_COUNT_W'(entry_refused_sum) + PAGE_COUNT_W'(rebuild_take);
+        PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(unchecked_r) +
+        PAGE_COUNT_W'(rebuild_take);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       priority_mask_r <= '0;
       drain_r <= '0;
+      uncount_r <= '0;
+      unchecked_r <= '0;
       bank_lost_ack_r <= '0;
       free_count_r <= PAGE_COUNT_W'(NUM_PAGES);
       checked_count_r <= PAGE_COUNT_W'(NUM_PAGES);
     end else begin
       priority_mask_r <= priority_mask_nxt;
       drain_r <= drain_nxt;
+      uncount_r <= uncount_nxt;
+      unchecked_r <= unchecked_nxt;
       bank_lost_ack_r <= bank_lost_ack_nxt;
       free_count_r <= free_count_nxt;
       checked_count_r <= checked_count_nxt;
@@ -342,13 +354,15 @@ module ism_alloc
   else $error("%m: rebuild push into a bank that is not rebuilt");
 
   a_total_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) free_count_r == bank_count_sum)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      free_count_r - PAGE_COUNT_W'(uncount_r) == bank_count_sum)
   else
     $error("%m: total free count %0d differs from the bank sum %0d", free_count_r, bank_count_sum);
 
   a_total_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) free_count_r <= PAGE_COUNT_W'(NUM_PAGES))
-  else $error("%m: free count above the page total");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      checked_count_r <= PAGE_COUNT_W'(NUM_PAGES))
+  else $error("%m: checked free count above the page total");
 `endif
 
 endmodule

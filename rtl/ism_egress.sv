@@ -41,6 +41,7 @@ module ism_egress
     // Page frees
     output logic  o_free_valid,
     output page_t o_free_page,
+    output logic  o_free_head,
     input  logic  i_free_ready,
 
     // Finish of a shared copy
@@ -105,6 +106,7 @@ module ism_egress
       .i_link_uncorrectable(i_link_uncorrectable),
       .o_free_valid        (o_free_valid),
       .o_free_page         (o_free_page),
+      .o_free_head         (o_free_head),
       .i_free_ready        (i_free_ready),
       .o_finish_valid      (o_finish_valid),
       .o_finish_head       (o_finish_head),

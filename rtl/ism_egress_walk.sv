@@ -40,6 +40,7 @@ module ism_egress_walk
     // Page frees
     output logic  o_free_valid,
     output page_t o_free_page,
+    output logic  o_free_head,
     input  logic  i_free_ready,
 
     // Finish of a shared copy
@@ -229,6 +230,7 @@ module ism_egress_walk
   assign o_free_valid = ((walk_state_r == WALK_RUN) && run_free_valid)
                       || (walk_state_r == WALK_FREE_HEAD);
   assign o_free_page = (walk_state_r == WALK_FREE_HEAD) ? head_r : ring_r[freed_r[RING_PTR_W-1:0]];
+  assign o_free_head = (walk_state_r == WALK_FREE_HEAD);
 
   assign o_finish_valid = (walk_state_r == WALK_FINISH);
   assign o_finish_head = head_r;

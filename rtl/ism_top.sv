@@ -484,8 +484,9 @@ module ism_top
   );
 
   // Page audit: page state, page-count audit, leak sweep and free-list rebuild
-  // A frame starts with the allocation of its first page and ends when reclaim frees its head,
-  // and the head's page state gives the epoch, so both ends count against the same epoch.
+  // A frame starts with the allocation of its first page and ends when its head is freed, by
+  // reclaim or by the walker of an unshared frame. The head's page state gives the epoch, so both
+  // ends count against the same epoch.
   assign frame_start = alloc_valid && !chain_valid;
   assign frame_end   = verdict_valid && verdict_head && !verdict_refused;
 
@@ -770,6 +771,7 @@ module ism_top
         .i_link_uncorrectable(walk_link_uncorrectable[port]),
         .o_free_valid        (free_valid[port]),
         .o_free_page         (free_page[port]),
+        .o_free_head         (free_head[port]),
         .i_free_ready        (free_ready[port]),
         .o_finish_valid      (finish_valid[port]),
         .o_finish_head       (finish_head[port]),
@@ -786,7 +788,6 @@ module ism_top
     );
 
     assign o_tx_tuser[port] = tx_user;
-    assign free_head[port]  = 1'b0;
   end
 
   // Show every queue empty while the core is closed
