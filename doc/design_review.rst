@@ -63,7 +63,7 @@ that test is in the suite and passes.
      - Data corruption
      - Pages carry their frame's epoch, and a frame stays counted until its head page, always its last, is freed.
      - Leak-sweep test under multicast traffic with slow reclaim and repeated sweeps
-     - Not yet covered at the top level. The sweep is built and tested in its own unit test (``dv/unit/audit``), but not wired into the top
+     - Not yet covered. ``test_top_sweep_under_multicast`` and ``test_top_sweep_blocked`` (small build) run the case and fail, because a sweep away from epoch 0 does not end while the block is quiet. The sweep is also tested in its own unit test (``dv/unit/audit``)
 
    * - DR-7
      - A commit lowered a reservation under traffic. The running shared-use count was debited for cells that had been reserved, and it drifted.
@@ -84,7 +84,7 @@ that test is in the suite and passes.
      - Loss, wrong count
      - A page leaving the bump region has its state written free and its link written null. The scrubber covers entries below the bump pointer only. A rebuild empties the cache first.
      - Tests from random memory contents with the scrubber running, and a free-list rebuild
-     - Partly: every test starts from random register and memory state. The scrubber is not built. The rebuild is built in the audit unit and tested in its own unit test, which is not wired into the top
+     - Partly: every test starts from random register and memory state. ``test_top_scrub_random_state`` (small build) runs the scrubber at its shortest interval from random memory contents and across a core reset. ``test_top_list_cut_rebuild`` (small build) cuts and rebuilds a list, and fails because the testbench's check of the first invariant has no exception for a bank under rebuild
 
    * - DR-10
      - 64-byte broadcast to 11 ports at line rate needed 4.6 enqueues per cycle against 1, which held ``tready`` low on every port. The statistics needed 11 counter updates per cycle.
@@ -133,7 +133,7 @@ that test is in the suite and passes.
      - Data corruption
      - The sweep scans, in each bank, only indices below that bank's bump pointer.
      - Leak sweep after a core reset, from random page-state contents
-     - The audit unit's own test runs a sweep after a reset with stale page state above the bump pointer. Not yet covered at the top level, because the audit unit is not wired into the top
+     - Not yet covered at the top level. ``test_top_sweep_after_reset`` (small build) runs the case and fails, because the sweep after the reset does not end. The audit unit's own test runs a sweep after a reset with stale page state above the bump pointer
 
    * - R2-3
      - One copy of a scheduled cut-through multicast frame is refused at its second cell. The refusal aborts the whole frame, so a copy whose queue still had most of its reservation free is sent truncated.
@@ -147,7 +147,7 @@ that test is in the suite and passes.
      - Scheduled loss
      - Every allocated page that is charged to no queue counts in the shared use until it is freed. The commit check keeps a margin of 512 pages for such pages of scheduled frames.
      - Uncorrectable link error in a long best-effort frame under congestion, then scheduled queues filled to their reservations, with the third invariant checked
-     - Planned in the test plan. Admission is built, but an uncorrectable link can only be injected once the error injection registers are live
+     - Not yet covered. ``test_top_uncorrectable_reservations`` (small build) runs the case and fails: pages left behind a lone walker are missing from ``SHARED_USE``, and best effort takes reserved pages
 
    * - R2-5
      - Under traffic, software commits a smaller shared pool and a larger reservation with the same total. The commit applies at once while best effort still holds the pages, so the scheduled queue admits cells within its new reservation that find no page.

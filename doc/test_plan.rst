@@ -392,6 +392,92 @@ Tests
      - none
      - small
      - 161182
+   * - ``test_top_list_cut_rebuild``
+     - A double-bit error is written into the next free-list push
+       (``LINK_INJECT.NEXT_PUSH``), and frames held on three ports allocate
+       until a pop reads it. The bank's lists are cut and rebuilt
+       (``BANK_REBUILD``, ``STATUS.REBUILD``, ``REBUILD_DONE``,
+       ``LIST_CUTS``), the bank gives no page during the rebuild, and traffic
+       goes on. Once quiet, every page is free, ``AUDIT_ALLOCATED`` is 0 and
+       the bank has all its pages. The cut is made three times: with
+       allocations only, with walkers freeing into every bank, and under
+       traffic on every port. The last two come near CE-6 and CE-7 of the
+       model document (frees into the bank just before the cut and during
+       the rebuild, counted in the log). The top level shows neither the
+       scan index nor pops per list, so a free in the cycle the scan reads
+       its index (CE-7) and a pop in flight on the other list (CE-5) are
+       reached only by chance.
+     - DR-9 (rebuild)
+     - small
+     - 930515
+   * - ``test_top_walk_uncorrectable``
+     - A frame is stopped in mid-stream, a double-bit error is armed for the
+       next chain write (``NEXT_CHAIN``), and the frame goes on. A lone
+       walker, then two walkers and reclaim read the broken link. Each
+       broken copy ends with ``abort``, ``TX_ABORTED``,
+       ``LINK_UNCORRECTABLE``, ``LINK_CAPTURE`` and the interrupts
+       ``WALK_UNCORRECTABLE`` and ``RECLAIM_UNCORRECTABLE`` are checked,
+       and the pages past the broken link stay allocated, counted in
+       ``AUDIT_ALLOCATED``, ``UNCHARGED_PAGES`` and ``SHARED_USE``, through
+       later traffic. A sweep then frees exactly those pages.
+     - R2-1 (error part)
+     - small, large
+     - 857773
+   * - ``test_top_uncorrectable_reservations``
+     - Best effort congests a held queue, a 120-cell best-effort frame loses
+       its chain after cell 2 and returns its charges, best effort refills,
+       and two scheduled queues fill to their reservations of 600 cells
+       with the third invariant checked. Every scheduled frame must be
+       delivered, and a sweep recovers the leak.
+     - R2-4
+     - small
+     - 706133
+   * - ``test_top_link_corrected``
+     - Single-bit errors on chain writes are corrected inline for a unicast
+       and a multicast frame (every read counts in ``LINK_CORRECTED``). The
+       scrubber finds a held frame's error, writes it back once
+       (``LINK_SCRUB_WRITE``, ``SCRUB_PASSES``), and later reads count
+       nothing. A double-bit error found by the scrubber is counted and not
+       written back.
+     - none
+     - small
+     - 343450
+   * - ``test_top_scrub_random_state``
+     - Random traffic from random memory contents with the scrubber reading
+       every cycle, across a core reset, reports no link error and loses no
+       frame. Then single-bit errors on chain writes and pushes under
+       traffic with the scrubber running. Whether a write-back met a newer
+       write of its entry is not visible at the top level, so that case is
+       reached only by chance, and a wrong write-back would show as a broken
+       frame.
+     - DR-9 (scrubber)
+     - small
+     - 983378
+   * - ``test_top_sweep_under_multicast``
+     - Pages left by a lone walker and by reclaim, then three sweeps each in
+       two rounds under multicast traffic with reclaim at its slowest
+       (``RECLAIM_SHARE`` 255) and backpressure. Each sweep frees exactly the
+       leaked pages of the epoch it leaves, and no page that is live. Every
+       frame arrives whole.
+     - DR-6
+     - small
+     - 785106
+   * - ``test_top_sweep_blocked``
+     - A sweep with a timeout of 3,000 cycles while an old-epoch frame waits
+       on a queue that is not served ends blocked (``SWEEP_STATUS.BLOCKED``,
+       ``SWEEP_BLOCKED``) and frees nothing. Once the frame has left, later
+       sweeps recover the leak.
+     - DR-6
+     - small
+     - 754958
+   * - ``test_top_sweep_after_reset``
+     - A core reset with about 1,400 pages allocated, then a little traffic
+       and two sweeps, which must free nothing. Stale page state above the
+       bump pointers, and the random start state of the page-state memory,
+       are left as they are.
+     - R2-2
+     - small
+     - 574397
 
 Known issues
 ------------
@@ -418,6 +504,19 @@ These tests fail on the current RTL and are marked as expected failures:
   is not in ``ism_top``, so the bank monitor fails as the test starts. All
   but the 65-byte test also commit power settings, which needs the register
   file.
+* ``test_top_walk_uncorrectable``, ``test_top_link_corrected``,
+  ``test_top_sweep_under_multicast``, ``test_top_sweep_blocked`` and
+  ``test_top_sweep_after_reset``: a sweep away from epoch 0 stays busy with
+  the block quiet, also right after a core reset, so the leaked pages are
+  never recovered. A sweep away from epoch 1 ends.
+* ``test_top_walk_uncorrectable``, ``test_top_sweep_under_multicast`` and
+  ``test_top_uncorrectable_reservations``: pages left behind a lone walker's
+  uncorrectable link are missing from ``SHARED_USE`` and
+  ``UNCHARGED_PAGES``, which the definition of ``U`` and the fix of R2-4
+  count until the pages are freed. In the reservation case best effort then
+  takes reserved pages, and the third invariant fails.
+* ``test_top_list_cut_rebuild``: the checker's first invariant has no
+  exception for a bank whose list was cut, so the test stops at the cut.
 
 Limits of the model and the tests
 ---------------------------------
@@ -475,24 +574,12 @@ queue flush, leak sweep, scrubber and error injection, power manager).
      - Multicast with staggered walkers and immediate page reuse, and a lone
        walker with an injected double-bit link error
      - Error injection, leak sweep
-   * - R2-2
-     - Leak sweep after a core reset from random page-state contents
-     - Leak sweep
    * - R2-3
      - Cut-through multicast with one best-effort destination queue at its
        shared threshold and one with room, the second copy arriving whole
        (the reservation variant is ``test_top_cut_through_refusal``)
      - Admission, register file
-   * - R2-4
-     - Uncorrectable link error in a long best-effort frame under congestion,
-       then scheduled queues filled to their reservations, with the third
-       invariant checked
-     - Error injection, admission, register file
    * - R2-6
      - Interleaved frames from two ingress ports on one scheduled queue with
        overflow, checking that ``INGRESS_SHARED`` returns to 0
      - Register file, admission
-   * - DR-6, DR-9
-     - Leak sweep under multicast with slow reclaim, scrubber from random
-       memory contents, free-list rebuild
-     - Leak sweep, scrubber, rebuild
