@@ -99,25 +99,25 @@ Results
 Make target                     Harness  Cache Engine           Depth        Run     Result
                                          depth                               time
 =============================== ======== ===== ================ ============ ======= ========================
-``alloc_prove``                 4 banks  8     smtbmc bitwuzla  k-induction, 564 s   PASS, unbounded
+``alloc_prove``                 4 banks  8     smtbmc bitwuzla  k-induction, 467 s   PASS, unbounded
                                                                 k = 1
-``alloc_bank_prove``            1 bank   8     smtbmc bitwuzla  k-induction, 140 s   PASS, unbounded
+``alloc_bank_prove``            1 bank   8     smtbmc bitwuzla  k-induction, 120 s   PASS, unbounded
                                                                 k = 1
-``alloc_bank_lists_prove``      1 bank   4     smtbmc bitwuzla  k-induction, 427 s   PASS, unbounded
+``alloc_bank_lists_prove``      1 bank   4     smtbmc bitwuzla  k-induction, 356 s   PASS, unbounded
                                                                 k = 1
-``alloc_cover``                 4 banks  8     smtbmc yices     14 cycles    30 s    PASS, every cover reached
-``alloc_lists_cover``           4 banks  4     smtbmc yices     20 cycles    63 s    PASS, every cover reached
-``alloc_bank_lists_cover``      1 bank   4     smtbmc yices     24 cycles    14 s    PASS, every cover reached
-``alloc_lists_prove`` (open)    4 banks  4     smtbmc bitwuzla  k-induction, OPEN_TIME
+``alloc_cover``                 4 banks  8     smtbmc yices     14 cycles    26 s    PASS, every cover reached
+``alloc_lists_cover``           4 banks  4     smtbmc yices     20 cycles    60 s    PASS, every cover reached
+``alloc_bank_lists_cover``      1 bank   4     smtbmc yices     24 cycles    16 s    PASS, every cover reached
+``alloc_lists_prove`` (open)    4 banks  4     smtbmc bitwuzla  k-induction, ..      not finished
                                                                 k = 1
 =============================== ======== ===== ================ ============ ======= ========================
 
-``make formal`` took 11 minutes 56 seconds of wall time, with the two
-k-induction proofs of 564 s and 427 s running side by side
+``make formal`` took 10 minutes 14 seconds of wall time, with the two
+k-induction proofs of 467 s and 356 s running side by side
 (``FORMAL_JOBS=2``, the default) and the harness simulation after them. The
 run times were measured in that run while the machine's load average was about
-45 on 8 cores. The two long proofs took 256 s and 258 s of processor time, and
-``alloc_bank_prove`` took 54 s. The target is a few minutes, and it is not
+50 on 8 cores. The two long proofs took 227 s and 230 s of processor time, and
+``alloc_bank_prove`` took 56 s. The target is a few minutes, and it is not
 met.
 
 The first list push is reached at cycle 10, the first list pop at cycle 14
@@ -159,14 +159,17 @@ of ``ism_alloc_bank`` (never to the RTL) and run with seed 1. With bit 0 of a
 bump index cleared on its way to the entry FIFO, ``a_distinct`` failed in both
 benches at the formal build. With a pushed page linked to the head of the other
 list, ``a_links`` failed in both benches with a 4-entry cache. Both runs exited
-with an error.
+with an error. The second bug also stops ``alloc_bank_lists_prove``: its
+induction step fails at ``a_links`` within seconds, so the task ends without
+PASS. That is a failed induction step, not a trace from reset, because the
+proof's base case covers one cycle.
 
 Open work
 ---------
 
 ``make -C formal open`` runs ``alloc_lists_prove``, the k-induction of the
 four-bank harness with a 4-entry cache, which would prove the list paths
-without a bound at 4 banks. OPEN_RESULT
+without a bound at 4 banks. It has not yet been seen to finish.
 
 The inductions need bitwuzla. With yices, the four-bank induction at the
 formal build had not finished after five minutes and the one-bank induction
