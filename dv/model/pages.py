@@ -116,6 +116,7 @@ class PageLedger:
         self.sweeps = []
         self.broken = []
         self.frees = {"walker": 0, "reclaim": 0, "sweep": 0}
+        self.freed_by = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -158,6 +159,11 @@ class PageLedger:
             self.fail(f"cycle {cycle}: {kind} source {source} frees page 0x{page:x}, left behind an uncorrectable "
                       f"link for the sweep")
         del self.allocated[page]
+        self.freed_by[page] = kind
+
+    def head_freed_by(self, frame):
+        """Which source freed the frame's head page, which must be reclaim whoever walked the frame."""
+        return self.freed_by.get(frame.pages[0])
 
     # Frames broken by an uncorrectable link
     def break_frame(self, pages, broken, copies):

@@ -258,6 +258,10 @@ class ErrorsEnv(ReviewEnv):
         """Release the copies of a broken frame and return the pages it leaves for the sweep."""
         await self.release(destinations, held, limit)
         leaked = self.ledger.settle(frame, self.cycle())
+        source = self.ledger.head_freed_by(frame)
+        if source != "reclaim":
+            self.defer(f"head page 0x{frame.pages[0]:x} of a broken {'lone' if frame.lone else 'shared'} frame freed "
+                       f"by {source or 'nobody'}, not by reclaim")
         self.log.info("broken frame released, %d of its %d pages left for the sweep: %s", len(leaked),
                       len(frame.pages), sorted(hex(page) for page in leaked))
         return leaked
