@@ -662,8 +662,10 @@ the allocation and free observation points.
   each awake bank it scans only indices below that bank's bump pointer.
 * A frame belongs to the epoch in which its head page is allocated, and it is
   live from that allocation until its head page is freed, by the walker of an
-  unshared frame or by reclaim. A sweep free of a page that reclaim left
-  behind an uncorrectable link takes that page out of ``U``.
+  unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
+  behind an uncorrectable link are added to ``U`` when the walk stops, and
+  each sweep free takes one page out of ``U`` until all pages so added have
+  left it.
 
 The model checks of the page ownership protocol (see the model document) fixed
 these further rules. Each was needed to remove a counterexample.
@@ -1456,7 +1458,7 @@ expected to fail until they land.
 * Copy-pool drops are not reported by the queues, so ``DROP_COPY_POOL``
   stays at zero and ``COPY_POOL_EMPTY`` is raised only through ``IRQ_SET``.
   A copy dropped for lack of a copy entry does not return its charges.
-* Pages that a lone walker leaves behind an uncorrectable link are not
-  counted in ``U`` or ``UNCHARGED_PAGES``, although they stay allocated until
-  the sweep frees them. The sweep takes out of ``U`` at most as many pages as
-  reclaim left behind uncorrectable links.
+* When a lone walker stops at an uncorrectable link while the frame's writer
+  is still active, only the cells committed by then are counted in ``U`` as
+  left behind. Pages the writer places later stay allocated until the sweep
+  frees them but are not counted in ``U`` or ``UNCHARGED_PAGES``.

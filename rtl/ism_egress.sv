@@ -44,6 +44,9 @@ module ism_egress
     output logic  o_free_head,
     input  logic  i_free_ready,
 
+    output logic        o_left_valid,
+    output cell_count_t o_left_pages,
+
     // Finish of a shared copy
     output logic  o_finish_valid,
     output page_t o_finish_head,
@@ -107,6 +110,8 @@ module ism_egress
       .o_free_valid        (o_free_valid),
       .o_free_page         (o_free_page),
       .o_free_head         (o_free_head),
+      .o_left_valid        (o_left_valid),
+      .o_left_pages        (o_left_pages),
       .i_free_ready        (i_free_ready),
       .o_finish_valid      (o_finish_valid),
       .o_finish_head       (o_finish_head),

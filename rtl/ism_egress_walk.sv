@@ -43,6 +43,10 @@ module ism_egress_walk
     output logic  o_free_head,
     input  logic  i_free_ready,
 
+    // Pages a lone walker leaves behind an uncorrectable link
+    output logic        o_left_valid,
+    output cell_count_t o_left_pages,
+
     // Finish of a shared copy
     output logic  o_finish_valid,
     output page_t o_finish_head,
@@ -231,6 +235,11 @@ module ism_egress_walk
                       || (walk_state_r == WALK_FREE_HEAD);
   assign o_free_page = (walk_state_r == WALK_FREE_HEAD) ? head_r : ring_r[freed_r[RING_PTR_W-1:0]];
   assign o_free_head = (walk_state_r == WALK_FREE_HEAD);
+
+  // Count the pages after the last one freed; while the writer is live only its committed cells
+  // are known, so later pages of the frame are not counted
+  assign o_left_valid = (walk_state_r == WALK_RUN) && walk_done && error_r && lone_r;
+  assign o_left_pages = (end_known_r ? last_cell + cell_count_t'(1) : commit_r) - freed_r;
 
   assign o_finish_valid = (walk_state_r == WALK_FINISH);
   assign o_finish_head = head_r;

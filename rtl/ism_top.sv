@@ -154,6 +154,8 @@ module ism_top
   cell_count_t                        uncharged_add;
   logic                               uncharged_free;
   cell_count_t                        reclaim_left_pages;
+  logic            [   NUM_PORTS-1:0] walker_left_valid;
+  cell_count_t     [   NUM_PORTS-1:0] walker_left_pages;
   logic            [PAGE_COUNT_W-1:0] left_uncharged_r;
   logic            [PAGE_COUNT_W-1:0] left_uncharged_nxt;
   logic                               sweep_free_taken;
@@ -773,6 +775,8 @@ module ism_top
         .o_free_page         (free_page[port]),
         .o_free_head         (free_head[port]),
         .i_free_ready        (free_ready[port]),
+        .o_left_valid        (walker_left_valid[port]),
+        .o_left_pages        (walker_left_pages[port]),
         .o_finish_valid      (finish_valid[port]),
         .o_finish_head       (finish_head[port]),
         .o_finish_aborted    (finish_aborted[port]),
@@ -826,12 +830,50 @@ module ism_top
   // Admission
   assign reclaim_release_taken = release_valid && release_ready;
   assign reclaim_discard_taken = discard_valid && discard_ready;
-  assign uncharged_add_valid = reclaim_release_taken || reclaim_discard_taken;
   assign sweep_free_taken = free_valid[FREE_SOURCE_SWEEP] && free_ready[FREE_SOURCE_SWEEP];
 
-  // Pages reclaim leaves behind an uncorrectable link stay in shared use until the sweep frees
-  // them. The sweep also frees pages a walker left, which were never in shared use, so only as
-  // many sweep frees as reclaim left are taken out of it.
+  // Collect pages that lone walkers leave behind an uncorrectable link, one port a cycle
+  logic        [   NUM_PORTS-1:0][PAGE_COUNT_W-1:0] walker_left_r;
+  logic        [   NUM_PORTS-1:0][PAGE_COUNT_W-1:0] walker_left_nxt;
+  logic        [   NUM_PORTS-1:0]                   walker_left_held;
+  logic        [   NUM_PORTS-1:0]                   walker_left_pick;
+  logic        [PAGE_COUNT_W-1:0]                   walker_left_moved;
+  logic        [PAGE_COUNT_W-1:0]                   left_pending_r;
+  logic        [PAGE_COUNT_W-1:0]                   left_pending_nxt;
+  logic                                             left_add;
+  cell_count_t                                      left_add_pages;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      walker_left_held[port] = (walker_left_r[port] != '0);
+    end
+  end
+
+  assign walker_left_pick = walker_left_held & (~walker_left_held + NUM_PORTS'(1));
+
+  always_comb begin
+    walker_left_moved = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      walker_left_moved |= walker_left_pick[port] ? walker_left_r[port] : '0;
+      walker_left_nxt[port] = walker_left_pick[port] ? '0 : walker_left_r[port];
+      if (walker_left_valid[port]) begin
+        walker_left_nxt[port] = walker_left_nxt[port] + PAGE_COUNT_W'(walker_left_pages[port]);
+      end
+    end
+  end
+
+  // Add them to the shared use in the cycles reclaim does not take a chain
+  assign left_add = !reclaim_release_taken && !reclaim_discard_taken && (left_pending_r != '0);
+  assign left_add_pages = (left_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
+      cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(left_pending_r);
+  assign left_pending_nxt = left_pending_r + walker_left_moved -
+      (left_add ? PAGE_COUNT_W'(left_add_pages) : '0);
+
+  assign uncharged_add_valid = reclaim_release_taken || reclaim_discard_taken || left_add;
+
+  // Pages left behind an uncorrectable link stay in shared use until the sweep frees them. The
+  // sweep can also free such pages before they are added, so only as many sweep frees as were
+  // added are taken out of it.
   assign uncharged_free = (free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM]) ||
       (sweep_free_taken && (left_uncharged_r != '0));
 
@@ -843,13 +885,20 @@ module ism_top
     if (reclaim_uncorrectable) begin
       left_uncharged_nxt = left_uncharged_nxt + PAGE_COUNT_W'(reclaim_left_pages);
     end
+    if (left_add) begin
+      left_uncharged_nxt = left_uncharged_nxt + PAGE_COUNT_W'(left_add_pages);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
       left_uncharged_r <= '0;
+      left_pending_r   <= '0;
+      walker_left_r    <= '0;
     end else begin
       left_uncharged_r <= left_uncharged_nxt;
+      left_pending_r   <= left_pending_nxt;
+      walker_left_r    <= walker_left_nxt;
     end
   end
 
@@ -857,6 +906,8 @@ module ism_top
     uncharged_add = discard.cells;
     if (reclaim_release_taken) begin
       uncharged_add = release_frame.head_only ? cell_count_t'(1) : release_frame.cells;
+    end else if (left_add) begin
+      uncharged_add = left_add_pages;
     end
   end
 
@@ -1149,7 +1200,8 @@ module ism_top
   // Pages that reclaim leaves to the sweep stay counted until the sweep frees them
   a_uncharged_idle :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || reclaim_uncorrectable)
-      !reclaim_busy && !release_valid && !discard_valid && (left_uncharged_r == '0)
+      !reclaim_busy && !release_valid && !discard_valid && (left_uncharged_r == '0) &&
+      (left_pending_r == '0) && (walker_left_r == '0)
       |-> uncharged_pages == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
 
