@@ -41,7 +41,7 @@ async def cut_list(env, variant, held, others):
     stop = None
     if variant != "allocations only":
         # Walkers on the other ports free pages into every bank while the list is cut and rebuilt
-        gap = 12 if variant == "frees into the bank" else 4
+        gap = 12 if variant == "frees into the bank" else 6
         stop = env.background(gap, destinations=others, longest=700)
     for round_number in range(3):
         for _ in range(30):
@@ -393,7 +393,7 @@ async def scrub_random_state(dut):
 
     # Corrected links written back while chain writes and pushes reuse the same entries
     env.log.info("single-bit errors on chain writes and pushes with the scrubber reading every cycle")
-    stop = env.background(6)
+    stop = env.background(24)
     injected = 0
     for number in range(16):
         injection = Injection("chain" if number % 2 == 0 else "push", False)

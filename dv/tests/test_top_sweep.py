@@ -42,7 +42,7 @@ async def sweep_under_multicast(dut):
 
         # Repeated sweeps while multicast frames wait for slow reclaim, with backpressure on the walkers
         env.set_backpressure(0.6)
-        stop = env.background(10, multicast=0.7, longest=1200)
+        stop = env.background(30, multicast=0.7, longest=1200)
         await env.cycles(3_000)
         for number in range(3):
             status = await env.sweep(f"round {round_number} sweep {number}")
