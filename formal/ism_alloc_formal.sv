@@ -584,6 +584,7 @@ module ism_alloc_formal
     if (checks_on) begin
       a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
       a_bank_sum : assert (free_count == bank_sum);
+      a_no_uncount : assert (u_alloc.uncount_r == '0 && u_alloc.unchecked_r == '0);
     end
   end
 
@@ -645,6 +646,11 @@ module ism_alloc_formal
   a_bank_sum_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) free_count == bank_sum)
   else $error("%m: free count %0d differs from the bank sum %0d", free_count, bank_sum);
+
+  a_no_uncount_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on)
+      u_alloc.uncount_r == '0 && u_alloc.unchecked_r == '0)
+  else $error("%m: a refusal or drop is waiting although none was made");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_sim
     a_pop_not_live_sim :
