@@ -32,17 +32,12 @@ async def trigger_push(env, injection, src, dst):
     await env.wait_fired(injection)
 
 
-async def cut_list(env, variant, held, others):
+async def cut_list(env, variant, held):
     """Allocate from held queues until a pop meets the corrupted entry, and return the cycle o_irq showed it."""
     rng = env.rng
     ports = env.geometry.num_ports
     hold_ports(env, held)
     await env.write("IRQ_ENABLE", irq_mask("LIST_UNCORRECTABLE"))
-    stop = None
-    if variant != "allocations only":
-        # Walkers on the other ports free pages into every bank while the list is cut and rebuilt
-        gap = 12 if variant == "frees into the bank" else 6
-        stop = env.background(gap, destinations=others, longest=700)
     for round_number in range(3):
         for _ in range(30):
             for src in range(ports):
@@ -50,9 +45,6 @@ async def cut_list(env, variant, held, others):
             for _ in range(60):
                 await env.cycles(8)
                 if env._irq_high():
-                    if stop:
-                        # Keep the other traffic going through the rebuild
-                        env.stop_background = stop
                     return env.cycle()
         env.log.info("%s: no cut after round %d, draining the held queues and trying again", variant, round_number)
         hold_ports(env, [])
@@ -81,16 +73,24 @@ async def list_cut_rebuild(dut):
     for number, variant in enumerate(variants, 1):
         env.log.info("cut %d (%s): a double-bit error on the next free-list push", number, variant)
         await env.clear_irqs()
+        stop = None
+        if variant != "allocations only":
+            # Frames in flight hold pages of every bank, and their walkers free them through the cut and the rebuild
+            gap = 12 if variant == "frees into the bank" else 6
+            stop = env.background(gap, destinations=others, longest=700)
+            await env.cycles(1_500)
         injection = Injection("push", True)
         await env.arm(injection)
-        await trigger_push(env, injection, 4, 5)
-        await env.drain(limit=60_000)
+        if stop is None:
+            await trigger_push(env, injection, 4, 5)
+            await env.drain(limit=60_000)
+        else:
+            await env.wait_fired(injection)
 
         # Pops of held allocations reach the corrupted entry, which cuts the bank's lists
-        env.stop_background = None
         mark_free = len(env.pages.free_log)
         mark_alloc = len(env.pages.alloc_log)
-        seen = await cut_list(env, variant, held, others)
+        seen = await cut_list(env, variant, held)
         rebuilding = await env.read("BANK_REBUILD")
         status = await env.fields("STATUS")
         banks = [bank for bank in range(geometry.num_banks) if rebuilding >> bank & 1]
@@ -103,8 +103,8 @@ async def list_cut_rebuild(dut):
         await env.write("IRQ_ENABLE", irq_mask("REBUILD_DONE"))
         enabled = env.cycle()
         done = await env.wait_irq(100_000, f"cut {number}: REBUILD_DONE")
-        if env.stop_background:
-            env.stop_background()
+        if stop is not None:
+            stop()
         await env.write("IRQ_ENABLE", 0)
         frees = [(cycle, page) for cycle, _, page in env.pages.free_log[mark_free:] if env.ledger.bank_of(page) == bank]
         allocs = [cycle for cycle, page in env.pages.alloc_log[mark_alloc:] if env.ledger.bank_of(page) == bank]
