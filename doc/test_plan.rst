@@ -401,12 +401,14 @@ Tests
        goes on. Once quiet, every page is free, ``AUDIT_ALLOCATED`` is 0 and
        the bank has all its pages. The cut is made three times: with
        allocations only, with walkers freeing into every bank, and under
-       traffic on every port. The last two come near CE-6 and CE-7 of the
-       model document (frees into the bank just before the cut and during
-       the rebuild, counted in the log). The top level shows neither the
-       scan index nor pops per list, so a free in the cycle the scan reads
-       its index (CE-7) and a pop in flight on the other list (CE-5) are
-       reached only by chance.
+       traffic on every port. The last two aim at CE-6 and CE-7 of the
+       model document, and the log counts the frees into the bank in the 12
+       cycles before the cut and during the rebuild. The top level shows
+       neither the scan index nor pops per list, so a free in the cycle the
+       scan reads its index (CE-7) and a pop in flight on the other list
+       (CE-5) are reached only by chance. On the current RTL the two cuts
+       under traffic had 11 and 22 frees into the bank during its rebuild
+       and none just before the cut, so CE-6 was not reached.
      - DR-9 (rebuild)
      - small
      - 930515
@@ -517,6 +519,8 @@ These tests fail on the current RTL and are marked as expected failures:
   takes reserved pages, and the third invariant fails.
 * ``test_top_list_cut_rebuild``: the checker's first invariant has no
   exception for a bank whose list was cut, so the test stops at the cut.
+  Run once with that check reduced to a message, in a copy outside the
+  repository, all three cuts passed, with rebuilds of 226 to 869 cycles.
 
 Limits of the model and the tests
 ---------------------------------
