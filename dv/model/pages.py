@@ -162,7 +162,7 @@ class PageLedger:
         self.freed_by[page] = kind
 
     def head_freed_by(self, frame):
-        """Which source freed the frame's head page, which must be reclaim whoever walked the frame."""
+        """Which kind of source freed the frame's head page."""
         return self.freed_by.get(frame.pages[0])
 
     # Frames broken by an uncorrectable link

@@ -258,10 +258,12 @@ class ErrorsEnv(ReviewEnv):
         """Release the copies of a broken frame and return the pages it leaves for the sweep."""
         await self.release(destinations, held, limit)
         leaked = self.ledger.settle(frame, self.cycle())
+        # The walker of an unshared frame may free the head itself, otherwise reclaim does
         source = self.ledger.head_freed_by(frame)
-        if source != "reclaim":
+        allowed = ("walker", "reclaim") if frame.lone else ("reclaim",)
+        if source not in allowed:
             self.defer(f"head page 0x{frame.pages[0]:x} of a broken {'lone' if frame.lone else 'shared'} frame freed "
-                       f"by {source or 'nobody'}, not by reclaim")
+                       f"by {source or 'nobody'}, not by {' or '.join(allowed)}")
         self.log.info("broken frame released, %d of its %d pages left for the sweep: %s", len(leaked),
                       len(frame.pages), sorted(hex(page) for page in leaked))
         return leaked
