@@ -80,6 +80,7 @@ Assertion            Meaning
 ``a_bank_shape``     Cache, FIFO and list pointers, levels, the frees awaiting a verdict
                      and the entries at the audit agree.
 ``a_bank_no_loss``   No page is counted as lost.
+``a_no_uncount``     No refusal or drop waits in the allocator's late count registers.
 ``a_lists_idle``     At a cache as deep as the bank, the lists and push FIFO stay empty.
 ==================== ==================================================================
 
@@ -87,8 +88,8 @@ Requirement (1), free plus allocated pages equal to the total, is
 ``a_total`` with ``a_bank_total``. Requirement (2), no page on a free list and
 in a live chain at once, is ``a_free_not_live`` with ``a_pop_not_live``.
 ``a_distinct`` and ``a_all_held`` state that nothing is duplicated or lost. The
-other assertions strengthen the induction. ``a_total`` and ``a_bank_sum`` are
-checked by the four-bank harness only. The number of live pages in ``a_total``
+other assertions strengthen the induction. ``a_total``, ``a_bank_sum`` and
+``a_no_uncount`` are checked by the four-bank harness only. The number of live pages in ``a_total``
 is summed from the per-bank counts, so that ``a_total`` follows from the bank
 checks by addition.
 

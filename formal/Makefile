@@ -6,6 +6,7 @@ SHELL := bash
 SBY ?= sby
 BUILD_DIR ?= ../build/formal
 PROOF_TIMEOUT ?= 1200
+OPEN_TIMEOUT ?= 2400
 FORMAL_JOBS ?= 2
 
 # Tasks of the four-bank harness and of the one-bank harness, the longest first
@@ -40,8 +41,9 @@ all:
 
 proofs: $(PROOFS)
 
-# Tasks that do not finish within the limit yet, kept out of all
-open: $(OPEN)
+# Tasks kept out of all for their run time
+open:
+	@$(MAKE) --no-print-directory $(OPEN) PROOF_TIMEOUT=$(OPEN_TIMEOUT)
 
 $(LISTS_PACKAGE): ../rtl/ism_pkg.sv
 	@mkdir -p $(dir $@)
