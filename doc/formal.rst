@@ -100,25 +100,26 @@ Results
 Make target                     Harness  Cache Engine           Depth        Run     Result
                                          depth                               time
 =============================== ======== ===== ================ ============ ======= ========================
-``alloc_prove``                 4 banks  8     smtbmc bitwuzla  k-induction, 467 s   PASS, unbounded
+``alloc_prove``                 4 banks  8     smtbmc bitwuzla  k-induction, 317 s   PASS, unbounded
                                                                 k = 1
-``alloc_bank_prove``            1 bank   8     smtbmc bitwuzla  k-induction, 120 s   PASS, unbounded
+``alloc_bank_prove``            1 bank   8     smtbmc bitwuzla  k-induction, 60 s    PASS, unbounded
                                                                 k = 1
-``alloc_bank_lists_prove``      1 bank   4     smtbmc bitwuzla  k-induction, 356 s   PASS, unbounded
+``alloc_bank_lists_prove``      1 bank   4     smtbmc bitwuzla  k-induction, 323 s   PASS, unbounded
                                                                 k = 1
-``alloc_cover``                 4 banks  8     smtbmc yices     14 cycles    26 s    PASS, every cover reached
-``alloc_lists_cover``           4 banks  4     smtbmc yices     20 cycles    60 s    PASS, every cover reached
-``alloc_bank_lists_cover``      1 bank   4     smtbmc yices     24 cycles    16 s    PASS, every cover reached
-``alloc_lists_prove`` (open)    4 banks  4     smtbmc bitwuzla  k-induction, ..      not finished
-                                                                k = 1
+``alloc_cover``                 4 banks  8     smtbmc yices     14 cycles    19 s    PASS, every cover reached
+``alloc_lists_cover``           4 banks  4     smtbmc yices     20 cycles    40 s    PASS, every cover reached
+``alloc_bank_lists_cover``      1 bank   4     smtbmc yices     24 cycles    13 s    PASS, every cover reached
+``alloc_lists_prove``           4 banks  4     smtbmc bitwuzla  k-induction, 1254 s  PASS, unbounded,
+                                                                k = 1                run by ``make -C
+                                                                                     formal open``
 =============================== ======== ===== ================ ============ ======= ========================
 
-``make formal`` took 10 minutes 14 seconds of wall time, with the two
-k-induction proofs of 467 s and 356 s running side by side
+``make formal`` took 8 minutes 16 seconds of wall time, with the two
+k-induction proofs of 317 s and 323 s running side by side
 (``FORMAL_JOBS=2``, the default) and the harness simulation after them. The
 run times were measured in that run while the machine's load average was about
-50 on 8 cores. The two long proofs took 227 s and 230 s of processor time, and
-``alloc_bank_prove`` took 56 s. The target is a few minutes, and it is not
+24 on 8 cores. The two long proofs took 215 s and 254 s of processor time, and
+``alloc_bank_prove`` took 44 s. The target is a few minutes, and it is not
 met.
 
 The first list push is reached at cycle 10, the first list pop at cycle 14
@@ -132,9 +133,11 @@ cycles after reset.
 
 Requirements (1) and (2) are therefore proved without a bound at 4 banks and 32
 pages on the formal build (``alloc_prove``). At that build the lists are never
-used, so the list paths are proved without a bound on one bank with a 4-entry
-cache (``alloc_bank_lists_prove``), and only covered on four banks with a
-4-entry cache (``alloc_lists_cover``).
+used, so ``make formal`` proves the list paths without a bound on one bank
+with a 4-entry cache (``alloc_bank_lists_prove``) and covers them on four
+banks (``alloc_lists_cover``). ``alloc_lists_prove`` proves them without a
+bound on four banks with a 4-entry cache. It took 1254 s of wall time (957 s
+of processor time) on its own, so it is kept out of ``make formal``.
 
 Harness simulation
 ------------------
@@ -168,9 +171,9 @@ proof's base case covers one cycle.
 Open work
 ---------
 
-``make -C formal open`` runs ``alloc_lists_prove``, the k-induction of the
-four-bank harness with a 4-entry cache, which would prove the list paths
-without a bound at 4 banks. It has not yet been seen to finish.
+``make -C formal open`` runs ``alloc_lists_prove`` with a limit of its own
+(``OPEN_TIMEOUT``, 2400 s). It passes, but its run time is far above the
+target, so it is not part of ``make formal``.
 
 The inductions need bitwuzla. With yices, the four-bank induction at the
 formal build had not finished after five minutes and the one-bank induction
