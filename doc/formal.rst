@@ -137,7 +137,8 @@ used, so ``make formal`` proves the list paths without a bound on one bank
 with a 4-entry cache (``alloc_bank_lists_prove``) and covers them on four
 banks (``alloc_lists_cover``). ``alloc_lists_prove`` proves them without a
 bound on four banks with a 4-entry cache. It took 1254 s of wall time (957 s
-of processor time) on its own, so it is kept out of ``make formal``.
+of processor time) while ``alloc_prove`` ran beside it, so it is kept out of
+``make formal``.
 
 Harness simulation
 ------------------
