@@ -605,15 +605,23 @@ Scrubber write-back and a write The newer write wins. A write-back is dropped
 to one link entry               when the entry was written after the scrubber
                                 read it.
 Leak sweep and frees            The sweep scans only after all frames of the
-                                old epoch is released and the free pipeline is
+                                old epoch are released and the free pipeline is
                                 empty. Later frees are of new-epoch pages,
                                 which the sweep never frees. In each bank it
                                 scans only indices below the bump pointer.
+                                The free pipeline counts as empty once every
+                                free that was waiting at a source when the last
+                                old frame ended has been taken and checked.
+                                Frees requested after that point do not hold
+                                the scan back.
 Free into a bank being rebuilt  The page is pushed on the list only if the
                                 rebuild scan has passed its index, otherwise
                                 the scan finds it.
 Allocation of an allocated      Refused and counted, with an interrupt. Pages
-page, free of a free page       are not changed.
+page, free of a free page       are not changed. A refused free is taken and
+                                counted in ``free_count`` like any other, and
+                                taken out again when it is refused, 3 cycles
+                                later.
 Reads and writes in one data    First-cell reads go first, then scheduled
 bank                            reads. Writes and best-effort reads take turns
                                 when both wait. The write turn is kept only
@@ -655,6 +663,12 @@ the allocation and free observation points.
 * The leak sweep flips the epoch, waits until all frames of the old epoch are
   released, then frees the pages still marked allocated in the old epoch. In
   each awake bank it scans only indices below that bank's bump pointer.
+* A frame belongs to the epoch in which its head page is allocated, and it is
+  live from that allocation until its head page is freed, by the walker of an
+  unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
+  behind an uncorrectable link are added to ``U`` when the walk stops, and
+  each sweep free takes one page out of ``U`` until all pages so added have
+  left it.
 
 The model checks of the page ownership protocol (see the model document) fixed
 these further rules. Each was needed to remove a counterexample.
@@ -697,7 +711,10 @@ Double-bit error on a walker read    Copy ends with ``tlast`` and ``abort``,
 Double-bit error on a free-list pop  List cut, bank rebuilt by a scan, counted
                                      in ``LIST_CUTS``, interrupts
                                      ``LIST_UNCORRECTABLE`` and, at the end,
-                                     ``REBUILD_DONE``.
+                                     ``REBUILD_DONE``. The bank gives no page
+                                     and is not shut down until its rebuild
+                                     ends. Banks are rebuilt one at a time,
+                                     lowest first.
 Double-bit error on a reclaim read   Reclaim walk stops, head freed, rest left
                                      to the sweep, interrupt
                                      ``RECLAIM_UNCORRECTABLE``.
@@ -713,7 +730,11 @@ Copy-entry pool empty                Copy dropped, ``DROP_COPY_POOL``,
                                      interrupt ``COPY_POOL_EMPTY``. Cannot
                                      happen with legal settings.
 Page-count audit mismatch            ``AUDIT_STATUS.MISMATCH``, interrupt
-                                     ``AUDIT_MISMATCH``.
+                                     ``AUDIT_MISMATCH``. Raised when the sum
+                                     differs for more than 8 cycles in a row,
+                                     never while a bank is rebuilt, and raised
+                                     again after a clear while it still
+                                     differs.
 Invalid commit                       Refused, active settings unchanged,
                                      ``COMMIT_STATUS.REFUSED`` with the reason,
                                      interrupt ``COMMIT_REFUSED``.
@@ -1301,6 +1322,25 @@ Bits   Name             Description
                         has been corrupted
 ====== ================ ========================================================
 
+With ``PAGE``, the next chain write, free-list push or null write of that page
+is corrupted. A scrubber write-back is never corrupted. When several writes
+match in one cycle, a chain write is corrupted first, otherwise the free-list
+write of the lowest-numbered bank. Only the stored codeword is changed, and
+the next write of the entry replaces it. A chain write can wait in its bank's
+queue for a few cycles, and ``ARM`` is cleared only once the corrupted
+codeword is in the memory. If you clear ``ARM`` yourself before that, a
+corruption already picked still takes place.
+
+The scrubber reads one link entry every ``SCRUB_INTERVAL`` cycles, bank by
+bank and in each awake bank every entry below the bump pointer. A read takes
+only a cycle in which no other access of the bank is waiting, so it can be
+later than the interval, and the next interval counts from the read that was
+made. A corrected entry is written back in a later free cycle of its bank. A
+pass ends when the scrubber moves from the last bank back to bank 0, which
+takes one interval, and then ``SCRUB_PASSES`` counts up. When several banks
+report a link error in the same cycle, ``LINK_CAPTURE`` takes the one of the
+lowest-numbered bank.
+
 Banks
 ~~~~~
 
@@ -1424,30 +1464,13 @@ Offset Name                    Type Counts
 0x50   ``DEPTH``               RO   Current ``Q`` in cells, 32 bits, one word
 ====== ======================= ==== ===========================================
 
-Features not yet in the RTL
----------------------------
+Departures of the current RTL
+-----------------------------
 
-The current RTL builds the unicast and multicast main path: ingress, the write
-pipeline, admission, the allocator, the link memory with SECDED, the data banks
-with light sleep and shutdown, the bank power manager, the queues with frame
-state, the egress walkers, reclaim, the register file and the statistics
-unit. The parts below are specified here but not yet in the top level, and a
-test of them is expected to fail until they land.
+The RTL builds every part of this specification. It departs from the text
+above in the case below, and a test of that case is expected to fail.
 
-* Page-state memory, page-count audit, leak sweep and the free-list rebuild.
-  A free list cut by an uncorrectable pop is dropped, and its pages stay lost
-  until the next core reset. Double allocation and double free are not
-  refused. ``SWEEP_CTRL`` is accepted but starts nothing, ``SWEEP_STATUS``,
-  ``AUDIT_STATUS``, ``AUDIT_ALLOCATED``, ``PAGE_FAULTS``, ``PAGE_CAPTURE``,
-  ``BANK_REBUILD`` and ``STATUS.REBUILD`` read zero, and the interrupts
-  ``DOUBLE_ALLOC``, ``DOUBLE_FREE``, ``AUDIT_MISMATCH``, ``SWEEP_DONE``,
-  ``SWEEP_BLOCKED`` and ``REBUILD_DONE`` are raised only through
-  ``IRQ_SET``.
-* Scrubber and error injection. ``LINK_INJECT`` holds what you write but
-  corrupts nothing and ``ARM`` is never cleared, ``SCRUB_PASSES`` reads zero,
-  and ``SCRUB_UNCORRECTABLE`` is raised only through ``IRQ_SET``.
-  ``LINK_CAPTURE`` holds the page and ``VALID``, while its access kind and
-  ``UNCORRECTABLE`` read zero.
-* Pages that the leak sweep would free are not counted out of the shared use,
-  so pages left behind an uncorrectable link stay in ``U`` until the next core
-  reset.
+* When a lone walker stops at an uncorrectable link while the frame's writer
+  is still active, only the cells committed by then are counted in ``U`` as
+  left behind. Pages the writer places later stay allocated until the sweep
+  frees them but are not counted in ``U`` or ``UNCHARGED_PAGES``.

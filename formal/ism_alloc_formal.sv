@@ -3,7 +3,6 @@
 module ism_alloc_formal
   import ism_pkg::*;
 #(
-    parameter int PROVE_BANK  = NUM_BANKS,
     parameter bit DEEP_COVERS = 1'b0
 ) (
     input logic i_clk,
@@ -13,8 +12,12 @@ module ism_alloc_formal
     input logic   [       NUM_BANKS-1:0] i_draining,
     input logic                          i_alloc_want,
     input bank_t                         i_alloc_bank,
-    input logic   [NUM_FREE_SOURCES-1:0] i_free_want,
-    input page_t  [NUM_FREE_SOURCES-1:0] i_free_page,
+    input logic   [NUM_FREE_REQUESTERS-1:0] i_free_want,
+    input page_t  [NUM_FREE_REQUESTERS-1:0] i_free_page,
+    input logic   [NUM_FREE_REQUESTERS-1:0] i_free_head,
+    input logic                          i_free_drain,
+    input logic   [       NUM_BANKS-1:0] i_entry_take,
+    input logic   [       NUM_BANKS-1:0] i_entry_answer,
     input logic   [       NUM_BANKS-1:0] i_list_grant,
     input logic   [       NUM_BANKS-1:0] i_chain_want,
     input index_t [       NUM_BANKS-1:0] i_chain_index,
@@ -29,8 +32,8 @@ module ism_alloc_formal
   logic   [       NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
   index_t [       NUM_BANKS-1:0]                    alloc_index;
   logic                                             alloc_valid;
-  logic   [NUM_FREE_SOURCES-1:0]                    free_valid;
-  logic   [NUM_FREE_SOURCES-1:0]                    free_ready;
+  logic   [NUM_FREE_REQUESTERS-1:0]                    free_valid;
+  logic   [NUM_FREE_REQUESTERS-1:0]                    free_ready;
   logic   [       NUM_BANKS-1:0]                    list_valid;
   logic   [       NUM_BANKS-1:0]                    list_write;
   logic   [       NUM_BANKS-1:0]                    list_null;
@@ -41,11 +44,36 @@ module ism_alloc_formal
   page_t  [       NUM_BANKS-1:0]                    list_rdata;
   logic   [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
   page_count_t                                      free_count;
+  page_count_t                                      checked_free_count;
+  logic   [       NUM_BANKS-1:0]                    bank_busy;
+  logic   [       NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_bump;
+  logic                                             check_valid;
+  page_t                                            check_page;
+  logic                                             check_head;
+  logic   [       NUM_BANKS-1:0]                    entry_valid;
+  index_t [       NUM_BANKS-1:0]                    entry_index;
+  logic   [       NUM_BANKS-1:0]                    entry_ready;
+  logic   [       NUM_BANKS-1:0]                    entry_done;
+  index_t [       NUM_BANKS-1:0]                    entry_answer_index;
+  logic   [       NUM_BANKS-1:0]                    rebuild_start;
+  logic   [       NUM_BANKS-1:0]                    rebuilding;
+  logic                                             rebuild_push_ready;
+  logic                                             free_busy;
 
   // Shadow ownership, one bit per page
   logic   [       NUM_PAGES-1:0]                    live_r;
   logic   [       NUM_PAGES-1:0]                    live_nxt;
   page_t                                            pop_page;
+
+  // Audit model: free verdicts after a fixed latency, cache entries answered in order per bank
+  localparam int VERDICT_LATENCY = 3;
+  localparam int AUDIT_DEPTH = 4;
+
+  logic   [VERDICT_LATENCY-1:0]                  verdict_valid_r;
+  page_t  [VERDICT_LATENCY-1:0]                  verdict_page_r;
+  index_t [      NUM_BANKS-1:0][AUDIT_DEPTH-1:0] audit_index_r;
+  logic   [      NUM_BANKS-1:0][            2:0] audit_count_r;
+  logic   [      NUM_BANKS-1:0]                  entry_send;
 
   // Link memory model
   page_t  [       NUM_BANKS-1:0][PAGES_PER_BANK-1:0] link_r;
@@ -59,6 +87,7 @@ module ism_alloc_formal
       .i_rst_n             (i_rst_n),
       .i_bank_awake        ('1),
       .i_bank_draining     (i_draining),
+      .i_bank_restart      ('0),
       .o_alloc_available   (alloc_available),
       .o_alloc_level       (alloc_level),
       .o_alloc_index       (alloc_index),
@@ -66,7 +95,29 @@ module ism_alloc_formal
       .i_alloc_bank        (i_alloc_bank),
       .i_free_valid        (free_valid),
       .i_free_page         (i_free_page),
+      .i_free_head         (i_free_head),
       .o_free_ready        (free_ready),
+      .o_check_valid       (check_valid),
+      .o_check_page        (check_page),
+      .o_check_head        (check_head),
+      .i_verdict_valid     (verdict_valid_r[VERDICT_LATENCY-1]),
+      .i_verdict_page      (verdict_page_r[VERDICT_LATENCY-1]),
+      .i_verdict_refused   (1'b0),
+      .i_verdict_push      (1'b0),
+      .o_entry_valid       (entry_valid),
+      .o_entry_index       (entry_index),
+      .i_entry_ready       (entry_ready),
+      .i_entry_done        (entry_done),
+      .i_entry_refused     ('0),
+      .i_entry_index       (entry_answer_index),
+      .o_rebuild_start     (rebuild_start),
+      .o_rebuilding        (rebuilding),
+      .i_rebuild_done      ('0),
+      .i_rebuild_push_valid(1'b0),
+      .i_rebuild_push_page ('0),
+      .o_rebuild_push_ready(rebuild_push_ready),
+      .i_free_drain        (i_free_drain),
+      .o_free_busy         (free_busy),
       .o_list_valid        (list_valid),
       .o_list_write        (list_write),
       .o_list_null         (list_null),
@@ -77,7 +128,10 @@ module ism_alloc_formal
       .i_list_rdata        (list_rdata),
       .i_list_uncorrectable('0),
       .o_bank_free_count   (bank_free_count),
-      .o_free_count        (free_count)
+      .o_bank_bump         (bank_bump),
+      .o_free_count        (free_count),
+      .o_checked_free_count(checked_free_count),
+      .o_bank_busy         (bank_busy)
   );
 
   // Pop only from a bank that offers a page
@@ -86,7 +140,7 @@ module ism_alloc_formal
 
   // Free only live pages, each from one source at a time
   always_comb begin
-    for (int source = 0; source < NUM_FREE_SOURCES; source++) begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
       free_valid[source] = i_free_want[source] && live_r[i_free_page[source]];
       for (int other = 0; other < source; other++) begin
         if (i_free_want[other] && i_free_page[other] == i_free_page[source]) begin
@@ -101,7 +155,7 @@ module ism_alloc_formal
     if (alloc_valid) begin
       live_nxt[pop_page] = 1'b1;
     end
-    for (int source = 0; source < NUM_FREE_SOURCES; source++) begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
       if (free_valid[source] && free_ready[source]) begin
         live_nxt[i_free_page[source]] = 1'b0;
       end
@@ -113,6 +167,44 @@ module ism_alloc_formal
       live_r <= '0;
     end else begin
       live_r <= live_nxt;
+    end
+  end
+
+  // Answer every free three cycles after its check, never refused, as only live pages are freed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_valid_r <= '0;
+    end else begin
+      verdict_valid_r <= {verdict_valid_r[VERDICT_LATENCY-2:0], check_valid};
+    end
+    verdict_page_r <= {verdict_page_r[VERDICT_LATENCY-2:0], check_page};
+  end
+
+  // Take cache entries and answer them in order at will, never refused
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      entry_ready[bank] = i_entry_take[bank] && (audit_count_r[bank] < 3'(AUDIT_DEPTH));
+      entry_send[bank] = entry_valid[bank] && entry_ready[bank];
+      entry_done[bank] = i_entry_answer[bank] && (audit_count_r[bank] != '0);
+      entry_answer_index[bank] = audit_index_r[bank][0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!i_rst_n) begin
+        audit_count_r[bank] <= '0;
+      end else begin
+        audit_count_r[bank] <= audit_count_r[bank] + 3'(entry_send[bank]) - 3'(entry_done[bank]);
+      end
+      if (entry_done[bank]) begin
+        audit_index_r[bank] <= {audit_index_r[bank][0], audit_index_r[bank][AUDIT_DEPTH-1:1]};
+        if (entry_send[bank]) begin
+          audit_index_r[bank][audit_count_r[bank]-3'(1)] <= entry_index[bank];
+        end
+      end else if (entry_send[bank]) begin
+        audit_index_r[bank][audit_count_r[bank][1:0]] <= entry_index[bank];
+      end
     end
   end
 
@@ -161,12 +253,16 @@ module ism_alloc_formal
   localparam int CACHE_PTR_W = $clog2(FREE_CACHE_DEPTH);
   localparam int PUSH_DEPTH = 4;
   localparam int PUSH_PTR_W = $clog2(PUSH_DEPTH);
+  localparam int ENTRY_DEPTH = 4;
+  localparam int ENTRY_PTR_W = $clog2(ENTRY_DEPTH);
   localparam int NUM_LISTS = 2;
   localparam int HOLDER_W = 6;
+  localparam bit LISTS_USED = FREE_CACHE_DEPTH < PAGES_PER_BANK;
 
   typedef logic [HOLDER_W-1:0] holder_count_t;
   typedef logic [CACHE_PTR_W-1:0] cache_ptr_t;
   typedef logic [PUSH_PTR_W-1:0] push_ptr_t;
+  typedef logic [ENTRY_PTR_W-1:0] entry_ptr_t;
 
   function automatic cache_ptr_t cache_distance(cache_ptr_t from, cache_ptr_t to);
     return to - from;
@@ -176,8 +272,13 @@ module ism_alloc_formal
     return to - from;
   endfunction
 
+  function automatic entry_ptr_t entry_distance(entry_ptr_t from, entry_ptr_t to);
+    return to - from;
+  endfunction
+
   logic          [NUM_BANKS-1:0]                     bank_shape_ok;
   logic          [NUM_BANKS-1:0]                     read_aligned;
+  bank_count_t   [NUM_BANKS-1:0]                     bank_live;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_owner
     logic        [  FREE_CACHE_DEPTH-1:0][INDEX_W-1:0] cache;
@@ -196,6 +297,14 @@ module ism_alloc_formal
     logic        [        PUSH_PTR_W-1:0]              push_write;
     logic        [                   2:0]              push_count;
     bank_count_t                                       lost;
+    logic        [                   2:0]              pending;
+    index_t      [       ENTRY_DEPTH-1:0]              entry_fifo;
+    entry_ptr_t                                        entry_read;
+    entry_ptr_t                                        entry_write;
+    logic        [                   2:0]              entry_count;
+    logic        [                   2:0]              entry_flight;
+    logic        [                   2:0]              entry_drop;
+    logic        [ LINK_READ_LATENCY-1:0]              pipe_drop;
 
     assign cache        = u_alloc.g_bank[bank].u_bank.cache_r;
     assign cache_head   = u_alloc.g_bank[bank].u_bank.cache_head_r;
@@ -213,6 +322,14 @@ module ism_alloc_formal
     assign push_write   = u_alloc.g_bank[bank].u_bank.push_write_r;
     assign push_count   = u_alloc.g_bank[bank].u_bank.push_count_r;
     assign lost         = u_alloc.g_bank[bank].u_bank.lost_r;
+    assign pending      = u_alloc.g_bank[bank].u_bank.pending_r;
+    assign entry_fifo   = u_alloc.g_bank[bank].u_bank.entry_fifo_r;
+    assign entry_read   = u_alloc.g_bank[bank].u_bank.entry_read_r;
+    assign entry_write  = u_alloc.g_bank[bank].u_bank.entry_write_r;
+    assign entry_count  = u_alloc.g_bank[bank].u_bank.entry_count_r;
+    assign entry_flight = u_alloc.g_bank[bank].u_bank.entry_flight_r;
+    assign entry_drop   = u_alloc.g_bank[bank].u_bank.entry_drop_r;
+    assign pipe_drop    = u_alloc.g_bank[bank].u_bank.pop_pipe_drop_r;
 
     // Mirror each list as an array, head first, moved by the bank's own list decisions
     index_t [NUM_LISTS-1:0][PAGES_PER_BANK-1:0] ghost_r;
@@ -255,12 +372,18 @@ module ism_alloc_formal
     end
 
     // List every place a free index can sit in the bank
+    // The push FIFO and list places are left out where the lists are never used, as a_lists_idle
+    // proves them empty there and they only slow the induction.
+    localparam int PUSH_SLOTS = LISTS_USED ? PUSH_DEPTH : 0;
+    localparam int CHAIN_SLOTS = LISTS_USED ? PAGES_PER_BANK : 0;
     localparam int CACHE_BASE = PAGES_PER_BANK;
     localparam int PUSH_BASE = CACHE_BASE + FREE_CACHE_DEPTH;
-    localparam int PENDING_BASE = PUSH_BASE + PUSH_DEPTH;
-    localparam int CHAIN_BASE = PENDING_BASE + NUM_LISTS;
-    localparam int STAGE_SLOT = CHAIN_BASE + NUM_LISTS * PAGES_PER_BANK;
-    localparam int NUM_SLOTS = STAGE_SLOT + 1;
+    localparam int PENDING_BASE = PUSH_BASE + PUSH_SLOTS;
+    localparam int CHAIN_BASE = PENDING_BASE + (LISTS_USED ? NUM_LISTS : 0);
+    localparam int VERDICT_BASE = CHAIN_BASE + NUM_LISTS * CHAIN_SLOTS;
+    localparam int ENTRY_BASE = VERDICT_BASE + VERDICT_LATENCY;
+    localparam int AUDIT_BASE = ENTRY_BASE + ENTRY_DEPTH;
+    localparam int NUM_SLOTS = AUDIT_BASE + AUDIT_DEPTH;
 
     logic   [NUM_SLOTS-1:0] slot_valid;
     index_t [NUM_SLOTS-1:0] slot_index;
@@ -275,21 +398,32 @@ module ism_alloc_formal
             CACHE_LEVEL_W'(cache_distance(cache_head, cache_ptr_t'(slot))) < level;
         slot_index[CACHE_BASE+slot] = cache[slot];
       end
-      for (int slot = 0; slot < PUSH_DEPTH; slot++) begin
+      for (int slot = 0; slot < PUSH_SLOTS; slot++) begin
         slot_valid[PUSH_BASE+slot] = 3'(push_distance(push_read, push_ptr_t'(slot))) < push_count;
         slot_index[PUSH_BASE+slot] = push_fifo[slot];
       end
-      for (int list = 0; list < NUM_LISTS; list++) begin
+      for (int list = 0; list < (LISTS_USED ? NUM_LISTS : 0); list++) begin
         slot_valid[PENDING_BASE+list] = list_pending[list];
         slot_index[PENDING_BASE+list] = list_head[list];
-        for (int step = 0; step < PAGES_PER_BANK; step++) begin
+        for (int step = 0; step < CHAIN_SLOTS; step++) begin
           slot_valid[CHAIN_BASE+list*PAGES_PER_BANK+step] = bank_count_t'(step) < list_count[list];
           slot_index[CHAIN_BASE+list*PAGES_PER_BANK+step] = ghost_r[list][step];
         end
       end
-      slot_valid[STAGE_SLOT] = u_alloc.stage_valid_r &&
-          page_bank(u_alloc.stage_page_r) == bank_t'(bank);
-      slot_index[STAGE_SLOT] = page_index(u_alloc.stage_page_r);
+      for (int stage = 0; stage < VERDICT_LATENCY; stage++) begin
+        slot_valid[VERDICT_BASE+stage] = verdict_valid_r[stage] &&
+            page_bank(verdict_page_r[stage]) == bank_t'(bank);
+        slot_index[VERDICT_BASE+stage] = page_index(verdict_page_r[stage]);
+      end
+      for (int slot = 0; slot < ENTRY_DEPTH; slot++) begin
+        slot_valid[ENTRY_BASE+slot] =
+            3'(entry_distance(entry_read, entry_ptr_t'(slot))) < entry_count;
+        slot_index[ENTRY_BASE+slot] = entry_fifo[slot];
+      end
+      for (int slot = 0; slot < AUDIT_DEPTH; slot++) begin
+        slot_valid[AUDIT_BASE+slot] = 3'(slot) < audit_count_r[bank];
+        slot_index[AUDIT_BASE+slot] = audit_index_r[bank][slot];
+      end
     end
 
     // Every index is live or in exactly one place, never both
@@ -329,6 +463,12 @@ module ism_alloc_formal
       end
     end
 
+    // Show the lists and their pipelines empty
+    logic lists_idle;
+
+    assign lists_idle = (list_count == '0) && (list_pending == '0) && (pipe_valid == '0) &&
+        (push_count == '0) && (reserved == '0);
+
     // Count the live pages of the bank
     bank_count_t live;
 
@@ -339,18 +479,37 @@ module ism_alloc_formal
       end
     end
 
+    assign bank_live[bank] = live;
+
     // Count the free pages the bank holds
     holder_count_t held;
 
     assign held = holder_count_t'(PAGES_PER_BANK) - holder_count_t'(bump) +
         holder_count_t'(list_count[0]) + holder_count_t'(list_count[1]) +
         holder_count_t'(level) + holder_count_t'(reserved) + holder_count_t'(push_count) +
-        holder_count_t'(u_alloc.stage_valid_r && page_bank(u_alloc.stage_page_r) == bank_t'(bank));
+        holder_count_t'(pending) + holder_count_t'(entry_count) + holder_count_t'(entry_flight);
+
+    // Count the frees of the bank waiting for their verdict
+    logic [2:0] verdicts_due;
+
+    always_comb begin
+      verdicts_due = '0;
+      for (int stage = 0; stage < VERDICT_LATENCY; stage++) begin
+        verdicts_due += 3'(verdict_valid_r[stage] && page_bank(verdict_page_r[stage]) == bank_t'(bank));
+      end
+    end
 
     // Pointers, levels and the pop pipeline agree
     always_comb begin
       bank_shape_ok[bank] = (level <= CACHE_LEVEL_W'(FREE_CACHE_DEPTH)) &&
-          (CACHE_LEVEL_W'(level) + CACHE_LEVEL_W'(reserved) <= CACHE_LEVEL_W'(FREE_CACHE_DEPTH)) &&
+          (HOLDER_W'(level) + HOLDER_W'(reserved) + HOLDER_W'(entry_count) +
+           HOLDER_W'(entry_flight) <= HOLDER_W'(FREE_CACHE_DEPTH)) &&
+          (pending == verdicts_due) &&
+          (HOLDER_W'(pending) + HOLDER_W'(push_count) <= HOLDER_W'(PUSH_DEPTH)) &&
+          (entry_count <= 3'(ENTRY_DEPTH)) &&
+          (entry_write == entry_read + ENTRY_PTR_W'(entry_count)) &&
+          (entry_flight == audit_count_r[bank]) && (audit_count_r[bank] <= 3'(AUDIT_DEPTH)) &&
+          (entry_drop == '0) && (pipe_drop == '0) && !rebuilding[bank] &&
           (cache_tail == cache_head + CACHE_PTR_W'(level)) &&
           (push_count <= 3'(PUSH_DEPTH)) &&
           (push_write == push_read + PUSH_PTR_W'(push_count)) &&
@@ -379,13 +538,23 @@ module ism_alloc_formal
     end
   end
 
-  // Count live pages
+  // Count live pages as the sum of the bank counts
   page_count_t live_count;
 
   always_comb begin
     live_count = '0;
-    for (int page = 0; page < NUM_PAGES; page++) begin
-      live_count += page_count_t'(live_r[page]);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      live_count += page_count_t'(bank_live[bank]);
+    end
+  end
+
+  // Sum the bank free counts
+  page_count_t bank_sum;
+
+  always_comb begin
+    bank_sum = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_sum += page_count_t'(bank_free_count[bank]);
     end
   end
 
@@ -411,11 +580,11 @@ module ism_alloc_formal
     end
   end
 
-  if (PROVE_BANK == NUM_BANKS) begin : g_total
-    always_comb begin
-      if (checks_on) begin
-        a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
-      end
+  always_comb begin
+    if (checks_on) begin
+      a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
+      a_bank_sum : assert (free_count == bank_sum);
+      a_no_uncount : assert (u_alloc.uncount_r == '0 && u_alloc.unchecked_r == '0);
     end
   end
 
@@ -442,29 +611,29 @@ module ism_alloc_formal
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     always_comb begin
       if (checks_on) begin
+        if (alloc_valid && i_alloc_bank == bank_t'(bank)) begin
+          a_pop_not_live : assert (!live_r[pop_page]);
+        end
+        a_bank_total :
+        assert (bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live);
+        a_bank_held : assert (holder_count_t'(bank_free_count[bank]) == g_owner[bank].held);
+        a_bank_shape : assert (bank_shape_ok[bank]);
+        a_read_aligned : assert (read_aligned[bank]);
+        a_links : assert (g_owner[bank].links_ok);
+        a_distinct : assert (g_owner[bank].distinct);
+        a_free_not_live : assert (g_owner[bank].free_not_live);
+        a_all_held : assert (g_owner[bank].all_held);
         a_bank_no_loss : assert (g_owner[bank].lost == '0);
       end
     end
 
-    // Check ownership on one bank per run, as no other bank touches its pages
-    if (bank == PROVE_BANK || PROVE_BANK == NUM_BANKS) begin : g_owned
+    // A cache as deep as the bank holds every free page, so no free reaches the lists
+    if (!LISTS_USED) begin : g_idle
       always_comb begin
         if (checks_on) begin
-          if (alloc_valid && i_alloc_bank == bank_t'(bank)) begin
-            a_pop_not_live : assert (!live_r[pop_page]);
-          end
-          a_bank_total :
-          assert (bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live);
-          a_bank_held : assert (holder_count_t'(bank_free_count[bank]) == g_owner[bank].held);
-          a_bank_shape : assert (bank_shape_ok[bank]);
-          a_read_aligned : assert (read_aligned[bank]);
-          a_links : assert (g_owner[bank].links_ok);
-          a_distinct : assert (g_owner[bank].distinct);
-          a_free_not_live : assert (g_owner[bank].free_not_live);
-          a_all_held : assert (g_owner[bank].all_held);
+          a_lists_idle : assert (g_owner[bank].lists_idle);
         end
       end
-
     end
   end
 `else
@@ -473,6 +642,15 @@ module ism_alloc_formal
   assert property (@(posedge i_clk) disable iff (!checks_on)
       free_count == page_count_t'(NUM_PAGES) - live_count)
   else $error("%m: free count %0d with %0d live pages", free_count, live_count);
+
+  a_bank_sum_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) free_count == bank_sum)
+  else $error("%m: free count %0d differs from the bank sum %0d", free_count, bank_sum);
+
+  a_no_uncount_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on)
+      u_alloc.uncount_r == '0 && u_alloc.unchecked_r == '0)
+  else $error("%m: a refusal or drop is waiting although none was made");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_sim
     a_pop_not_live_sim :
@@ -518,6 +696,12 @@ module ism_alloc_formal
     a_all_held_sim :
     assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].all_held)
     else $error("%m: page neither live nor free");
+
+    if (!LISTS_USED) begin : g_idle
+      a_lists_idle_sim :
+      assert property (@(posedge i_clk) disable iff (!checks_on) g_owner[bank].lists_idle)
+      else $error("%m: list used although the cache holds the whole bank");
+    end
   end
 `endif
 

@@ -41,7 +41,11 @@ module ism_egress
     // Page frees
     output logic  o_free_valid,
     output page_t o_free_page,
+    output logic  o_free_head,
     input  logic  i_free_ready,
+
+    output logic        o_left_valid,
+    output cell_count_t o_left_pages,
 
     // Finish of a shared copy
     output logic  o_finish_valid,
@@ -105,6 +109,9 @@ module ism_egress
       .i_link_uncorrectable(i_link_uncorrectable),
       .o_free_valid        (o_free_valid),
       .o_free_page         (o_free_page),
+      .o_free_head         (o_free_head),
+      .o_left_valid        (o_left_valid),
+      .o_left_pages        (o_left_pages),
       .i_free_ready        (i_free_ready),
       .o_finish_valid      (o_finish_valid),
       .o_finish_head       (o_finish_head),

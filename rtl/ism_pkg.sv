@@ -74,6 +74,10 @@ package ism_pkg;
   localparam int FREE_SOURCE_RECLAIM = NUM_PORTS;
   localparam int NUM_FREE_SOURCES = NUM_PORTS + 1;
 
+  // Leak sweep free source, above reclaim
+  localparam int FREE_SOURCE_SWEEP = NUM_FREE_SOURCES;
+  localparam int NUM_FREE_REQUESTERS = NUM_FREE_SOURCES + 1;
+
   // Post-reset initialization, in core cycles after the synchronized release
   localparam int INIT_CYCLES = 16;
 
@@ -399,6 +403,26 @@ package ism_pkg;
   localparam int FRAME_TAG_W = 3;
 
   typedef logic [FRAME_TAG_W-1:0] frame_tag_t;
+
+  // Link error injection and capture register words
+  typedef logic [1:0] link_flip_t;
+
+  typedef struct packed {
+    logic        arm;
+    logic [11:0] reserved;
+    logic        next_push;
+    logic        next_chain;
+    logic        double_error;
+    logic [15:0] page;
+  } link_inject_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        uncorrectable;
+    logic [10:0] reserved;
+    link_kind_e  kind;
+    logic [15:0] page;
+  } link_capture_t;
 
   // Address helpers
   /* verilator lint_off UNUSEDSIGNAL */

@@ -27,6 +27,7 @@ from .geometry import (
     queue_of,
     unpack_tx_user,
 )
+from .pages import PageLedger
 
 
 # A flush takes effect within this many cycles of its register write
@@ -173,6 +174,7 @@ class MmuModel:
         self.frame_listeners = []
         self.open_reasons = set()
         self.timeline = SettingsTimeline(Settings.reset_values(geometry))
+        self.pages = PageLedger(geometry, self.log)
         self.reset()
 
     @property
@@ -204,6 +206,7 @@ class MmuModel:
         self.version = getattr(self, "version", 0) + 1
         self.frame_number = getattr(self, "frame_number", 0)
         self.recent = {}
+        self.pages.reset()
 
     def set_page_source(self, allocated):
         """Give the model a function that returns the allocated pages seen at the current edge."""
