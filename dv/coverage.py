@@ -122,7 +122,10 @@ def main():
 
     print(f"{'File':36} {'Lines':^20} {'Branches':^20}")
     for name, line_hit, line_total, branch_hit, branch_total in rows:
-        print(f"{name:36} {cell(line_hit, line_total)} {cell(branch_hit, branch_total)}")
+        if line_total or branch_total:
+            print(f"{name:36} {cell(line_hit, line_total)} {cell(branch_hit, branch_total)}")
+        else:
+            print(f"{name:36} no point in the data (no procedural code, or never simulated)")
     line_hit, line_total, branch_hit, branch_total = (sum(row[i] for row in rows) for i in range(1, 5))
     line_percent, branch_percent = percent(line_hit, line_total), percent(branch_hit, branch_total)
     print(f"{'Total':36} {cell(line_hit, line_total)} {cell(branch_hit, branch_total)}")
