@@ -1317,13 +1317,11 @@ Offset          Name                  Type Reset                 Description
 =============== ===================== ==== ===================== ==============================
 
 An awake bank enters light sleep after ``LIGHT_SLEEP_IDLE`` cycles with no
-read request and no write waiting for it, also when its cache holds free pages.
-A read request takes it out of light sleep, and the read is granted one cycle
-later. A write is only placed in a bank that can take it in that cycle. When
-no bank of the allocation set can, the cell waits, and in the next cycle every
-bank of the set that holds cached free pages leaves light sleep, so the cell
-can be written two cycles after it first waited. These waiting cycles count
-toward ``PRESSURE`` like any other wait for a bank slot.
+read request and no write, also when its cache holds free pages. A read
+request takes it out of light sleep, and the read is granted one cycle later.
+A write is taken in light sleep as in an awake bank. The bank leaves light
+sleep on the next edge, where the registered write reaches the memory, so
+light sleep neither delays a write nor changes the bank that takes it.
 
 Leak sweep, audit and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

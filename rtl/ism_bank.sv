@@ -279,10 +279,11 @@ module ism_bank
         $onehot0({memory_write[bank] && write_hit[bank], read_grant[bank]}))
     else $error("%m: more than one access to bank %0d", bank);
 
-    // No access to a sleeping or shut-down macro
+    // No read decided in light sleep and no access in shutdown. A write may be decided in light
+    // sleep, as the bank is awake when the registered write reaches the macro.
     a_no_access_asleep :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        memory_enable[bank] |-> !light_sleep[bank] && !i_shutdown[bank])
+        memory_enable[bank] |-> (memory_write[bank] || !light_sleep[bank]) && !i_shutdown[bank])
     else $error("%m: access to sleeping or shut-down bank %0d", bank);
 
     // The macro is still awake when the registered access reaches it

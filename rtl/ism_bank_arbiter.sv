@@ -101,8 +101,11 @@ module ism_bank_arbiter
   turn_e turn_r;
   turn_e turn_nxt;
 
+  // Take a write in light sleep as well. The bank leaves light sleep on the next edge, which is
+  // where the registered write reaches the memory, so writes never wait for the exit.
   assign write_turn = (turn_r == TURN_WRITE) && i_write_wait;
-  assign o_write_ready = awake && !first_any && !scheduled_any && (!best_effort_any || write_turn);
+  assign o_write_ready = !i_shutdown && !first_any && !scheduled_any &&
+      (!best_effort_any || write_turn);
   assign write_go = i_write_hit && o_write_ready;
 
   // Pick reads round robin within the winning priority
@@ -205,11 +208,16 @@ module ism_bank_arbiter
       $onehot0({write_go, o_read_grant}))
   else $error("%m: more than one access in a cycle");
 
-  // No access in light sleep or shutdown
+  // No read in light sleep, no access in shutdown, and light sleep left after a write
   a_no_access_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_memory_enable |-> !sleep_r && !i_shutdown)
+      o_memory_enable |-> (o_memory_write || !sleep_r) && !i_shutdown)
   else $error("%m: access to a sleeping or shut-down bank");
+
+  a_write_wakes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      write_go |=> !sleep_r)
+  else $error("%m: bank still in light sleep when its write reaches the memory");
 
   // A waiting write wakes the bank in one cycle
   a_write_wait_wakes :
