@@ -443,10 +443,29 @@ module ism_csr_regs
 
   always_comb begin
     port_rdata = '0;
-    if (32'(i_address[4:2]) == PORT_WORD_INGRESS_SHARED) begin
-      port_rdata = 32'(i_ingress_shared[port]);
-    end else if (32'(i_address[4:2]) < PORT_EVENTS) begin
-      port_rdata = port_count_r[port][i_address[4:2]];
+    for (int port_id = 0; port_id < NUM_PORTS; port_id++) begin
+      if (port == PORT_W'(port_id)) begin
+        if (32'(i_address[4:2]) == PORT_WORD_INGRESS_SHARED) begin
+          port_rdata = 32'(i_ingress_shared[port_id]);
+        end
+        for (int counter = 0; counter < PORT_EVENTS; counter++) begin
+          if (32'(i_address[4:2]) == counter) begin
+            port_rdata = port_count_r[port_id][counter];
+          end
+        end
+      end
+    end
+  end
+
+  // Read the queue depth
+  word_t depth_rdata;
+
+  always_comb begin
+    depth_rdata = '0;
+    for (int queue_id = 0; queue_id < NUM_QUEUES; queue_id++) begin
+      if (queue == QUEUE_W'(queue_id)) begin
+        depth_rdata = 32'(i_queue_depth[queue_id]);
+      end
     end
   end
 
@@ -483,7 +502,7 @@ module ism_csr_regs
         stage_rdata_nxt = port_rdata;
       end else if (depth_word) begin
         group_nxt = GROUP_DEPTH;
-        stage_rdata_nxt = 32'(i_queue_depth[queue]);
+        stage_rdata_nxt = depth_rdata;
       end else if (counter_low) begin
         group_nxt = GROUP_COUNTER;
       end else if (counter_high) begin

@@ -409,11 +409,35 @@ module ism_stats
     end
   end
 
+  // Select the peak of the addressed queue
+  setting_t software_peak;
+
+  always_comb begin
+    software_peak = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (software_queue_id == QUEUE_W'(queue)) begin
+        software_peak = peak_r[queue];
+      end
+    end
+  end
+
+  // Select the addressed word of the queue counters
+  logic [COUNTER_W-1:0] software_value;
+
+  always_comb begin
+    software_value = '0;
+    for (int kind = 0; kind < QUEUE_KINDS; kind++) begin
+      if (software_word_r[SOFTWARE_STAGES-1] == QUEUE_WORD_W'(kind)) begin
+        software_value = queue_value[kind];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     software_source_r <= {software_source_r[SOFTWARE_STAGES-2:0], software_source};
     software_word_r   <= {software_word_r[SOFTWARE_STAGES-2:0], software_word};
     if (peak_start) begin
-      software_peak_r <= peak_r[software_queue_id];
+      software_peak_r <= software_peak;
     end
   end
 
@@ -422,7 +446,7 @@ module ism_stats
     case (software_source_r[SOFTWARE_STAGES-1])
       SOURCE_PEAK: o_counter_data = COUNTER_W'(software_peak_r);
       SOURCE_BANK: o_counter_data = bank_value;
-      default: o_counter_data = queue_value[software_word_r[SOFTWARE_STAGES-1]];
+      default: o_counter_data = software_value;
     endcase
   end
 

@@ -47,7 +47,15 @@ module ism_stats_deltas #(
     end
   end
 
-  assign o_delta = delta_r[i_drain_entry];
+  // Select the drained entry
+  always_comb begin
+    o_delta = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (i_drain_entry == ENTRY_W'(entry)) begin
+        o_delta = delta_r[entry];
+      end
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS
