@@ -133,7 +133,7 @@ that test is in the suite and passes.
      - Data corruption
      - The sweep scans, in each bank, only indices below that bank's bump pointer.
      - Leak sweep after a core reset, from random page-state contents
-     - Not yet covered at the top level. ``test_top_sweep_after_reset`` (small build) runs the case and fails, because the sweep after the reset does not end. The audit unit's own test runs a sweep after a reset with stale page state above the bump pointer
+     - ``test_top_sweep_after_reset`` (small build), and the audit unit's own test with stale page state above the bump pointer
 
    * - R2-3
      - One copy of a scheduled cut-through multicast frame is refused at its second cell. The refusal aborts the whole frame, so a copy whose queue still had most of its reservation free is sent truncated.
@@ -147,7 +147,7 @@ that test is in the suite and passes.
      - Scheduled loss
      - Every allocated page that is charged to no queue counts in the shared use until it is freed. The commit check keeps a margin of 512 pages for such pages of scheduled frames.
      - Uncorrectable link error in a long best-effort frame under congestion, then scheduled queues filled to their reservations, with the third invariant checked
-     - Not yet covered. ``test_top_uncorrectable_reservations`` (small build) runs the case and fails: pages left behind a lone walker are missing from ``SHARED_USE``, and best effort takes reserved pages
+     - ``test_top_uncorrectable_reservations`` (small build, 744 pages left behind three lone walkers, reservations and shared pool filling every page but the margin)
 
    * - R2-5
      - Under traffic, software commits a smaller shared pool and a larger reservation with the same total. The commit applies at once while best effort still holds the pages, so the scheduled queue admits cells within its new reservation that find no page.

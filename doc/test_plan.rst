@@ -506,17 +506,6 @@ These tests fail on the current RTL and are marked as expected failures:
   is not in ``ism_top``, so the bank monitor fails as the test starts. All
   but the 65-byte test also commit power settings, which needs the register
   file.
-* ``test_top_walk_uncorrectable``, ``test_top_link_corrected``,
-  ``test_top_sweep_under_multicast``, ``test_top_sweep_blocked`` and
-  ``test_top_sweep_after_reset``: a sweep away from epoch 0 stays busy with
-  the block quiet, also right after a core reset, so the leaked pages are
-  never recovered. A sweep away from epoch 1 ends.
-* ``test_top_walk_uncorrectable``, ``test_top_sweep_under_multicast`` and
-  ``test_top_uncorrectable_reservations``: pages left behind a lone walker's
-  uncorrectable link are missing from ``SHARED_USE`` and
-  ``UNCHARGED_PAGES``, which the definition of ``U`` and the fix of R2-4
-  count until the pages are freed. In the reservation case best effort then
-  takes reserved pages, and the third invariant fails.
 * ``test_top_list_cut_rebuild``: the checker's first invariant has no
   exception for a bank whose list was cut, so the test stops at the cut.
   Run once with that check reduced to a message, in a copy outside the
