@@ -41,8 +41,9 @@ async def sweep_under_multicast(dut):
         await env.check_pages(f"round {round_number} before the sweeps", leaked)
 
         # Repeated sweeps while multicast frames wait for slow reclaim, with backpressure on the walkers
-        env.set_backpressure(0.6)
-        stop = env.background(30, multicast=0.7, longest=1200)
+        # Keep the egress below its capacity, or old frames wait behind full queues far longer than a sweep should
+        env.set_backpressure(0.8)
+        stop = env.background(60, multicast=0.5, longest=1000)
         await env.cycles(3_000)
         for number in range(3):
             status = await env.sweep(f"round {round_number} sweep {number}")
