@@ -203,7 +203,8 @@ class PageLedger:
             state = "leaked in the current epoch" if page in self.leaked else "live"
             self.fail(f"cycle {cycle}: sweep frees page 0x{page:x}, which is {state}")
         if page in sweep.freed:
-            self.fail(f"cycle {cycle}: sweep frees page 0x{page:x} twice")
+            self.fail(f"cycle {cycle}: sweep frees page 0x{page:x} a second time, live again since its allocation at "
+                      f"cycle {self.allocated[page]}")
         sweep.freed.add(page)
         del self.leaked[page]
 
