@@ -153,7 +153,8 @@ class PageLedger:
             self.fail(f"cycle {cycle}: {kind} source {source} frees page 0x{page:x}, which is not allocated{where}")
         # The sweep may free through a source of its own or through reclaim's
         sweep = self.sweeps[-1] if self.sweeps and self.sweeps[-1].end is None else None
-        if kind == "sweep" or (kind == "reclaim" and sweep is not None and page in sweep.expected):
+        if kind == "sweep" or (kind == "reclaim" and sweep is not None and page in sweep.expected
+                               and page in self.leaked):
             self._sweep_free(page, cycle)
         elif page in self.leaked:
             self.fail(f"cycle {cycle}: {kind} source {source} frees page 0x{page:x}, left behind an uncorrectable "
