@@ -63,7 +63,7 @@ that test is in the suite and passes.
      - Data corruption
      - Pages carry their frame's epoch, and a frame stays counted until its head page, always its last, is freed.
      - Leak-sweep test under multicast traffic with slow reclaim and repeated sweeps
-     - Partly: ``test_top_sweep_blocked`` (small build) passes. ``test_top_sweep_under_multicast`` (small build) has not yet passed: in its last run, under overloaded multicast traffic, its first sweep was still busy after 40,000 cycles, and the traffic has since been lowered. The sweep is also tested in its own unit test (``dv/unit/audit``)
+     - ``test_top_sweep_under_multicast`` and ``test_top_sweep_blocked`` (small build), and the audit unit's own test (``dv/unit/audit``)
 
    * - DR-7
      - A commit lowered a reservation under traffic. The running shared-use count was debited for cells that had been reserved, and it drifted.

@@ -506,10 +506,6 @@ These tests fail on the current RTL and are marked as expected failures:
   is not in ``ism_top``, so the bank monitor fails as the test starts. All
   but the 65-byte test also commit power settings, which needs the register
   file.
-* ``test_top_sweep_under_multicast``: in its last run, with the egress
-  overloaded by multicast traffic and reclaim at its slowest, the first
-  sweep was still busy after 40,000 cycles. The traffic has since been
-  lowered below the egress capacity, and the test has not been run since.
 * ``test_top_list_cut_rebuild``: the checker's first invariant has no
   exception for a bank whose list was cut, so the test stops at the cut.
   Run once with that check reduced to a message, in a copy outside the
