@@ -72,7 +72,11 @@ module ism_audit_scan
   logic        last_word;
   mask_t       lowest;
   offset_t     lowest_offset;
+  // The sweep's start and this flag pass through one block each, which Verilator takes for a loop;
+  // the flag depends on registered state only, and synthesis finds no loop
+  /* verilator lint_off UNOPTFLAT */
   logic        done;
+  /* verilator lint_on UNOPTFLAT */
 
   assign bump = i_bump[bank_r];
   assign word_start = bank_count_t'({word_r, offset_t'(0)});
