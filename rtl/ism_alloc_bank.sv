@@ -65,9 +65,9 @@ module ism_alloc_bank
   localparam int NUM_LISTS = 2;
   localparam int CACHE_PTR_W = $clog2(FREE_CACHE_DEPTH);
   localparam int OCCUPANCY_W = CACHE_LEVEL_W + 1;
-  // Refill to three quarters, as a refill page spends about seven cycles in the pop and the audit
-  // check before it can be allocated
-  localparam int REFILL_MARK = FREE_CACHE_DEPTH * 3 / 4;
+  // Refill only to half, so that the frees of a frame find room in the cache rather than going
+  // onto the lists while the pages that replaced them came from the bump region or a pop
+  localparam int REFILL_MARK = FREE_CACHE_DEPTH / 2;
   localparam int PUSH_DEPTH = 4;
   localparam int PUSH_PTR_W = $clog2(PUSH_DEPTH);
   localparam int PUSH_COUNT_W = $clog2(PUSH_DEPTH + 1);
