@@ -233,14 +233,15 @@ async def two_bank_line_rate_65(dut):
         f"cell rate {write_rate:.3f} in, {read_rate:.3f} out, target {target:.3f}"
 
 
-async def fill_below_highest(env, monitor, sources, destinations):
-    """Hold frames until the allocatable banks under the highest one keep fewer free pages than FILL_LEFT."""
+async def fill_below_highest(env, monitor, sources, destinations, min_awake):
+    """Hold frames until the allocatable banks under the highest one keep fewer free pages than FILL_LEFT,
+    with more banks awake than the minimum, so that the highest one may drain."""
     geometry = env.geometry
     sent = 0
     while True:
         below = monitor.awake_banks()[:-1]
         free_below = monitor.free_in(below)
-        if free_below <= FILL_LEFT:
+        if free_below <= FILL_LEFT and monitor.awake_count() > min_awake:
             break
         if sent > geometry.num_pages - 2 * geometry.pages_per_bank:
             env.fail(f"{sent} cells held and still {free_below} free pages under the highest awake bank")
@@ -270,7 +271,7 @@ async def drain_under_cut_through(dut):
     scheduler.gates = Gates(always=(CUT_THROUGH_CLASS,))
     scheduler.enabled = True
     destinations = [port for port in range(ports) if port not in copies]
-    await fill_below_highest(env, monitor, range(1, ports), destinations)
+    await fill_below_highest(env, monitor, range(1, ports), destinations, settings.min_awake)
 
     # Cut-through frame to two ports, granted while it is written
     target = monitor.highest_awake()
