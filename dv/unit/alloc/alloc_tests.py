@@ -519,6 +519,7 @@ async def push_during_pop(dut):
     both_wait = 0
     start = bench.cycle
     cycles = int(os.environ.get("ALLOC_CYCLES", "3000"))
+    alloc_chance = float(os.environ.get("ALLOC_CHANCE", "0.8"))
     burst_end = start
     freeing = False
     while bench.cycle - start < cycles:
@@ -526,8 +527,9 @@ async def push_during_pop(dut):
             # Keep about half of the bank live, so both bursts find pages
             freeing = not freeing and len(bench.live) > total // 4
             burst_end = bench.cycle + (bench.rng.randint(6, 12) if freeing else bench.rng.randint(12, 24))
-        # Allocate now and then, so the cache level hovers at the refill mark and pops go one at a time
-        policy = None if freeing or bench.rng.random() >= 0.4 else "fullest"
+        # Allocate in most cycles of a burst, so the cache falls below its refill mark faster than refill
+        # pages pass their audit check, and both lists get a pop in flight
+        policy = None if freeing or bench.rng.random() >= alloc_chance else "fullest"
         frees = 2 if freeing else 0
         for _ in range(frees):
             if len(bench.free_pending) < bench.sources and bench.freeable():
