@@ -84,7 +84,7 @@ that test is in the suite and passes.
      - Loss, wrong count
      - A page leaving the bump region has its state written free and its link written null. The scrubber covers entries below the bump pointer only. A rebuild empties the cache first.
      - Tests from random memory contents with the scrubber running, and a free-list rebuild
-     - Partly: ``test_top_scrub_random_state`` (small build) passes, with the scrubber reading every cycle from random memory contents and across a core reset and no link error reported. ``test_top_list_cut_rebuild`` (small build) cuts and rebuilds a list, and stops at the cut because the testbench's check of the first invariant has no exception for a bank under rebuild
+     - ``test_top_scrub_random_state`` (small build), with the scrubber reading every cycle from random memory contents and across a core reset and no link error reported, and ``test_top_list_cut_rebuild`` (small build), which cuts and rebuilds a list three times with every page returned
 
    * - DR-10
      - 64-byte broadcast to 11 ports at line rate needed 4.6 enqueues per cycle against 1, which held ``tready`` low on every port. The statistics needed 11 counter updates per cycle.

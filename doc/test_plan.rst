@@ -629,28 +629,11 @@ figure under 90% is, and does not fail the run.
 Known issues
 ------------
 
-These tests fail on the current RTL and are marked as expected failures:
-
-* ``test_header_unbuilt_registers`` in ``test_sw_header``: the header gives
-  no mask for ``AUDIT_ALLOCATED`` [15:0], a register of the page-count audit.
-* ``test_top_charges_returned``: pages stay allocated for more than 4,000
-  cycles after the mixed traffic has drained. The cause is not yet known.
-* ``test_top_scheduled_under_overload`` and ``test_top_best_effort_share``:
-  not yet run on the large build with admission in the top, so the
-  scheduled-loss, first-beat and share targets are not measured. Run on the
-  small build outside ``make test``, the overload test passed, and in the
-  share test with eight queues the two queues that share an egress port with
-  another congested queue settled above their 2% band.
-* ``test_top_idle_power``, ``test_top_two_bank_line_rate_65``,
-  ``test_top_drain_under_cut_through`` and ``test_top_jumbo_across_banks``:
-  the power manager is not built, every bank stays awake and ``bank_waking``
-  is not in ``ism_top``, so the bank monitor fails as the test starts. All
-  but the 65-byte test also commit power settings, which needs the register
-  file.
-* ``test_top_list_cut_rebuild``: the checker's first invariant has no
-  exception for a bank whose list was cut, so the test stops at the cut.
-  Run once with that check reduced to a message, in a copy outside the
-  repository, all three cuts passed, with rebuilds of 226 to 869 cycles.
+One test case fails on the current RTL and is marked as an expected failure:
+``test_reserved_pages_with_discarded_scheduled_frames`` of the admission unit testbench, in which
+four discarded 256-cell scheduled frames wait for reclaim while the shared
+pool is full. Their uncharged pages exceed the commit margin of 512 pages,
+so best effort holds reserved pages for a while.
 
 Limits of the model and the tests
 ---------------------------------
@@ -678,8 +661,7 @@ test of ``AUDIT_STATUS`` only writes a zero register, because the other
 events cannot be raised on a clean block. The line-rate rates are measured over a window, which can cut one
 frame per port at each end, so the rate check allows that much below the
 target. The scheduler paces each port to the line rate on average, and a grant
-that comes late is not made up. The power manager is not built, so the 65-byte
-test runs with every bank awake instead of two.
+that comes late is not made up.
 
 The specification does not say which awake bank an allocation takes, so the
 drain and jumbo tests steer their case through the free pages of each bank.
@@ -703,8 +685,7 @@ cycles after the write to that read.
 Planned cases
 -------------
 
-These need parts that are not built yet (register file, admission accounts,
-queue flush, leak sweep, scrubber and error injection, power manager).
+These cases are not written yet. Every part they need is now in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -713,10 +694,6 @@ queue flush, leak sweep, scrubber and error injection, power manager).
    * - Row
      - Planned case
      - Needs
-   * - R2-1
-     - Multicast with staggered walkers and immediate page reuse, and a lone
-       walker with an injected double-bit link error
-     - Error injection, leak sweep
    * - R2-3
      - Cut-through multicast with one best-effort destination queue at its
        shared threshold and one with room, the second copy arriving whole
