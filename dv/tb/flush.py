@@ -5,6 +5,7 @@ import cocotb
 from model.geometry import CELL_BYTES, NUM_CLASSES
 from model.mmu import FLUSH_EFFECT_CYCLES
 
+from .traffic import Background
 from .admission import COUNTER_DELAY, check_idle_accounts, hold_ports, read_counter, register
 
 FLUSH_START = 1 << 31
@@ -114,34 +115,3 @@ async def quiet_totals(env, limit=100_000):
     await check_idle_accounts(env)
     env.log.info("quiet at cycle %d: free_count %d of %d, every DEPTH, INGRESS_SHARED and SHARED_USE zero",
                  env.cycle(), env.free_count(), env.geometry.num_pages)
-
-
-class Background:
-    """Short unicast frames from some ports to others, so that freed pages are taken again at once."""
-
-    def __init__(self, env, sources, destinations, classes=range(6), lengths=(64, 512)):
-        self.env = env
-        self.sources = list(sources)
-        self.destinations = list(destinations)
-        self.classes = list(classes)
-        self.lengths = lengths
-        self.running = False
-        self.sent = 0
-
-    def start(self):
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    def stop(self):
-        self.running = False
-
-    async def _run(self):
-        env = self.env
-        rng = env.rng
-        while self.running:
-            for port in self.sources:
-                if env.sources[port].count() < 2:
-                    env.send(env.forwarding.unicast(port, rng.choice(self.destinations), rng.randint(*self.lengths),
-                                                    class_id=rng.choice(self.classes)))
-                    self.sent += 1
-            await env.cycles(16)

@@ -9,41 +9,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model.geometry import CELL_BYTES  # noqa: E402
 from tb.review_env import FINISH_MARGIN, LinkMemory, ReviewEnv, walker_free_bounds  # noqa: E402
+from tb.traffic import Background  # noqa: E402
 
 SLOW_READY = 0.12
 CLOSE_READ = 16
 FINISH_SPREAD = 3
-
-
-class Background:
-    """Keeps a few ingress ports busy with short unicast frames, so freed pages are taken again at once."""
-
-    def __init__(self, env, sources, destinations, lengths=(64, 512), classes=range(6)):
-        self.env = env
-        self.sources = list(sources)
-        self.destinations = list(destinations)
-        self.lengths = lengths
-        self.classes = list(classes)
-        self.running = False
-        self.sent = 0
-
-    def start(self):
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    def stop(self):
-        self.running = False
-
-    async def _run(self):
-        env = self.env
-        rng = env.rng
-        while self.running:
-            for port in self.sources:
-                if env.sources[port].count() < 2:
-                    env.send(env.forwarding.unicast(port, rng.choice(self.destinations), rng.randint(*self.lengths),
-                                                    class_id=rng.choice(self.classes)))
-                    self.sent += 1
-            await env.cycles(16)
 
 
 def round_deliveries(env, port, src, streams, start):

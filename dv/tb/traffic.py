@@ -3,6 +3,7 @@
 import random
 from dataclasses import dataclass, field
 
+import cocotb
 from cocotbext.axi import AxiStreamFrame
 
 from model.geometry import BEAT_BYTES, pack_rx_user
@@ -102,3 +103,34 @@ class Forwarding:
                 port_map = self.rng.getrandbits(ports)
             return port_map
         return 1 << self.rng.randrange(ports)
+
+
+class Background:
+    """Keeps a few ingress ports busy with short unicast frames, so freed pages are taken again at once."""
+
+    def __init__(self, env, sources, destinations, lengths=(64, 512), classes=range(6)):
+        self.env = env
+        self.sources = list(sources)
+        self.destinations = list(destinations)
+        self.lengths = lengths
+        self.classes = list(classes)
+        self.running = False
+        self.sent = 0
+
+    def start(self):
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.running = False
+
+    async def _run(self):
+        env = self.env
+        rng = env.rng
+        while self.running:
+            for port in self.sources:
+                if env.sources[port].count() < 2:
+                    env.send(env.forwarding.unicast(port, rng.choice(self.destinations), rng.randint(*self.lengths),
+                                                    class_id=rng.choice(self.classes)))
+                    self.sent += 1
+            await env.cycles(16)
