@@ -168,22 +168,22 @@ async def access_types(dut):
             value = await get(regs, register.name, index)
             assert value == 0, f"{register.name}[{index}] reads 0x{value:08x} after clearing every bit"
 
-    # WC on a 48-bit counter: the active cycles of bank 0 grow, a low-word write clears, a high-word write does not
-    env.log.info("WC: CYCLES_ACTIVE of bank 0 and RX_NO_DESTINATION of port 0")
-    first = await regs.read_counter("CYCLES_ACTIVE", 0)
-    assert first > 0, "bank 0 counts no active cycle"
-    await put(regs, "CYCLES_ACTIVE_HIGH", 0xFFFFFFFF, 0)
-    second = await regs.read_counter("CYCLES_ACTIVE", 0)
-    assert second > first, f"CYCLES_ACTIVE went from {first} to {second} over a high-word write"
+    # WC on a 48-bit counter: the light-sleep cycles of bank 0 grow, a low-word write clears, a high-word write does not
+    env.log.info("WC: CYCLES_LIGHT_SLEEP of bank 0 and RX_NO_DESTINATION of port 0")
+    first = await regs.read_counter("CYCLES_LIGHT_SLEEP", 0)
+    assert first > 0, "bank 0 counts no light-sleep cycle"
+    await put(regs, "CYCLES_LIGHT_SLEEP_HIGH", 0xFFFFFFFF, 0)
+    second = await regs.read_counter("CYCLES_LIGHT_SLEEP", 0)
+    assert second > first, f"CYCLES_LIGHT_SLEEP went from {first} to {second} over a high-word write"
     cleared_at = env.cycle()
-    await put(regs, "CYCLES_ACTIVE", 0, 0)
-    third = await regs.read_counter("CYCLES_ACTIVE", 0)
-    assert third <= env.cycle() - cleared_at + CHANGE_LIMIT, f"CYCLES_ACTIVE reads {third} after a clear"
+    await put(regs, "CYCLES_LIGHT_SLEEP", 0, 0)
+    third = await regs.read_counter("CYCLES_LIGHT_SLEEP", 0)
+    assert third <= env.cycle() - cleared_at + CHANGE_LIMIT, f"CYCLES_LIGHT_SLEEP reads {third} after a clear"
 
     # Every other bank counter clears on a write to its low word and ignores one to its high word
     env.log.info("WC: every bank counter of %d banks", env.geometry.num_banks)
     for register, index, _ in register_map.entries():
-        if register.group != "bank counters" or not register.wide or (register.name, index) == ("CYCLES_ACTIVE", 0):
+        if register.group != "bank counters" or not register.wide or (register.name, index) == ("CYCLES_LIGHT_SLEEP", 0):
             continue
         cleared_at = env.cycle()
         await put(regs, register.name, 0, index)
@@ -193,9 +193,9 @@ async def access_types(dut):
 
     # Any strobe clears a 48-bit counter whole
     cleared_at = env.cycle()
-    await put(regs, "CYCLES_ACTIVE", 0, 0, strobe=0x8)
-    fourth = await regs.read_counter("CYCLES_ACTIVE", 0)
-    assert fourth <= env.cycle() - cleared_at + CHANGE_LIMIT, f"CYCLES_ACTIVE reads {fourth} after a lane 3 clear"
+    await put(regs, "CYCLES_LIGHT_SLEEP", 0, 0, strobe=0x8)
+    fourth = await regs.read_counter("CYCLES_LIGHT_SLEEP", 0)
+    assert fourth <= env.cycle() - cleared_at + CHANGE_LIMIT, f"CYCLES_LIGHT_SLEEP reads {fourth} after a lane 3 clear"
 
     # WC on a 32-bit counter: one frame with an empty port map, counted within 512 cycles
     env.send(env.forwarding.frame(0, 0, 100))
