@@ -21,10 +21,11 @@ IRQ_DELAY = 4
 
 
 async def trigger_push(env, injection, src, dst):
-    # Short frames through an idle block return their pages to full caches, so their frees are pushed
+    # Frames through an idle block return more pages to a bank than its cache has room for, so some of
+    # their frees are pushed
     hold_ports(env, [])
     for _ in range(40):
-        env.send(env.forwarding.unicast(src, dst, env.rng.randint(65, 300), class_id=1))
+        env.send(env.forwarding.unicast(src, dst, env.rng.randint(300, 1000), class_id=1))
         await env.wait_for(env.sources_idle, 5_000, "trigger frame sent")
         await env.cycles(300)
         if not (await env.read("LINK_INJECT")) >> 31:
