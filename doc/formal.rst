@@ -107,8 +107,8 @@ Make target                     Harness  Cache Engine           Depth        Run
 ``alloc_bank_lists_prove``      1 bank   4     smtbmc bitwuzla  k-induction, 323 s   PASS, unbounded
                                                                 k = 1
 ``alloc_cover``                 4 banks  8     smtbmc yices     14 cycles    19 s    PASS, every cover reached
-``alloc_lists_cover``           4 banks  4     smtbmc yices     20 cycles    40 s    PASS, every cover reached
-``alloc_bank_lists_cover``      1 bank   4     smtbmc yices     24 cycles    13 s    PASS, every cover reached
+``alloc_lists_cover``           4 banks  4     smtbmc yices     30 cycles    50 s    PASS, every cover reached
+``alloc_bank_lists_cover``      1 bank   4     smtbmc yices     30 cycles    55 s    PASS, every cover reached
 ``alloc_lists_prove``           4 banks  4     smtbmc bitwuzla  k-induction, 1254 s  PASS, unbounded,
                                                                 k = 1                run by ``make -C
                                                                                      formal open``
@@ -122,9 +122,12 @@ run times were measured in that run while the machine's load average was about
 ``alloc_bank_prove`` took 44 s. The target is a few minutes, and it is not
 met.
 
-The first list push is reached at cycle 10, the first list pop at cycle 14
-and the first link response at cycle 16, both in the four-bank harness and in
-the one-bank harness with a 4-entry cache. In the four-bank harness at the
+With the allocator refilling its cache to half, the first list push is
+reached at cycle 13, the first list pop at cycle 20 and the first link
+response at cycle 22 in the one-bank harness with a 4-entry cache, so both
+list covers run to 30 cycles. The two cover run times above were measured
+alone, after the refill mark changed; the other times come from the run
+described above, before it. In the four-bank harness at the
 formal build, the first pop is reached at cycle 4, the first free at cycle 5
 and a full cache at cycle 11.
 
@@ -138,7 +141,7 @@ with a 4-entry cache (``alloc_bank_lists_prove``) and covers them on four
 banks (``alloc_lists_cover``). ``alloc_lists_prove`` proves them without a
 bound on four banks with a 4-entry cache. It took 1254 s of wall time (957 s
 of processor time) while ``alloc_prove`` ran beside it, so it is kept out of
-``make formal``.
+``make formal``. It was not run again after the refill mark changed.
 
 Harness simulation
 ------------------

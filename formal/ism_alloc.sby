@@ -12,7 +12,7 @@ cover: depth 14
 lists_prove: mode prove
 lists_prove: depth 1
 lists_cover: mode cover
-lists_cover: depth 20
+lists_cover: depth 30
 
 [engines]
 prove: smtbmc bitwuzla

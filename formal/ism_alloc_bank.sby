@@ -9,7 +9,7 @@ prove: depth 1
 lists_prove: mode prove
 lists_prove: depth 1
 lists_cover: mode cover
-lists_cover: depth 24
+lists_cover: depth 30
 
 [engines]
 prove: smtbmc bitwuzla
