@@ -413,8 +413,9 @@ Tests
      - 29300
    * - ``test_top_drain_under_cut_through``
      - Held frames fill the awake banks under the highest one to fewer than
-       192 free pages, so a 16,383-byte cut-through frame to two ports must
-       write into the highest awake bank. The writer is paused there, the
+       192 free pages, with more banks awake than the minimum, so a
+       16,383-byte cut-through frame to two ports must write into the
+       highest awake bank, which may then drain. The writer is paused there, the
        held frames are released, and the test waits for that bank to drain
        (dwell shortened to 256 cycles). The rest of the frame goes to other
        banks, both copies arrive whole, and the bank shuts down once all its
@@ -422,6 +423,15 @@ Tests
      - none
      - small
      - 713196
+   * - ``test_top_light_sleep_out_of_reset``, ``test_top_light_sleep_at_low_load``
+     - Out of reset no bank is in light sleep before the idle time, and
+       after it the awake banks read as in light sleep in
+       ``BANK_LIGHT_SLEEP`` and ``CYCLES_ACTIVE`` stops. At 5% load the awake
+       banks are sampled in light sleep while ``CYCLES_LIGHT_SLEEP`` grows,
+       and frames, then a burst at line rate after a long idle, arrive whole.
+     - none
+     - small
+     - fixed per test
    * - ``test_top_jumbo_across_banks``
      - 16,383-byte frames written one at a time while the banks drain from
        all awake to the minimum (dwell shortened to 256 cycles), then held

@@ -22,15 +22,21 @@ on ASAP7) except the APB register slave.
                | data        | chain                 | frames        | ism_queue      |<-- scheduler
         +------v------+ +----v---------+             +-------------->| queues, copy   |--> head length,
         | ism_bank    | | ism_link     |<----------------------------| pool, frame    |    bound flag
-        | 16 banks,   | | SECDED next  |<--------+                   | state          |
-        | arbiters    | | pointers     |         |                   +-------+--------+
-        +------^------+ +------^-------+   +-----+--------+                  | release
+        | 16 banks,   | | SECDED next  |<--------+                   | state, flush   |
+        | arbiters    | | pointers,    |         |                   +-------+--------+
+        |             | | scrubber     |         |                           | release
+        +------^------+ +------^-------+   +-----+--------+                  |
                |  shutdown     |           | ism_reclaim  |<-----------------+
         +------+---------------+---+       +--------------+
-        | ism_power: awake, drain, |
-        | wake, shutdown per bank  |      APB --> ism_csr (registers, commit, interrupts) --> settings
-        +--------------------------+                  ^ counters
-                                                 ism_stats
+        | ism_power: awake, drain, |       +--------------+
+        | wake, shutdown per bank  |       | ism_audit    |<-- allocations, frees, cache entries
+        +--------------------------+       | page state,  |--> verdicts, sweep frees,
+                                           | sweep, scan  |    rebuild pushes (to ism_alloc)
+                                           +--------------+
+
+        APB --> ism_csr (registers, commit, interrupts) --> settings
+                      ^ counters
+                 ism_stats
 ```
 
 ## Builds
@@ -53,15 +59,20 @@ on ASAP7) except the APB register slave.
 - Per-bank free lists threaded through the link memory, with prefetched free-page caches and bump
   pointers, so no initialization pass is needed after reset.
 - A bank power manager that drains the highest awake bank when the lower ones have room and wakes the
-  next one on a free-page mark, write pressure or an empty allocation set. Idle awake banks also enter
-  light sleep.
-- Link memory with SECDED, inline correction and error counters.
+  next one on a free-page mark, write pressure or an empty allocation set. Idle awake data and link
+  banks also enter light sleep, whether or not they hold cached free pages.
+- Link memory with SECDED, inline correction, error counters and capture, a background scrubber that
+  writes corrected entries back, and single- and double-bit error injection for test.
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority.
 - Egress chain walkers that free pages behind a lone copy and release frames with the head page last.
 - APB4 register file with shadow and active settings, a checked commit that waits while a smaller pool
   is still in use, interrupts, and 48-bit per-queue and per-bank counters kept by the statistics unit.
-- A page audit unit (page-state memory, double allocation and free refusal, page-count audit, leak
-  sweep and free-list rebuild) exists with its own unit test but is not yet wired into the top.
+- A page audit that checks every allocation, free and cache entry against a page-state memory and
+  refuses double allocations and double frees, a continuous page-count audit, an epoch leak sweep that
+  recovers pages left behind an uncorrectable link while traffic runs, and a rebuild of a free list
+  cut by an uncorrectable pop.
+- Queue flush, one copy a cycle, with each copy's charges returned and a flushed cut-through copy no
+  longer charged. Copies dropped for lack of a copy entry are counted and return their charges.
 
 The documents are in `doc/`: the interface specification (ports, registers, ordering rules, errors
 and budgets), the design review, the top-level test plan, and the notes on the ownership models and
@@ -70,16 +81,18 @@ the formal proofs. The C register header is in `sw/`.
 ## Using it
 
 You need Verilator 5, slang, Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb and pytest.
-`.ci/run` installs the Python packages and runs the CI targets.
+`.ci/run` installs the Python packages and runs the CI targets: lint, test with coverage, coverage,
+elab, formal and mutants. `make formal` also needs SymbiYosys with Yosys and bitwuzla.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
-| `make test` | Unit and top-level cocotb tests on fixed seeds (the test command) |
+| `make test` | Unit and top-level cocotb tests on fixed seeds (the test command); `COVERAGE=1` also collects coverage |
+| `make coverage` | Line, branch and cover-point coverage of the RTL from the last `make test COVERAGE=1` |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make synth` | Synthesis of the large build at 425 MHz, slow corner, with the worst slack of every unit (not in CI) |
 | `make model` | Murphi models of the page ownership protocol (not in CI) |
-| `make formal` | SymbiYosys proofs on the formal build (not in CI) |
+| `make formal` | SymbiYosys proofs of the allocator on the formal build, and a random simulation of the proof harnesses |
 | `make mutants` | Planted-fault runs of the rows admitted to CI |
 
 The tool-specific parts of the flow are described in `tools/README.rst`.
@@ -96,86 +109,93 @@ names the run that measured it.
 | Data writes per stored cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Data reads per delivered copy of a cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Scheduled loss within reservation, best effort 4:1 over, 20,000 cycles | none | 0 of 279 scheduled frames lost | `make test` (`test_top_scheduled_under_overload`) |
-| Scheduled first beat after a grant at an idle port | at most 20 cycles | 6 cycles worst over 275 grants under overload, gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
-| Best-effort share with N = 1, 2, 4, 8 congested queues, alpha 1 and 1/4 | within 2% of `alpha × S / (1 + N × alpha)` | worst 0.11% over the 8 cases | `make test` (`test_top_best_effort_share`) |
+| Scheduled first beat after a grant at an idle port | at most 20 cycles | 7 cycles worst over 277 grants under overload, 7 over 144 grants with gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
+| Best-effort share with N = 1, 2, 4, 8 congested queues, alpha 1 and 1/4 | within 2% of `alpha × S / (1 + N × alpha)` | worst 0.21% over the 8 cases (8 queues, alpha 1) | `make test` (`test_top_best_effort_share_*`) |
 | Awake banks at 20% load, 256-byte frames | at most 4 of 16 on average | 2.00 of 16 | `make test` (`test_top_idle_power`) |
 | Step from 20% to 100% load on every port | no frame lost to wake latency | no loss, 0 cycles with no bank able to give a page | `make test` (`test_top_idle_power`) |
-| Link accesses per delivered cell | at most 2 | 1.91 at 20% load, 1.78 in the step | `make test` (`test_top_idle_power`) |
+| Link accesses per delivered cell | at most 2 | 1.91 at 20% load, 1.78 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
 | 65-byte frames from two awake banks | 0.830 per cycle, no loss | passes, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better in every unit | -544 ps (admission); per unit below | `make synth` |
-| Cells, registers, memory macros | | 656,640 cells, 134,120 registers, 345 macros | `make synth` |
-| Area | | 1,123,305 um2, memory macros included | `make synth` |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 43 of 43 run rows killed, rows 16 and 21 waived, row 35 proved equivalent; the register file's rows are not in CI yet | `make mutants` |
+| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better in every unit | -300 ps (admission); per unit below | `make synth` |
+| Cells, registers, memory macros | | 1,164,787 cells, 248,778 registers, 345 macros | `make synth` |
+| Area | | 1,196,706 um2, memory macros included | `make synth` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 54 of 54 run rows killed, row 21 waived, row 35 proved equivalent | `make mutants` |
+| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.1% of lines, 97.8% of branches, 8 of 8 cover points, no exclusions | `make test COVERAGE=1` then `make coverage` |
 | Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
-| Allocator page ownership proof, formal build | proved without bound | bounded proof of 9 cycles passes; it does not reach the free lists | `make formal` |
+| Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 
 Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires):
 
 | Unit | Worst slack (ps) | Worst endpoint |
 |---|---|---|
-| `ism_admit` | -544 | charge returns of the walkers (`u_return`), then the per-port shared count (`u_charge`, -235) |
-| `ism_bank` | -435 | light-sleep state of an arbiter |
-| `ism_alloc` | -402 | per-bank free count |
-| `ism_power` | -343 | shutdown decision |
-| `ism_queue` | -330 | cut-through length fix entry, head counts (-158), copy placement (-172) |
-| `ism_link` | -200 | bank arbiter round robin |
-| `ism_egress` | -196 | walker link request |
-| `ism_reclaim` | -67 | walk state |
-| `ism_stats` | -41 | counter read-modify-write |
-| `ism_write_pipe` | +369 | |
-| `ism_csr` | +201 | |
-| `ism_ingress` | +417 | |
+| `ism_admit` | -300 | charge returns of the walkers (`u_return`), then the per-port shared count (`u_charge`, -90) |
+| `ism_alloc` | -241 | per-bank count of lost pages |
+| `ism_audit` | -221 | allocated-page count, then a page-state read copy (-14) |
+| `ism_queue` | -31 | head counts |
+| `ism_egress` | +27 | walker length |
+| `ism_power` | +41 | write-pressure count |
+| `ism_link` | +61 | bank fix index |
+| `ism_stats` | +99 | counter read-modify-write |
+| `ism_bank` | +213 | arbiter round robin |
+| `ism_csr` | +221 | |
+| `ism_reclaim` | +279 | |
+| `ism_ingress` | +363 | |
+| `ism_write_pipe` | +411 | |
 
 ## Known issues
 
-- Timing is not met. After two rounds of restructuring in the queue unit (the dequeue port chosen a
-  cycle ahead from registered requests, a staged enqueue decision, eight frame states per memory word
-  with a registered read address) the worst slack of `make synth` went from -1365 ps to -239 ps, the
-  best figure seen, with the main path alone. With admission, the register file, the power manager and
-  the statistics unit in the top it is -544 ps, and nine units miss (table above). Synthesis still
-  warns that 20 reads in the queue's cut-through record, grant and placement stages and in the
-  admission charge stage can pass the end of a 12-entry per-port array with a 4-bit port number.
-- `make test` takes far longer than the ten-minute aim of CI, because the acceptance tests of the
-  requirements run on the large build for the cycle counts the specification sets (overload 20,000
-  cycles, idle power 60,000 cycles and a load step, eight fairness cases, every register read on the
-  large build). Each mutant now runs only against the one
-  test its row names. The last `.ci/run` on a clean clone took 24 minutes: `make test` 19 minutes
-  (the share, idle-power and line-rate tests of the large build are the longest), `make mutants` 4.4
-  minutes, lint and elab under half a minute.
-- The page audit unit (page-state memory, double allocation and double free refusal, page-count audit,
-  leak sweep and free-list rebuild) is built and passes its own unit test, but it is not wired into
-  the allocator or the top. Until it is, an uncorrectable free-list pop cuts that list and its pages
-  stay lost until the next reset, pages left behind an uncorrectable link are never recovered and stay
-  in the shared use, double allocation and double free are not refused, and the sweep, audit and
-  rebuild registers read zero. In the unit's own test the rebuild's late-free path was never reached,
-  and a sweep can be held off by an unbroken stream of frees until its timeout.
-- The link scrubber and link error injection are not built. `LINK_INJECT` corrupts nothing, and
-  `LINK_CAPTURE` does not show the access kind or the uncorrectable bit.
-- Queue flush is not built. `FLUSH_CTRL` starts nothing, and admission has no input to stop charging a
-  cut-through copy flushed while its writer is active.
-- The queues do not report copy-pool drops, so `DROP_COPY_POOL` stays zero and such a copy never
-  returns its charges. A copy ended by a broken chain before its length is known returns no cells, so
-  its queue's count stays high until the next reset.
+- Timing is not met at 425 MHz. After two rounds of restructuring (the dequeue port chosen a cycle
+  ahead, a staged enqueue decision, registered frame-state reads, selection by comparison in place of
+  indexing past the end of per-port arrays) `make synth` shows a worst slack of -300 ps, and four units
+  miss (table above). The walkers' charge returns reach admission's release registers straight from
+  `tready`, the allocator's lost-page count and the audit's allocated count each take a wide sum in
+  one cycle. Synthesis still warns that the behavioural model of the two-port memory wrapper can read
+  past its depth for a depth that is not a power of two (the 96-word counter memories); those
+  instances map to register-file macros in synthesis.
+- The page-state memory of the audit unit is held in flops rather than memory macros, because each
+  per-bank array of 2,048 bits is under the size that the wrapper maps to a macro. The register count
+  of `make synth` went from 134,120 to 248,778 with the audit, the scrubber and the flush in the top,
+  much of it this page state.
+- The formal proofs take the allocator with a modelled audit, which answers in three cycles and never
+  refuses. Double frees, refused entries, list cuts, the rebuild, bank sleep and restart are not
+  proved. The formal build's 8-entry free cache holds a whole bank, so the list proofs run on a copy
+  of the package with a 4-entry cache, made at build time. The four-bank proof with lists
+  (`make -C formal open`) takes about 21 minutes and is not in CI. No other unit has a proof.
+- When a lone walker stops at an uncorrectable link while the frame's writer is still active, only the
+  cells committed by then are counted in the shared use as left behind. Later pages of that frame stay
+  allocated until a sweep, uncounted in `U`.
 - The third invariant (best effort never holds a reserved page) can fail for a while when more than
   512 pages of discarded or released scheduled frames wait for reclaim while the shared pool is full,
   because the commit margin of the specification is 512 pages. The admission unit's model shows the
-  case (four discarded 256-cell scheduled frames); no top-level test produces it.
-- The shared use counts pages charged to no queue only from the hand-over to reclaim. Pages that a
-  lone walker has read but not yet freed, and the head page between a copy's last beat and its release,
-  are missing from it for a few cycles.
-- Light sleep of an idle awake bank is held off while the bank holds cached free pages, so it rarely
-  engages, and no top-level test measures it. Link memories never enter light sleep.
-- Interrupt events and free-list cuts of several banks in one cycle are counted once.
-  `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit counters
-  wrap instead of saturating.
+  case; no top-level test produces it.
+- Pages that a lone walker has read but not yet freed, and the head page between a copy's last beat
+  and its release, are missing from the shared use for a few cycles.
+- A copy ended by a broken chain before its length is known returns no cells, so its queue's count
+  stays high until the next core reset.
+- Flush removals take the lowest priority in the frame-state pipeline, so under heavy enqueue and
+  grant traffic a flush removes fewer than one copy a cycle. A flush cut reaches admission three or
+  more cycles after the removal, and a cut for a copy-pool drop in the same cycle as a flush cut is
+  lost, so that copy is charged until its writer ends (its charges are still returned once).
+- The register file takes one page fault a cycle, so in a burst of faults `PAGE_CAPTURE` can hold a
+  later fault's page. Interrupt events and free-list cuts of several banks in one cycle are counted
+  once. `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
+  counters wrap instead of saturating.
+- A data bank takes a write in its first cycle out of light sleep, which assumes the macro allows an
+  access in that cycle. Link light sleep shows in no register, and no top-level test measures it.
+- A write that arrives in the same cycle as a best-effort read of its bank waits one cycle or goes to
+  another bank, and the write turn is lost if the waiting write goes to another bank. Chain-write
+  completion is tracked per ingress port, so a port with a finished store-and-forward frame is held
+  back at the pick for a few cycles until its chain writes are done.
 - With an APB clock much faster than the core clock, back-to-back register accesses can exceed the
   wait-state limit of the specification by a few APB cycles. The clock-domain crossings of the register
   bridge have no timing exceptions written yet.
-- A best-effort read on the write turn of its bank waits one cycle even when the write goes to another
-  bank. Chain-write completion is tracked per ingress port, so a port with a finished store-and-forward
-  frame is held back at the pick for a few cycles until its chain writes are done.
-- Mutant row 36 (a write to any register clears the per-port counters) survives every unit and
-  top-level test, so the register file's four rows are not yet in CI. The test that reads the port
-  counters after writes to other registers is still to be written.
-- The formal proof of the allocator is bounded at 9 cycles, too short to reach the free lists. No other
-  unit has a proof yet, and `make formal` is not in CI. There is no coverage target yet.
+- Mutant row 21 (reclaim's round robin restarting from the lowest walk) survives the reclaim-share
+  test and stays waived: the test never fills the link banks, so it does not show the arbiter holding
+  reclaim to its share, and the specification asks no fairness between chains.
+- Test limits: the model-check counterexamples CE-5 and CE-7 of the rebuild are reached at the top
+  level only by chance, because the ports show neither the scan index nor pops per list, and CE-6 was
+  not reached there. A scrubber write-back meeting a
+  newer write of its entry is not observable at the top. A flush taking effect in the same cycle as a
+  grant cannot be forced. The counter storm runs on the small build's 6 ports, and some per-queue
+  counters (`PEAK_DEPTH` of flowing queues, copies of frames with ingress errors) are checked as
+  ranges. `make model` was not run again for this RTL, and the free-list rebuild as built has not been
+  compared step by step with the pipeline model's rules.
