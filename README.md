@@ -120,6 +120,7 @@ names the run that measured it.
 | Area | | 1,196,706 um2, memory macros included | `make synth` |
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 54 of 54 run rows killed, row 21 waived, row 35 proved equivalent | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.1% of lines, 97.8% of branches, 8 of 8 cover points, no exclusions | `make test COVERAGE=1` then `make coverage` |
+| CI on a clean clone, 8 jobs | about half an hour | 34.2 minutes: lint 39 s, test with coverage 22.6 minutes, coverage 6 s, elab 4 s, formal 7.0 minutes, mutants 3.6 minutes | `.ci/run` |
 | Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 
