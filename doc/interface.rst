@@ -427,17 +427,22 @@ accounts are these.
 * ``Q``: cells charged to a queue. A cell adds one to ``Q`` of each queue
   whose copy admits it, and a copy returns all its cells to ``Q`` when it ends.
   A store-and-forward copy ends when its last beat is taken, when it is
-  flushed, or when it is refused. A refused cut-through copy is already queued,
-  so it keeps its charges until its last beat, with ``abort``, is taken.
+  flushed, or when it is refused. A cut-through copy ends when its last beat
+  is taken or when it is flushed. A refused or aborted cut-through copy is
+  already queued, so it keeps its charges until it ends, and it is charged
+  for every later cell that the writer stores for its frame as well, although
+  it does not send them. Every queued copy of a frame therefore pays for every
+  page of the frame.
 * ``R``: reservation of a queue (register ``RESERVATION``). Only queues of
   scheduled classes may have a reservation. The reserved part of a queue is
   ``min(Q, R)``, and the rest is shared.
 * ``S``: shared pool size (register ``SHARED_SIZE``).
 * ``U``: shared use. It is the sum of the shared parts of all queues, plus
-  each allocated page that is not charged to any queue. Such pages belong to
-  discarded frames, flushed frames, frames ended on an error and frames whose
-  last copy is done but whose pages are not yet freed. A page stays in ``U``
-  until it is freed.
+  each allocated page that no queued copy pays for (``UNCHARGED_PAGES``).
+  Such pages belong to discarded frames, flushed frames, frames whose last
+  copy is done but whose pages are not yet freed, pages that a cut-through
+  writer stored after its last copy ended, and pages left behind an
+  uncorrectable link. A page stays in ``U`` until it is freed.
 * ``I(p)``: shared cells charged by the copies of frames from ingress port
   ``p``.
 
@@ -487,7 +492,39 @@ A refused cell ends that copy only:
 
 Each copy records its ingress port and the number of cells it charged to
 ``I(p)``, and returns that number when it ends, whatever ``Q`` and
-``R`` are by then. Charges are returned exactly once per copy.
+``R`` are by then. Charges are returned exactly once per copy. A copy ended
+by a broken chain, before or after its frame's length is known, returns
+exactly the cells it was charged, so its queue's ``DEPTH`` and every account
+come back to zero once the queue is empty and the sweep has freed what the
+copy left behind.
+
+Pages that no copy pays for
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A copy's charges come back when the copy ends, not when its pages are freed,
+so a page can stay allocated after every copy that paid for it has ended.
+Such a page counts in ``U`` as uncharged from at most 16 core cycles after
+its last paying copy ended until it is freed, and the design asserts that
+bound. This covers pages that wait for reclaim,
+pages of discarded frames, and the pages a lone walker leaves behind an
+uncorrectable link, also those that the frame's writer stores after the walk
+stopped. Pages that a lone walker has read but not yet freed stay charged to
+its copy until the copy ends, so they are never outside both ``Q`` and ``U``.
+
+A cut-through writer whose every copy has ended (flushed, or dropped for lack
+of a copy entry) stops storing the frame. The rest of the ingress frame is
+taken at the port as usual and dropped, and no page is allocated for it. The
+pages it stored count in ``U`` as uncharged until reclaim frees them.
+
+A scheduled cell within its reservation is always admitted. While more than
+the commit margin of uncharged pages waits for reclaim with the shared pool
+full, the free pages can fall below the unused reservations, and such a cell
+can then wait in the write pipeline for a free page. The wait is bounded as
+given under Budgets.
+
+When ``SWEEP_AUTO.ENABLE`` is set, the block starts a leak sweep by itself
+after a walker or reclaim stops on an uncorrectable link, as soon as no sweep
+runs. Several such stops before the sweep starts need one sweep only.
 
 With ``N`` congested best-effort queues of one alpha and nothing else in the
 shared pool, each queue settles at ``alpha × S / (1 + N × alpha)``.
@@ -844,6 +881,15 @@ its next frame no earlier than the line time of the previous one.
      - Average each queue's ``Q`` (register ``DEPTH``) over 5,000 cycles
        after settling, with nothing else in the shared pool.
 
+Two further bounds hold in every build and are checked by assertions in the
+design and by top-level tests on the small build:
+
+* A scheduled cell within its reservation that waits in the write pipeline
+  for a free page while uncharged pages wait for reclaim is given a page
+  within ``4 × RECLAIM_SHARE + 64`` core cycles.
+* A flush of ``n`` copies is done within ``4 × n + 32`` core cycles after it
+  takes effect, whatever the enqueue and grant traffic.
+
 Observation points
 ------------------
 
@@ -991,9 +1037,16 @@ each cycle of each test, and the third in each test that sets reservations.
    edge. The design also
    refuses double allocation and double free and counts them
    (``PAGE_FAULTS``), which must stay zero in a test without injected faults.
-3. Best effort never holds a reserved page. In every cycle, ``free_count`` is
-   at least the reserved pages not yet used, the sum over scheduled queues of
-   ``R − min(Q, R)``, with ``Q`` from the model.
+3. Best effort never holds a reserved page. In every cycle, the pages
+   charged to the shared pool, the shared parts ``max(Q − R, 0)`` of all
+   queues plus the uncharged pages, never exceed ``NUM_PAGES`` minus the sum
+   of all reservations. Put the other way, free pages plus uncharged pages
+   are never below the reserved pages not yet used, the sum over scheduled
+   queues of ``R − min(Q, R)``. The design checks this sum itself in every
+   cycle. A testbench that knows ``Q`` and the stored cells of every frame
+   from its model can check the weaker consequence that ``NUM_PAGES`` minus
+   the stored cells of all frames with a queued copy is at least the reserved
+   pages not yet used.
 
 The first two are also proved on the formal build (4 banks of 8 pages) by the
 formal target.
@@ -1007,7 +1060,10 @@ domain and reach the APB side through a request and acknowledge handshake.
 
 * An access to a mapped register completes with ``PSLVERR`` low after the
   handshake. ``o_pready`` stays low in the meantime, for at most 6 ``i_pclk``
-  cycles plus 8 ``i_clk`` cycles. A write has taken effect in the core before
+  cycles plus 8 ``i_clk`` cycles, at any ratio of the two clocks from
+  ``i_pclk`` at a quarter of ``i_clk`` to ``i_pclk`` at four times ``i_clk``,
+  and also for an access that starts in the cycle after the previous one
+  completed. A write has taken effect in the core before
   ``o_pready`` rises.
 * An access to an unmapped or unaligned address, and any access while the
   core is in reset or initializing, completes with ``PSLVERR`` high in its
@@ -1050,12 +1106,13 @@ Offset              Contents
 0x0040 to 0x004B    Interrupts
 0x0080 to 0x009F    Link ECC, injection and page faults
 0x0100 to 0x01BF    Bank power state and free pages
-0x0200 to 0x0213    Leak sweep and audit
+0x0200 to 0x0217    Leak sweep and audit
 0x0280 to 0x0287    Queue flush
 0x1000 to 0x13FF    Shadow settings
 0x3000 to 0x33FF    Active settings, read only
 0x4000 to 0x41FF    Per-port counters, 0x20 per port
 0x4400 to 0x45FF    Per-bank counters, 0x20 per bank
+0x4600 to 0x467F    Per-link-bank counters, 0x8 per bank
 0x8000 to 0xBFFF    Per-queue counters, 0x80 per queue
 =================== ==================================================
 
@@ -1306,7 +1363,12 @@ Offset Name                    Type Reset Description
 ``LINK_CAPTURE`` holds the page in [15:0], the ``link_access_kind`` code of
 the access in [18:16], ``UNCORRECTABLE`` in bit 30 and ``VALID`` in bit 31.
 ``PAGE_CAPTURE`` holds the page in [15:0], ``FREE`` in bit 30 (1 for a double
-free, 0 for a double allocation) and ``VALID`` in bit 31.
+free, 0 for a double allocation) and ``VALID`` in bit 31. It keeps the first
+fault after it was cleared, however many faults follow and in whatever
+cycles, until software clears it. When several faults arrive in one cycle it
+takes a double allocation before a double free. Every counter of this table
+counts each event, also when several banks or sources report one in the same
+cycle, and ``LIST_CUTS`` counts one for each bank whose list is cut.
 
 ``LINK_INJECT`` corrupts one stored link entry:
 
@@ -1351,6 +1413,7 @@ Offset          Name                  Type Reset                 Description
 0x0104          ``BANK_DRAINING``     RO   0                     Draining banks
 0x0108          ``BANK_LIGHT_SLEEP``  RO   0                     Banks in light sleep
 0x010C          ``BANK_REBUILD``      RO   0                     Banks whose list is rebuilt
+0x0110          ``LINK_LIGHT_SLEEP``  RO   0                     Link banks in light sleep
 0x0140 + 4 × b  ``BANK_FREE``         RO   ``PAGES_PER_BANK``    Free pages of bank ``b``,
                                                                  [11:0]
 =============== ===================== ==== ===================== ==============================
@@ -1361,6 +1424,11 @@ request takes it out of light sleep, and the read is granted one cycle later.
 A write is taken in light sleep as in an awake bank. The bank leaves light
 sleep on the next edge, where the registered write reaches the memory, so
 light sleep neither delays a write nor changes the bank that takes it.
+
+Each link bank enters and leaves light sleep by the same rule, counting
+cycles with no access of its own, and ``LINK_LIGHT_SLEEP`` shows which link
+banks are in light sleep. With ``LIGHT_SLEEP_IDLE`` at 0 neither data nor link
+banks ever enter light sleep.
 
 Leak sweep, audit and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1375,6 +1443,9 @@ Offset Name                Type Reset      Description
 0x0208 ``SWEEP_STATUS``    RO   0          Sweep state, below
 0x020C ``AUDIT_STATUS``    W1C  0          Bit 0 ``MISMATCH``, sticky
 0x0210 ``AUDIT_ALLOCATED`` RO   0          Pages marked allocated, [15:0]
+0x0214 ``SWEEP_AUTO``      RW   0          Bit 0 ``ENABLE``: start a sweep
+                                           after a walk stops on an
+                                           uncorrectable link
 0x0280 ``FLUSH_CTRL``      WO   0          Queue number in [6:0], bit 31
                                            ``START``
 0x0284 ``FLUSH_STATUS``    RO   0          Flush state, below
@@ -1395,7 +1466,9 @@ raised when the flush ends. A removed copy whose cut-through writer
 is still active is charged for no cell that admission decides three or more
 cycles after the removal, and it returns the cells charged before when the
 writer ends. A cut-through copy dropped for lack of a copy entry is handled
-the same way.
+the same way, and a flush removal and such a drop that reach admission in the
+same cycle both take effect. A flush is done within the bound given under
+Budgets, whatever the enqueue and grant traffic.
 ``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
 while a flush runs, or a queue number not in the build), the queue in [14:8]
 and the copies removed by the last flush in [31:16]. Only one flush runs at a
@@ -1441,6 +1514,15 @@ Offset Name                    Type Cycles in which the bank is
 0x10   ``CYCLES_OFF``          WC   Shut down
 0x18   ``CYCLES_WAKING``       WC   Waking up
 ====== ======================= ==== ===========================================
+
+Per-link-bank counters, at 0x4600 + 0x8 × bank, are kept apart from the data
+bank's, because a link bank's light sleep is independent of its data bank's:
+
+====== ============================ ==== ======================================
+Offset Name                         Type Cycles in which the link bank is
+====== ============================ ==== ======================================
+0x00   ``CYCLES_LINK_LIGHT_SLEEP``  WC   In light sleep
+====== ============================ ==== ======================================
 
 Per-queue counters, at 0x8000 + 0x80 × queue:
 
