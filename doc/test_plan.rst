@@ -592,9 +592,10 @@ Tests
 Cover points
 ------------
 
-The cover properties in the RTL are the cover points of this plan. Under
-``make test COVERAGE=1`` every Verilator run counts them, and ``make
-coverage`` lists each one that no unit or top-level test reached. A cover
+The cover properties in the RTL and in the bound cover module of the
+top-level testbench (``dv/tb/ism_tb_cover.sv``) are the cover points of this
+plan. Under ``make test COVERAGE=1`` every Verilator run counts them, and
+``make coverage`` lists each one that no unit or top-level test reached. A cover
 point that is not reached is a missed coverage target, as a line or branch
 figure under 90% is, and does not fail the run.
 
@@ -635,6 +636,127 @@ figure under 90% is, and does not fail the run.
      - ``ism_write_pick``
      - A port with a cell waiting is held at the pick while its chain writes
        or its hold are pending.
+   * - ``c_corner_discard_mid_frame``
+     - bound cover module
+     - A store-and-forward frame of two or more stored cells is
+       discarded and handed to reclaim.
+   * - ``c_corner_flush_beside_reader``
+     - bound cover module
+     - A flush removes a copy of a frame that another copy still reads.
+   * - ``c_corner_drain_under_writer``
+     - bound cover module
+     - A bank starts to drain while an active cut-through writer holds
+       its head page there.
+   * - ``c_corner_list_uncorrectable``
+     - bound cover module
+     - A free-list pop returns an uncorrectable link.
+   * - ``c_corner_jumbo_every_bank``
+     - bound cover module
+     - A frame is enqueued whose cells went to every awake bank, with
+       more than two awake.
+   * - ``c_review_multicast_release``
+     - bound cover module
+     - Reclaim takes a released frame whole, head page last (DR-1).
+   * - ``c_review_finish_forwarded``
+     - bound cover module
+     - Two frame-state operations on one frame meet in the pipeline and
+       are forwarded (DR-4).
+   * - ``c_review_sweep_under_release``
+     - bound cover module
+     - Reclaim takes a released frame while a sweep runs (DR-6).
+   * - ``c_review_core_reset_mid_frame``
+     - bound cover module
+     - The core reset is asserted while an ingress beat is offered
+       (DR-8).
+   * - ``c_review_backlog_refusal``
+     - bound cover module
+     - A best-effort copy is refused for enqueue backlog (DR-10).
+   * - ``c_review_two_bank_write_wait``
+     - bound cover module
+     - A write waits for a bank slot with two banks awake (DR-13).
+   * - ``c_power_wake``
+     - bound cover module
+     - A bank starts to wake.
+   * - ``c_power_wake_complete``
+     - bound cover module
+     - A waking bank becomes awake.
+   * - ``c_power_drain_start``
+     - bound cover module
+     - A bank starts to drain.
+   * - ``c_power_drain_return``
+     - bound cover module
+     - A draining bank returns to service.
+   * - ``c_power_shutdown``
+     - bound cover module
+     - A drained bank shuts down.
+   * - ``c_power_light_sleep_entry``
+     - bound cover module
+     - An awake data bank enters light sleep.
+   * - ``c_power_light_sleep_exit``
+     - bound cover module
+     - A data bank leaves light sleep.
+   * - ``c_power_link_light_sleep_entry``
+     - bound cover module
+     - A link bank enters light sleep.
+   * - ``c_power_link_light_sleep_exit``
+     - bound cover module
+     - A link bank leaves light sleep.
+   * - ``c_power_wake_by_free_pages``
+     - bound cover module
+     - A wake starts because the free pages fell under the wake mark.
+   * - ``c_power_wake_by_pressure``
+     - bound cover module
+     - A wake starts because writes waited for bank slots past the
+       pressure limit.
+   * - ``c_power_wake_by_empty_set``
+     - bound cover module
+     - A wake starts because a cell found no page in the awake set.
+   * - ``c_commit_pending_applies``
+     - bound cover module
+     - A pending commit applies once the shared use fits.
+   * - ``c_flush_meets_grant``
+     - bound cover module
+     - A flush starts in the cycle of a grant on the same queue.
+   * - ``c_flush_meets_writer``
+     - bound cover module
+     - A flush removes a copy whose cut-through writer is still active.
+   * - ``c_copy_pool_drop``
+     - bound cover module
+     - A copy is dropped for lack of a copy entry.
+   * - ``c_sweep_frees``
+     - bound cover module
+     - A sweep ends having freed pages.
+   * - ``c_sweep_blocked``
+     - bound cover module
+     - A sweep ends blocked.
+   * - ``c_rebuild_done``
+     - bound cover module
+     - A cut free list is rebuilt.
+   * - ``c_walk_uncorrectable``
+     - bound cover module
+     - A walker's link read is uncorrectable.
+   * - ``c_scrub_write_back``
+     - bound cover module
+     - The scrubber writes a corrected entry back.
+   * - ``c_refused_cut_through_copy``
+     - bound cover module
+     - A copy of an active cut-through frame is refused or cut.
+   * - ``c_drop_threshold``
+     - bound cover module
+     - A copy is refused by the reservation or shared threshold.
+   * - ``c_drop_ingress_limit``
+     - bound cover module
+     - A copy is refused by the ingress limit (DR-5).
+   * - ``c_drop_backlog``
+     - bound cover module
+     - A copy is refused for enqueue backlog.
+   * - ``c_drop_red``
+     - bound cover module
+     - A copy of a red frame is refused.
+   * - ``c_back_to_back_every_port``
+     - bound cover module
+     - In one run, every port is granted in the cycle after another
+       grant (DR-12).
 
 Known issues
 ------------

@@ -9,6 +9,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 RTL = ROOT / "rtl"
+# The bound cover module holds the test plan cover points that reach into several units
+COVER_MODULE = ROOT / "dv" / "tb" / "ism_tb_cover.sv"
 TARGET = 90.0
 RECORD = re.compile(r"C '(.*)' (\d+)$")
 EXCLUSION = re.compile(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.{10,})$")
@@ -51,9 +53,12 @@ def read_points(merged):
         fields = dict(item.split("\x02", 1) for item in match[1].split("\x01") if item)
         count = int(match[2])
         path = Path(fields["f"])
+        kind = fields["t"]
+        if path == COVER_MODULE and kind == "user":
+            covers[f"{fields['o']} ({path.relative_to(ROOT)}:{fields['l']})"] += count
+            continue
         if path.parent != RTL:
             continue
-        kind = fields["t"]
         name = str(path.relative_to(ROOT))
         if kind == "line":
             # A point without a line list, such as an empty else, stands on its own line

@@ -4,7 +4,7 @@ from pathlib import Path
 
 from sim import build, run
 
-TB_SOURCES = ["dv/tb/ism_tb_checker.sv", "dv/tb/ism_tb_top.sv"]
+TB_SOURCES = ["dv/tb/ism_tb_checker.sv", "dv/tb/ism_tb_cover.sv", "dv/tb/ism_tb_top.sv"]
 BUILDS = ("small", "large")
 
 
