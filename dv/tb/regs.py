@@ -4,7 +4,11 @@ from collections import deque
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+from . import env as env_module
 
 from model.geometry import COMMIT_MARGIN, NUM_CLASSES
 
@@ -19,6 +23,8 @@ PORT_COUNTER_BASE = 0x4000
 PORT_COUNTER_STRIDE = 0x20
 BANK_COUNTER_BASE = 0x4400
 BANK_COUNTER_STRIDE = 0x20
+LINK_COUNTER_BASE = 0x4600
+LINK_COUNTER_STRIDE = 0x08
 QUEUE_COUNTER_BASE = 0x8000
 QUEUE_COUNTER_STRIDE = 0x80
 COUNTER_HIGH_BITS = 16
@@ -170,6 +176,7 @@ def _build_map(geometry):
     add("BANK_DRAINING", 0x0104, RO, _value(banks), group)
     add("BANK_LIGHT_SLEEP", 0x0108, RO, _value(banks), group)
     add("BANK_REBUILD", 0x010C, RO, _value(banks), group)
+    add("LINK_LIGHT_SLEEP", 0x0110, RO, _value(banks), group)
     add("BANK_FREE", 0x0140, RO, _value(12), group, reset=geometry.pages_per_bank, count=banks)
 
     # Leak sweep, audit and flush
@@ -179,6 +186,7 @@ def _build_map(geometry):
     add("SWEEP_STATUS", 0x0208, RO, _bits("BUSY", "DONE", "BLOCKED", "EPOCH") + (Field("FREED", 16, 16),), group)
     add("AUDIT_STATUS", 0x020C, W1C, _bits("MISMATCH"), group)
     add("AUDIT_ALLOCATED", 0x0210, RO, _value(16), group)
+    add("SWEEP_AUTO", 0x0214, RW, _bits("ENABLE"), group)
     add("FLUSH_CTRL", 0x0280, WO, (Field("QUEUE", 0, 7), Field("START", 31, 1)), group)
     add("FLUSH_STATUS", 0x0284, RO, _bits("BUSY", "REFUSED") + (Field("QUEUE", 8, 7), Field("REMOVED", 16, 16)), group)
 
@@ -215,9 +223,11 @@ def _build_map(geometry):
                                ("INGRESS_SHARED", 0x14, RO)):
         add(name, PORT_COUNTER_BASE + offset, kind, _value(32), group, count=ports, stride=PORT_COUNTER_STRIDE)
 
-    # Per-bank and per-queue counters, 48 bits in a low and a high word
+    # Per-bank, per-link-bank and per-queue counters, 48 bits in a low and a high word. The link-bank counter
+    # joins the bank counters' group, because it also moves on an idle block.
     wide = [("bank counters", BANK_COUNTER_BASE, BANK_COUNTER_STRIDE, banks,
              ("CYCLES_ACTIVE", "CYCLES_LIGHT_SLEEP", "CYCLES_OFF", "CYCLES_WAKING"), 0x08),
+            ("bank counters", LINK_COUNTER_BASE, LINK_COUNTER_STRIDE, banks, ("CYCLES_LINK_LIGHT_SLEEP",), 0x08),
             ("queue counters", QUEUE_COUNTER_BASE, QUEUE_COUNTER_STRIDE, queues,
              ("ADMIT_FRAMES", "ADMIT_CELLS", "DROP_CELLS", "DROP_THRESHOLD", "DROP_INGRESS_LIMIT", "DROP_BACKLOG",
               "DROP_RED", "DROP_COPY_POOL", "FLUSHED", "PEAK_DEPTH"), 0x08)]
@@ -420,3 +430,120 @@ class Registers:
         low = await self._checked_read(name, index)
         high = await self._checked_read(name + "_HIGH", index)
         return (high & ((1 << COUNTER_HIGH_BITS) - 1)) << 32 | low
+
+
+class ApbClock:
+    """The clock on i_pclk, which a test can restart with another period while the APB port is idle."""
+
+    def __init__(self, dut, clock):
+        self.dut = dut
+        self.clock = clock
+        self.period = clock.period
+
+    async def set_period(self, period_ps):
+        # Stop after a falling edge and restart low, so the change makes no short pulse
+        await FallingEdge(self.dut.i_pclk)
+        self.clock.stop()
+        self.clock = Clock(self.dut.i_pclk, period_ps, unit="ps")
+        self.clock.start(start_high=False)
+        self.period = period_ps
+        await Timer(4 * period_ps, unit="ps")
+
+
+def env_with_apb_clock(env_class, dut, **options):
+    """Build an environment and take hold of the clock that it starts on i_pclk."""
+    original = env_module.Clock
+    started = []
+
+    class Recorded(original):
+        def start(self, *args, **kwargs):
+            started.append(self)
+            return super().start(*args, **kwargs)
+
+    env_module.Clock = Recorded
+    try:
+        env = env_class(dut, **options)
+    finally:
+        env_module.Clock = original
+    clocks = [clock for clock in started if clock.signal._path == dut.i_pclk._path]
+    if len(clocks) != 1:
+        raise RegisterError(f"{len(clocks)} clocks started on i_pclk by the environment")
+    return env, ApbClock(dut, clocks[0])
+
+
+@dataclass
+class Access:
+    write: bool
+    address: int
+    data: int = 0
+    expect: int | None = None
+
+
+@dataclass
+class Completed:
+    access: Access
+    data: int
+    error: bool
+    waits: int
+    start_ps: int
+    end_ps: int
+
+
+class BackToBackApb:
+    """Drives the APB pins by hand with each setup phase in the i_pclk cycle after the previous completion."""
+
+    def __init__(self, dut, limit=256, spacing=0):
+        self.dut = dut
+        self.limit = limit
+        self.spacing = spacing
+
+    def _idle(self):
+        dut = self.dut
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+
+    async def run(self, accesses):
+        dut = self.dut
+        done = []
+        await FallingEdge(dut.i_pclk)
+        try:
+            for access in accesses:
+                # Setup phase
+                dut.apb_psel.value = 1
+                dut.apb_penable.value = 0
+                dut.apb_pwrite.value = int(access.write)
+                dut.apb_paddr.value = access.address
+                dut.apb_pwdata.value = access.data
+                dut.apb_pstrb.value = 0xF
+                dut.apb_pprot.value = 0
+                await FallingEdge(dut.i_pclk)
+
+                # Access phase until the completing edge
+                dut.apb_penable.value = 1
+                start = int(get_sim_time("ps"))
+                waits = 0
+                while True:
+                    await RisingEdge(dut.i_pclk)
+                    ready = dut.apb_pready.value
+                    if ready.is_resolvable and int(ready):
+                        break
+                    waits += 1
+                    if waits > self.limit:
+                        raise RegisterError(f"access to 0x{access.address:04x} not completed within {self.limit} "
+                                            "i_pclk cycles")
+                error = dut.apb_pslverr.value
+                data = dut.apb_prdata.value
+                done.append(Completed(access, int(data) if data.is_resolvable else -1,
+                                      not error.is_resolvable or bool(int(error)), waits, start,
+                                      int(get_sim_time("ps"))))
+                await FallingEdge(dut.i_pclk)
+
+                # Idle cycles between accesses, none for back-to-back
+                if self.spacing:
+                    self._idle()
+                    for _ in range(self.spacing):
+                        await FallingEdge(dut.i_pclk)
+        finally:
+            self._idle()
+        return done
