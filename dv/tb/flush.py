@@ -1,12 +1,14 @@
 # Queue flush through the register port
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from model.geometry import CELL_BYTES, NUM_CLASSES
 from model.mmu import FLUSH_EFFECT_CYCLES
 
 from .traffic import Background
 from .admission import COUNTER_DELAY, check_idle_accounts, hold_ports, read_counter, register
+from .review_env import ReviewScheduler
 
 FLUSH_START = 1 << 31
 FLUSH_BUSY = 1 << 0
@@ -115,3 +117,44 @@ async def quiet_totals(env, limit=100_000):
     await check_idle_accounts(env)
     env.log.info("quiet at cycle %d: free_count %d of %d, every DEPTH, INGRESS_SHARED and SHARED_USE zero",
                  env.cycle(), env.free_count(), env.geometry.num_pages)
+
+
+class QueueHoldScheduler(ReviewScheduler):
+    """The holding scheduler, with single queues held as well as whole ports."""
+
+    held_queues = frozenset()
+
+    def _choose(self, port, cycle, nonempty):
+        for queue in self.held_queues:
+            nonempty &= ~(1 << queue)
+        return super()._choose(port, cycle, nonempty)
+
+
+def hold_queues(env, queues):
+    """Keep requests off some queues, leaving the other queues of their ports granted."""
+    scheduler = env.scheduler
+    if not isinstance(scheduler, QueueHoldScheduler):
+        scheduler.__class__ = QueueHoldScheduler
+    scheduler.held_queues = frozenset(queues)
+
+
+async def flush_timed(env, queue, limit=20_000):
+    """Flush a queue and time it from the completed write to the rise of o_irq on FLUSH_DONE.
+
+    Return the status and the cycles from the write, with only FLUSH_DONE enabled and cleared before.
+    """
+    await register(env, "IRQ_STATUS", value=IRQ_FLUSH_DONE)
+    await register(env, "IRQ_ENABLE", value=IRQ_FLUSH_DONE)
+    if env.dut.o_irq.value:
+        env.fail("o_irq still high after FLUSH_DONE was cleared")
+    _, written = await write_flush(env, queue)
+    irq = env.dut.o_irq
+    while not (irq.value.is_resolvable and int(irq.value)):
+        await RisingEdge(env.dut.i_clk)
+        if env.cycle() - written > limit:
+            env.fail(f"no FLUSH_DONE within {limit} cycles of the flush of queue {queue}")
+    done = env.cycle()
+    status = await wait_flush(env, queue, limit)
+    await register(env, "IRQ_ENABLE", value=0)
+    await register(env, "IRQ_STATUS", value=IRQ_FLUSH_DONE)
+    return status, done - written
