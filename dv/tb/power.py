@@ -6,6 +6,7 @@ import cocotb
 
 from model.geometry import LINK_SCRUB_KINDS, cells_of
 
+from .admission import register, registers
 from .env import CLOSED_EDGES, MAC_FIFO_BYTES
 from .regs import RegisterError, Registers
 from .scheduler import line_cycles
@@ -292,3 +293,118 @@ def link_figures(env, start, end, first_cycle, last_cycle):
     per_cell = budget / cells if cells else float("inf")
     shares = {kind: round(count / cells, 3) if cells else None for kind, count in kinds.items()}
     return per_cell, cells, shares
+
+
+class LinkSleepMonitor:
+    """Follows the link accesses of each bank and predicts its light-sleep state from the idle setting.
+
+    A link bank counts as asleep from ``idle`` cycles after its last access until its next access. A bank is
+    predicted only from its first access seen here on, because its state before is not known, and a bank that
+    wakes, drains or shuts down meanwhile is marked unsure.
+    """
+
+    def __init__(self, env, idle):
+        self.env = env
+        self.banks = env.geometry.num_banks
+        self.idle = idle
+        self.last_access = [env.cycle()] * self.banks
+        self.known = [False] * self.banks
+        self.asleep_cycles = [0] * self.banks
+        self.accesses = [0] * self.banks
+        self.transitions = [0] * self.banks
+        self.unsure = set()
+        self.awake = 0
+        self.history = []
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.running = False
+
+    def predicted(self, bank, cycle=None):
+        cycle = self.env.cycle() if cycle is None else cycle
+        return self.idle > 0 and cycle - self.last_access[bank] > self.idle
+
+    def sure(self, bank):
+        return self.known[bank] and bank not in self.unsure and self.awake >> bank & 1
+
+    def predicted_mask(self):
+        return sum(1 << bank for bank in range(self.banks) if self.awake >> bank & 1 and self.predicted(bank))
+
+    def since(self, mark):
+        """Predicted light-sleep cycles of each bank from a cycle on, from the recorded history."""
+        counts = [0] * self.banks
+        for cycle, states in self.history:
+            if cycle >= mark:
+                for bank in range(self.banks):
+                    counts[bank] += states >> bank & 1
+        return counts
+
+    async def _run(self):
+        env = self.env
+        top = env.top
+        waking_net = top.bank_waking
+        draining_net = top.bank_draining
+        while self.running:
+            await env.edge
+            cycle = env.cycle()
+            valid = top.link_access_valid.value
+            awake = top.bank_awake.value
+            if not (valid.is_resolvable and awake.is_resolvable):
+                continue
+            valid = int(valid)
+            awake = int(awake)
+            changing = int(waking_net.value) | int(draining_net.value)
+            if awake != self.awake or changing:
+                self.unsure.update(bank for bank in range(self.banks)
+                                   if (awake ^ self.awake | changing) >> bank & 1)
+            self.awake = awake
+            states = 0
+            for bank in range(self.banks):
+                if valid >> bank & 1:
+                    if self.known[bank] and self.predicted(bank, cycle):
+                        self.transitions[bank] += 1
+                    self.accesses[bank] += 1
+                    self.last_access[bank] = cycle
+                    self.known[bank] = True
+                elif awake >> bank & 1 and self.known[bank] and self.predicted(bank, cycle):
+                    states |= 1 << bank
+            self.history.append((cycle, states))
+
+
+async def commit_settings(env, **values):
+    """Write shadow settings by name, commit them and wait until the active copies show them."""
+    for name, value in values.items():
+        await register(env, name, value=value)
+    status = await registers(env).commit()
+    if status & 1 << 2:
+        env.fail(f"commit of {values} refused, COMMIT_STATUS 0x{status:08x}")
+    for name, value in values.items():
+        start = env.cycle()
+        while (active := await register(env, "ACTIVE_" + name)) != value:
+            if env.cycle() - start > 512:
+                env.fail(f"ACTIVE_{name} reads 0x{active:x} 512 cycles after committing 0x{value:x}")
+            await env.cycles(16)
+    env.log.info("committed %s by cycle %d", ", ".join(f"{name} {value}" for name, value in values.items()),
+                 env.cycle())
+
+
+async def read_link_counters(env):
+    """CYCLES_LINK_LIGHT_SLEEP of every bank, each with the cycles at which its read started and ended."""
+    layer = registers(env)
+    values = []
+    for bank in range(env.geometry.num_banks):
+        start = env.cycle()
+        value = await layer.read_counter("CYCLES_LINK_LIGHT_SLEEP", bank)
+        values.append((value, start, env.cycle()))
+    return values
+
+
+async def clear_link_counters(env):
+    """Clear CYCLES_LINK_LIGHT_SLEEP of every bank and return the cycles each clear started and ended."""
+    windows = []
+    for bank in range(env.geometry.num_banks):
+        start = env.cycle()
+        await register(env, "CYCLES_LINK_LIGHT_SLEEP", bank, value=0)
+        windows.append((start, env.cycle()))
+    return windows
