@@ -588,6 +588,71 @@ Tests
      - R2-2
      - small
      - 574397
+   * - ``test_top_page_fault_capture``
+     - Link entries are written with valid codewords that lead reclaim and
+       lone walkers to free pages a second time and lead a free list through
+       six live pages and back. The testbench's page invariants are off for
+       these injected faults, and a monitor counts the double frees on the
+       observation nets. ``PAGE_CAPTURE`` keeps the first fault through
+       every later one until it is cleared, then takes the next.
+       ``PAGE_FAULTS`` counts every double free and exactly the six refused
+       allocations, which do not show on ``alloc_valid``. A last burst frees
+       again from the walkers and reclaim at once, and fails if no two
+       faults fall in one cycle.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_list_cuts_in_two_banks``
+     - Double-bit errors on free-list pushes in two banks, then
+       allocations on every port. ``LIST_CUTS`` must count two and
+       ``LINK_UNCORRECTABLE`` at least two. The pushes are made one after
+       the other, so the pops that cut the lists are not forced into one
+       cycle, and the log gives the cycles of the first pop in each bank.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_flush_rate``
+     - A queue of 64, then 160, one-cell copies is flushed while every
+       ingress port sends at line rate and every egress port is granted on
+       its other queues. The time from the write to ``FLUSH_DONE`` on
+       ``o_irq`` must be within ``4 × n + 32`` cycles plus the 16 cycles the
+       flush may take to take effect and the 4 of the interrupt, with ``n``
+       the copies removed, and the log gives the cycles per copy.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_link_light_sleep``
+     - Reset values of ``LINK_LIGHT_SLEEP``, ``SWEEP_AUTO`` and
+       ``CYCLES_LINK_LIGHT_SLEEP``. With ``LIGHT_SLEEP_IDLE`` at 0, after an
+       access in every awake link bank, neither ``LINK_LIGHT_SLEEP`` nor
+       ``BANK_LIGHT_SLEEP`` shows a bank in light sleep and no counter
+       moves. At 100, quiet and with a scrubber read every 300 cycles, the
+       status matches the link accesses seen on the observation nets, and
+       each counter grows by the predicted light-sleep cycles within the
+       512-cycle counter latency.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_apb_clocks``
+     - Register writes, read-backs and reads with ``i_pclk`` at 1/4, 1/2, 2
+       and 4 times ``i_clk`` (2 ps off each ratio, so that the phases drift),
+       back to back and with 3 idle cycles between accesses. Each wait is
+       compared with 6 ``i_pclk`` cycles plus 8 ``i_clk`` cycles, and the log
+       gives the mean and worst wait by register.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_reclaim_share_link_load``
+     - ``RECLAIM_SHARE`` 4, the scrubber reading every cycle and two awake
+       banks kept at two. Forty-cell multicast frames on three port pairs
+       are read at full rate while every ingress port writes at line rate,
+       which keeps the busiest link bank above 90% busy. Reclaim's frees per
+       cycle with a backlog must reach the guaranteed rate, and no chain may
+       wait longer between two frees, with the free port open, than one
+       share and the read turn-around per chain in progress.
+     - none
+     - small
+     - fixed per test
 
 Cover points
 ------------

@@ -5,11 +5,12 @@ from cocotb.triggers import First, RisingEdge, Timer
 
 from model.geometry import BEATS_PER_CELL, CELL_BYTES
 from model.pages import Injection
+from unit.secded.secded_model import decode, encode
 
 from .admission import hold_ports, register, registers
 from .regs import IRQ_BITS
 from .env import CLOCK_PS
-from .review_env import ReviewEnv
+from .review_env import LinkMemory, ReviewEnv
 from .traffic import GREEN, YELLOW
 
 COUNTER_DELAY = 600
@@ -353,3 +354,135 @@ class ErrorsEnv(ReviewEnv):
             running[0] = False
 
         return stop
+
+
+class FaultWatch:
+    """Keeps the live pages from the observation nets as the page audit should, and records every allocation
+    of a live page and every free of a free page at the edge it is taken."""
+
+    def __init__(self, env):
+        self.env = env
+        geometry = env.geometry
+        self.index_w = (geometry.pages_per_bank - 1).bit_length()
+        self.page_w = (geometry.num_banks - 1).bit_length() + self.index_w
+        self.sources = len(env.top.free_valid)
+        self.live = set()
+        self.ever = set()
+        self.double_allocs = []
+        self.double_frees = []
+        cocotb.start_soon(self._run())
+
+    def bank_of(self, page):
+        return page >> self.index_w
+
+    def index_of(self, page):
+        return page & ((1 << self.index_w) - 1)
+
+    def reset(self):
+        self.live.clear()
+        self.ever.clear()
+
+    def faults(self):
+        """Every fault in edge order as (cycle, free, page), double allocations first within an edge."""
+        events = [(cycle, 0, page) for cycle, page in self.double_allocs]
+        events += [(cycle, 1, page) for cycle, _, page in self.double_frees]
+        return sorted(events)
+
+    def same_cycle(self):
+        """Cycles that saw more than one fault, with their count."""
+        counts = {}
+        for cycle, _, _ in self.faults():
+            counts[cycle] = counts.get(cycle, 0) + 1
+        return {cycle: count for cycle, count in counts.items() if count > 1}
+
+    async def _run(self):
+        env = self.env
+        top = env.top
+        page_mask = (1 << self.page_w) - 1
+        index_mask = (1 << self.index_w) - 1
+        while True:
+            await env.edge
+            if not env.core_running():
+                self.reset()
+                continue
+            cycle = env.cycle()
+            if top.alloc_valid.value.is_resolvable and int(top.alloc_valid.value):
+                bank = int(top.alloc_bank.value)
+                page = bank << self.index_w | (int(top.alloc_index.value) >> (self.index_w * bank) & index_mask)
+                if page in self.live:
+                    self.double_allocs.append((cycle, page))
+                else:
+                    self.live.add(page)
+                    self.ever.add(page)
+            ready = top.free_ready.value
+            valid = top.free_valid.value
+            if not (ready.is_resolvable and valid.is_resolvable):
+                continue
+            taken = int(valid) & int(ready)
+            if taken:
+                pages = int(top.free_page.value)
+                for source in range(self.sources):
+                    if taken >> source & 1:
+                        page = pages >> (self.page_w * source) & page_mask
+                        if page in self.live:
+                            self.live.discard(page)
+                        else:
+                            self.double_frees.append((cycle, source, page))
+
+
+class LinkEntries:
+    """Writes link entries by page: a valid codeword with a chosen next page, or two bits flipped."""
+
+    def __init__(self, env):
+        self.memory = LinkMemory(env)
+        self.index_w = (env.geometry.pages_per_bank - 1).bit_length()
+        self.page_w = (env.geometry.num_banks - 1).bit_length() + self.index_w
+
+    def _entry(self, page):
+        return self.memory.banks[page >> self.index_w][page & ((1 << self.index_w) - 1)]
+
+    def read(self, page):
+        """Return (next, corrected, uncorrectable) of a page's stored entry."""
+        word = int(self._entry(page).value)
+        return decode(word & ((1 << self.page_w) - 1), word >> self.page_w, self.page_w)
+
+    def point(self, page, following):
+        self._entry(page).value = encode(following, self.page_w) << self.page_w | following
+
+    def break_two(self, page):
+        entry = self._entry(page)
+        entry.value = int(entry.value) ^ 0b11
+
+
+def stop_page_checks(env):
+    """Turn off the testbench's page invariants until the next core reset, for faults made on purpose.
+
+    The checker counts the edges of the first core reset and checks only once it has seen them, so clearing that
+    count holds it off. A core reset counts them again.
+    """
+    env.checker.reset_edges_r.value = 0
+    env.log.info("testbench page checks off until the next core reset, for injected page faults")
+
+
+def list_paths(watch, links, bank):
+    """Paths through the free pages of a bank that follow their link entries, longest first.
+
+    A free list is threaded through the link entries of its pages, so the longest such path runs down a list.
+    Pages taken into a free-page cache keep the link they had on the list, so a path can start with them.
+    """
+    free = {page for page in watch.ever - watch.live if watch.bank_of(page) == bank}
+    following = {}
+    for page in free:
+        target, _, uncorrectable = links.read(page)
+        if not uncorrectable and target in free and target != page:
+            following[page] = target
+    pointed = set(following.values())
+    paths = []
+    for start in sorted(page for page in following if page not in pointed):
+        path = [start]
+        seen = {start}
+        while path[-1] in following and following[path[-1]] not in seen:
+            path.append(following[path[-1]])
+            seen.add(path[-1])
+        paths.append(path)
+    return sorted(paths, key=len, reverse=True)
