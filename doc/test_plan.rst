@@ -596,9 +596,17 @@ Tests
        observation nets. ``PAGE_CAPTURE`` keeps the first fault through
        every later one until it is cleared, then takes the next.
        ``PAGE_FAULTS`` counts every double free and exactly the six refused
-       allocations, which do not show on ``alloc_valid``. A last burst frees
-       again from the walkers and reclaim at once, and fails if no two
-       faults fall in one cycle.
+       allocations, which do not show on ``alloc_valid``.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_page_faults_in_one_cycle``
+     - Lone walkers on every port are led to free sent pages that still
+       hold their frame's data, so their copies leave whole, while reclaim
+       frees flushed frames' pages a second time, in up to three bursts.
+       ``PAGE_FAULTS`` must count every double free. The test fails when no
+       two faults fall in one cycle, and the log gives the cycles of the run
+       in which two or more frees of any kind were taken.
      - none
      - small
      - fixed per test
@@ -617,7 +625,9 @@ Tests
        its other queues. The time from the write to ``FLUSH_DONE`` on
        ``o_irq`` must be within ``4 × n + 32`` cycles plus the 16 cycles the
        flush may take to take effect and the 4 of the interrupt, with ``n``
-       the copies removed, and the log gives the cycles per copy.
+       the copies removed, and the log gives the cycles per copy. A flush
+       removal that meets a copy-pool drop is not tested, because a copy-pool
+       drop cannot be made with settings that a commit accepts.
      - none
      - small
      - fixed per test

@@ -355,7 +355,7 @@ class LinkSleepMonitor:
             valid = int(valid)
             awake = int(awake)
             changing = int(waking_net.value) | int(draining_net.value)
-            if awake != self.awake or changing:
+            if self.history and (awake != self.awake or changing):
                 self.unsure.update(bank for bank in range(self.banks)
                                    if (awake ^ self.awake | changing) >> bank & 1)
             self.awake = awake

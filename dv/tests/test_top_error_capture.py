@@ -1,0 +1,505 @@
+# First-fault capture and the link and page fault counters
+
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import queue_of  # noqa: E402
+from model.geometry import CELL_BYTES  # noqa: E402
+from model.pages import KIND_LIST_POP, Injection  # noqa: E402
+from tb.admission import hold_ports, register  # noqa: E402
+from tb.bench import run_top  # noqa: E402
+from tb.errors import (  # noqa: E402
+    COUNTER_DELAY,
+    FaultWatch,
+    LinkEntries,
+    irq_names,
+    list_paths,
+    stop_page_checks,
+)
+from tb.flush import flush, hold_queues  # noqa: E402
+from tb.power import commit_settings  # noqa: E402
+from tb.review_env import ReviewEnv  # noqa: E402
+
+FLUSHED_PORT = 5
+HELD_PORT = 4
+ALLOC_PORT = 3
+FREE_BURST = 12
+SECOND_BURST = 3
+ALLOC_CHAIN = 6
+ALLOC_ROUNDS = 40
+SHORTEST_LIST = 24
+HELD_CELLS = 40
+BURST_LENGTH = 1500
+CUT_ROUNDS = 40
+
+# A bank that drains and shuts down may hold a page that an injected link still leads to, so no bank drains
+NO_DRAIN = 0xFFFFFF
+WALKER_FRAMES = 6
+SENT_CLASS = 3
+TOGETHER_ATTEMPTS = 3
+TOGETHER_BURST = 24
+TOGETHER_READY = 0.5
+WALKED_CLASS = 2
+
+
+class Findings:
+    """Failed checks, kept so that the later parts still run."""
+
+    def __init__(self, env):
+        self.env = env
+        self.failures = []
+
+    def fail(self, message):
+        self.env.log.error("%s (the test goes on and fails at its end)", message)
+        self.failures.append(message)
+
+    def expect(self, what, seen, expected):
+        if seen != expected:
+            self.fail(f"{what} reads {seen}, expected {expected}")
+
+    def finish(self):
+        if self.failures:
+            self.env.fail(f"{len(self.failures)} checks failed: " + " | ".join(self.failures[:6]))
+        self.env.log.info("every check passed")
+
+
+async def fields(env, name):
+    return env.registers.map.decode(name, await register(env, name))
+
+
+async def warm_up(env, frames):
+    """Random frames through every port, so that pages have been allocated and freed in the awake banks."""
+    ports = env.geometry.num_ports
+    rng = env.rng
+    hold_ports(env, [])
+    for _ in range(frames):
+        env.send(env.forwarding.frame(rng.randrange(ports), env.forwarding.random_map(0.3), rng.randint(64, 1500),
+                                      class_id=rng.randrange(6)))
+    await env.drain(limit=100_000)
+
+
+async def queue_two_cell_frames(env, watch, count, src=0):
+    """Queue two-cell frames on the held flushed queue, one after another, and return their (head, second) pages."""
+    mark = len(env.pages.alloc_log)
+    for _ in range(count):
+        env.send(env.forwarding.unicast(src, FLUSHED_PORT, 2 * CELL_BYTES - 28, class_id=0))
+    await env.wait_for(env.sources_idle, 20_000, "two-cell frames queued")
+    await env.cycles(300)
+    pages = [page for _, page in env.pages.alloc_log[mark:]]
+    if len(pages) != 2 * count:
+        env.fail(f"{len(pages)} pages allocated for {count} two-cell frames")
+    return list(zip(pages[0::2], pages[1::2]))
+
+
+def redirect_heads(env, watch, links, frames, exclude=()):
+    """Point the link of each frame's head at a free page, so that reclaim frees that page again.
+
+    The free pages are taken from those freed since the reset, which nothing allocates while the block is quiet.
+    """
+    free = sorted(watch.ever - watch.live - set(exclude))
+    if len(free) < len(frames):
+        env.fail(f"{len(free)} freed pages to point at, {len(frames)} needed")
+    targets = env.rng.sample(free, len(frames))
+    for (head, second), target in zip(frames, targets):
+        following, corrected, uncorrectable = links.read(head)
+        if following != second or corrected or uncorrectable:
+            env.fail(f"link of head 0x{head:x} holds 0x{following:x} (corrected {corrected}, uncorrectable "
+                     f"{uncorrectable}), expected a clean 0x{second:x}")
+        links.point(head, target)
+    return targets
+
+
+async def check_capture(env, findings, expected, label):
+    """PAGE_CAPTURE against a fault (cycle, free, page), or against no fault."""
+    capture = await fields(env, "PAGE_CAPTURE")
+    if expected is None:
+        wanted = {"PAGE": 0, "FREE": 0, "VALID": 0}
+    else:
+        wanted = {"PAGE": expected[2], "FREE": expected[1], "VALID": 1}
+    env.log.info("%s: PAGE_CAPTURE %s, expected %s", label, capture, wanted)
+    if capture != wanted:
+        findings.fail(f"{label}: PAGE_CAPTURE {capture}, expected {wanted}")
+
+
+async def check_faults(env, findings, watch, label):
+    faults = await fields(env, "PAGE_FAULTS")
+    wanted = {"ALLOC": len(watch.double_allocs), "FREE": len(watch.double_frees)}
+    several = watch.same_cycle()
+    env.log.info("%s: PAGE_FAULTS %s, faults seen on the observation nets %s, %d cycles with several faults %s",
+                 label, faults, wanted, len(several), sorted(several.items())[:6])
+    if faults != wanted:
+        findings.fail(f"{label}: PAGE_FAULTS {faults}, {wanted} faults seen")
+
+
+async def walkers_and_reclaim(env, findings, watch, links, open_ports, queue):
+    """Lone walkers and reclaim free pages a second time together. Return the cycles with several faults.
+
+    Each walker frame's head links to the second page of a frame already sent, which still holds the same 64
+    bytes as the walker frame's own second cell, so the copy leaves as sent and the walker frees that page again.
+    """
+    sent = [queue_of(port, SENT_CLASS) for port in open_ports]
+    walked = [queue_of(port, WALKED_CLASS) for port in open_ports]
+    hold_queues(env, sent + walked + [queue])
+    sources, mark = [], len(env.pages.alloc_log)
+    for number in range(len(open_ports) * WALKER_FRAMES):
+        spec = env.forwarding.unicast(0, open_ports[number % len(open_ports)], 2 * CELL_BYTES, class_id=SENT_CLASS)
+        sources.append(spec)
+        env.send(spec)
+    await env.wait_for(env.sources_idle, 40_000, "frames to be sent first queued")
+    await env.cycles(300)
+    first_pages = [page for _, page in env.pages.alloc_log[mark:]]
+    mark = len(env.pages.alloc_log)
+    for number, spec in enumerate(sources):
+        payload = bytes(env.rng.getrandbits(8) for _ in range(CELL_BYTES)) + spec.data[CELL_BYTES:]
+        env.send(env.forwarding.frame(1, 1 << open_ports[number % len(open_ports)], len(payload), data=payload,
+                                      class_id=WALKED_CLASS))
+    await env.wait_for(env.sources_idle, 40_000, "walker frames queued")
+    await env.cycles(300)
+    walker_pages = [page for _, page in env.pages.alloc_log[mark:]]
+    reclaim_frames = await queue_two_cell_frames(env, watch, TOGETHER_BURST, src=2)
+    if len(first_pages) != 2 * len(sources) or len(walker_pages) != 2 * len(sources):
+        env.fail(f"{len(first_pages)} and {len(walker_pages)} pages allocated for {len(sources)} two-cell frames "
+                 "each")
+
+    # The first frames leave and free their pages, which keep their data while nothing is allocated
+    delivered = env.model.stats.get("delivered", 0)
+    hold_queues(env, walked + [queue])
+    await env.wait_for(lambda: env.model.stats.get("delivered", 0) >= delivered + len(sources), 40_000,
+                       "first frames sent")
+    await env.cycles(300)
+    targets = first_pages[1::2]
+    if set(targets) & watch.live:
+        env.fail(f"second pages {sorted(hex(page) for page in set(targets) & watch.live)} still live")
+    # The page monitor forgets a page's data write when the page is freed, so give it back for the pages that the
+    # walkers are led to read
+    for target in targets:
+        env.pages.written[target] = env.cycle()
+    for head, second, target in zip(walker_pages[0::2], walker_pages[1::2], targets):
+        following, _, uncorrectable = links.read(head)
+        if following != second or uncorrectable:
+            env.fail(f"link of head 0x{head:x} holds 0x{following:x}, expected 0x{second:x}")
+        links.point(head, target)
+    redirect_heads(env, watch, links, reclaim_frames, exclude=targets)
+    mark = len(watch.double_frees)
+    env.log.info("%d walker frames point at sent pages with their data, %d flushed frames at freed pages",
+                 len(targets), len(reclaim_frames))
+
+    # Every open port, slowed by random egress backpressure, and the flush at once
+    delivered = env.model.stats.get("delivered", 0)
+    env.set_backpressure(TOGETHER_READY, open_ports)
+    hold_queues(env, [queue])
+    await flush(env, queue)
+    await env.wait_for(lambda: env.model.stats.get("delivered", 0) >= delivered + len(targets), 40_000,
+                       "walker frames sent")
+    env.set_backpressure(1.0, open_ports)
+    await env.cycles(COUNTER_DELAY)
+    together = watch.double_frees[mark:]
+    several = {cycle: count for cycle, count in watch.same_cycle().items() if together and cycle >= together[0][0]}
+    env.log.info("%d double frees at (cycle, source) %s, %d cycles with several: %s", len(together),
+                 [(cycle, source) for cycle, source, _ in together], len(several), sorted(several.items()))
+    findings.expect("double frees seen", len(together), len(targets) + len(reclaim_frames))
+    faults = await fields(env, "PAGE_FAULTS")
+    findings.expect("PAGE_FAULTS.FREE after walkers and reclaim together", faults["FREE"], len(watch.double_frees))
+    findings.expect("PAGE_FAULTS.ALLOC after walkers and reclaim together", faults["ALLOC"], 0)
+    return several
+
+
+
+@cocotb.test()
+async def page_fault_capture(dut):
+    env = ReviewEnv(dut, watchdog=1_500_000)
+    watch = FaultWatch(env)
+    links = LinkEntries(env)
+    await env.start()
+    findings = Findings(env)
+    await commit_settings(env, SCRUB_INTERVAL=0, DWELL=NO_DRAIN)
+    env.scheduler.enabled = True
+    queue = queue_of(FLUSHED_PORT, 0)
+    await warm_up(env, 8 * env.geometry.num_ports)
+
+    # Two-cell frames whose head links point at freed pages, flushed, so reclaim frees those pages a second time
+    hold_ports(env, [FLUSHED_PORT])
+    frames = await queue_two_cell_frames(env, watch, FREE_BURST)
+    targets = redirect_heads(env, watch, links, frames)
+    stop_page_checks(env)
+    await register(env, "PAGE_CAPTURE", value=0)
+    await register(env, "PAGE_FAULTS", value=0)
+    await register(env, "IRQ_STATUS", value=0xFFFF)
+    env.log.info("burst of double frees: %d heads point at freed pages %s", len(frames),
+                 [hex(page) for page in targets])
+    await flush(env, queue)
+    await env.cycles(COUNTER_DELAY)
+    freed_again = [page for _, _, page in watch.double_frees]
+    env.log.info("double frees seen at cycles %s", [cycle for cycle, _, _ in watch.double_frees])
+    if sorted(freed_again) != sorted(targets):
+        findings.fail(f"double frees of {sorted(hex(page) for page in freed_again)}, expected the pages "
+                      f"{sorted(hex(page) for page in targets)}")
+    first = watch.faults()[0] if watch.faults() else None
+    await check_faults(env, findings, watch, "double frees")
+    await check_capture(env, findings, first, "double frees")
+    seen = irq_names(await register(env, "IRQ_STATUS"))
+    if "DOUBLE_FREE" not in seen or "DOUBLE_ALLOC" in seen:
+        findings.fail(f"IRQ_STATUS {sorted(seen)} after double frees only")
+
+    # One free-list entry of a bank leads through live pages and back into the list, so allocations take each of
+    # those pages exactly once more
+    hold_ports(env, [HELD_PORT, FLUSHED_PORT])
+    mark = len(env.pages.alloc_log)
+    for src in range(2):
+        env.send(env.forwarding.unicast(src, HELD_PORT, HELD_CELLS * CELL_BYTES - 7, class_id=0))
+    await env.wait_for(env.sources_idle, 20_000, "held frames stored")
+    await env.cycles(300)
+    held = {}
+    for _, page in env.pages.alloc_log[mark:]:
+        held.setdefault(watch.bank_of(page), []).append(page)
+    choices = []
+    for bank, pages in held.items():
+        paths = list_paths(watch, links, bank)
+        if len(pages) >= ALLOC_CHAIN and paths and len(paths[0]) >= SHORTEST_LIST:
+            choices.append((len(paths[0]), bank, paths[0]))
+    if not choices:
+        env.fail(f"no bank holds {ALLOC_CHAIN} live pages and a free list of {SHORTEST_LIST} pages")
+    _, bank, path = max(choices)
+    chain = held[bank][:ALLOC_CHAIN]
+    entry = path[len(path) // 2]
+    rejoin = links.read(entry)[0]
+    links.point(entry, chain[0])
+    for page, following in zip(chain, chain[1:]):
+        links.point(page, following)
+    links.point(chain[-1], rejoin)
+    env.log.info("bank %d: free page 0x%x, %d deep in a list path of %d pages, leads through live pages %s and "
+                 "back to 0x%x", bank, entry, len(path) // 2, len(path), [hex(page) for page in chain], rejoin)
+    cuts_before = await register(env, "LIST_CUTS")
+    ports = env.geometry.num_ports
+    wanted = ALLOC_CHAIN
+    hold_ports(env, [HELD_PORT, FLUSHED_PORT, ALLOC_PORT])
+    for round_number in range(ALLOC_ROUNDS):
+        for src in range(ports):
+            env.send(env.forwarding.unicast(src, ALLOC_PORT, BURST_LENGTH, class_id=1))
+        await env.wait_for(env.sources_idle, 40_000, "allocation burst sent")
+        if (await fields(env, "PAGE_FAULTS"))["ALLOC"] >= ALLOC_CHAIN:
+            break
+    await env.cycles(COUNTER_DELAY)
+    faults = await fields(env, "PAGE_FAULTS")
+    cuts = await register(env, "LIST_CUTS")
+    env.log.info("after %d allocation bursts: PAGE_FAULTS %s, LIST_CUTS %d (was %d), double allocations on the "
+                 "observation nets %d", round_number + 1, faults, cuts, cuts_before, len(watch.double_allocs))
+
+    # A refused allocation does not show on alloc_valid, so the count is the live pages on the list
+    findings.expect("PAGE_FAULTS.ALLOC after one pass through the live pages", faults["ALLOC"], wanted)
+    findings.expect("PAGE_FAULTS.FREE after the double allocations", faults["FREE"], len(watch.double_frees))
+    findings.expect("LIST_CUTS", cuts, cuts_before)
+    await check_capture(env, findings, first, "after the double allocations")
+    seen = irq_names(await register(env, "IRQ_STATUS"))
+    if "DOUBLE_ALLOC" not in seen:
+        findings.fail(f"IRQ_STATUS {sorted(seen)} after double allocations")
+    refused_allocs = faults["ALLOC"]
+
+    # A clear empties the capture, and the next fault is captured
+    await register(env, "PAGE_CAPTURE", value=0)
+    await check_capture(env, findings, None, "after a clear")
+    hold_ports(env, [HELD_PORT, ALLOC_PORT, FLUSHED_PORT])
+    mark = len(watch.faults())
+    frames = await queue_two_cell_frames(env, watch, SECOND_BURST, src=1)
+    targets = redirect_heads(env, watch, links, frames)
+    await flush(env, queue)
+    await env.cycles(COUNTER_DELAY)
+    later = watch.faults()[mark:]
+    env.log.info("second burst: faults %s", [(cycle, free, hex(page)) for cycle, free, page in later])
+    await check_capture(env, findings, later[0] if later else None, "second burst after the clear")
+    faults = await fields(env, "PAGE_FAULTS")
+    env.log.info("every burst: PAGE_FAULTS %s", faults)
+    findings.expect("PAGE_FAULTS.FREE after every burst", faults["FREE"], len(watch.double_frees))
+    findings.expect("PAGE_FAULTS.ALLOC after every burst", faults["ALLOC"], refused_allocs)
+
+    # Lone walkers and reclaim free pages a second time together, so that some faults share a cycle. Each walker
+    # frame's head links to the second page of a frame already sent, which still holds the same 64 bytes as the
+    # walker frame's own second cell, so the copy leaves as sent and the walker frees that page again.
+    # The counters clear on a write
+    await register(env, "PAGE_FAULTS", value=0)
+    faults = await fields(env, "PAGE_FAULTS")
+    if faults["ALLOC"] or faults["FREE"]:
+        findings.fail(f"PAGE_FAULTS {faults} after a clear")
+    env.log.info("faults in all: %d double allocations, %d double frees, %d cycles with several",
+                 len(watch.double_allocs), len(watch.double_frees), len(watch.same_cycle()))
+    findings.finish()
+
+
+@cocotb.test()
+async def page_faults_in_one_cycle(dut):
+    env = ReviewEnv(dut, watchdog=1_500_000)
+    watch = FaultWatch(env)
+    links = LinkEntries(env)
+    await env.start()
+    findings = Findings(env)
+    ports = env.geometry.num_ports
+    queue = queue_of(FLUSHED_PORT, 0)
+    await commit_settings(env, SCRUB_INTERVAL=0, DWELL=NO_DRAIN)
+    env.scheduler.enabled = True
+    await warm_up(env, 8 * ports)
+    stop_page_checks(env)
+    await register(env, "PAGE_FAULTS", value=0)
+
+    # Walkers on every port and reclaim free pages a second time together, a few times over
+    several = {}
+    for attempt in range(TOGETHER_ATTEMPTS):
+        several = await walkers_and_reclaim(env, findings, watch, links, list(range(ports)), queue)
+        if several:
+            break
+        env.log.info("attempt %d: no two double frees in one cycle", attempt + 1)
+
+    # Frees of any kind that share a cycle over the whole run show whether the free sources can meet at all
+    cycles = {}
+    for cycle, _, _ in env.pages.free_log:
+        cycles[cycle] = cycles.get(cycle, 0) + 1
+    shared = sum(1 for count in cycles.values() if count > 1)
+    env.log.info("%d frees taken in %d cycles over the run, %d cycles with two or more", len(env.pages.free_log),
+                 len(cycles), shared)
+    if not several:
+        findings.fail(f"no two double frees fell in one cycle in {TOGETHER_ATTEMPTS} attempts, and {shared} cycles of "
+                      "the run took two or more frees of any kind, so several faults in one cycle were not reached")
+    findings.finish()
+
+
+async def cut_in_bank(env, banks_cut, limit=12):
+    """Arm a double-bit error on the next free-list push until it lands in a bank not cut yet; return its page.
+
+    The corrupted entry is found as the one entry that changed to an uncorrectable codeword, because entries above
+    the bump pointers and stale entries of cached pages can also hold uncorrectable values but do not change.
+    """
+    ports = env.geometry.num_ports
+    links = LinkEntries(env)
+    index_w = links.index_w
+    for attempt in range(limit):
+        awake = await register(env, "BANK_AWAKE")
+        before = links.memory.snapshot()
+        injection = Injection("push", True)
+        await register(env, "LINK_INJECT", value=injection.word())
+        for _ in range(40):
+            env.send(env.forwarding.unicast(attempt % ports, (attempt + 1) % ports, env.rng.randint(300, 1000),
+                                            class_id=1))
+            await env.wait_for(env.sources_idle, 5_000, "trigger frame sent")
+            await env.cycles(300)
+            if not (await register(env, "LINK_INJECT")) >> 31:
+                break
+        else:
+            env.fail("no free-list push took the armed error")
+        after = links.memory.snapshot()
+
+        # A bank that shut down or woke meanwhile lost its contents, so compare only banks awake throughout
+        awake &= await register(env, "BANK_AWAKE")
+        written = [bank << index_w | index for bank in range(len(after)) if awake >> bank & 1
+                   for index in range(len(after[bank])) if after[bank][index] != before[bank][index]]
+        broken = [page for page in written if links.read(page)[2]]
+        env.log.info("attempt %d: %d link entries written, uncorrectable among them %s", attempt, len(written),
+                     [hex(page) for page in broken])
+        if len(broken) != 1:
+            env.fail(f"{len(broken)} entries written uncorrectable by one armed push")
+        if broken[0] >> index_w not in banks_cut:
+            return broken[0]
+    env.fail(f"{limit} armed pushes landed in banks {sorted(banks_cut)} only")
+
+
+@cocotb.test()
+async def list_cuts_in_two_banks(dut):
+    env = ReviewEnv(dut, watchdog=1_500_000)
+    await env.start()
+    findings = Findings(env)
+    ports = env.geometry.num_ports
+    index_w = (env.geometry.pages_per_bank - 1).bit_length()
+    await commit_settings(env, SCRUB_INTERVAL=0)
+    env.scheduler.enabled = True
+    await warm_up(env, 20 * ports)
+
+    # Uncorrectable entries on the lists of two banks, each pushed last onto its list
+    uncorrectable = await register(env, "LINK_UNCORRECTABLE")
+    cuts = await register(env, "LIST_CUTS")
+    corrupted = []
+    for _ in range(2):
+        corrupted.append(await cut_in_bank(env, {page >> index_w for page in corrupted}))
+    banks = [page >> index_w for page in corrupted]
+    early = await register(env, "LIST_CUTS") - cuts
+    env.log.info("uncorrectable free-list entries at pages %s in banks %s, %d lists cut before both were written",
+                 [hex(page) for page in corrupted], banks, early)
+
+    # Allocations on every port at once reach both entries. The pops of each bank are logged, and BANK_REBUILD
+    # is read between bursts to see which banks were cut.
+    pops = {bank: [] for bank in banks}
+    watching = [True]
+
+    async def watch_pops():
+        top = env.top
+        while watching[0]:
+            await env.edge
+            valid = top.link_access_valid.value
+            if not valid.is_resolvable:
+                continue
+            kinds = int(top.link_access_kind.value)
+            for bank in banks:
+                if int(valid) >> bank & 1 and (kinds >> (3 * bank) & 7) == KIND_LIST_POP:
+                    pops[bank].append(env.cycle())
+
+    cocotb.start_soon(watch_pops())
+    held = [0, 1, 2]
+    hold_ports(env, held)
+    start = env.cycle()
+    rebuilt = {}
+    for _ in range(CUT_ROUNDS):
+        for src in range(ports):
+            env.send(env.forwarding.unicast(src, env.rng.choice(held), BURST_LENGTH, class_id=0))
+        for _ in range(4):
+            await env.cycles(100)
+            mask = await register(env, "BANK_REBUILD")
+            for bank in range(env.geometry.num_banks):
+                if mask >> bank & 1:
+                    rebuilt.setdefault(bank, env.cycle())
+        if await register(env, "LIST_CUTS") - cuts >= 2:
+            break
+    waited = 0
+    while await register(env, "BANK_REBUILD"):
+        await env.cycles(500)
+        waited += 500
+        if waited > 200_000:
+            env.fail("a bank is still rebuilt 200,000 cycles after the cuts")
+    watching[0] = False
+    first_pops = {bank: cycles[0] if cycles else None for bank, cycles in pops.items()}
+    env.log.info("pops after the corruption: %s first at %s (allocation started at cycle %d); banks seen in "
+                 "BANK_REBUILD first at %s", {bank: len(cycles) for bank, cycles in pops.items()}, first_pops, start,
+                 rebuilt)
+    if all(first_pops.values()):
+        env.log.info("first pops of the two banks %d cycles apart", abs(first_pops[banks[0]] - first_pops[banks[1]]))
+    missing = [bank for bank in banks if bank not in rebuilt]
+    if missing:
+        findings.fail(f"banks {missing} never showed in BANK_REBUILD, so their lists were not seen cut")
+
+    # Both cuts count, and every page comes back
+    hold_ports(env, [])
+    await env.drain(limit=200_000)
+    await env.cycles(COUNTER_DELAY)
+    findings.expect("LIST_CUTS after cuts in two banks", await register(env, "LIST_CUTS") - cuts, 2)
+    grown = await register(env, "LINK_UNCORRECTABLE") - uncorrectable
+    if grown < 2:
+        findings.fail(f"LINK_UNCORRECTABLE grew by {grown} for two uncorrectable pops")
+    capture = await fields(env, "LINK_CAPTURE")
+    env.log.info("LINK_UNCORRECTABLE grew by %d, LINK_CAPTURE %s", grown, capture)
+    findings.finish()
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_page_fault_capture(which):
+    run_top(which, __file__, "page_fault_capture")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_page_faults_in_one_cycle(which):
+    run_top(which, __file__, "page_faults_in_one_cycle")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_list_cuts_in_two_banks(which):
+    run_top(which, __file__, "list_cuts_in_two_banks")
