@@ -36,15 +36,15 @@ SHORTEST_LIST = 24
 HELD_CELLS = 40
 BURST_LENGTH = 1500
 CUT_ROUNDS = 40
-
-# A bank that drains and shuts down may hold a page that an injected link still leads to, so no bank drains
-NO_DRAIN = 0xFFFFFF
 WALKER_FRAMES = 6
 SENT_CLASS = 3
+WALKED_CLASS = 2
 TOGETHER_ATTEMPTS = 3
 TOGETHER_BURST = 24
 TOGETHER_READY = 0.5
-WALKED_CLASS = 2
+
+# A bank that drains and shuts down may hold a page that an injected link still leads to, so no bank drains
+NO_DRAIN = 0xFFFFFF
 
 
 class Findings:
@@ -83,7 +83,7 @@ async def warm_up(env, frames):
     await env.drain(limit=100_000)
 
 
-async def queue_two_cell_frames(env, watch, count, src=0):
+async def queue_two_cell_frames(env, count, src=0):
     """Queue two-cell frames on the held flushed queue, one after another, and return their (head, second) pages."""
     mark = len(env.pages.alloc_log)
     for _ in range(count):
@@ -161,7 +161,7 @@ async def walkers_and_reclaim(env, findings, watch, links, open_ports, queue):
     await env.wait_for(env.sources_idle, 40_000, "walker frames queued")
     await env.cycles(300)
     walker_pages = [page for _, page in env.pages.alloc_log[mark:]]
-    reclaim_frames = await queue_two_cell_frames(env, watch, TOGETHER_BURST, src=2)
+    reclaim_frames = await queue_two_cell_frames(env, TOGETHER_BURST, src=2)
     if len(first_pages) != 2 * len(sources) or len(walker_pages) != 2 * len(sources):
         env.fail(f"{len(first_pages)} and {len(walker_pages)} pages allocated for {len(sources)} two-cell frames "
                  "each")
@@ -175,6 +175,7 @@ async def walkers_and_reclaim(env, findings, watch, links, open_ports, queue):
     targets = first_pages[1::2]
     if set(targets) & watch.live:
         env.fail(f"second pages {sorted(hex(page) for page in set(targets) & watch.live)} still live")
+
     # The page monitor forgets a page's data write when the page is freed, so give it back for the pages that the
     # walkers are led to read
     for target in targets:
@@ -209,7 +210,6 @@ async def walkers_and_reclaim(env, findings, watch, links, open_ports, queue):
     return several
 
 
-
 @cocotb.test()
 async def page_fault_capture(dut):
     env = ReviewEnv(dut, watchdog=1_500_000)
@@ -224,7 +224,7 @@ async def page_fault_capture(dut):
 
     # Two-cell frames whose head links point at freed pages, flushed, so reclaim frees those pages a second time
     hold_ports(env, [FLUSHED_PORT])
-    frames = await queue_two_cell_frames(env, watch, FREE_BURST)
+    frames = await queue_two_cell_frames(env, FREE_BURST)
     targets = redirect_heads(env, watch, links, frames)
     stop_page_checks(env)
     await register(env, "PAGE_CAPTURE", value=0)
@@ -305,7 +305,7 @@ async def page_fault_capture(dut):
     await check_capture(env, findings, None, "after a clear")
     hold_ports(env, [HELD_PORT, ALLOC_PORT, FLUSHED_PORT])
     mark = len(watch.faults())
-    frames = await queue_two_cell_frames(env, watch, SECOND_BURST, src=1)
+    frames = await queue_two_cell_frames(env, SECOND_BURST, src=1)
     targets = redirect_heads(env, watch, links, frames)
     await flush(env, queue)
     await env.cycles(COUNTER_DELAY)
