@@ -622,7 +622,10 @@ Tests
    * - ``test_top_flush_rate``
      - A queue of 64, then 160, one-cell copies is flushed while every
        ingress port sends at line rate and every egress port is granted on
-       its other queues. The time from the write to ``FLUSH_DONE`` on
+       its other queues, first from that traffic alone and then with a
+       backlog of as many short frames on every port, released just before
+       the flush, so that grants come nearly every cycle. The time from the
+       write to ``FLUSH_DONE`` on
        ``o_irq`` must be within ``4 × n + 32`` cycles plus the 16 cycles the
        flush may take to take effect and the 4 of the interrupt, with ``n``
        the copies removed, and the log gives the cycles per copy. A flush

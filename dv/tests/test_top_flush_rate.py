@@ -11,6 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import queue_of  # noqa: E402
 from model.geometry import CELL_BYTES  # noqa: E402
 from model.mmu import FLUSH_EFFECT_CYCLES  # noqa: E402
+from tb.admission import hold_ports  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.flush import check_flushed, fill_queue, flush_timed, hold_queues, quiet_totals  # noqa: E402
 from tb.review_env import ReviewEnv  # noqa: E402
@@ -23,6 +24,7 @@ LATER_SHARE = 0.1
 IRQ_DELAY = 4
 LENGTHS = (64, 65, 128, 200)
 OTHER_CLASSES = (0, 1, 2, 4, 5)
+STORM_LEAD = 20
 
 
 def flush_bound(copies):
@@ -50,12 +52,23 @@ async def flush_rate_under_traffic(dut):
         return env.forwarding.unicast(port, rng.randrange(ports), rng.choice(LENGTHS),
                                       class_id=rng.choice(OTHER_CLASSES))
 
-    for size in SIZES:
-        # The held queue first, then line-rate traffic on every ingress port with every egress port granted
+    cases = [(size, False) for size in SIZES] + [(size, True) for size in SIZES]
+    for size, storm in cases:
+        # The held queue first, then line-rate traffic on every ingress port with every egress port granted. In the
+        # storm case every port also starts with a backlog of short frames, so grants come as fast as the ports
+        # can take them when the flush is written.
         await fill_queue(env, queue, list(range(1, ports)), size)
+        if storm:
+            hold_ports(env, range(ports))
+            for number in range(size * ports):
+                env.send(env.forwarding.unicast(number % ports, number * 5 % ports, env.rng.randint(1, CELL_BYTES),
+                                                class_id=OTHER_CLASSES[number % len(OTHER_CLASSES)]))
+            await env.wait_for(env.sources_idle, 40_000, "backlog queued")
+            await env.cycles(200)
+            hold_ports(env, [])
         start = env.cycle()
         task = cocotb.start_soon(env.line_rate(make_frame, None, until=start + SETTLE_CYCLES + 8 * size + 2_000))
-        await env.cycles(SETTLE_CYCLES)
+        await env.cycles(STORM_LEAD if storm else SETTLE_CYCLES)
         grants_before = env.scheduler.grant_count
         status, cycles = await flush_timed(env, queue)
         grants = env.scheduler.grant_count - grants_before
@@ -67,10 +80,10 @@ async def flush_rate_under_traffic(dut):
         bound = flush_bound(removed)
         allowed = bound + FLUSH_EFFECT_CYCLES + IRQ_DELAY
         per_copy = cycles / removed if removed else float("inf")
-        env.log.info("flush of %d copies (%d queued before it) under traffic: FLUSH_DONE %d cycles after the "
-                     "write, %.2f cycles per copy, bound %d from the effect (%d from the write), %d grants "
-                     "meanwhile, %d frames lost at the MACs", removed, size, cycles, per_copy, bound, allowed,
-                     grants, lost)
+        label = "with a grant backlog on every port" if storm else "under traffic"
+        env.log.info("flush of %d copies (%d queued before it) %s: FLUSH_DONE %d cycles after the write, %.2f "
+                     "cycles per copy, bound %d from the effect (%d from the write), %d grants meanwhile, %d frames "
+                     "lost at the MACs", removed, size, label, cycles, per_copy, bound, allowed, grants, lost)
         results.append((size, removed, cycles, per_copy, allowed))
         if removed < size:
             env.fail(f"flush removed {removed} copies, fewer than the {size} queued before it")
