@@ -604,9 +604,13 @@ Tests
      - Lone walkers on every port are led to free sent pages that still
        hold their frame's data, so their copies leave whole, while reclaim
        frees flushed frames' pages a second time, in up to three bursts.
-       ``PAGE_FAULTS`` must count every double free. The test fails when no
-       two faults fall in one cycle, and the log gives the cycles of the run
-       in which two or more frees of any kind were taken.
+       Then a free list is led through twelve live pages while reclaim frees
+       24 pages a second time. ``PAGE_FAULTS`` must count exactly every
+       refused allocation and double free. A refused allocation does not
+       show on the observation nets, so only the double frees can be seen to
+       share a cycle. The test fails when no two of them do, and the log
+       gives the cycles of the run in which two or more frees of any kind
+       were taken.
      - none
      - small
      - fixed per test

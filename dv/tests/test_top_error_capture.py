@@ -21,7 +21,7 @@ from tb.errors import (  # noqa: E402
     list_paths,
     stop_page_checks,
 )
-from tb.flush import flush, hold_queues  # noqa: E402
+from tb.flush import flush, hold_queues, wait_flush, write_flush  # noqa: E402
 from tb.power import commit_settings  # noqa: E402
 from tb.review_env import ReviewEnv  # noqa: E402
 
@@ -42,6 +42,7 @@ WALKED_CLASS = 2
 TOGETHER_ATTEMPTS = 3
 TOGETHER_BURST = 24
 TOGETHER_READY = 0.5
+TOGETHER_CHAIN = 12
 
 # A bank that drains and shuts down may hold a page that an injected link still leads to, so no bank drains
 NO_DRAIN = 0xFFFFFF
@@ -330,6 +331,109 @@ async def page_fault_capture(dut):
     findings.finish()
 
 
+async def allocations_and_frees_together(env, findings, watch, links, queue):
+    """Refused allocations from a free list led through live pages while reclaim frees pages a second time.
+
+    A refused allocation does not show on the observation nets, so whether one shares a cycle with a double free
+    cannot be seen. The totals must still be exact, and the log gives the pops of the led list next to the double
+    frees.
+    """
+    ports = env.geometry.num_ports
+    hold_ports(env, range(ports))
+    hold_queues(env, [])
+    mark = len(env.pages.alloc_log)
+    for src in range(2):
+        env.send(env.forwarding.unicast(src, HELD_PORT, HELD_CELLS * CELL_BYTES - 7, class_id=0))
+    await env.wait_for(env.sources_idle, 20_000, "held frames stored")
+    await env.cycles(300)
+    held = {}
+    for _, page in env.pages.alloc_log[mark:]:
+        held.setdefault(watch.bank_of(page), []).append(page)
+    reclaim_frames = await queue_two_cell_frames(env, TOGETHER_BURST, src=2)
+
+    # The led list leaves its path halfway down, below the pages a cache can hold, and the pages reclaim frees again
+    # lie at the far ends of the long paths of other banks, which the bursts below stop short of
+    choices = []
+    for bank, pages in held.items():
+        paths = list_paths(watch, links, bank)
+        if len(pages) >= TOGETHER_CHAIN and paths and len(paths[0]) >= SHORTEST_LIST:
+            choices.append((len(paths[0]), bank, paths[0]))
+    if not choices:
+        env.fail(f"no bank holds {TOGETHER_CHAIN} live pages and a free list of {SHORTEST_LIST} pages")
+    _, bank, path = max(choices)
+    far = []
+    for other in range(env.geometry.num_banks):
+        for other_path in list_paths(watch, links, other) if other != bank else ():
+            if len(other_path) >= SHORTEST_LIST:
+                far += other_path[-len(other_path) // 3:]
+    if len(far) < len(reclaim_frames):
+        env.fail(f"{len(far)} pages at the far ends of free lists, {len(reclaim_frames)} needed")
+    chain = held[bank][:TOGETHER_CHAIN]
+    entry = path[len(path) // 2]
+    rejoin = links.read(entry)[0]
+    links.point(entry, chain[0])
+    for page, following in zip(chain, chain[1:]):
+        links.point(page, following)
+    links.point(chain[-1], rejoin)
+    targets = env.rng.sample(far, len(reclaim_frames))
+    for (head, second), target in zip(reclaim_frames, targets):
+        if links.read(head)[0] != second:
+            env.fail(f"link of head 0x{head:x} does not lead to 0x{second:x}")
+        links.point(head, target)
+    env.log.info("bank %d: free page 0x%x leads through %d live pages, %d flushed frames lead to far list pages",
+                 bank, entry, len(chain), len(reclaim_frames))
+
+    # Pops of the led bank, to compare with the cycles of the double frees
+    pops = []
+    watching = [True]
+
+    async def watch_pops():
+        top = env.top
+        while watching[0]:
+            await env.edge
+            valid = top.link_access_valid.value
+            if valid.is_resolvable and int(valid) >> bank & 1 \
+                    and (int(top.link_access_kind.value) >> (3 * bank) & 7) == KIND_LIST_POP:
+                pops.append(env.cycle())
+
+    # Short allocation bursts until the first refused allocation, then the flush while the rest follow
+    cocotb.start_soon(watch_pops())
+    before = await fields(env, "PAGE_FAULTS")
+    frees_mark = len(watch.double_frees)
+    allocs_mark = len(env.pages.alloc_log)
+    flushed = False
+    for _ in range(ALLOC_ROUNDS):
+        for src in range(ports):
+            env.send(env.forwarding.unicast(src, ALLOC_PORT, BURST_LENGTH, class_id=1))
+        for _ in range(8):
+            await env.cycles(16)
+            faults = await fields(env, "PAGE_FAULTS")
+            if not flushed and faults["ALLOC"] > before["ALLOC"]:
+                await write_flush(env, queue)
+                flushed = True
+        if faults["ALLOC"] - before["ALLOC"] >= TOGETHER_CHAIN and flushed:
+            break
+    if not flushed:
+        env.fail("no refused allocation from the led list")
+    await wait_flush(env, queue)
+    await env.cycles(COUNTER_DELAY)
+    watching[0] = False
+    faults = await fields(env, "PAGE_FAULTS")
+    frees = watch.double_frees[frees_mark:]
+    allocated = {page for _, page in env.pages.alloc_log[allocs_mark:]}
+    taken = [page for page in targets if page in allocated]
+    if taken:
+        findings.fail(f"pages {[hex(page) for page in taken]} meant to be freed again were allocated first")
+    near = min((abs(pop - cycle) for pop in pops for cycle, _, _ in frees), default=None)
+    env.log.info("refused allocations %d, double frees %d at cycles %s, pops of bank %d at %s, nearest pop to a "
+                 "double free %s cycles", faults["ALLOC"] - before["ALLOC"], len(frees),
+                 [cycle for cycle, _, _ in frees], bank, pops[:40], near)
+    findings.expect("refused allocations with double frees going on", faults["ALLOC"] - before["ALLOC"],
+                    TOGETHER_CHAIN)
+    findings.expect("PAGE_FAULTS.FREE with refused allocations going on", faults["FREE"], len(watch.double_frees))
+    findings.expect("double frees of the flushed frames", len(frees), len(reclaim_frames))
+
+
 @cocotb.test()
 async def page_faults_in_one_cycle(dut):
     env = ReviewEnv(dut, watchdog=1_500_000)
@@ -360,6 +464,9 @@ async def page_faults_in_one_cycle(dut):
     shared = sum(1 for count in cycles.values() if count > 1)
     env.log.info("%d frees taken in %d cycles over the run, %d cycles with two or more", len(env.pages.free_log),
                  len(cycles), shared)
+
+    # Refused allocations and double frees at the same time
+    await allocations_and_frees_together(env, findings, watch, links, queue)
     if not several:
         findings.fail(f"no two double frees fell in one cycle in {TOGETHER_ATTEMPTS} attempts, and {shared} cycles of "
                       "the run took two or more frees of any kind, so several faults in one cycle were not reached")
