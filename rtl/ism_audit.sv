@@ -2,6 +2,7 @@
 
 module ism_audit
   import ism_pkg::*;
+  import ism_csr_pkg::event_count_t;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -64,18 +65,16 @@ module ism_audit
     output page_t                 o_push_page,
     input  logic                  i_push_ready,
 
-    // Page-count audit
+    // Page-count audit, high while a difference outlasts the hold
     output logic                    o_audit_mismatch,
-    input  logic                    i_audit_clear,
     output logic [PAGE_COUNT_W-1:0] o_audit_allocated,
 
-    // Page faults: double allocations in [15:0], double frees in [31:16]
-    input  logic  [ 1:0] i_fault_count_clear,
-    output logic  [31:0] o_fault_counts,
-    input  logic         i_capture_clear,
-    output logic  [31:0] o_capture,
-    output page_t        o_fault_alloc_page,
-    output page_t        o_fault_free_page,
+    // Page faults of one cycle, and the first of them, a double allocation before a double free
+    output event_count_t o_fault_allocs,
+    output logic         o_fault_free,
+    output logic         o_fault_valid,
+    output logic         o_fault_is_free,
+    output page_t        o_fault_page,
 
     output logic [IRQ_W-1:0] o_irq_event
 );
@@ -86,15 +85,11 @@ module ism_audit
   localparam int OFFSET_W = $clog2(PAGES_PER_WORD);
   localparam int AUDIT_HOLD = 8;
   localparam int HOLD_W = $clog2(AUDIT_HOLD + 1);
-  localparam int FAULT_W = 16;
-  localparam int BANK_SUM_W = $clog2(NUM_BANKS + 2);
-  localparam int CAPTURE_FREE = 30;
-  localparam int CAPTURE_VALID = 31;
+  localparam int BANK_SUM_W = $bits(event_count_t);
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [PAGES_PER_WORD-1:0] mask_t;
   typedef logic [PAGE_COUNT_W-1:0] page_count_t;
-  typedef logic [FAULT_W-1:0] fault_count_t;
 
   typedef enum logic [1:0] {
     SWEEP_IDLE  = 2'd0,
@@ -108,12 +103,6 @@ module ism_audit
 
   function automatic word_t word_of(index_t index);
     return word_t'(index >> OFFSET_W);
-  endfunction
-
-  function automatic fault_count_t saturating_add(fault_count_t count, logic [BANK_SUM_W-1:0] step);
-    logic [FAULT_W:0] sum;
-    sum = {1'b0, count} + (FAULT_W + 1)'(step);
-    return sum[FAULT_W] ? '1 : sum[FAULT_W-1:0];
   endfunction
 
   // Registered requests, the read stage of every bank
@@ -207,30 +196,22 @@ module ism_audit
   logic         [    HOLD_W-1:0] hold_r;
   logic         [    HOLD_W-1:0] hold_nxt;
   logic                          mismatch_r;
-  logic                          mismatch_nxt;
   logic                          mismatch_raise;
   logic                          counts_differ;
   logic                          alloc_refused;
   logic                          free_refused;
   logic         [BANK_SUM_W-1:0] double_allocs;
   logic         [ NUM_BANKS-1:0] entry_refused_lowest;
-  fault_count_t                  alloc_faults_r;
-  fault_count_t                  alloc_faults_nxt;
-  fault_count_t                  free_faults_r;
-  fault_count_t                  free_faults_nxt;
-  logic                          capture_valid_r;
-  logic                          capture_valid_nxt;
-  logic                          capture_free_r;
-  logic                          capture_free_nxt;
-  page_t                         capture_page_r;
-  page_t                         capture_page_nxt;
   logic                          fault_seen;
   logic         [     IRQ_W-1:0] irq_event_r;
   logic         [     IRQ_W-1:0] irq_event_nxt;
   logic                          fault_free;
   page_t                         fault_page;
-  page_t                         fault_alloc_page_r;
-  page_t                         fault_free_page_r;
+  event_count_t                  fault_allocs_r;
+  logic                          fault_free_r;
+  logic                          fault_valid_r;
+  logic                          fault_is_free_r;
+  page_t                         fault_page_r;
 
   // Register requests
   always_ff @(posedge i_clk) begin
@@ -520,7 +501,7 @@ module ism_audit
         page_count_t'(free_update_r && !free_refused);
   end
 
-  // Audit: a difference that outlasts the hold is sticky, except while a list is rebuilt
+  // Audit: report a difference while it outlasts the hold, except while a list is rebuilt
   assign counts_differ = (i_free_count + allocated_r != page_count_t'(NUM_PAGES));
 
   always_comb begin
@@ -531,9 +512,8 @@ module ism_audit
     end else if (hold_r != HOLD_W'(AUDIT_HOLD)) begin
       hold_nxt = hold_r + HOLD_W'(1);
     end else begin
-      mismatch_raise = !mismatch_r;
+      mismatch_raise = 1'b1;
     end
-    mismatch_nxt = (mismatch_r && !i_audit_clear) || mismatch_raise;
   end
 
   // Page faults
@@ -546,37 +526,22 @@ module ism_audit
 
   assign entry_refused_lowest = o_entry_refused & (~o_entry_refused + NUM_BANKS'(1));
 
-  // Capture the first fault, a double free before a double allocation in one cycle
+  // Pick the first fault of the cycle, a double allocation before a double free
   always_comb begin
     fault_seen = 1'b1;
     fault_free = 1'b0;
     fault_page = '0;
-    if (free_refused) begin
-      fault_free = 1'b1;
-      fault_page = free_update_page_r;
-    end else if (alloc_refused) begin
+    if (alloc_refused) begin
       fault_page = alloc_update_page_r;
     end else if (o_entry_refused != '0) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         fault_page |= entry_refused_lowest[bank] ? {bank_t'(bank), o_entry_index[bank]} : '0;
       end
+    end else if (free_refused) begin
+      fault_free = 1'b1;
+      fault_page = free_update_page_r;
     end else begin
       fault_seen = 1'b0;
-    end
-  end
-
-  always_comb begin
-    alloc_faults_nxt  = i_fault_count_clear[0] ? '0 : alloc_faults_r;
-    free_faults_nxt   = i_fault_count_clear[1] ? '0 : free_faults_r;
-    alloc_faults_nxt  = saturating_add(alloc_faults_nxt, double_allocs);
-    free_faults_nxt   = saturating_add(free_faults_nxt, BANK_SUM_W'(free_refused));
-    capture_valid_nxt = capture_valid_r && !i_capture_clear;
-    capture_free_nxt  = capture_free_r;
-    capture_page_nxt  = capture_page_r;
-    if (fault_seen && !capture_valid_nxt) begin
-      capture_valid_nxt = 1'b1;
-      capture_free_nxt  = fault_free;
-      capture_page_nxt  = fault_page;
     end
   end
 
@@ -594,11 +559,6 @@ module ism_audit
       allocated_r <= '0;
       hold_r <= '0;
       mismatch_r <= 1'b0;
-      alloc_faults_r <= '0;
-      free_faults_r <= '0;
-      capture_valid_r <= 1'b0;
-      capture_free_r <= 1'b0;
-      capture_page_r <= '0;
     end else begin
       rebuild_pending_r <= rebuild_pending_nxt;
       sweep_state_r <= sweep_state_nxt;
@@ -611,24 +571,12 @@ module ism_audit
       live_r <= live_nxt;
       allocated_r <= allocated_nxt;
       hold_r <= hold_nxt;
-      mismatch_r <= mismatch_nxt;
-      alloc_faults_r <= alloc_faults_nxt;
-      free_faults_r <= free_faults_nxt;
-      capture_valid_r <= capture_valid_nxt;
-      capture_free_r <= capture_free_nxt;
-      capture_page_r <= capture_page_nxt;
+      mismatch_r <= mismatch_raise;
     end
   end
 
-  assign o_audit_mismatch = mismatch_r;
+  assign o_audit_mismatch  = mismatch_r;
   assign o_audit_allocated = allocated_r;
-  assign o_fault_counts = {free_faults_r, alloc_faults_r};
-  always_comb begin
-    o_capture = '0;
-    o_capture[PAGE_W-1:0] = capture_page_r;
-    o_capture[CAPTURE_FREE] = capture_free_r;
-    o_capture[CAPTURE_VALID] = capture_valid_r;
-  end
 
   // Register interrupt events, which keeps the count inputs off the output
   always_comb begin
@@ -641,22 +589,31 @@ module ism_audit
     irq_event_nxt[IRQ_REBUILD_DONE] = rebuild_finished;
   end
 
-  // Keep the page of the latest fault of each kind
+  // Register the faults of the cycle for the register file
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fault_alloc_page_r <= '0;
-      fault_free_page_r  <= '0;
-    end else if (fault_seen) begin
-      if (fault_free) begin
-        fault_free_page_r <= fault_page;
-      end else begin
-        fault_alloc_page_r <= fault_page;
-      end
+      fault_allocs_r <= '0;
+      fault_free_r   <= 1'b0;
+      fault_valid_r  <= 1'b0;
+    end else begin
+      fault_allocs_r <= double_allocs;
+      fault_free_r   <= free_refused;
+      fault_valid_r  <= fault_seen;
     end
   end
 
-  assign o_fault_alloc_page = fault_alloc_page_r;
-  assign o_fault_free_page  = fault_free_page_r;
+  always_ff @(posedge i_clk) begin
+    if (fault_seen) begin
+      fault_is_free_r <= fault_free;
+      fault_page_r    <= fault_page;
+    end
+  end
+
+  assign o_fault_allocs  = fault_allocs_r;
+  assign o_fault_free    = fault_free_r;
+  assign o_fault_valid   = fault_valid_r;
+  assign o_fault_is_free = fault_is_free_r;
+  assign o_fault_page    = fault_page_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -26,9 +26,6 @@ module ism_bank_arbiter
     output logic   o_light_sleep
 );
 
-  localparam int IDLE_W = 16;
-  localparam int IDLE_SUM_W = IDLE_W + 1;
-
   typedef enum logic {
     TURN_WRITE,
     TURN_READ
@@ -47,54 +44,23 @@ module ism_bank_arbiter
   assign best_effort_any = (i_best_effort_request != '0);
   assign request_any     = first_any || scheduled_any || best_effort_any || i_write_hit;
 
-  // Count idle cycles toward light sleep
-  logic              sleep_r;
-  logic              sleep_nxt;
-  logic [IDLE_W-1:0] idle_count_r;
-  logic [IDLE_W-1:0] idle_count_nxt;
-  logic              idle_due;
-  logic              stay_awake;
+  // Count idle cycles toward light sleep. A bank with cached free pages sleeps like any other, and
+  // a write that waited for it wakes it.
+  logic sleep;
+  logic stay_awake;
 
-  // A bank with cached free pages sleeps like any other, and a write that waited for it wakes it
   assign stay_awake = request_any || i_write_wait || i_shutdown;
 
-  always_comb begin
-    idle_count_nxt = idle_count_r;
-    if (stay_awake) begin
-      idle_count_nxt = '0;
-    end else if (idle_count_r != '1) begin
-      idle_count_nxt = idle_count_r + IDLE_W'(1);
-    end
-  end
+  ism_light_sleep u_light_sleep (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stay_awake  (stay_awake),
+      .i_idle_setting(i_light_sleep_idle),
+      .o_light_sleep (sleep)
+  );
 
-  // Compare the registered count, so that only the stay-awake term comes from this cycle's requests.
-  // The count reaches the setting in this cycle when one more idle cycle gets it there, and a
-  // setting of zero turns light sleep off.
-  assign idle_due = (i_light_sleep_idle != '0) &&
-      (({1'b0, idle_count_r} + IDLE_SUM_W'(1)) >= {1'b0, i_light_sleep_idle});
-
-  // Leave light sleep one cycle after a request or a waiting write
-  always_comb begin
-    sleep_nxt = sleep_r;
-    if (stay_awake) begin
-      sleep_nxt = 1'b0;
-    end else if (idle_due) begin
-      sleep_nxt = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sleep_r      <= 1'b0;
-      idle_count_r <= '0;
-    end else begin
-      sleep_r      <= sleep_nxt;
-      idle_count_r <= idle_count_nxt;
-    end
-  end
-
-  assign awake         = !sleep_r && !i_shutdown;
-  assign o_light_sleep = sleep_r;
+  assign awake         = !sleep && !i_shutdown;
+  assign o_light_sleep = sleep;
 
   // Writes and best-effort reads take turns. The write turn holds only for a write that waited for
   // this bank in the last cycle, as a write in this cycle may still go to another bank.
@@ -211,26 +177,19 @@ module ism_bank_arbiter
   // No read in light sleep, no access in shutdown, and light sleep left after a write
   a_no_access_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_memory_enable |-> (o_memory_write || !sleep_r) && !i_shutdown)
+      o_memory_enable |-> (o_memory_write || !sleep) && !i_shutdown)
   else $error("%m: access to a sleeping or shut-down bank");
 
   a_write_wakes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      write_go |=> !sleep_r)
+      write_go |=> !sleep)
   else $error("%m: bank still in light sleep when its write reaches the memory");
 
   // A waiting write wakes the bank in one cycle
   a_write_wait_wakes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_write_wait |=> !sleep_r)
+      i_write_wait |=> !sleep)
   else $error("%m: bank stayed in light sleep with a write waiting");
-
-  // Light sleep only after the idle setting, and never with the setting at zero
-  a_sleep_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      !sleep_r ##1 sleep_r |-> ($past(i_light_sleep_idle) != '0) &&
-          (({1'b0, $past(idle_count_r)} + IDLE_SUM_W'(1)) >= {1'b0, $past(i_light_sleep_idle)}))
-  else $error("%m: light sleep entered before the idle setting");
 
   // Strict priority for first and scheduled reads
   a_first_wins :
@@ -263,12 +222,6 @@ module ism_bank_arbiter
       awake && !first_any && !scheduled_any && best_effort_any && !write_turn
       |=> (turn_r == TURN_WRITE))
   else $error("%m: waiting write lost its turn");
-
-  // A request wakes a sleeping bank after exactly one cycle
-  a_wake_exit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      sleep_r && !i_shutdown && request_any |=> !sleep_r)
-  else $error("%m: light-sleep exit took more than one cycle");
   // verilog_format: on
 
 endmodule

@@ -47,38 +47,41 @@ module ism_csr
     input  logic          i_link_inject_done,
 
     // Status
-    input logic     [PAGE_COUNT_W-1:0]                   i_free_count,
-    input setting_t                                      i_shared_use,
-    input setting_t                                      i_uncharged,
-    input setting_t                                      i_reserved_use,
-    input logic                                          i_stall,
-    input logic                                          i_reclaim_busy,
-    input logic                                          i_backlog,
-    input logic                                          i_epoch,
-    input logic                                          i_rebuild,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_awake,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_draining,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_light_sleep,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_rebuild,
-    input logic     [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bank_free_count,
-    input logic     [       IRQ_W-1:0]                   i_irq_event,
-    input logic                                          i_link_corrected,
-    input logic                                          i_link_uncorrectable,
-    input logic                                          i_link_capture_valid,
-    input logic     [            31:0]                   i_link_capture,
-    input logic                                          i_scrub_pass,
-    input logic                                          i_list_cut,
-    input logic                                          i_page_fault_valid,
-    input logic                                          i_page_fault_free,
-    input page_t                                         i_page_fault_page,
-    input logic                                          i_audit_mismatch,
-    input logic     [            15:0]                   i_audit_allocated,
-    input logic     [            31:0]                   i_sweep_status,
-    input logic     [            31:0]                   i_flush_status,
-    input logic     [   NUM_PORTS-1:0][             3:0] i_rx_error,
-    input logic     [   NUM_PORTS-1:0]                   i_tx_aborted,
-    input setting_t [   NUM_PORTS-1:0]                   i_ingress_shared,
-    input setting_t [  NUM_QUEUES-1:0]                   i_queue_depth,
+    input logic         [PAGE_COUNT_W-1:0]                   i_free_count,
+    input setting_t                                          i_shared_use,
+    input setting_t                                          i_uncharged,
+    input setting_t                                          i_reserved_use,
+    input logic                                              i_stall,
+    input logic                                              i_reclaim_busy,
+    input logic                                              i_backlog,
+    input logic                                              i_epoch,
+    input logic                                              i_rebuild,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_awake,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_draining,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_light_sleep,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_rebuild,
+    input logic         [   NUM_BANKS-1:0]                   i_link_light_sleep,
+    input logic         [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bank_free_count,
+    input logic         [       IRQ_W-1:0]                   i_irq_event,
+    input event_count_t                                      i_link_corrected,
+    input event_count_t                                      i_link_uncorrectable,
+    input logic                                              i_link_capture_valid,
+    input logic         [            31:0]                   i_link_capture,
+    input logic                                              i_scrub_pass,
+    input event_count_t                                      i_list_cuts,
+    input event_count_t                                      i_page_fault_allocs,
+    input logic                                              i_page_fault_frees,
+    input logic                                              i_page_fault_valid,
+    input logic                                              i_page_fault_free,
+    input page_t                                             i_page_fault_page,
+    input logic                                              i_audit_mismatch,
+    input logic         [            15:0]                   i_audit_allocated,
+    input logic         [            31:0]                   i_sweep_status,
+    input logic         [            31:0]                   i_flush_status,
+    input logic         [   NUM_PORTS-1:0][             3:0] i_rx_error,
+    input logic         [   NUM_PORTS-1:0]                   i_tx_aborted,
+    input setting_t     [   NUM_PORTS-1:0]                   i_ingress_shared,
+    input setting_t     [  NUM_QUEUES-1:0]                   i_queue_depth,
 
     // 48-bit counters of the statistics unit
     output logic                  o_counter_valid,
@@ -90,15 +93,15 @@ module ism_csr
     output logic o_irq
 );
 
-  // APB side, four-phase level handshake into the core
-  logic           request;
-  logic           request_write;
-  address_t       request_address;
-  word_t          request_wdata;
-  logic     [3:0] request_strobe;
-  logic           acknowledge;
-  logic           response_error;
-  word_t          response_rdata;
+  // APB side, four-phase level handshake into the core on two channels in turn
+  channels_t       request;
+  logic            request_write;
+  address_t        request_address;
+  word_t           request_wdata;
+  logic      [3:0] request_strobe;
+  channels_t       acknowledge;
+  logic            response_error;
+  word_t           response_rdata;
 
   ism_csr_apb u_apb (
       .i_pclk       (i_pclk),
@@ -196,6 +199,7 @@ module ism_csr
       .i_bank_draining     (i_bank_draining),
       .i_bank_light_sleep  (i_bank_light_sleep),
       .i_bank_rebuild      (i_bank_rebuild),
+      .i_link_light_sleep  (i_link_light_sleep),
       .i_bank_free_count   (i_bank_free_count),
       .i_irq_event         (i_irq_event),
       .i_link_corrected    (i_link_corrected),
@@ -203,7 +207,9 @@ module ism_csr
       .i_link_capture_valid(i_link_capture_valid),
       .i_link_capture      (i_link_capture),
       .i_scrub_pass        (i_scrub_pass),
-      .i_list_cut          (i_list_cut),
+      .i_list_cuts         (i_list_cuts),
+      .i_page_fault_allocs (i_page_fault_allocs),
+      .i_page_fault_frees  (i_page_fault_frees),
       .i_page_fault_valid  (i_page_fault_valid),
       .i_page_fault_free   (i_page_fault_free),
       .i_page_fault_page   (i_page_fault_page),

@@ -18,26 +18,27 @@ module ism_csr_apb
     output logic           o_pready,
     output logic           o_pslverr,
 
-    // Request to the core, held from launch until the acknowledge
-    output logic           o_request,
-    output logic           o_write,
-    output address_t       o_address,
-    output word_t          o_wdata,
-    output logic     [3:0] o_strobe,
+    // Requests to the core, one level a channel, held from launch until the acknowledge; the
+    // request fields are shared and held from launch until the next launch
+    output logic     [CSR_CHANNELS-1:0] o_request,
+    output logic                        o_write,
+    output address_t                    o_address,
+    output word_t                       o_wdata,
+    output logic     [             3:0] o_strobe,
 
     // Core side, asynchronous to i_pclk
-    input logic  i_acknowledge,
-    input logic  i_error,
-    input word_t i_rdata,
-    input logic  i_open
+    input logic  [CSR_CHANNELS-1:0] i_acknowledge,
+    input logic                     i_error,
+    input word_t                    i_rdata,
+    input logic                     i_open
 );
 
-  // Synchronize the acknowledge and the core state
-  logic acknowledge;
-  logic core_open;
+  // Synchronize the acknowledges and the core state
+  channels_t acknowledge;
+  logic      core_open;
 
   ism_sync #(
-      .WIDTH (2),
+      .WIDTH (CSR_CHANNELS + 1),
       .STAGES(2)
   ) u_sync (
       .i_clk(i_pclk),
@@ -46,30 +47,43 @@ module ism_csr_apb
   );
 
   // Request state
-  logic           request_r;
-  logic           request_nxt;
-  logic           owned_r;
-  logic           owned_nxt;
-  logic           write_r;
-  address_t       address_r;
-  word_t          wdata_r;
-  logic     [3:0] strobe_r;
+  channels_t       request_r;
+  channels_t       request_nxt;
+  logic            owned_r;
+  logic            owned_nxt;
+  logic            channel_r;
+  logic            write_r;
+  address_t        address_r;
+  word_t           wdata_r;
+  logic      [3:0] strobe_r;
 
-  logic           mapped;
-  logic           launch;
-  logic           refuse;
-  logic           finish;
+  logic            mapped;
+  channels_t       channel_free;
+  logic            channel_pick;
+  logic            launch;
+  logic            refuse;
+  logic            finish;
 
   assign mapped = address_mapped(i_paddr);
 
-  // Launch a mapped access of an open core once the previous handshake has returned to zero
-  assign launch = i_psel && !owned_r && !request_r && !acknowledge && mapped && core_open;
+  // Alternate between the channels, so that one returns to zero while the other carries the next
+  // access. A channel is free once its request and acknowledge are both low.
+  assign channel_free = ~request_r & ~acknowledge;
+  assign channel_pick = !channel_free[0];
+
+  if (CSR_CHANNELS != 2) begin : g_channel_check
+    $error("the channel pick serves two channels");
+  end
+
+  // Launch a mapped access of an open core once no request is outstanding
+  assign launch = i_psel && !owned_r && (request_r == '0) && (channel_free != '0) && mapped &&
+      core_open;
 
   // Refuse at once when the address is unmapped or the core is closed
   assign refuse = i_psel && i_penable && !owned_r && (!mapped || !core_open);
 
   // End an owned access on its acknowledge, or with an error once the core is seen closed
-  assign finish = i_psel && i_penable && owned_r && (acknowledge || !core_open);
+  assign finish = i_psel && i_penable && owned_r && (acknowledge[channel_r] || !core_open);
 
   always_comb begin
     owned_nxt = owned_r;
@@ -80,22 +94,31 @@ module ism_csr_apb
     end
   end
 
-  // Drop the request only after its acknowledge, so no request is ever retracted
-  assign request_nxt = launch || (request_r && !acknowledge);
+  // Drop a request only after its acknowledge, so no request is ever retracted
+  always_comb begin
+    request_nxt = request_r & ~acknowledge;
+    if (launch) begin
+      request_nxt[channel_pick] = 1'b1;
+    end
+  end
 
   // An APB reset abandons the transfer but keeps a request the core has not answered yet, and a
   // core reset answers every request, which also clears an unknown request after power-up
   always_ff @(posedge i_pclk) begin
     if (!i_prst_n) begin
       owned_r   <= 1'b0;
-      request_r <= request_r && !acknowledge;
+      channel_r <= 1'b0;
+      request_r <= request_r & ~acknowledge;
     end else begin
       owned_r   <= owned_nxt;
       request_r <= request_nxt;
+      if (launch) begin
+        channel_r <= channel_pick;
+      end
     end
   end
 
-  // Capture the request, held until the acknowledge returns to zero
+  // Capture the request fields, held until the next launch
   always_ff @(posedge i_pclk) begin
     if (i_prst_n && launch) begin
       write_r   <= i_pwrite;
@@ -111,7 +134,7 @@ module ism_csr_apb
   assign o_wdata   = wdata_r;
   assign o_strobe  = strobe_r;
 
-  // Respond; the core holds its error and read data stable while the acknowledge is high
+  // Respond with the error and read data, which the core holds until its next access ends
   assign o_pready  = i_prst_n && (refuse || finish);
   assign o_pslverr = o_pready && (refuse || !core_open || i_error);
   assign o_prdata  = (o_pready && !o_pslverr && !write_r) ? i_rdata : '0;
@@ -127,13 +150,21 @@ module ism_csr_apb
   );
 
   a_request_held :
-  assert property (@(posedge i_pclk) disable iff (!checks_on)
-      request_r && !acknowledge |=> request_r)
+  assert property (@(posedge i_pclk) disable iff (!checks_on) ($past(
+      request_r & ~acknowledge
+  ) & ~request_r) == '0)
   else $error("%m: request dropped before its acknowledge");
 
-  a_request_stable :
-  assert property (@(posedge i_pclk) disable iff (!checks_on) request_r && $past(
+  a_one_request :
+  assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on) launch |=> $onehot(
       request_r
+  ))
+  else $error("%m: request launched beside another");
+
+  a_request_stable :
+  assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on)
+      (request_r != '0) && $past(
+      request_r != '0
   ) |-> $stable(
       address_r
   ) && $stable(
@@ -151,7 +182,7 @@ module ism_csr_apb
 
   a_owned_request :
   assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on)
-      owned_r && !acknowledge |-> request_r)
+      owned_r && !acknowledge[channel_r] |-> request_r[channel_r])
   else $error("%m: owned access without a request");
 `endif
 

@@ -8,11 +8,11 @@ module ism_csr_bridge
     input logic i_rst_n,
     input logic i_open,
 
-    // Request from the APB side, held stable while it is high
-    input  logic  i_request,
-    output logic  o_acknowledge,
-    output logic  o_error,
-    output word_t o_rdata,
+    // Requests from the APB side, one level a channel, with the shared fields held meanwhile
+    input  channels_t i_request,
+    output channels_t o_acknowledge,
+    output logic      o_error,
+    output word_t     o_rdata,
 
     // Access to the registers
     output logic  o_access,
@@ -21,11 +21,11 @@ module ism_csr_bridge
     input  word_t i_rdata
 );
 
-  // Synchronize the request level
-  logic request;
+  // Synchronize the request levels
+  channels_t request;
 
   ism_sync #(
-      .WIDTH (1),
+      .WIDTH (CSR_CHANNELS),
       .STAGES(2)
   ) u_sync (
       .i_clk(i_clk),
@@ -33,51 +33,64 @@ module ism_csr_bridge
       .o_q  (request)
   );
 
-  // Four-phase handshake: the acknowledge rises with the response and falls once the request has
-  logic  acknowledge_r;
-  logic  acknowledge_nxt;
-  logic  error_r;
-  logic  error_nxt;
-  word_t rdata_r;
-  word_t rdata_nxt;
-  logic  busy_r;
-  logic  busy_nxt;
-  logic  start;
+  // Four-phase handshake on each channel: the acknowledge rises with the response and falls once
+  // the request has. The response is held until the next access ends.
+  channels_t acknowledge_r;
+  channels_t acknowledge_nxt;
+  logic      error_r;
+  logic      error_nxt;
+  word_t     rdata_r;
+  word_t     rdata_nxt;
+  logic      busy_r;
+  logic      busy_nxt;
+  logic      channel_r;
+  logic      channel_nxt;
+  channels_t pending;
+  logic      start;
+  logic      start_channel;
 
-  assign start = request && !acknowledge_r && !busy_r;
+  // Take the one channel with a request that has no acknowledge yet
+  assign pending = request & ~acknowledge_r;
+  assign start = (pending != '0) && !busy_r;
+  assign start_channel = !pending[0];
+
+  if (CSR_CHANNELS != 2) begin : g_channel_check
+    $error("the channel pick serves two channels");
+  end
 
   always_comb begin
-    acknowledge_nxt = acknowledge_r;
+    acknowledge_nxt = acknowledge_r & request;
     error_nxt = error_r;
     rdata_nxt = rdata_r;
     busy_nxt = busy_r;
+    channel_nxt = channel_r;
     if (start && !i_open) begin
-      acknowledge_nxt = 1'b1;
+      acknowledge_nxt[start_channel] = 1'b1;
       error_nxt = 1'b1;
     end else if (start) begin
       busy_nxt = 1'b1;
+      channel_nxt = start_channel;
     end
     if (busy_r && i_done) begin
       busy_nxt = 1'b0;
-      acknowledge_nxt = 1'b1;
+      acknowledge_nxt[channel_r] = 1'b1;
       error_nxt = i_error;
       rdata_nxt = i_rdata;
     end
-    if (acknowledge_r && !request) begin
-      acknowledge_nxt = 1'b0;
-    end
   end
 
-  // A core reset answers any request with an error, and keeps a response already given stable
+  // A core reset answers every request with an error, and keeps a response already given stable
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acknowledge_r <= 1'b1;
-      error_r <= acknowledge_r ? error_r : 1'b1;
+      acknowledge_r <= '1;
+      error_r <= (pending != '0) ? 1'b1 : error_r;
       busy_r <= 1'b0;
+      channel_r <= 1'b0;
     end else begin
       acknowledge_r <= acknowledge_nxt;
       error_r <= error_nxt;
       busy_r <= busy_nxt;
+      channel_r <= channel_nxt;
     end
   end
 
@@ -105,20 +118,22 @@ module ism_csr_bridge
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_done |-> busy_r)
   else $error("%m: register response without an access");
 
-  a_response_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) acknowledge_r && $past(
-      acknowledge_r
-  ) && $past(
-      i_rst_n
-  ) |-> $stable(
+  a_one_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(pending))
+  else $error("%m: requests pending on both channels");
+
+  a_response_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !(busy_r && i_done) && !(start && !i_open) |=> $stable(
       error_r
   ) && $stable(
       rdata_r
   ))
-  else $error("%m: response changed while acknowledged");
+  else $error("%m: response changed before the next access ended");
 
   a_no_access_when_acknowledged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_access |-> !acknowledge_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_access |-> !acknowledge_r[start_channel])
   else $error("%m: access started before the handshake returned to zero");
 `endif
 

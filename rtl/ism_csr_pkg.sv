@@ -7,6 +7,16 @@ package ism_csr_pkg;
   typedef logic [APB_ADDR_W-1:0] address_t;
   typedef logic [APB_DATA_W-1:0] word_t;
 
+  // Events of one cycle for the counters, one per bank and one more source at most
+  localparam int EVENT_COUNT_W = $clog2(NUM_BANKS + 2);
+
+  typedef logic [EVENT_COUNT_W-1:0] event_count_t;
+
+  // Handshake channels of the register bridge, used in turn
+  localparam int CSR_CHANNELS = 2;
+
+  typedef logic [CSR_CHANNELS-1:0] channels_t;
+
   /* verilator lint_off UNUSEDPARAM */
   // Offsets and bits are read only by the register file modules, which a build may leave out
   // Identification
@@ -39,12 +49,14 @@ package ism_csr_pkg;
   localparam int WORD_BANK_DRAINING = 'h104 >> 2;
   localparam int WORD_BANK_LIGHT_SLEEP = 'h108 >> 2;
   localparam int WORD_BANK_REBUILD = 'h10C >> 2;
+  localparam int WORD_LINK_LIGHT_SLEEP = 'h110 >> 2;
   localparam int WORD_BANK_FREE = 'h140 >> 2;
   localparam int WORD_SWEEP_CTRL = 'h200 >> 2;
   localparam int WORD_SWEEP_TIMEOUT = 'h204 >> 2;
   localparam int WORD_SWEEP_STATUS = 'h208 >> 2;
   localparam int WORD_AUDIT_STATUS = 'h20C >> 2;
   localparam int WORD_AUDIT_ALLOCATED = 'h210 >> 2;
+  localparam int WORD_SWEEP_AUTO = 'h214 >> 2;
   localparam int WORD_FLUSH_CTRL = 'h280 >> 2;
   localparam int WORD_FLUSH_STATUS = 'h284 >> 2;
 
@@ -69,6 +81,7 @@ package ism_csr_pkg;
   localparam logic [3:0] BLOCK_ACTIVE = 4'h3;
   localparam logic [6:0] BLOCK_PORT_COUNTERS = 7'h20;
   localparam logic [6:0] BLOCK_BANK_COUNTERS = 7'h22;
+  localparam logic [6:0] BLOCK_LINK_COUNTERS = 7'h23;
   localparam logic [1:0] BLOCK_QUEUE_COUNTERS = 2'b10;
 
   // Counter words within a port, bank or queue block
@@ -183,6 +196,9 @@ package ism_csr_pkg;
     if (address[15:9] == BLOCK_BANK_COUNTERS) begin
       return 32'(address[8:5]) < NUM_BANKS;
     end
+    if (address[15:9] == BLOCK_LINK_COUNTERS) begin
+      return address[8:7] == 2'b00 && 32'(address[6:3]) < NUM_BANKS;
+    end
     if (address[15:14] == BLOCK_QUEUE_COUNTERS) begin
       return 32'(address[13:7]) < NUM_QUEUES && 32'(address[6:2]) <= QUEUE_WORD_DEPTH;
     end
@@ -192,8 +208,8 @@ package ism_csr_pkg;
     return word <= 14'(WORD_STALL_CYCLES)
         || (word >= 14'(WORD_IRQ_STATUS) && word <= 14'(WORD_IRQ_SET))
         || (word >= 14'(WORD_LINK_CORRECTED) && word <= 14'(WORD_PAGE_CAPTURE))
-        || (word >= 14'(WORD_BANK_AWAKE) && word <= 14'(WORD_BANK_REBUILD))
-        || (word >= 14'(WORD_SWEEP_CTRL) && word <= 14'(WORD_AUDIT_ALLOCATED))
+        || (word >= 14'(WORD_BANK_AWAKE) && word <= 14'(WORD_LINK_LIGHT_SLEEP))
+        || (word >= 14'(WORD_SWEEP_CTRL) && word <= 14'(WORD_SWEEP_AUTO))
         || word == 14'(WORD_FLUSH_CTRL)
         || word == 14'(WORD_FLUSH_STATUS);
   endfunction

@@ -39,38 +39,41 @@ module ism_csr_regs
     input  logic          i_link_inject_done,
 
     // Status
-    input logic     [PAGE_COUNT_W-1:0]                   i_free_count,
-    input setting_t                                      i_shared_use,
-    input setting_t                                      i_uncharged,
-    input setting_t                                      i_reserved_use,
-    input logic                                          i_stall,
-    input logic                                          i_reclaim_busy,
-    input logic                                          i_backlog,
-    input logic                                          i_epoch,
-    input logic                                          i_rebuild,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_awake,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_draining,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_light_sleep,
-    input logic     [   NUM_BANKS-1:0]                   i_bank_rebuild,
-    input logic     [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bank_free_count,
-    input logic     [       IRQ_W-1:0]                   i_irq_event,
-    input logic                                          i_link_corrected,
-    input logic                                          i_link_uncorrectable,
-    input logic                                          i_link_capture_valid,
-    input word_t                                         i_link_capture,
-    input logic                                          i_scrub_pass,
-    input logic                                          i_list_cut,
-    input logic                                          i_page_fault_valid,
-    input logic                                          i_page_fault_free,
-    input page_t                                         i_page_fault_page,
-    input logic                                          i_audit_mismatch,
-    input logic     [            15:0]                   i_audit_allocated,
-    input word_t                                         i_sweep_status,
-    input word_t                                         i_flush_status,
-    input logic     [   NUM_PORTS-1:0][             3:0] i_rx_error,
-    input logic     [   NUM_PORTS-1:0]                   i_tx_aborted,
-    input setting_t [   NUM_PORTS-1:0]                   i_ingress_shared,
-    input setting_t [  NUM_QUEUES-1:0]                   i_queue_depth,
+    input logic         [PAGE_COUNT_W-1:0]                   i_free_count,
+    input setting_t                                          i_shared_use,
+    input setting_t                                          i_uncharged,
+    input setting_t                                          i_reserved_use,
+    input logic                                              i_stall,
+    input logic                                              i_reclaim_busy,
+    input logic                                              i_backlog,
+    input logic                                              i_epoch,
+    input logic                                              i_rebuild,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_awake,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_draining,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_light_sleep,
+    input logic         [   NUM_BANKS-1:0]                   i_bank_rebuild,
+    input logic         [   NUM_BANKS-1:0]                   i_link_light_sleep,
+    input logic         [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bank_free_count,
+    input logic         [       IRQ_W-1:0]                   i_irq_event,
+    input event_count_t                                      i_link_corrected,
+    input event_count_t                                      i_link_uncorrectable,
+    input logic                                              i_link_capture_valid,
+    input word_t                                             i_link_capture,
+    input logic                                              i_scrub_pass,
+    input event_count_t                                      i_list_cuts,
+    input event_count_t                                      i_page_fault_allocs,
+    input logic                                              i_page_fault_frees,
+    input logic                                              i_page_fault_valid,
+    input logic                                              i_page_fault_free,
+    input page_t                                             i_page_fault_page,
+    input logic                                              i_audit_mismatch,
+    input logic         [            15:0]                   i_audit_allocated,
+    input word_t                                             i_sweep_status,
+    input word_t                                             i_flush_status,
+    input logic         [   NUM_PORTS-1:0][             3:0] i_rx_error,
+    input logic         [   NUM_PORTS-1:0]                   i_tx_aborted,
+    input setting_t     [   NUM_PORTS-1:0]                   i_ingress_shared,
+    input setting_t     [  NUM_QUEUES-1:0]                   i_queue_depth,
 
     // 48-bit counters of the statistics unit
     output logic            o_counter_valid,
@@ -88,6 +91,7 @@ module ism_csr_regs
   localparam word_t FLUSH_STATUS_MASK = 32'hFFFF7F03;
   localparam word_t SWEEP_TIMEOUT_RESET = 32'h00100000;
   localparam int LINK_INJECT_ARM = 31;
+  localparam int SWEEP_STATUS_BUSY = 0;
   localparam int CAPTURE_VALID = 31;
   localparam int CAPTURE_FREE = 30;
   localparam int FLUSH_QUEUE_W = 7;
@@ -110,8 +114,17 @@ module ism_csr_regs
     return event_valid && value != '1 ? value + 32'd1 : value;
   endfunction
 
-  function automatic logic [15:0] saturate_half(logic [15:0] value, logic event_valid);
-    return event_valid && value != '1 ? value + 16'd1 : value;
+  // Add the events of one cycle, which several banks or sources can report together
+  function automatic word_t saturate_add(word_t value, event_count_t events);
+    logic [APB_DATA_W:0] sum;
+    sum = {1'b0, value} + (APB_DATA_W + 1)'(events);
+    return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
+  endfunction
+
+  function automatic logic [15:0] saturate_half(logic [15:0] value, event_count_t events);
+    logic [16:0] sum;
+    sum = {1'b0, value} + 17'(events);
+    return sum[16] ? '1 : sum[15:0];
   endfunction
 
   // Decode the held request
@@ -120,6 +133,7 @@ module ism_csr_regs
   logic         setting_block;
   logic         port_block;
   logic         bank_block;
+  logic         link_block;
   logic         queue_block;
   logic         counter_low;
   logic         counter_high;
@@ -134,10 +148,11 @@ module ism_csr_regs
   assign setting_block = i_address[15:12] == BLOCK_SHADOW || i_address[15:12] == BLOCK_ACTIVE;
   assign port_block = i_address[15:9] == BLOCK_PORT_COUNTERS;
   assign bank_block = i_address[15:9] == BLOCK_BANK_COUNTERS;
+  assign link_block = i_address[15:9] == BLOCK_LINK_COUNTERS;
   assign queue_block = i_address[15:14] == BLOCK_QUEUE_COUNTERS;
   assign depth_word = queue_block && 32'(i_address[6:2]) == QUEUE_WORD_DEPTH;
-  assign counter_low = (bank_block || (queue_block && !depth_word)) && !i_address[2];
-  assign counter_high = (bank_block || (queue_block && !depth_word)) && i_address[2];
+  assign counter_low = (bank_block || link_block || (queue_block && !depth_word)) && !i_address[2];
+  assign counter_high = (bank_block || link_block || (queue_block && !depth_word)) && i_address[2];
   assign mask = lane_mask(i_strobe);
   assign write = i_access && i_write;
   assign port = port_t'(i_address[8:5]);
@@ -174,6 +189,8 @@ module ism_csr_regs
   logic   [     15:0] page_faults_free_r;
   word_t              page_capture_r;
   word_t              sweep_timeout_r;
+  logic               sweep_auto_r;
+  logic               sweep_wanted_r;
   logic               audit_mismatch_r;
   logic               sweep_start_r;
   logic               flush_start_r;
@@ -193,6 +210,10 @@ module ism_csr_regs
   word_t              page_faults_nxt;
   word_t              page_capture_nxt;
   word_t              sweep_timeout_nxt;
+  logic               sweep_auto_nxt;
+  logic               sweep_wanted_nxt;
+  logic               sweep_taken;
+  logic               sweep_auto_start;
   logic               audit_mismatch_nxt;
   logic               sweep_start_nxt;
   logic               flush_start_nxt;
@@ -218,13 +239,13 @@ module ism_csr_regs
     // Counters, cleared lanes first so that a same-cycle event counts
     stall_cycles_nxt = saturate_count(
         clear_lanes(stall_cycles_r, word, 8'(WORD_STALL_CYCLES), global_access, mask), i_stall);
-    link_corrected_nxt = saturate_count(
+    link_corrected_nxt = saturate_add(
       clear_lanes(
         link_corrected_r, word, 8'(WORD_LINK_CORRECTED), global_access, mask
       ),
       i_link_corrected
     );
-    link_uncorrectable_nxt = saturate_count(
+    link_uncorrectable_nxt = saturate_add(
       clear_lanes(
         link_uncorrectable_r, word, 8'(WORD_LINK_UNCORRECTABLE), global_access, mask
       ),
@@ -232,13 +253,13 @@ module ism_csr_regs
     );
     scrub_passes_nxt = saturate_count(clear_lanes(scrub_passes_r, word, 8'(WORD_SCRUB_PASSES),
                                                   global_access, mask), i_scrub_pass);
-    list_cuts_nxt = saturate_count(
-        clear_lanes(list_cuts_r, word, 8'(WORD_LIST_CUTS), global_access, mask), i_list_cut);
+    list_cuts_nxt = saturate_add(
+        clear_lanes(list_cuts_r, word, 8'(WORD_LIST_CUTS), global_access, mask), i_list_cuts);
     page_faults = clear_lanes({page_faults_free_r, page_faults_alloc_r}, word, 8'(WORD_PAGE_FAULTS),
                               global_access, mask);
     page_faults_nxt = {
-      saturate_half(page_faults[31:16], i_page_fault_valid && i_page_fault_free),
-      saturate_half(page_faults[15:0], i_page_fault_valid && !i_page_fault_free)
+      saturate_half(page_faults[31:16], event_count_t'(i_page_fault_frees)),
+      saturate_half(page_faults[15:0], i_page_fault_allocs)
     };
 
     // Captures hold the first event after their valid bit is cleared
@@ -277,9 +298,22 @@ module ism_csr_regs
       audit_mismatch_nxt = 1'b1;
     end
 
+    // Automatic sweep: remember a walk or reclaim stopped by an uncorrectable link until a sweep
+    // starts. A stop reported in the cycle that a sweep starts is kept for the next sweep.
+    sweep_auto_nxt = sweep_auto_r;
+    if (global_write(global_access, word, 8'(WORD_SWEEP_AUTO)) && i_strobe[0]) begin
+      sweep_auto_nxt = i_wdata[0];
+    end
+    sweep_taken = sweep_start_r && !i_sweep_status[SWEEP_STATUS_BUSY];
+    sweep_wanted_nxt = sweep_auto_r && (
+        (sweep_wanted_r && !sweep_taken) ||
+        i_irq_event[IRQ_WALK_UNCORRECTABLE] || i_irq_event[IRQ_RECLAIM_UNCORRECTABLE]);
+
     // Commands; a flush of a queue outside the build is refused here
-    sweep_start_nxt = global_write(global_access, word, 8'(WORD_SWEEP_CTRL)) && i_strobe[0] &&
-        i_wdata[0];
+    sweep_auto_start = sweep_auto_r && sweep_wanted_r && !sweep_start_r &&
+        !i_sweep_status[SWEEP_STATUS_BUSY];
+    sweep_start_nxt = (global_write(global_access, word, 8'(WORD_SWEEP_CTRL)) && i_strobe[0] &&
+                       i_wdata[0]) || sweep_auto_start;
     flush_start_nxt = 1'b0;
     flush_queue_nxt = flush_queue_r;
     flush_refused_nxt = flush_refused_r;
@@ -326,6 +360,8 @@ module ism_csr_regs
       page_faults_free_r   <= '0;
       page_capture_r       <= '0;
       sweep_timeout_r      <= SWEEP_TIMEOUT_RESET;
+      sweep_auto_r         <= 1'b0;
+      sweep_wanted_r       <= 1'b0;
       audit_mismatch_r     <= 1'b0;
       sweep_start_r        <= 1'b0;
       flush_start_r        <= 1'b0;
@@ -346,6 +382,8 @@ module ism_csr_regs
       page_faults_free_r   <= page_faults_nxt[31:16];
       page_capture_r       <= page_capture_nxt;
       sweep_timeout_r      <= sweep_timeout_nxt;
+      sweep_auto_r         <= sweep_auto_nxt;
+      sweep_wanted_r       <= sweep_wanted_nxt;
       audit_mismatch_r     <= audit_mismatch_nxt;
       sweep_start_r        <= sweep_start_nxt;
       flush_start_r        <= flush_start_nxt;
@@ -427,10 +465,12 @@ module ism_csr_regs
         WORD_BANK_DRAINING: global_rdata = 32'(i_bank_draining);
         WORD_BANK_LIGHT_SLEEP: global_rdata = 32'(i_bank_light_sleep);
         WORD_BANK_REBUILD: global_rdata = 32'(i_bank_rebuild);
+        WORD_LINK_LIGHT_SLEEP: global_rdata = 32'(i_link_light_sleep);
         WORD_SWEEP_TIMEOUT: global_rdata = sweep_timeout_r;
         WORD_SWEEP_STATUS: global_rdata = i_sweep_status & SWEEP_STATUS_MASK;
         WORD_AUDIT_STATUS: global_rdata = {31'b0, audit_mismatch_r};
         WORD_AUDIT_ALLOCATED: global_rdata = {16'b0, i_audit_allocated};
+        WORD_SWEEP_AUTO: global_rdata = {31'b0, sweep_auto_r};
         WORD_FLUSH_STATUS:
         global_rdata = (i_flush_status & FLUSH_STATUS_MASK) | {30'b0, flush_refused_r, 1'b0};
         default: global_rdata = '0;
@@ -595,6 +635,11 @@ module ism_csr_regs
       i_address
   ))
   else $error("%m: access to an unmapped address");
+
+  a_sweep_auto_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      sweep_auto_start |-> sweep_auto_r && !i_sweep_status[SWEEP_STATUS_BUSY])
+  else $error("%m: automatic sweep started while disabled or while a sweep runs");
 
   a_irq_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) irq_r == $past(

@@ -25,6 +25,7 @@ rtl/ism_egress.sv
 rtl/ism_egress_stream.sv
 rtl/ism_egress_walk.sv
 rtl/ism_ingress.sv
+rtl/ism_light_sleep.sv
 rtl/ism_link.sv
 rtl/ism_link_bank.sv
 rtl/ism_link_inject.sv

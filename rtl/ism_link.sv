@@ -2,6 +2,7 @@
 
 module ism_link
   import ism_pkg::*;
+  import ism_csr_pkg::event_count_t;
 #(
     parameter int CHAIN_QUEUE_DEPTH = 4,
     parameter int CHAIN_ORDER_DEPTH = 16
@@ -57,8 +58,8 @@ module ism_link
     // Status
     output logic          [NUM_BANKS-1:0] o_access_valid,
     output link_kind_e    [NUM_BANKS-1:0] o_access_kind,
-    output logic          [         31:0] o_corrected_count,
-    output logic          [         31:0] o_uncorrectable_count,
+    output event_count_t                  o_corrected,
+    output event_count_t                  o_uncorrectable,
     output logic                          o_error_valid,
     output link_capture_t                 o_error_capture,
     output logic                          o_scrub_pass,
@@ -71,13 +72,10 @@ module ism_link
   localparam int BANK_PENDING_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
   localparam int ORDER_PTR_W = $clog2(CHAIN_ORDER_DEPTH);
   localparam int ORDER_COUNT_W = $clog2(CHAIN_ORDER_DEPTH + 1);
-  localparam int ERROR_COUNT_W = 32;
-  localparam int ERROR_INC_W = $clog2(NUM_BANKS + 1);
   localparam int SHARE_W = 8;
 
   typedef logic [BANK_PENDING_W-1:0] bank_pending_t;
   typedef logic [ORDER_PTR_W-1:0] order_ptr_t;
-  typedef logic [ERROR_INC_W-1:0] error_inc_t;
 
   typedef struct packed {
     bank_t bank;
@@ -484,39 +482,22 @@ module ism_link
   assign o_error_valid   = error_valid_r;
   assign o_error_capture = error_capture_r;
 
-  // Count errors in two steps to keep the adder off the flag fan-in
-  error_inc_t                     corrected_inc_r;
-  error_inc_t                     uncorrectable_inc_r;
-  logic       [ERROR_COUNT_W-1:0] corrected_count_r;
-  logic       [ERROR_COUNT_W-1:0] corrected_count_nxt;
-  logic       [ERROR_COUNT_W-1:0] uncorrectable_count_r;
-  logic       [ERROR_COUNT_W-1:0] uncorrectable_count_nxt;
-  logic       [  ERROR_COUNT_W:0] corrected_sum;
-  logic       [  ERROR_COUNT_W:0] uncorrectable_sum;
-
-  assign corrected_sum = {1'b0, corrected_count_r} + (ERROR_COUNT_W + 1)'(corrected_inc_r);
-  assign uncorrectable_sum = {1'b0, uncorrectable_count_r} +
-      (ERROR_COUNT_W + 1)'(uncorrectable_inc_r);
-  assign corrected_count_nxt = corrected_sum[ERROR_COUNT_W] ? '1 : corrected_sum[ERROR_COUNT_W-1:0];
-  assign uncorrectable_count_nxt = uncorrectable_sum[ERROR_COUNT_W] ? '1 :
-      uncorrectable_sum[ERROR_COUNT_W-1:0];
+  // Count the errors of each cycle for the register file, a cycle after the flags
+  event_count_t corrected_inc_r;
+  event_count_t uncorrectable_inc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      corrected_inc_r       <= '0;
-      uncorrectable_inc_r   <= '0;
-      corrected_count_r     <= '0;
-      uncorrectable_count_r <= '0;
+      corrected_inc_r     <= '0;
+      uncorrectable_inc_r <= '0;
     end else begin
-      corrected_inc_r       <= ERROR_INC_W'($countones(error_corrected_r));
-      uncorrectable_inc_r   <= ERROR_INC_W'($countones(error_uncorrectable_r));
-      corrected_count_r     <= corrected_count_nxt;
-      uncorrectable_count_r <= uncorrectable_count_nxt;
+      corrected_inc_r     <= event_count_t'($countones(error_corrected_r));
+      uncorrectable_inc_r <= event_count_t'($countones(error_uncorrectable_r));
     end
   end
 
-  assign o_corrected_count     = corrected_count_r;
-  assign o_uncorrectable_count = uncorrectable_count_r;
+  assign o_corrected     = corrected_inc_r;
+  assign o_uncorrectable = uncorrectable_inc_r;
 
   if ((1 << ORDER_PTR_W) != CHAIN_ORDER_DEPTH) begin : g_order_depth_check
     $error("CHAIN_ORDER_DEPTH must be a power of two");

@@ -65,7 +65,6 @@ module ism_link_bank
 );
 
   localparam int QUEUE_PTR_W = $clog2(CHAIN_QUEUE_DEPTH);
-  localparam int IDLE_W = 16;
 
   typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
 
@@ -204,55 +203,31 @@ module ism_link_bank
   // Take one scrubber read at a time, so that its write-back always finds the slot free
   assign scrub_eligible = i_scrub_request && !fix_valid_r && !read_scrub_r;
 
-  // Count idle cycles toward light sleep
-  logic              sleep_r;
-  logic              sleep_nxt;
-  logic [IDLE_W-1:0] idle_count_r;
-  logic [IDLE_W-1:0] idle_count_nxt;
-  logic              activity;
-  logic              stay_awake;
+  // Count idle cycles toward light sleep, by the data banks' rule
+  logic sleep;
+  logic activity;
+  logic stay_awake;
 
   assign activity = (i_walk_request != '0) || i_list_valid || i_reclaim_request || i_chain_push ||
       (queue_valid_r != '0) || i_scrub_request || fix_valid_r || read_valid_r;
-  assign stay_awake = activity || !i_bank_on || (i_light_sleep_idle == '0);
+  assign stay_awake = activity || !i_bank_on;
 
-  always_comb begin
-    idle_count_nxt = idle_count_r;
-    if (stay_awake) begin
-      idle_count_nxt = '0;
-    end else if (idle_count_r != '1) begin
-      idle_count_nxt = idle_count_r + IDLE_W'(1);
-    end
-  end
+  ism_light_sleep u_light_sleep (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stay_awake  (stay_awake),
+      .i_idle_setting(i_light_sleep_idle),
+      .o_light_sleep (sleep)
+  );
 
-  // Leave light sleep one cycle after a request
-  always_comb begin
-    sleep_nxt = sleep_r;
-    if (stay_awake) begin
-      sleep_nxt = 1'b0;
-    end else if (idle_count_nxt >= i_light_sleep_idle) begin
-      sleep_nxt = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sleep_r      <= 1'b0;
-      idle_count_r <= '0;
-    end else begin
-      sleep_r      <= sleep_nxt;
-      idle_count_r <= idle_count_nxt;
-    end
-  end
-
-  assign o_light_sleep = sleep_r;
+  assign o_light_sleep = sleep;
 
   // Arbitrate one access per cycle, the scrubber last
   grant_e grant;
 
   always_comb begin
     grant = GRANT_NONE;
-    if (!i_bank_on || sleep_r) begin
+    if (!i_bank_on || sleep) begin
       grant = GRANT_NONE;
     end else if (reclaim_eligible && i_reclaim_boost) begin
       grant = GRANT_RECLAIM;
@@ -382,7 +357,7 @@ module ism_link_bank
       .i_addr       (memory_index),
       .i_wdata      (memory_wdata),
       .o_rdata      (memory_rdata),
-      .i_light_sleep(sleep_r),
+      .i_light_sleep(sleep),
       .i_shutdown   (!i_bank_on)
   );
 
@@ -553,13 +528,13 @@ module ism_link_bank
 
   a_asleep_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      sleep_r |-> !memory_enable)
+      sleep |-> !memory_enable)
   else $error("%m: access to a bank in light sleep");
 
   // A request wakes a sleeping bank after exactly one cycle
   a_sleep_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      sleep_r && activity |=> !sleep_r)
+      sleep && activity |=> !sleep)
   else $error("%m: light-sleep exit took more than one cycle");
 
   // Grants only to requesters
@@ -612,7 +587,7 @@ module ism_link_bank
   // Scheduled walker reads never wait behind anything but a boosted reclaim
   a_scheduled_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_bank_on && !sleep_r && (walk_scheduled != '0) && !o_reclaim_grant |->
+      i_bank_on && !sleep && (walk_scheduled != '0) && !o_reclaim_grant |->
           (o_walk_grant & walk_scheduled) != '0)
   else $error("%m: scheduled walker read passed over");
 

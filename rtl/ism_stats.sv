@@ -27,6 +27,7 @@ module ism_stats
     // Bank residency
     input logic [NUM_BANKS-1:0][1:0] i_bank_state,
     input logic [NUM_BANKS-1:0]      i_bank_light_sleep,
+    input logic [NUM_BANKS-1:0]      i_link_light_sleep,
 
     // Register file counter port
     input  logic                  i_counter_valid,
@@ -77,20 +78,25 @@ module ism_stats
   // (large) or 7 bits (small) per queue word, 9 or 8 bits for the two double words, and 7 or 6
   // bits per bank word. An event reaches its delta two edges after it is presented and its
   // memory within 3 more cycles of the drain, so it is counted within 133 cycles, well inside
-  // the 512 cycles that the register map allows.
+  // the 512 cycles that the register map allows. The link-bank words follow the same rule with
+  // one entry a bank.
   localparam int SOFTWARE_SPACING = 4;
   localparam int QUEUE_DRAIN_GAP =
       NUM_QUEUES + (NUM_QUEUES + SOFTWARE_SPACING - 2) / (SOFTWARE_SPACING - 1);
   localparam int BANK_DRAIN_GAP =
       BANK_ENTRIES + (BANK_ENTRIES + SOFTWARE_SPACING - 2) / (SOFTWARE_SPACING - 1);
+  localparam int LINK_DRAIN_GAP =
+      NUM_BANKS + (NUM_BANKS + SOFTWARE_SPACING - 2) / (SOFTWARE_SPACING - 1);
   localparam int SINGLE_DELTA_W = $clog2(QUEUE_DRAIN_GAP + 1);
   localparam int DOUBLE_DELTA_W = $clog2(2 * QUEUE_DRAIN_GAP + 1);
   localparam int BANK_DELTA_W = $clog2(BANK_DRAIN_GAP + 1);
+  localparam int LINK_DELTA_W = $clog2(LINK_DRAIN_GAP + 1);
 
   typedef enum logic [1:0] {
     SOURCE_QUEUE,
     SOURCE_PEAK,
-    SOURCE_BANK
+    SOURCE_BANK,
+    SOURCE_LINK
   } source_e;
 
   // Register the events at the unit boundary
@@ -107,6 +113,7 @@ module ism_stats
   queue_t                            flush_queue_r;
   logic         [NUM_BANKS-1:0][1:0] bank_state_r;
   logic         [NUM_BANKS-1:0]      bank_light_r;
+  logic         [NUM_BANKS-1:0]      link_light_r;
   logic                              bank_sampled_r;
 
   always_ff @(posedge i_clk) begin
@@ -116,6 +123,7 @@ module ism_stats
       flush_valid_r     <= 1'b0;
       bank_state_r      <= '0;
       bank_light_r      <= '0;
+      link_light_r      <= '0;
       bank_sampled_r    <= 1'b0;
     end else begin
       cell_valid_r      <= i_cell_valid;
@@ -123,6 +131,7 @@ module ism_stats
       flush_valid_r     <= i_flush_valid;
       bank_state_r      <= i_bank_state;
       bank_light_r      <= i_bank_light_sleep;
+      link_light_r      <= i_link_light_sleep;
       bank_sampled_r    <= 1'b1;
     end
   end
@@ -193,16 +202,25 @@ module ism_stats
     end
   end
 
+  // Count link-bank light sleep from the first sample after a reset
+  logic [NUM_BANKS-1:0] link_events;
+
+  assign link_events = bank_sampled_r ? link_light_r : '0;
+
   // Decode the software operation
   logic                      software_busy_r;
   logic                      software_start;
   logic                      software_queue;
+  logic                      software_link;
   queue_t                    software_queue_id;
   logic   [QUEUE_WORD_W-1:0] software_word;
   logic   [BANK_ENTRY_W-1:0] software_bank_entry;
+  bank_t                     software_link_bank;
 
   assign software_start = i_counter_valid && !software_busy_r;
   assign software_queue = i_counter_addr[15:14] == ism_csr_pkg::BLOCK_QUEUE_COUNTERS;
+  assign software_link = i_counter_addr[15:9] == ism_csr_pkg::BLOCK_LINK_COUNTERS;
+  assign software_link_bank = BANK_W'(i_counter_addr[6:3]);
   assign software_queue_id = QUEUE_W'(i_counter_addr[13:7]);
   assign software_word = i_counter_addr[6:3];
   assign software_bank_entry = {BANK_W'(i_counter_addr[8:5]), BANK_WORD_W'(i_counter_addr[4:3])};
@@ -213,6 +231,8 @@ module ism_stats
   logic                      queue_first_pass_r;
   logic   [BANK_ENTRY_W-1:0] bank_pointer_r;
   logic                      bank_first_pass_r;
+  bank_t                     link_pointer_r;
+  logic                      link_first_pass_r;
 
   assign drain = !software_start;
 
@@ -222,6 +242,8 @@ module ism_stats
       queue_first_pass_r <= 1'b1;
       bank_pointer_r     <= '0;
       bank_first_pass_r  <= 1'b1;
+      link_pointer_r     <= '0;
+      link_first_pass_r  <= 1'b1;
     end else if (drain) begin
       if (queue_pointer_r == QUEUE_W'(NUM_QUEUES - 1)) begin
         queue_pointer_r    <= '0;
@@ -234,6 +256,12 @@ module ism_stats
         bank_first_pass_r <= 1'b0;
       end else begin
         bank_pointer_r <= bank_pointer_r + 1'b1;
+      end
+      if (link_pointer_r == BANK_W'(NUM_BANKS - 1)) begin
+        link_pointer_r    <= '0;
+        link_first_pass_r <= 1'b0;
+      end else begin
+        link_pointer_r <= link_pointer_r + 1'b1;
       end
     end
   end
@@ -331,7 +359,8 @@ module ism_stats
   );
 
   assign bank_fresh = bank_first_pass_r && (drain || (software_bank_entry >= bank_pointer_r));
-  assign bank_op_valid = drain ? (bank_first_pass_r || (bank_delta != '0)) : !software_queue;
+  assign bank_op_valid = drain ? (bank_first_pass_r || (bank_delta != '0)) :
+      (!software_queue && !software_link);
 
   ism_stats_counter_ram #(
       .DEPTH    (BANK_ENTRIES),
@@ -346,6 +375,44 @@ module ism_stats
       .i_op_clear(!drain && i_counter_clear),
       .i_op_fresh(bank_fresh),
       .o_value   (bank_value)
+  );
+
+  // Link-bank deltas and counter memory, one word a bank
+  logic [LINK_DELTA_W-1:0] link_delta;
+  logic                    link_fresh;
+  logic                    link_op_valid;
+  logic [   COUNTER_W-1:0] link_value;
+
+  ism_stats_deltas #(
+      .ENTRIES(NUM_BANKS),
+      .KINDS  (1),
+      .EVENT_W(1),
+      .DELTA_W(LINK_DELTA_W)
+  ) u_link_deltas (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_events     (link_events),
+      .i_drain      (drain),
+      .i_drain_entry(link_pointer_r),
+      .o_delta      (link_delta)
+  );
+
+  assign link_fresh = link_first_pass_r && (drain || (software_link_bank >= link_pointer_r));
+  assign link_op_valid = drain ? (link_first_pass_r || (link_delta != '0)) : software_link;
+
+  ism_stats_counter_ram #(
+      .DEPTH    (NUM_BANKS),
+      .DELTA_W  (LINK_DELTA_W),
+      .COUNTER_W(COUNTER_W)
+  ) u_link_ram (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_op_valid(link_op_valid),
+      .i_op_addr (drain ? link_pointer_r : software_link_bank),
+      .i_op_delta(drain ? link_delta : '0),
+      .i_op_clear(!drain && i_counter_clear),
+      .i_op_fresh(link_fresh),
+      .o_value   (link_value)
   );
 
   // Peak depths in flops, because a maximum over 16-bit depths needs no memory pass
@@ -386,7 +453,9 @@ module ism_stats
   source_e                                          software_source;
 
   always_comb begin
-    if (!software_queue) begin
+    if (software_link) begin
+      software_source = SOURCE_LINK;
+    end else if (!software_queue) begin
       software_source = SOURCE_BANK;
     end else if (software_word == QUEUE_WORD_W'(WORD_PEAK_DEPTH)) begin
       software_source = SOURCE_PEAK;
@@ -446,6 +515,7 @@ module ism_stats
     case (software_source_r[SOFTWARE_STAGES-1])
       SOURCE_PEAK: o_counter_data = COUNTER_W'(software_peak_r);
       SOURCE_BANK: o_counter_data = bank_value;
+      SOURCE_LINK: o_counter_data = link_value;
       default: o_counter_data = software_value;
     endcase
   end
@@ -484,7 +554,8 @@ module ism_stats
   a_counter_mapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_counter_valid |-> i_counter_addr[2:0] == 3'b000 && (software_queue ? (
-      32'(i_counter_addr[13:7]) < NUM_QUEUES && 32'(software_word) <= WORD_PEAK_DEPTH) : (
+      32'(i_counter_addr[13:7]) < NUM_QUEUES && 32'(software_word) <= WORD_PEAK_DEPTH) : software_link ? (
+      i_counter_addr[8:7] == 2'b00 && 32'(i_counter_addr[6:3]) < NUM_BANKS) : (
       i_counter_addr[15:9] == ism_csr_pkg::BLOCK_BANK_COUNTERS
       && 32'(i_counter_addr[8:5]) < NUM_BANKS)))
   else $error("%m: counter request to an address that holds no counter");

@@ -204,17 +204,12 @@ module ism_top
   logic                                                       enqueue_backlog;
   logic                                                       reclaim_busy;
   logic                                                       reclaim_uncorrectable;
-  logic          [                   31:0]                    link_corrected_count;
-  logic          [                   31:0]                    link_uncorrectable_count;
   logic                                                       link_error_valid;
   link_capture_t                                              link_error_capture;
   logic                                                       link_inject_done;
   logic                                                       scrub_pass;
   logic                                                       scrub_uncorrectable;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Link light sleep is not reported in a register
   logic          [          NUM_BANKS-1:0]                    link_light_sleep;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [          NUM_BANKS-1:0]                    bank_light_sleep;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bank accesses and link access kinds are observation points only
@@ -281,14 +276,11 @@ module ism_top
   logic          [                   15:0]                    sweep_freed;
   logic                                                       audit_mismatch;
   logic          [       PAGE_COUNT_W-1:0]                    audit_allocated;
-  logic          [                   31:0]                    fault_counts;
-  page_t                                                      fault_alloc_page;
-  page_t                                                      fault_free_page;
+  logic                                                       fault_free;
+  logic                                                       fault_valid;
+  logic                                                       fault_is_free;
+  page_t                                                      fault_page;
   logic          [              IRQ_W-1:0]                    audit_irq_event;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The register file keeps its own fault capture
-  logic          [                   31:0]                    audit_capture;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Free-list link port
   logic          [          NUM_BANKS-1:0]                    list_valid;
@@ -517,6 +509,9 @@ module ism_top
   assign frame_start = alloc_valid && !chain_valid;
   assign frame_end   = verdict_valid && verdict_head && !verdict_refused;
 
+  // Double allocations of one cycle, counted by the register file
+  ism_csr_pkg::event_count_t fault_allocs;
+
   ism_audit u_audit (
       .i_clk              (i_clk),
       .i_rst_n            (core_rst_n),
@@ -564,15 +559,12 @@ module ism_top
       .o_push_page        (rebuild_push_page),
       .i_push_ready       (rebuild_push_ready),
       .o_audit_mismatch   (audit_mismatch),
-      // The register file holds the sticky bit, so the audit raises it again while the sums differ
-      .i_audit_clear      (1'b1),
       .o_audit_allocated  (audit_allocated),
-      .i_fault_count_clear(2'b00),
-      .o_fault_counts     (fault_counts),
-      .i_capture_clear    (1'b0),
-      .o_capture          (audit_capture),
-      .o_fault_alloc_page (fault_alloc_page),
-      .o_fault_free_page  (fault_free_page),
+      .o_fault_allocs     (fault_allocs),
+      .o_fault_free       (fault_free),
+      .o_fault_valid      (fault_valid),
+      .o_fault_is_free    (fault_is_free),
+      .o_fault_page       (fault_page),
       .o_irq_event        (audit_irq_event)
   );
 
@@ -656,7 +648,10 @@ module ism_top
 `endif
 
 
-  // Link memory
+  // Link memory, with the link errors of one cycle for the register file
+  ism_csr_pkg::event_count_t link_corrected;
+  ism_csr_pkg::event_count_t link_uncorrectable;
+
   ism_link u_link (
       .i_clk                  (i_clk),
       .i_rst_n                (core_rst_n),
@@ -697,8 +692,8 @@ module ism_top
       .o_reclaim_uncorrectable(reclaim_link_uncorrectable),
       .o_access_valid         (link_access_valid),
       .o_access_kind          (link_access_kind),
-      .o_corrected_count      (link_corrected_count),
-      .o_uncorrectable_count  (link_uncorrectable_count),
+      .o_corrected            (link_corrected),
+      .o_uncorrectable        (link_uncorrectable),
       .o_error_valid          (link_error_valid),
       .o_error_capture        (link_error_capture),
       .o_scrub_pass           (scrub_pass),
@@ -1001,30 +996,10 @@ module ism_top
     decided_last_r     <= admit_last;
   end
 
-  // Link error events from the link unit's counts, one a cycle, so a burst is counted whole
-  logic [31:0] corrected_taken_r;
-  logic [31:0] uncorrectable_taken_r;
-  logic        link_corrected;
-  logic        link_uncorrectable;
-
-  assign link_corrected     = (corrected_taken_r != link_corrected_count);
-  assign link_uncorrectable = (uncorrectable_taken_r != link_uncorrectable_count);
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      corrected_taken_r     <= '0;
-      uncorrectable_taken_r <= '0;
-    end else begin
-      corrected_taken_r     <= corrected_taken_r + 32'(link_corrected);
-      uncorrectable_taken_r <= uncorrectable_taken_r + 32'(link_uncorrectable);
-    end
-  end
-
   // Register the status events for the register file
   logic                      page_stall_r;
   logic [    IRQ_W-1:0]      irq_event_r;
   logic [    IRQ_W-1:0]      irq_event_nxt;
-  logic                      list_cut_r;
   logic [NUM_PORTS-1:0]      tx_aborted_r;
   logic [NUM_PORTS-1:0]      no_destination_r;
   logic [NUM_PORTS-1:0][3:0] rx_error;
@@ -1047,7 +1022,7 @@ module ism_top
     irq_event_nxt[IRQ_LIST_UNCORRECTABLE] = (list_rvalid & list_uncorrectable) != '0;
     irq_event_nxt[IRQ_RECLAIM_UNCORRECTABLE] = reclaim_uncorrectable;
     irq_event_nxt[IRQ_SCRUB_UNCORRECTABLE] = scrub_uncorrectable;
-    irq_event_nxt[IRQ_LINK_CORRECTED] = link_corrected;
+    irq_event_nxt[IRQ_LINK_CORRECTED] = (link_corrected != '0);
     irq_event_nxt[IRQ_FLUSH_DONE] = flush_done;
     irq_event_nxt[IRQ_COPY_POOL_EMPTY] = copy_pool_drop_valid;
   end
@@ -1056,13 +1031,11 @@ module ism_top
     if (!core_rst_n) begin
       page_stall_r     <= 1'b0;
       irq_event_r      <= '0;
-      list_cut_r       <= 1'b0;
       tx_aborted_r     <= '0;
       no_destination_r <= '0;
     end else begin
       page_stall_r <= alloc_stall && (alloc_available == '0);
       irq_event_r  <= irq_event_nxt;
-      list_cut_r   <= irq_event_nxt[IRQ_LIST_UNCORRECTABLE];
       for (int port = 0; port < NUM_PORTS; port++) begin
         tx_aborted_r[port] <= o_tx_tvalid[port] && i_tx_tready[port] && o_tx_tlast[port] &&
             tx_abort[port];
@@ -1078,29 +1051,14 @@ module ism_top
     end
   end
 
-  // Page faults to the register file one a cycle, from the audit's counts, so a burst is counted
-  // whole; the page is that of the latest fault of the kind
-  logic  [15:0] alloc_faults_taken_r;
-  logic  [15:0] free_faults_taken_r;
-  logic         alloc_fault_pending;
-  logic         free_fault_pending;
-  logic         page_fault_valid;
-  logic         page_fault_free;
-  page_t        page_fault_page;
-
-  assign alloc_fault_pending = (alloc_faults_taken_r != fault_counts[15:0]);
-  assign free_fault_pending  = (free_faults_taken_r != fault_counts[31:16]);
-  assign page_fault_valid    = alloc_fault_pending || free_fault_pending;
-  assign page_fault_free     = free_fault_pending;
-  assign page_fault_page     = free_fault_pending ? fault_free_page : fault_alloc_page;
+  // Count the free lists cut in one cycle, one for each bank
+  ism_csr_pkg::event_count_t list_cuts_r;
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
-      alloc_faults_taken_r <= '0;
-      free_faults_taken_r  <= '0;
+      list_cuts_r <= '0;
     end else begin
-      free_faults_taken_r <= free_faults_taken_r + 16'(free_fault_pending);
-      alloc_faults_taken_r <= alloc_faults_taken_r + 16'(alloc_fault_pending && !free_fault_pending);
+      list_cuts_r <= ism_csr_pkg::event_count_t'($countones(list_rvalid & list_uncorrectable));
     end
   end
 
@@ -1170,6 +1128,7 @@ module ism_top
       .i_bank_draining        (bank_draining),
       .i_bank_light_sleep     (bank_light_sleep),
       .i_bank_rebuild         (audit_rebuilding),
+      .i_link_light_sleep     (link_light_sleep),
       .i_bank_free_count      (bank_free_count),
       .i_irq_event            (irq_event_r | audit_irq_event),
       .i_link_corrected       (link_corrected),
@@ -1177,10 +1136,12 @@ module ism_top
       .i_link_capture_valid   (link_error_valid),
       .i_link_capture         (link_error_capture),
       .i_scrub_pass           (scrub_pass),
-      .i_list_cut             (list_cut_r),
-      .i_page_fault_valid     (page_fault_valid),
-      .i_page_fault_free      (page_fault_free),
-      .i_page_fault_page      (page_fault_page),
+      .i_list_cuts            (list_cuts_r),
+      .i_page_fault_allocs    (fault_allocs),
+      .i_page_fault_frees     (fault_free),
+      .i_page_fault_valid     (fault_valid),
+      .i_page_fault_free      (fault_is_free),
+      .i_page_fault_page      (fault_page),
       .i_audit_mismatch       (audit_mismatch),
       .i_audit_allocated      (16'(audit_allocated)),
       .i_sweep_status         (sweep_status),
@@ -1222,6 +1183,7 @@ module ism_top
       .i_queue_depth         (queue_depth),
       .i_bank_state          (bank_state),
       .i_bank_light_sleep    (bank_light_sleep),
+      .i_link_light_sleep    (link_light_sleep),
       .i_counter_valid       (counter_valid),
       .i_counter_addr        (counter_addr),
       .i_counter_clear       (counter_clear),
@@ -1248,12 +1210,22 @@ module ism_top
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
 
   // Free plus allocated pages equal the total, unless a list is rebuilt or a fault was refused
+  logic fault_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      fault_seen_r <= 1'b0;
+    end else if (fault_valid) begin
+      fault_seen_r <= 1'b1;
+    end
+  end
+
   a_pages_conserved :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
       (audit_rebuilding == '0) && ($past(
       audit_rebuilding
-  ) == '0) &&
-      (fault_counts == '0) |-> checked_free_count + audit_allocated == PAGE_COUNT_W'(NUM_PAGES))
+  ) == '0) && !fault_valid &&
+      !fault_seen_r |-> checked_free_count + audit_allocated == PAGE_COUNT_W'(NUM_PAGES))
   else $error("%m: %0d free and %0d allocated pages", checked_free_count, audit_allocated);
 
   a_rebuild_agrees :

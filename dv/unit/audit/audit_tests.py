@@ -98,6 +98,7 @@ class Bench:
         self.pushed = set()
         self.free_pushed = 0
         self.irq_seen = set()
+        self.clear_faults()
         self.free_during_rebuild = deque()
 
     def log(self, message):
@@ -141,9 +142,6 @@ class Bench:
         dut.i_sweep_free_ready.value = 0
         dut.i_rebuild_start.value = 0
         dut.i_push_ready.value = 0
-        dut.i_audit_clear.value = 0
-        dut.i_fault_count_clear.value = 0
-        dut.i_capture_clear.value = 0
 
     async def reset(self, cycles):
         """Core reset: the allocator restarts its bump pointers, and every page is free."""
@@ -159,6 +157,7 @@ class Bench:
         self.frames = []
         self.open_frame = None
         self.model.reset()
+        self.clear_faults()
         self.allocator_used = 0
         self.allocator_count = 0
         self.drive_idle()
@@ -184,6 +183,7 @@ class Bench:
     def observe(self):
         dut = self.dut
         banks = self.geometry.banks
+        self.take_faults()
         irq = int(dut.o_irq_event.value)
         for bit in range(16):
             if irq >> bit & 1:
@@ -450,27 +450,36 @@ class Bench:
             assert self.cycle - start < SCAN_TIMEOUT, "watchdog: frames did not drain"
         self.alloc_rate, self.frame_rate, self.free_rate = saved
 
+    def take_faults(self):
+        """Count the faults of this cycle and keep the first since the last clear, as the register file does."""
+        dut = self.dut
+        self.fault_counts[0] += int(dut.o_fault_allocs.value)
+        self.fault_counts[1] += int(dut.o_fault_free.value)
+        if int(dut.o_fault_valid.value) and self.fault_capture is None:
+            self.fault_capture = (int(dut.o_fault_page.value), bool(int(dut.o_fault_is_free.value)))
+        if int(dut.o_audit_mismatch.value):
+            self.mismatch_seen = True
+
+    def clear_faults(self):
+        self.fault_counts = [0, 0]
+        self.fault_capture = None
+        self.mismatch_seen = False
+
     def check_counts(self, label):
         dut = self.dut
         allocated = int(dut.o_audit_allocated.value)
         if allocated != len(self.model.allocated):
             self.fail(f"{label}: {allocated} pages marked allocated, model {len(self.model.allocated)}")
-        counts = int(dut.o_fault_counts.value)
-        if (counts & 0xFFFF, counts >> 16) != (self.model.double_allocs, self.model.double_frees):
-            self.fail(f"{label}: faults {counts & 0xFFFF} and {counts >> 16}, model "
+        counts = self.fault_counts
+        if tuple(counts) != (self.model.double_allocs, self.model.double_frees):
+            self.fail(f"{label}: faults {counts[0]} and {counts[1]}, model "
                       f"{self.model.double_allocs} and {self.model.double_frees}")
-        capture = int(dut.o_capture.value)
-        if self.model.first_fault is None:
-            if capture >> 31:
-                self.fail(f"{label}: capture {capture:#x} with no fault")
-        else:
-            page, free = self.model.first_fault
-            if capture != (1 << 31) | (int(free) << 30) | page:
-                self.fail(f"{label}: capture {capture:#x}, expected page {page:#x} free {int(free)}")
+        if self.fault_capture != self.model.first_fault:
+            self.fail(f"{label}: first fault {self.fault_capture}, expected {self.model.first_fault}")
         if int(dut.o_audit_mismatch.value) != int(self.expect_mismatch):
             self.fail(f"{label}: page-count audit mismatch {int(dut.o_audit_mismatch.value)}, "
                       f"expected {int(self.expect_mismatch)}")
-        self.log(f"{label}: {allocated} pages allocated, faults {counts & 0xFFFF} and {counts >> 16}, "
+        self.log(f"{label}: {allocated} pages allocated, faults {counts[0]} and {counts[1]}, "
                  f"{self.checked_allocs} allocations, {self.checked_frees} frees and "
                  f"{self.checked_entries} cache entries checked")
 
@@ -596,11 +605,7 @@ async def page_faults(dut):
         if bit not in bench.irq_seen:
             bench.fail(f"no interrupt event {bit}")
     bench.log("clear the counts and the capture, then inject one more double free")
-    dut.i_fault_count_clear.value = 3
-    dut.i_capture_clear.value = 1
-    await bench.cycles(1)
-    dut.i_fault_count_clear.value = 0
-    dut.i_capture_clear.value = 0
+    bench.clear_faults()
     bench.model.double_allocs = 0
     bench.model.double_frees = 0
     bench.model.first_fault = None
@@ -627,22 +632,20 @@ async def count_audit(dut):
     await bench.cycles(6)
     bench.free_count_offset = 0
     await bench.cycles(20)
-    if int(dut.o_audit_mismatch.value):
+    if bench.mismatch_seen:
         bench.fail("mismatch raised by a difference shorter than the hold")
     bench.log("plant a difference of one page for 40 cycles")
     bench.free_count_offset = -1
     await bench.cycles(40)
     bench.free_count_offset = 0
     await bench.cycles(4)
-    if not int(dut.o_audit_mismatch.value) or IRQ_AUDIT_MISMATCH not in bench.irq_seen:
+    if not bench.mismatch_seen or IRQ_AUDIT_MISMATCH not in bench.irq_seen:
         bench.fail("planted difference not reported")
     bench.irq_seen.discard(IRQ_AUDIT_MISMATCH)
-    dut.i_audit_clear.value = 1
-    await bench.cycles(1)
-    dut.i_audit_clear.value = 0
+    bench.mismatch_seen = False
     await bench.cycles(200)
-    if int(dut.o_audit_mismatch.value) or IRQ_AUDIT_MISMATCH in bench.irq_seen:
-        bench.fail("mismatch raised again after the clear")
+    if bench.mismatch_seen or IRQ_AUDIT_MISMATCH in bench.irq_seen:
+        bench.fail("mismatch reported again after the difference ended")
     bench.log(f"audit allocated {int(dut.o_audit_allocated.value)}")
     await bench.quiet()
     bench.check_counts("after the clear")

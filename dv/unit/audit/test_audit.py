@@ -9,7 +9,7 @@ from sim import build as build_image, run as run_image
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-SOURCES = ["dv/unit/audit/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_sram_1r1w.sv",
+SOURCES = ["dv/unit/audit/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_csr_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_sram_1r1w.sv",
            "rtl/ism_audit_bank.sv", "rtl/ism_audit_scan.sv", "rtl/ism_audit.sv"]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}}
 

@@ -30,6 +30,7 @@ PAGE_CAPTURE = 0x009C
 SWEEP_CTRL = 0x0200
 SWEEP_TIMEOUT = 0x0204
 AUDIT_STATUS = 0x020C
+SWEEP_AUTO = 0x0214
 FLUSH_CTRL = 0x0280
 FLUSH_STATUS = 0x0284
 
@@ -52,6 +53,7 @@ RESERVATION = 0x1200
 
 PORT_COUNTERS = 0x4000
 BANK_COUNTERS = 0x4400
+LINK_COUNTERS = 0x4600
 QUEUE_COUNTERS = 0x8000
 
 # COMMIT_STATUS bits
@@ -125,6 +127,7 @@ class CsrModel:
         add(0x0104, Register("BANK_DRAINING", "IN", 0, (1 << self.banks) - 1, "bank_draining"))
         add(0x0108, Register("BANK_LIGHT_SLEEP", "IN", 0, (1 << self.banks) - 1, "bank_light_sleep"))
         add(0x010C, Register("BANK_REBUILD", "IN", 0, (1 << self.banks) - 1, "bank_rebuild"))
+        add(0x0110, Register("LINK_LIGHT_SLEEP", "IN", 0, (1 << self.banks) - 1, "link_light_sleep"))
         for bank in range(self.banks):
             add(0x0140 + 4 * bank, Register(f"BANK_FREE{bank}", "IN", self.pages_per_bank, 0xFFF,
                                             f"bank_free_count:{bank}"))
@@ -133,6 +136,7 @@ class CsrModel:
         add(0x0208, Register("SWEEP_STATUS", "IN", 0, 0xFFFF000F, "sweep_status"))
         add(AUDIT_STATUS, Register("AUDIT_STATUS", "W1C", 0, 0x1))
         add(0x0210, Register("AUDIT_ALLOCATED", "IN", 0, 0xFFFF, "audit_allocated"))
+        add(SWEEP_AUTO, Register("SWEEP_AUTO", "RW", 0, 0x1))
         add(FLUSH_CTRL, Register("FLUSH_CTRL", "WO"))
         add(FLUSH_STATUS, Register("FLUSH_STATUS", "IN", 0, 0xFFFF7F03, "flush_status"))
 
@@ -171,6 +175,9 @@ class CsrModel:
         for bank in range(self.banks):
             for word in range(8):
                 add(BANK_COUNTERS + 0x20 * bank + 4 * word, Register(f"BANK{bank}_{word}", "C48"))
+        for bank in range(self.banks):
+            for word in range(2):
+                add(LINK_COUNTERS + 0x8 * bank + 4 * word, Register(f"LINK{bank}_{word}", "C48"))
         for queue in range(self.queues):
             for word in range(20):
                 add(QUEUE_COUNTERS + 0x80 * queue + 4 * word, Register(f"QUEUE{queue}_{word}", "C48"))

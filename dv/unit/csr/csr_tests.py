@@ -39,6 +39,9 @@ class Bench:
         self.waits = []
         self.wait_current = 0
         self.sweep_starts = 0
+        self.sweep_busy_cycles = 0
+        self.sweep_busy_length = 0
+        self.counter_delay = None
         self.flush_starts = []
         self.inputs = {}
 
@@ -50,7 +53,8 @@ class Bench:
         dut.apb_pprot.value = 0
         for name in ("i_candidate_use", "i_candidate_valid", "i_link_inject_done", "i_stall", "i_irq_event",
                      "i_link_corrected", "i_link_uncorrectable", "i_link_capture_valid", "i_link_capture",
-                     "i_scrub_pass", "i_list_cut", "i_page_fault_valid", "i_page_fault_free", "i_page_fault_page",
+                     "i_scrub_pass", "i_list_cuts", "i_page_fault_allocs", "i_page_fault_frees",
+                     "i_page_fault_valid", "i_page_fault_free", "i_page_fault_page",
                      "i_audit_mismatch", "i_rx_error", "i_tx_aborted", "i_counter_ready", "i_counter_data"):
             getattr(dut, name).value = 0
         self.set_inputs(self.reset_inputs())
@@ -67,7 +71,7 @@ class Bench:
     def reset_inputs(self):
         model = self.model
         return dict(status=0, free_count=model.pages, shared_use=0, uncharged=0, reserved_use=0, bank_awake=0x3,
-                    bank_draining=0, bank_light_sleep=0, bank_rebuild=0,
+                    bank_draining=0, bank_light_sleep=0, bank_rebuild=0, link_light_sleep=0,
                     bank_free_count=[model.pages_per_bank] * model.banks, sweep_status=0, audit_allocated=0,
                     flush_status=0, ingress_shared=[0] * model.ports, queue_depth=[0] * model.queues)
 
@@ -79,6 +83,7 @@ class Bench:
                     shared_use=rng.getrandbits(16), uncharged=rng.getrandbits(16), reserved_use=rng.getrandbits(16),
                     bank_awake=rng.getrandbits(16) & bank_mask, bank_draining=rng.getrandbits(16) & bank_mask,
                     bank_light_sleep=rng.getrandbits(16) & bank_mask, bank_rebuild=rng.getrandbits(16) & bank_mask,
+                    link_light_sleep=rng.getrandbits(16) & bank_mask,
                     bank_free_count=[rng.randrange(model.pages_per_bank + 1) for _ in range(model.banks)],
                     sweep_status=rng.getrandbits(32), audit_allocated=rng.getrandbits(16),
                     flush_status=rng.getrandbits(32), ingress_shared=[rng.getrandbits(16) for _ in range(model.ports)],
@@ -93,7 +98,8 @@ class Bench:
         dut.i_epoch.value = status >> 2 & 1
         dut.i_rebuild.value = status >> 3 & 1
         for name in ("free_count", "shared_use", "uncharged", "reserved_use", "bank_awake", "bank_draining",
-                     "bank_light_sleep", "bank_rebuild", "sweep_status", "audit_allocated", "flush_status"):
+                     "bank_light_sleep", "bank_rebuild", "link_light_sleep", "sweep_status", "audit_allocated",
+                     "flush_status"):
             getattr(dut, "i_" + name).value = values[name]
         dut.i_bank_free_count.value = pack(values["bank_free_count"], self.bank_count_w)
         dut.i_ingress_shared.value = pack(values["ingress_shared"], 16)
@@ -195,7 +201,7 @@ class Bench:
                 continue
             if dut.o_counter_valid.value == 1:
                 if delay is None:
-                    delay = self.rng.randrange(3)
+                    delay = self.rng.randrange(3) if self.counter_delay is None else self.counter_delay
                 if delay == 0:
                     address = read_int(dut.o_counter_addr)
                     dut.i_counter_data.value = self.counters.get(address, 0)
@@ -207,8 +213,15 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.i_clk)
+            # Hold SWEEP_STATUS.BUSY from the cycle after a start, as the audit does
+            if self.sweep_busy_cycles:
+                self.sweep_busy_cycles -= 1
+                status = self.inputs["sweep_status"] & ~1
+                dut.i_sweep_status.value = status | int(self.sweep_busy_cycles > 0)
             if dut.o_sweep_start.value == 1:
                 self.sweep_starts += 1
+                if self.sweep_busy_length:
+                    self.sweep_busy_cycles = self.sweep_busy_length + 1
             if dut.o_flush_start.value == 1:
                 self.flush_starts.append(read_int(dut.o_flush_queue))
 
@@ -378,32 +391,44 @@ async def access_types(dut):
     await bench.model_write(m.AUDIT_STATUS, 1)
     await bench.check_read(m.AUDIT_STATUS)
 
-    counted = {m.LINK_CORRECTED: dut.i_link_corrected, m.LINK_UNCORRECTABLE: dut.i_link_uncorrectable,
-               m.SCRUB_PASSES: dut.i_scrub_pass, m.LIST_CUTS: dut.i_list_cut, m.STALL_CYCLES: dut.i_stall}
-    for address, signal in counted.items():
+    # Banks and sources that report in the same cycle count one each
+    counted = {m.LINK_CORRECTED: (dut.i_link_corrected, model.banks),
+               m.LINK_UNCORRECTABLE: (dut.i_link_uncorrectable, model.banks), m.SCRUB_PASSES: (dut.i_scrub_pass, 1),
+               m.LIST_CUTS: (dut.i_list_cuts, model.banks), m.STALL_CYCLES: (dut.i_stall, 1)}
+    for address, (signal, most) in counted.items():
         count = rng.randrange(3, 300)
-        await bench.pulse(signal, cycles=count)
-        model.values[address] = count
+        events = rng.randrange(1, most + 1)
+        await bench.pulse(signal, cycles=count, value=events)
+        model.values[address] = count * events
         await bench.check_read(address)
         await bench.model_write(address, 0, strobe=0x1)
         await bench.check_read(address)
         await bench.model_write(address, 0)
         await bench.check_read(address)
 
-    bench.log.info("access types: page faults and captures")
-    dut.i_page_fault_page.value = 0x1234 & ((1 << len(dut.i_page_fault_page)) - 1)
-    dut.i_page_fault_free.value = 1
-    await bench.pulse(dut.i_page_fault_valid, cycles=3)
-    dut.i_page_fault_free.value = 0
-    dut.i_page_fault_page.value = 0x11
-    await bench.pulse(dut.i_page_fault_valid, cycles=2)
-    model.values[m.PAGE_FAULTS] = (3 << 16) | 2
-    model.values[m.PAGE_CAPTURE] = (1 << 31) | (1 << 30) | (0x1234 & ((1 << len(dut.i_page_fault_page)) - 1))
+    bench.log.info("access types: page faults and captures through a burst")
+    page_mask = (1 << len(dut.i_page_fault_page)) - 1
+    burst = [(2, 1, 0x1234, False), (0, 1, 0x0777, True), (3, 0, 0x0042, False), (1, 1, 0x0011, False)]
+    await FallingEdge(dut.i_clk)
+    for allocs, frees, page, free in burst:
+        dut.i_page_fault_allocs.value = allocs
+        dut.i_page_fault_frees.value = frees
+        dut.i_page_fault_valid.value = 1
+        dut.i_page_fault_free.value = int(free)
+        dut.i_page_fault_page.value = page & page_mask
+        await FallingEdge(dut.i_clk)
+    for name in ("i_page_fault_allocs", "i_page_fault_frees", "i_page_fault_valid", "i_page_fault_free"):
+        getattr(dut, name).value = 0
+    model.values[m.PAGE_FAULTS] = (3 << 16) | 6
+    model.values[m.PAGE_CAPTURE] = (1 << 31) | (0x1234 & page_mask)
     await bench.check_read(m.PAGE_FAULTS)
     await bench.check_read(m.PAGE_CAPTURE)
     await bench.model_write(m.PAGE_CAPTURE, 0)
-    await bench.pulse(dut.i_page_fault_valid)
-    model.values[m.PAGE_CAPTURE] = (1 << 31) | 0x11
+    dut.i_page_fault_free.value = 1
+    dut.i_page_fault_page.value = 0x11
+    await bench.pulse(dut.i_page_fault_valid, cycles=3)
+    dut.i_page_fault_free.value = 0
+    model.values[m.PAGE_CAPTURE] = (1 << 31) | (1 << 30) | 0x11
     await bench.check_read(m.PAGE_CAPTURE)
     dut.i_link_capture.value = 0xFFFFFFFF
     await bench.pulse(dut.i_link_capture_valid)
@@ -658,6 +683,7 @@ async def counters(dut):
     bench.log.info("counters: 48-bit low word latches the high word")
     addresses = [m.QUEUE_COUNTERS + 0x80 * q + 8 * w for q in (0, model.queues - 1) for w in range(10)]
     addresses += [m.BANK_COUNTERS + 0x20 * b + 8 * w for b in (0, model.banks - 1) for w in range(4)]
+    addresses += [m.LINK_COUNTERS + 0x8 * b for b in range(model.banks)]
     for address in addresses:
         bench.counters[address] = rng.getrandbits(48)
     for address in addresses:
@@ -904,3 +930,150 @@ async def core_reset_mid_access(dut):
     await bench.check_read(0x0000)
     await bench.model_write(m.IRQ_ENABLE, 0x3)
     await bench.check_read(m.IRQ_ENABLE)
+
+
+IRQ_WALK_UNCORRECTABLE = 0
+IRQ_RECLAIM_UNCORRECTABLE = 2
+
+
+@cocotb.test()
+async def sweep_auto(dut):
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    bench.sweep_busy_length = 40
+    walk = 1 << IRQ_WALK_UNCORRECTABLE
+    reclaim = 1 << IRQ_RECLAIM_UNCORRECTABLE
+
+    async def settle():
+        await ClockCycles(dut.i_clk, 3 * bench.sweep_busy_length)
+
+    bench.log.info("sweep auto: no sweep of its own while ENABLE is clear")
+    await bench.check_read(m.SWEEP_AUTO)
+    await bench.pulse(dut.i_irq_event, cycles=3, value=walk | reclaim)
+    await settle()
+    assert bench.sweep_starts == 0, f"{bench.sweep_starts} sweeps started with SWEEP_AUTO clear"
+
+    bench.log.info("sweep auto: stops in consecutive cycles start one sweep")
+    await bench.model_write(m.SWEEP_AUTO, 0xFFFFFFFF)
+    await bench.check_read(m.SWEEP_AUTO)
+    await bench.pulse(dut.i_irq_event, cycles=2, value=walk)
+    await settle()
+    assert bench.sweep_starts == 1, f"{bench.sweep_starts} sweeps for two stops before the start"
+
+    bench.log.info("sweep auto: stops while a sweep runs start one more after it")
+    await bench.pulse(dut.i_irq_event, value=reclaim)
+    await ClockCycles(dut.i_clk, 6)
+    for value in (walk, reclaim, walk | reclaim):
+        await bench.pulse(dut.i_irq_event, value=value)
+        await ClockCycles(dut.i_clk, 3)
+    await settle()
+    assert bench.sweep_starts == 3, f"{bench.sweep_starts} sweeps, expected 3"
+
+    bench.log.info("sweep auto: clearing ENABLE while a sweep runs drops the one wanted after it")
+    bench.sweep_busy_length = 400
+    await bench.pulse(dut.i_irq_event, value=walk)
+    await ClockCycles(dut.i_clk, 4)
+    await bench.pulse(dut.i_irq_event, value=walk)
+    await bench.model_write(m.SWEEP_AUTO, 0, strobe=0x1)
+    await settle()
+    assert bench.sweep_starts == 4, f"{bench.sweep_starts} sweeps, expected 4"
+    await bench.check_read(m.SWEEP_AUTO)
+    await bench.model_write(m.SWEEP_AUTO, 1, strobe=0x2)
+    await bench.check_read(m.SWEEP_AUTO)
+    bench.log.info("sweep auto: %d sweeps in all", bench.sweep_starts)
+    bench.check_waits()
+
+
+class BackToBack:
+    """Drives APB transfers with each setup phase in the cycle after the previous transfer completed."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.waits = []
+
+    async def run(self, accesses):
+        dut = self.dut
+        results = []
+        await RisingEdge(dut.i_pclk)
+        for address, write, data in accesses:
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            dut.apb_paddr.value = address
+            dut.apb_pwrite.value = int(write)
+            dut.apb_pwdata.value = data
+            dut.apb_pstrb.value = 0xF if write else 0
+            await RisingEdge(dut.i_pclk)
+            dut.apb_penable.value = 1
+            waits = 0
+            while True:
+                await FallingEdge(dut.i_pclk)
+                if dut.apb_pready.value == 1:
+                    break
+                waits += 1
+                assert waits < 400, f"transfer to 0x{address:04x} did not end"
+            results.append((int(dut.apb_pslverr.value), read_int(dut.apb_prdata)))
+            self.waits.append((address, write, waits))
+            await RisingEdge(dut.i_pclk)
+        RawApb(dut).idle()
+        return results
+
+
+@cocotb.test()
+async def back_to_back_waits(dut):
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    # The statistics unit answers a counter request in its third cycle
+    bench.counter_delay = 3
+    ratio = bench.clk_ps / bench.pclk_ps
+    bench.log.info("back to back: pclk at %.3f of clk, limit %d pclk cycles", ratio, bench.wait_limit())
+
+    counters = [m.QUEUE_COUNTERS + 0x80 * rng.randrange(model.queues) + 8 * rng.randrange(10) for _ in range(4)]
+    counters += [m.BANK_COUNTERS + 0x20 * rng.randrange(model.banks), m.LINK_COUNTERS + 8 * (model.banks - 1)]
+    for address in counters:
+        bench.counters[address] = rng.getrandbits(48)
+    plain = [0x0000, m.IRQ_ENABLE, m.LINK_INJECT, m.SWEEP_TIMEOUT, 0x0110, m.PORT_COUNTERS + 0x14]
+    accesses = []
+    expected = []
+    for _ in range(240):
+        kind = rng.randrange(4)
+        if kind == 0:
+            address = rng.choice(counters)
+            accesses.append((address, False, 0))
+            expected.append(None)
+        elif kind == 1:
+            address = rng.choice(counters) + 4
+            accesses.append((address, False, 0))
+            expected.append(None)
+        elif kind == 2:
+            address = rng.choice([m.IRQ_ENABLE, m.SWEEP_TIMEOUT, m.LIGHT_SLEEP_IDLE])
+            data = rng.getrandbits(32)
+            accesses.append((address, True, data))
+            expected.append(None)
+        else:
+            address = rng.choice(plain)
+            accesses.append((address, False, 0))
+            expected.append(None)
+    driver = BackToBack(dut)
+    results = await driver.run(accesses)
+
+    # Replay the accesses on the model to check the data of every read
+    for (address, write, data), (error, rdata) in zip(accesses, results):
+        assert not error, f"access to 0x{address:04x} ended with PSLVERR"
+        if write:
+            model.write(address, data)
+        else:
+            value = model.expected_read(address, bench.input_value, bench.counters)
+            assert rdata == value, f"back-to-back read of 0x{address:04x} returned 0x{rdata:08x}, expected 0x{value:08x}"
+
+    worst = max(waits for _, _, waits in driver.waits)
+    by_kind = {}
+    for address, write, waits in driver.waits:
+        kind = "write" if write else ("counter" if address >= m.BANK_COUNTERS else "read")
+        by_kind[kind] = max(by_kind.get(kind, 0), waits)
+    bench.log.info("back to back: %d transfers, worst wait %d pclk cycles (%s), limit %d", len(driver.waits), worst,
+                   ", ".join(f"{kind} {value}" for kind, value in sorted(by_kind.items())), bench.wait_limit())
+    assert worst <= bench.wait_limit(), f"a back-to-back transfer waited {worst} pclk cycles, limit {bench.wait_limit()}"
+    bench.check_waits()

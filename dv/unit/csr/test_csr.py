@@ -18,7 +18,12 @@ DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}}
 # The APB clock is slower than the core clock on the large build and faster on the small one
 CLOCKS = {"large": (2352, 9870), "small": (2352, 1734)}
 TESTS = ["reset_values", "address_decode", "access_types", "commit_refusals", "pending_commit", "interrupts",
-         "counters", "port_counters_kept", "apb_reset_mid_access", "core_reset_mid_access"]
+         "counters", "port_counters_kept", "apb_reset_mid_access", "core_reset_mid_access", "sweep_auto"]
+
+# Back-to-back accesses with pclk at 1/4, 1/2, 1, 2 and 4 times clk. Each period is moved by about 1 %
+# toward the middle of the range, and kept even, so that the clock edges slide past each other during the run.
+RATIO_CLK_PS = 2400
+RATIO_PCLK_PS = {"1/4": 9506, "1/2": 4754, "1": 2376, "2": 1212, "4": 606}
 
 
 @pytest.mark.parametrize("testcase", TESTS)
@@ -30,3 +35,18 @@ def test_csr(variant, testcase):
     env = {"CSR_BUILD": variant, "CSR_CLK_PS": str(clk_ps), "CSR_PCLK_PS": str(pclk_ps)}
     run_image(image, "csr_tests", testcase=testcase, extra_env=env)
     print(f"csr: {testcase} passed on the {variant} build", flush=True)
+
+
+@pytest.mark.parametrize("ratio", list(RATIO_PCLK_PS))
+@pytest.mark.parametrize("variant", ["large", "small"])
+def test_csr_back_to_back(variant, ratio):
+    clk_ps, pclk_ps = RATIO_CLK_PS, RATIO_PCLK_PS[ratio]
+    print(f"csr: back-to-back waits on the {variant} build, pclk at {ratio} of clk ({pclk_ps} ps)", flush=True)
+    image = build_image("ism_csr_tb", sources=SOURCES, defines=DEFINES[variant], build_dir=f"build/csr_{variant}")
+    env = {"CSR_BUILD": variant, "CSR_CLK_PS": str(clk_ps), "CSR_PCLK_PS": str(pclk_ps)}
+    run_dir = image.directory / "runs" / f"back_to_back_waits-{ratio.replace('/', '_')}"
+    run_image(image, "csr_tests", testcase="back_to_back_waits", extra_env=env, test_dir=run_dir)
+    for line in (run_dir / "sim.log").read_text().splitlines():
+        if "worst wait" in line:
+            print("csr:", line.split("back to back:")[-1].strip(), flush=True)
+    print(f"csr: back-to-back waits passed at {ratio} on the {variant} build", flush=True)

@@ -95,6 +95,8 @@ class LinkBench:
         self.kinds = Counter()
         self.corrected = 0
         self.uncorrectable = 0
+        self.counted_corrected = 0
+        self.counted_uncorrectable = 0
         self.error_pages = []
         self.captured = []
         self.cycle = 0
@@ -594,6 +596,8 @@ class LinkBench:
         late = [due for due in self.inject_done_due if due < cycle]
         if late:
             raise CheckError(f"cycle {cycle}: injection done due at cycle {late[0]} never came, last corrupted {self.injected[-1:]}")
+        self.counted_corrected += self.get("o_corrected")
+        self.counted_uncorrectable += self.get("o_uncorrectable")
         if self.get("o_error_valid"):
             word = self.get("o_error_capture")
             self.captured.append((word & 0xFFFF, (word >> 16) & 7, (word >> 30) & 1))
@@ -617,8 +621,8 @@ class LinkBench:
         return [bool(bit) for bit in asleep]
 
     def check_counters(self):
-        corrected = self.get("o_corrected_count")
-        uncorrectable = self.get("o_uncorrectable_count")
+        corrected = self.counted_corrected
+        uncorrectable = self.counted_uncorrectable
         if corrected != self.corrected or uncorrectable != self.uncorrectable:
             raise CheckError(
                 f"error counters {corrected}/{uncorrectable}, expected {self.corrected}/{self.uncorrectable}"

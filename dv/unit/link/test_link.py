@@ -12,10 +12,12 @@ sys.path.insert(0, str(HERE))
 SOURCES = [
     "dv/unit/link/waivers.vlt",
     "rtl/ism_pkg.sv",
+    "rtl/ism_csr_pkg.sv",
     "rtl/ism_check_enable.sv",
     "rtl/ism_sram_1rw.sv",
     "rtl/ism_secded_encode.sv",
     "rtl/ism_secded_decode.sv",
+    "rtl/ism_light_sleep.sv",
     "rtl/ism_link_bank.sv",
     "rtl/ism_link_inject.sv",
     "rtl/ism_link_scrub.sv",

@@ -13,6 +13,9 @@ PEAK_WORD = QUEUE_WORDS.index("PEAK_DEPTH")
 # Per-bank words in map order, 8 bytes apart from 0x4400 + 0x20 x bank
 BANK_WORDS = ("CYCLES_ACTIVE", "CYCLES_LIGHT_SLEEP", "CYCLES_OFF", "CYCLES_WAKING")
 
+# Per-link-bank words, 8 bytes apart from 0x4600 + 0x8 x bank
+LINK_WORDS = ("CYCLES_LINK_LIGHT_SLEEP",)
+
 # Drop reasons of the package, each counted in the word that follows DROP_THRESHOLD
 REASONS = ("THRESHOLD", "INGRESS_LIMIT", "BACKLOG", "RED", "COPY_POOL", "FLUSH")
 REASON_BASE = QUEUE_WORDS.index("DROP_THRESHOLD")
@@ -22,6 +25,7 @@ OFF, WAKING, AWAKE, DRAINING = range(4)
 
 QUEUE_BLOCK = 0x8000
 BANK_BLOCK = 0x4400
+LINK_BLOCK = 0x4600
 
 
 def queue_address(queue, word):
@@ -30,6 +34,10 @@ def queue_address(queue, word):
 
 def bank_address(bank, word):
     return BANK_BLOCK + 0x20 * bank + 8 * word
+
+
+def link_address(bank, word):
+    return LINK_BLOCK + 0x8 * bank + 8 * word
 
 
 def bank_word(state, light):
@@ -137,11 +145,14 @@ class StatsModel:
                                for _ in range(self.queues)]
         self.peaks = [PeakCounter(cycle) for _ in range(self.queues)]
         self.bank_counters = [[EventCounter(cycle) for _ in BANK_WORDS] for _ in range(self.banks)]
+        self.link_counters = [[EventCounter(cycle) for _ in LINK_WORDS] for _ in range(self.banks)]
 
     def counter(self, key):
         kind, index, word = key
         if kind == "bank":
             return self.bank_counters[index][word]
+        if kind == "link":
+            return self.link_counters[index][word]
         if word == PEAK_WORD:
             return self.peaks[index]
         return self.queue_counters[index][word]
@@ -149,11 +160,14 @@ class StatsModel:
     def keys(self):
         keys = [("queue", q, w) for q in range(self.queues) for w in range(len(QUEUE_WORDS))]
         keys += [("bank", b, w) for b in range(self.banks) for w in range(len(BANK_WORDS))]
+        keys += [("link", b, w) for b in range(self.banks) for w in range(len(LINK_WORDS))]
         return keys
 
     @staticmethod
     def address(key):
         kind, index, word = key
+        if kind == "link":
+            return link_address(index, word)
         return bank_address(index, word) if kind == "bank" else queue_address(index, word)
 
     def cell(self, cycle, port_map, class_id, last, copies, refused, reasons):
@@ -184,6 +198,10 @@ class StatsModel:
     def bank_cycle(self, cycle, states, light):
         for bank in range(self.banks):
             self.bank_counters[bank][bank_word(states[bank], light[bank])].add(cycle, 1)
+
+    def link_cycle(self, cycle, light):
+        for bank in range(self.banks):
+            self.link_counters[bank][0].add(cycle, light[bank])
 
     def clear(self, key, start, taken):
         self.counter(key).clear_window = (start, taken)

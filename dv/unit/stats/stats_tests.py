@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, Timer
 
-from stats_model import (AWAKE, BANK_WORDS, DRAINING, OFF, PEAK_WORD, QUEUE_WORDS, REASONS, VISIBLE_CYCLES,
+from stats_model import (AWAKE, BANK_WORDS, LINK_WORDS, DRAINING, OFF, PEAK_WORD, QUEUE_WORDS, REASONS, VISIBLE_CYCLES,
                          WAKING, StatsModel)
 
 CLOCK_NS = 10
@@ -76,6 +76,7 @@ class Bench:
         self.depth = [0] * self.queues
         self.bank_state = [AWAKE] * self.banks
         self.bank_light = [0] * self.banks
+        self.link_light = [0] * self.banks
 
     def log(self, message):
         self.dut._log.info(f"cycle {self.cycle}: {message}")
@@ -183,6 +184,8 @@ class Bench:
         kind, index, word = key
         if kind == "bank":
             return f"bank {index} {BANK_WORDS[word]}"
+        if kind == "link":
+            return f"link bank {index} {LINK_WORDS[word]}"
         return f"queue {index} {QUEUE_WORDS[word]}"
 
     def submit(self, key, clear=False):
@@ -216,6 +219,8 @@ class Bench:
 
     def random_key(self):
         keys = self.model
+        if self.rng.random() < 0.1:
+            return ("link", self.rng.randrange(keys.banks), 0)
         if self.rng.random() < 0.2:
             return ("bank", self.rng.randrange(keys.banks), self.rng.randrange(len(BANK_WORDS)))
         return ("queue", self.rng.randrange(keys.queues), self.rng.randrange(len(QUEUE_WORDS)))
@@ -286,6 +291,8 @@ class Bench:
                     else rng.randrange(4)
             if rng.random() < self.light_rate:
                 self.bank_light[bank] ^= 1
+            if rng.random() < self.light_rate:
+                self.link_light[bank] ^= 1
 
     def drive_cycle(self):
         dut = self.dut
@@ -328,7 +335,9 @@ class Bench:
             self.move_banks()
         dut.i_bank_state.value = pack(self.bank_state, STATE_W)
         dut.i_bank_light_sleep.value = pack(self.bank_light, 1)
+        dut.i_link_light_sleep.value = pack(self.link_light, 1)
         self.model.bank_cycle(self.cycle, self.bank_state, self.bank_light)
+        self.model.link_cycle(self.cycle, self.link_light)
 
     async def cycles(self, count):
         for _ in range(count):

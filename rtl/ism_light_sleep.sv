@@ -1,0 +1,102 @@
+// Light-sleep idle counter
+
+module ism_light_sleep #(
+    parameter int IDLE_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Any access or request of this cycle, or a reason to stay awake
+    input  logic              i_stay_awake,
+    input  logic [IDLE_W-1:0] i_idle_setting,
+    output logic              o_light_sleep
+);
+
+  localparam int IDLE_SUM_W = IDLE_W + 1;
+
+  logic              sleep_r;
+  logic              sleep_nxt;
+  logic [IDLE_W-1:0] idle_count_r;
+  logic [IDLE_W-1:0] idle_count_nxt;
+  logic              idle_due;
+  logic              stay_awake;
+
+  // A setting of zero turns light sleep off, and also wakes a sleeping bank
+  assign stay_awake = i_stay_awake || (i_idle_setting == '0);
+
+  // Count idle cycles, saturating
+  always_comb begin
+    idle_count_nxt = idle_count_r;
+    if (stay_awake) begin
+      idle_count_nxt = '0;
+    end else if (idle_count_r != '1) begin
+      idle_count_nxt = idle_count_r + IDLE_W'(1);
+    end
+  end
+
+  // Compare the registered count, so that only the stay-awake term comes from this cycle. The
+  // count reaches the setting when one more idle cycle gets it there.
+  assign idle_due = ({1'b0, idle_count_r} + IDLE_SUM_W'(1)) >= {1'b0, i_idle_setting};
+
+  // Leave light sleep one cycle after a request
+  always_comb begin
+    sleep_nxt = sleep_r;
+    if (stay_awake) begin
+      sleep_nxt = 1'b0;
+    end else if (idle_due) begin
+      sleep_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sleep_r      <= 1'b0;
+      idle_count_r <= '0;
+    end else begin
+      sleep_r      <= sleep_nxt;
+      idle_count_r <= idle_count_nxt;
+    end
+  end
+
+  assign o_light_sleep = sleep_r;
+
+  // Check only after the first reset, as simulation starts from random state
+  logic checks_on;
+
+`ifndef SYNTHESIS
+  ism_check_enable u_check_enable (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_enable(checks_on)
+  );
+`else
+  assign checks_on = 1'b1;
+`endif
+
+  // verilog_format: off
+  // Enter only after the idle setting, and never with the setting at zero
+  a_sleep_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !sleep_r ##1 sleep_r |-> ($past(i_idle_setting) != '0) &&
+          (({1'b0, $past(idle_count_r)} + IDLE_SUM_W'(1)) >= {1'b0, $past(i_idle_setting)}))
+  else $error("%m: light sleep entered before the idle setting");
+
+  a_sleep_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (i_idle_setting == '0) |=> !sleep_r)
+  else $error("%m: light sleep with the setting at zero");
+
+  // Leave exactly one cycle after a request
+  a_sleep_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_stay_awake |=> !sleep_r)
+  else $error("%m: light-sleep exit took more than one cycle");
+
+  // Restart the count on a request
+  a_count_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_stay_awake |=> idle_count_r == '0)
+  else $error("%m: idle count not restarted by a request");
+  // verilog_format: on
+
+endmodule
