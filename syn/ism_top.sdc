@@ -6,7 +6,21 @@ set apb_period 10000
 
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 create_clock -name apb_clk -period $apb_period [get_ports i_pclk]
-set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
+
+# Clock crossings
+# Only the register bridge crosses between the two clocks. Its paths are timed as data alone,
+# without clock latency, because the clocks have no phase relation.
+
+# The request levels and the request fields (write, address, data and strobes) go from the APB
+# side to the core. The core reads the fields once a level has passed its two-stage synchronizer,
+# and they are launched with the level, so they must settle within one core period.
+set_max_delay $core_period -ignore_clock_latency -from [get_clocks apb_clk] -to [get_clocks core_clk]
+
+# The acknowledge levels, the open state and the held response (error and read data) go from the
+# core to the APB side. The response reaches PSLVERR and PRDATA once an acknowledge has passed its
+# synchronizer and is launched with it, so it must settle within one APB period less the output
+# delay.
+set_max_delay $apb_period -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks apb_clk]
 
 # Port groups by clock domain
 set core_inputs [get_ports {i_rst_n i_rx_* i_tx_tready i_deq_*}]
