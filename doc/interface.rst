@@ -1428,7 +1428,8 @@ light sleep neither delays a write nor changes the bank that takes it.
 Each link bank enters and leaves light sleep by the same rule, counting
 cycles with no access of its own, and ``LINK_LIGHT_SLEEP`` shows which link
 banks are in light sleep. With ``LIGHT_SLEEP_IDLE`` at 0 neither data nor link
-banks ever enter light sleep.
+banks ever enter light sleep, and a bank that is in light sleep when the
+setting becomes 0 leaves it on the next edge.
 
 Leak sweep, audit and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -132,6 +132,7 @@
 #define ISM_BANK_DRAINING 0x0104u
 #define ISM_BANK_LIGHT_SLEEP 0x0108u
 #define ISM_BANK_REBUILD 0x010Cu
+#define ISM_LINK_LIGHT_SLEEP 0x0110u
 #define ISM_BANK_AWAKE_RESET 0x00000003u
 #define ISM_BANK_FREE(bank) (0x0140u + ISM_BANK_FREE_STRIDE * (bank))
 #define ISM_BANK_FREE_STRIDE 4u
@@ -155,6 +156,8 @@
 #define ISM_AUDIT_STATUS_MISMATCH (1u << 0)
 #define ISM_AUDIT_ALLOCATED 0x0210u
 #define ISM_AUDIT_ALLOCATED_MASK 0x0000FFFFu
+#define ISM_SWEEP_AUTO 0x0214u
+#define ISM_SWEEP_AUTO_ENABLE_MASK 0x00000001u
 #define ISM_FLUSH_CTRL 0x0280u
 #define ISM_FLUSH_CTRL_QUEUE_MASK 0x0000007Fu
 #define ISM_FLUSH_CTRL_START (1u << 31)
@@ -261,6 +264,11 @@
 #define ISM_CYCLES_LIGHT_SLEEP(bank) (ISM_BANK_COUNTERS(bank) + 0x08u)
 #define ISM_CYCLES_OFF(bank) (ISM_BANK_COUNTERS(bank) + 0x10u)
 #define ISM_CYCLES_WAKING(bank) (ISM_BANK_COUNTERS(bank) + 0x18u)
+
+/* Per-link-bank counters, 48 bits, high word at the low word plus 4 */
+#define ISM_LINK_COUNTERS(bank) (0x4600u + ISM_LINK_COUNTERS_STRIDE * (bank))
+#define ISM_LINK_COUNTERS_STRIDE 0x8u
+#define ISM_CYCLES_LINK_LIGHT_SLEEP(bank) (ISM_LINK_COUNTERS(bank) + 0x00u)
 
 /* Per-queue counters, 48 bits except DEPTH */
 #define ISM_QUEUE_COUNTERS(queue) (0x8000u + ISM_QUEUE_COUNTERS_STRIDE * (queue))
