@@ -19,6 +19,8 @@ PORT_COUNTER_BASE = 0x4000
 PORT_COUNTER_STRIDE = 0x20
 BANK_COUNTER_BASE = 0x4400
 BANK_COUNTER_STRIDE = 0x20
+LINK_COUNTER_BASE = 0x4600
+LINK_COUNTER_STRIDE = 0x08
 QUEUE_COUNTER_BASE = 0x8000
 QUEUE_COUNTER_STRIDE = 0x80
 COUNTER_HIGH_BITS = 16
@@ -170,6 +172,7 @@ def _build_map(geometry):
     add("BANK_DRAINING", 0x0104, RO, _value(banks), group)
     add("BANK_LIGHT_SLEEP", 0x0108, RO, _value(banks), group)
     add("BANK_REBUILD", 0x010C, RO, _value(banks), group)
+    add("LINK_LIGHT_SLEEP", 0x0110, RO, _value(banks), group)
     add("BANK_FREE", 0x0140, RO, _value(12), group, reset=geometry.pages_per_bank, count=banks)
 
     # Leak sweep, audit and flush
@@ -179,6 +182,7 @@ def _build_map(geometry):
     add("SWEEP_STATUS", 0x0208, RO, _bits("BUSY", "DONE", "BLOCKED", "EPOCH") + (Field("FREED", 16, 16),), group)
     add("AUDIT_STATUS", 0x020C, W1C, _bits("MISMATCH"), group)
     add("AUDIT_ALLOCATED", 0x0210, RO, _value(16), group)
+    add("SWEEP_AUTO", 0x0214, RW, _bits("ENABLE"), group)
     add("FLUSH_CTRL", 0x0280, WO, (Field("QUEUE", 0, 7), Field("START", 31, 1)), group)
     add("FLUSH_STATUS", 0x0284, RO, _bits("BUSY", "REFUSED") + (Field("QUEUE", 8, 7), Field("REMOVED", 16, 16)), group)
 
@@ -218,6 +222,7 @@ def _build_map(geometry):
     # Per-bank and per-queue counters, 48 bits in a low and a high word
     wide = [("bank counters", BANK_COUNTER_BASE, BANK_COUNTER_STRIDE, banks,
              ("CYCLES_ACTIVE", "CYCLES_LIGHT_SLEEP", "CYCLES_OFF", "CYCLES_WAKING"), 0x08),
+            ("bank counters", LINK_COUNTER_BASE, LINK_COUNTER_STRIDE, banks, ("CYCLES_LINK_LIGHT_SLEEP",), 0x08),
             ("queue counters", QUEUE_COUNTER_BASE, QUEUE_COUNTER_STRIDE, queues,
              ("ADMIT_FRAMES", "ADMIT_CELLS", "DROP_CELLS", "DROP_THRESHOLD", "DROP_INGRESS_LIMIT", "DROP_BACKLOG",
               "DROP_RED", "DROP_COPY_POOL", "FLUSHED", "PEAK_DEPTH"), 0x08)]

@@ -130,7 +130,8 @@ async def access_types(dut):
     # RO registers ignore writes without an error
     env.log.info("RO registers: writes ignored")
     for register, index, _ in register_map.entries():
-        if register.kind != RO or register.group == "bank counters" or register.name == "BANK_LIGHT_SLEEP":
+        if register.kind != RO or register.group == "bank counters" or register.name in ("BANK_LIGHT_SLEEP",
+                                                                                          "LINK_LIGHT_SLEEP"):
             continue
         before = await get(regs, register.name, index)
         await put(regs, register.name, ~before & 0xFFFFFFFF, index)

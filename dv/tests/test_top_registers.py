@@ -55,7 +55,7 @@ def unmapped_addresses(register_map):
 
 def expected_reset(register_map, register, index):
     """Reset value, or None for a register that moves on an idle block and is checked by rule."""
-    if register.group == "bank counters" or register.name in ("BANK_LIGHT_SLEEP",):
+    if register.group == "bank counters" or register.name in ("BANK_LIGHT_SLEEP", "LINK_LIGHT_SLEEP"):
         return None
     return register.reset_value(index)
 
