@@ -1479,15 +1479,16 @@ clears ``REFUSED``.
 Counters
 ~~~~~~~~
 
-Per-queue and per-bank counters are 48 bits wide and take two words, the low
-word at the listed offset and the high word at the offset plus 4. A read of
-the low word returns bits [31:0] and copies bits [47:32] into one holding
-register of the block. A read of the high word returns that holding register
-in [15:0]. Read the high word right after the low word of the same counter,
-because the next low-word read replaces the holding register. A write to the
-low word clears the counter, and a write to the high word is ignored. Per-port
-counters are 32 bits and saturate. A counter shows an event within 512 core
-cycles, so read counters after traffic has been quiet for that long.
+Per-queue, per-bank and per-link-bank counters are 48 bits wide and take two
+words, the low word at the listed offset and the high word at the offset
+plus 4. A read of the low word returns bits [31:0] and copies bits [47:32]
+into one holding register of the block. A read of the high word returns that
+holding register in [15:0]. Read the high word right after the low word of
+the same counter, because the next low-word read replaces the holding
+register. A write to the low word clears the counter, and a write to the
+high word is ignored. Per-port counters are 32 bits and saturate. A counter
+shows an event within 512 core cycles, so read counters after traffic has
+been quiet for that long.
 
 Per-port counters, at 0x4000 + 0x20 × port:
 
