@@ -6,7 +6,10 @@ cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the budgets recomputed. Every case below broke
 the plan as it then stood, and the design now carries the fix. Rows DR-1 to
 DR-14 come from the first pass, rows R2-1 to R2-6 from a second reading of the
-plan against the requirements. Nothing was simulated to find them.
+plan against the requirements, and rows R3-1 to R3-5 from a review of the rule
+that returns a copy's charges when it ends, made when the third invariant was
+seen to fail with more than the commit margin of released scheduled pages
+waiting for reclaim. Nothing was simulated to find them.
 
 The rules behind the fixes are stated in the interface specification. The last
 column names the test that shows the case, and reads "not yet covered" until
@@ -162,3 +165,38 @@ that test is in the suite and passes.
      - Each copy records its ingress port and the number of cells it charged to that port's shared account, and returns exactly that number when it ends.
      - Interleaved frames from two ingress ports on one scheduled queue with overflow, checking that ``INGRESS_SHARED`` returns to 0
      - Partly: ``test_top_charges_returned`` checks that every account, ``INGRESS_SHARED`` included, returns to zero after mixed multicast traffic of every class. The directed two-port case is planned
+
+   * - R3-1
+     - A 256-cell cut-through frame goes to scheduled queue X and best-effort queue Y. Y is refused at cell 1 and stays queued charged for one cell. X ends and returns 256, so 255 pages are held by a copy that pays for one and are not in the shared use, and best effort can take pages that the reservations need.
+     - Invariant broken, scheduled loss
+     - A refused or aborted cut-through copy stays charged for every later cell of its frame, so every queued copy carries the whole frame.
+     - Cut-through frame with one copy refused early and the other ending first, shared pool full, third-invariant check on, accounts back to zero
+     - ``test_top_refused_copy_charged`` (small build)
+
+   * - R3-2
+     - A flush removes the only copy of a cut-through frame while its writer is still active. The writer goes on allocating pages that no copy pays for.
+     - Invariant broken
+     - The writer stops allocating once every copy has ended, and the pages it wrote count in the shared use as uncharged until they are freed.
+     - Flush of the last copy of a frame in mid-write with the shared pool full
+     - ``test_top_flush_stops_writer`` (small build)
+
+   * - R3-3
+     - With charges held until reclaim, a walker finish and a flush of two copies of one frame in one cycle left the frame charged to nobody, because who releases is known only after the frame-state pipeline.
+     - Wrong count
+     - None needed: charges are returned when a copy ends, so the case does not arise.
+     - Flush against a walker finish of the same frame
+     - ``test_top_flush_against_grants`` and ``test_top_flush_beside_reader`` (small build)
+
+   * - R3-4
+     - With charges held until reclaim, a scheduled multicast frame's reservation stayed charged for 256 dependent reclaim reads, and the next scheduled frame to an empty queue was dropped with the shared pool full.
+     - Scheduled loss
+     - Charges are returned when a copy ends. A scheduled cell within its reservation is always admitted and, while more than the margin waits for reclaim, waits for reclaim's next free within a stated bound, which an assertion checks.
+     - Overload acceptance test with multicast scheduled copies, and a flush of a scheduled queue holding well over the margin
+     - ``test_top_multicast_under_overload`` (large build) and ``test_top_flush_reserved_queue`` (small build)
+
+   * - R3-5
+     - A lone walker stopped on an uncorrectable link and left 254 pages. The walker returned its charges, the queue refilled its reservation, and the pages stayed out until software started a sweep.
+     - Invariant broken until a sweep
+     - The stranded pages count in the shared use until they are freed, and with ``SWEEP_AUTO`` set a sweep starts by itself after a walk stops on an uncorrectable link.
+     - Uncorrectable link under a lone walker with the shared pool full, sweep started by the block
+     - ``test_top_automatic_sweep`` and ``test_top_broken_before_length`` (small build)
