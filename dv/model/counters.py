@@ -152,7 +152,9 @@ class CounterModel:
             if peak is not None:
                 queue.counters["PEAK_DEPTH"].add(peak)
             else:
-                queue.counters["PEAK_DEPTH"].add(queue.largest_copy, queue.counters["ADMIT_CELLS"].high)
+                # Cells charged to a refused cut-through copy after its refusal count in DROP_CELLS, not ADMIT_CELLS
+                highest = queue.counters["ADMIT_CELLS"].high + queue.counters["DROP_CELLS"].high
+                queue.counters["PEAK_DEPTH"].add(queue.largest_copy, highest)
         return queues, ports
 
     def _replayed_peak(self, queue):
@@ -162,6 +164,9 @@ class CounterModel:
         early_returns = any(verdict is Verdict.REFUSE and cell and not copy.frame.cut_through
                             for copy, cell, verdict in events)
         if early_returns and len({copy.frame.src for copy, _, _ in events}) > 1:
+            return None
+        # A refused cut-through copy is charged for its later cells without a decision, which no event shows
+        if any(verdict is Verdict.REFUSE and cell and copy.frame.cut_through for copy, cell, verdict in events):
             return None
         depth = peak = 0
         for copy, cell, verdict in events:
@@ -254,8 +259,8 @@ class CounterModel:
         cells = values["ADMIT_CELLS"] + values["DROP_CELLS"]
         if not prediction.cells.holds(cells):
             wrong.append(f"queue {number} ADMIT_CELLS plus DROP_CELLS {cells}, model {prediction.cells}")
-        if values["PEAK_DEPTH"] > values["ADMIT_CELLS"]:
-            wrong.append(f"queue {number} PEAK_DEPTH {values['PEAK_DEPTH']} above ADMIT_CELLS {values['ADMIT_CELLS']}")
+        if values["PEAK_DEPTH"] > cells:
+            wrong.append(f"queue {number} PEAK_DEPTH {values['PEAK_DEPTH']} above ADMIT_CELLS plus DROP_CELLS {cells}")
         return wrong
 
     @staticmethod

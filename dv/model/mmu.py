@@ -55,6 +55,7 @@ class Frame:
     cut_through: bool = False
     ended: bool = False
     ended_copies: bool = False
+    writer_stopped: bool = False
     copies: list = field(default_factory=list)
     pending: list = field(default_factory=list)
     charges: list = field(default_factory=list)
@@ -317,13 +318,41 @@ class MmuModel:
             self._add_backlog(frame.copies, cycle)
 
     def _next_cell(self, frame, cell, cycle):
+        # A writer whose every copy has ended stores no more of its frame
+        if frame.writer_stopped:
+            return
         copies = frame.copies if frame.cut_through else frame.pending
         self.cell_copies = 0
         for copy in list(copies):
             # A cut-through copy cut at an open decision may already have left, and a flushed one is charged no more
-            if copy.refused_cell is None and not copy.delivered and not copy.flushed:
+            if copy.delivered or copy.flushed:
+                continue
+            if copy.refused_cell is None:
                 self._decide_cell(frame, copy, cell, cycle)
+            elif frame.cut_through:
+                self._charge_refused(frame, copy, cycle)
         self._update_pages(frame)
+
+    def _charge_refused(self, frame, copy, cycle):
+        """Charge a later cell to a refused cut-through copy, which stays queued and pays for the whole frame.
+
+        No decision is made. The cell is shared where the queue is past its reservation, and may be either where
+        the queue is near it.
+        """
+        if copy.charge is None or not copy.charge.live:
+            return
+        shared = []
+        for settings in self.timeline.all():
+            reserved = settings.reservation[copy.queue]
+            if not settings.profiles[copy.class_id].scheduled:
+                shared.append(1)
+                continue
+            depth = self.accounts.queue_band(copy.queue, cycle, frame.src, 0, 0, 0)
+            within = depth.below(reserved, reserved)
+            shared += [0] if within is Verdict.ADMIT else [1] if within is Verdict.REFUSE else [0, 1]
+        self.accounts.charge(copy.charge, cycle, min(shared), max(shared), copy.charge.sure)
+        self.bump("refused_cells_charged")
+        self.version += 1
 
     def _decide_cell(self, frame, copy, cell, cycle):
         """Decide one cell of a copy and charge it. Return False when the copy is dropped."""
@@ -644,6 +673,14 @@ class MmuModel:
         return Band(sum(min(low, reserved) for low, reserved in zip(self.accounts.queue_low, reservation)),
                     sum(min(high, reserved) for high, reserved in zip(self.accounts.queue_high, reservation)))
 
+    def charged_pages(self):
+        """Stored cells of the frames with a queued copy, the fewest the design can hold, for the third invariant.
+
+        Every queued copy of a frame pays for every page of it, so these are the pages charged to some queue, and
+        free plus uncharged pages are exactly the other pages.
+        """
+        return self.accounts.pages_low
+
     def reserved_unused(self):
         """Reserved pages not yet used, the least that free_count must hold, for the third invariant."""
         least = None
@@ -762,8 +799,17 @@ class MmuModel:
         copy.flushed = True
 
         # A removed copy whose writer is still active returns its charges when the writer ends
-        if not (copy.frame.cut_through and not copy.frame.ended_copies):
+        frame = copy.frame
+        if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
+            return
+
+        # A writer left with no copy ends the frame at once and drops the rest of it
+        if all(other.flushed or other.delivered for other in frame.copies):
+            frame.writer_stopped = True
+            self.bump("writers_stopped")
+            for other in frame.copies:
+                self._release(other, cycle)
 
     # Egress frames as the sink collected them
     def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):

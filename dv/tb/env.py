@@ -34,6 +34,7 @@ class TopEnv:
         self.model = MmuModel(self.geometry, self.log)
         self.model.set_page_source(self.allocated_pages)
         self.reserve_version = None
+        self.reserve_margin = self.geometry.num_pages
         self.forwarding = Forwarding(self.geometry, self.rng)
         self.edge = RisingEdge(dut.i_clk)
         self.first_beat = {}
@@ -298,14 +299,20 @@ class TopEnv:
         return self.geometry.num_pages - int(value) if value.is_resolvable else 0
 
     def _update_reserve_check(self):
-        # Give the checker the reserved pages not yet used whenever the model's accounts change
+        # Give the checker the pages of frames with a queued copy and the reserved pages not yet used whenever the
+        # model's accounts change
         model = self.model
         if model.version == self.reserve_version:
             return
         self.reserve_version = model.version
         enabled = model.reservations_set()
-        self.checker.reserve_unused.value = model.reserved_unused() if enabled else 0
+        charged = model.charged_pages() if enabled else 0
+        unused = model.reserved_unused() if enabled else 0
+        self.checker.reserve_charged.value = charged
+        self.checker.reserve_unused.value = unused
         self.checker.reserve_check.value = int(enabled)
+        if enabled:
+            self.reserve_margin = min(self.reserve_margin, self.geometry.num_pages - charged - unused)
 
     def counters(self):
         checker = self.checker

@@ -220,13 +220,16 @@ module ism_tb_checker
     held_user_r <= i_tx_tuser;
   end
 
-  // Reserved pages not yet used, kept by the testbench from the model, which also turns the check on
+  // Third invariant in the form a testbench can check from its model: pages of frames with a queued copy and
+  // reserved pages not yet used, both kept by the testbench, which also turns the check on
   logic        reserve_check;
+  logic [31:0] reserve_charged;
   logic [31:0] reserve_unused;
 
   initial begin
-    reserve_check  = 1'b0;
-    reserve_unused = '0;
+    reserve_check   = 1'b0;
+    reserve_charged = '0;
+    reserve_unused  = '0;
   end
 
   // Hold the page sum off while a cut list is rebuilt and for a few cycles after, because the
@@ -252,8 +255,9 @@ module ism_tb_checker
           32'(i_free_count) + 32'(allocated_r) != 32'(NUM_PAGES))
         $error("free_count %0d + allocated %0d != %0d", i_free_count, allocated_r, NUM_PAGES);
 
-      if (reserve_check && 32'(i_free_count) < reserve_unused)
-        $error("free_count %0d below the %0d reserved pages not yet used", i_free_count, reserve_unused);
+      if (reserve_check && 33'(reserve_charged) + 33'(reserve_unused) > 33'(NUM_PAGES))
+        $error("%0d pages of frames with a queued copy leave less than the %0d reserved pages not yet used",
+               reserve_charged, reserve_unused);
 
       if (i_alloc_valid && live_r[alloc_page])
         $error("page 0x%0h allocated while live", alloc_page);
