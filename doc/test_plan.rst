@@ -30,10 +30,12 @@ A checker module bound into ``ism_top`` checks these in every cycle:
 * an offered egress beat stays unchanged until it is taken,
 * every grant is handed to its walker (``walk_valid``) within 2 cycles, and
   no ``walk_valid`` comes without a grant,
-* in a test that sets reservations, ``free_count`` is at least the reserved
-  pages not yet used, the sum of ``R − min(Q, R)`` with ``Q`` from the model.
-  The testbench hands the checker that sum whenever the model's accounts
-  change.
+* in a test that sets reservations, ``NUM_PAGES`` minus the stored cells of
+  the frames with a queued copy is at least the reserved pages not yet used,
+  the sum of ``R − min(Q, R)``. This is the form of the third invariant that
+  the specification gives for a testbench. The testbench takes both sums from
+  the model and hands them to the checker whenever the model's accounts
+  change, with no hold-off.
 
 The checker also keeps the access counters that the rate tests read: data
 writes in total and per bank, walker reads per port, link accesses by kind,
@@ -588,6 +590,80 @@ Tests
      - R2-2
      - small
      - 574397
+   * - ``test_top_flush_reserved_queue``
+     - A scheduled queue without overflow holds 1,140 cells of its 1,200
+       reserved in frames of 30 cells, best effort with alpha 8 fills a shared pool of
+       ``NUM_PAGES`` − 512 − 1,200 pages, and ``RECLAIM_SHARE`` is 255. The
+       queue is flushed while best effort keeps arriving, then refilled
+       with 1,140 cells within its reservation while the flushed pages wait
+       for reclaim. The lowest ``free_count``, ``STALL_CYCLES`` and the
+       cycles with no bank offering a page are reported. No refill copy is
+       lost, and every account and the page total read zero at the end.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_jumbo_discards``
+     - With the shared pool full, every port sends a 9,000-byte scheduled
+       frame at once, three times, with a ``tkeep`` gap in the middle or the
+       error bit on the last beat. Every jumbo frame is discarded, a
+       scheduled frame sent after each on every port leaves whole, and the
+       accounts are compared with the model after each round and read zero
+       at the end.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_refused_copy_charged``
+     - A cut-through frame of 100 cells of class 7 goes to a queue without a
+       reservation, which its source's ingress limit refuses at cell 2, and
+       to one within its reservation. Best effort fills 85% of the shared
+       pool, because the first copy must still be admitted at its first
+       cells with a sure outcome. ``DEPTH`` of
+       the refused copy's queue is read against the model every 200 cycles
+       while the frame is written, and must reach 100 once it is. The
+       scheduled copy then leaves whole, the refused one with ``abort`` after
+       2 cells.
+     - R3-1
+     - small
+     - fixed per test
+   * - ``test_top_flush_stops_writer``
+     - With the shared pool full, a cut-through frame of 200 cells with one
+       copy, then one with two copies, is flushed in mid-write. After the
+       flush of a copy with another still queued the writer goes on, and
+       after the flush of the last one no page is allocated for the rest of
+       the frame. ``DEPTH`` of the flushed queues reads zero.
+     - R3-2
+     - small
+     - fixed per test
+   * - ``test_top_automatic_sweep``
+     - With ``SWEEP_AUTO.ENABLE`` set and the shared pool full, a lone walker
+       stops on a link written with a double-bit error through
+       ``LINK_INJECT``. The block must start a sweep, which waits for the
+       full pool's frames of the old epoch. Meanwhile ``UNCHARGED_PAGES``
+       must equal the pages left behind the link. Once those frames leave,
+       the sweep frees exactly those pages.
+     - R3-5
+     - small
+     - fixed per test
+   * - ``test_top_broken_before_length``
+     - A cut-through frame of 60 cells whose link at cell 5 is broken while
+       its writer is active, first with two copies and then with one lone
+       walker. With the walks stopped and the writer held at cell 30, every
+       account is compared with the model and ``UNCHARGED_PAGES`` must equal
+       the allocated pages. After the frame ends and a sweep frees what it
+       left, ``DEPTH`` of each queue and every account read zero.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_multicast_under_overload``
+     - The set-up of ``test_top_scheduled_under_overload``, with every
+       fourth frame a class 7 multicast frame with one copy on a queue with a
+       reservation of 192 cells and one on a queue of an overloaded port
+       without one, which is charged to the shared pool. It reports the
+       scheduled loss within the reservation, which must be none, and the
+       worst scheduled first beat, which must be at most 20 cycles.
+     - none
+     - large
+     - fixed per test
 
 Cover points
 ------------
@@ -691,6 +767,17 @@ No test measures the order in which reclaim serves its chains. The flush tests
 learn that a flush is done from ``FLUSH_STATUS``, read about every 32 cycles,
 so the check that no grant comes while a flush runs covers the time from 16
 cycles after the write to that read.
+
+The third invariant is checked in the form that needs only the model. Because
+every queued copy pays for every page of its frame, the stored cells of the
+frames with a queued copy are the charged pages, and ``NUM_PAGES`` less them
+is exactly the free plus uncharged pages. The testbench takes the lower bound
+of that sum and the lower bound of the unused reservations, the one with the
+highest ``Q`` of each queue, so that no open decision can fail the check. It
+then fails only when the queues' shared parts exceed ``NUM_PAGES`` less the
+reservations, and it does not see the design's own count of uncharged pages,
+which the design checks with an assertion of its own. The tests that fill the
+pool log the least margin that the check saw.
 
 Planned cases
 -------------

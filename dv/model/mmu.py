@@ -336,8 +336,8 @@ class MmuModel:
     def _charge_refused(self, frame, copy, cycle):
         """Charge a later cell to a refused cut-through copy, which stays queued and pays for the whole frame.
 
-        No decision is made. The cell is shared where the queue is past its reservation, and may be either where
-        the queue is near it.
+        No decision is made. The specification does not say whether such a cell counts in I(p) where it falls in
+        the shared part, so the model accepts both.
         """
         if copy.charge is None or not copy.charge.live:
             return
@@ -350,7 +350,7 @@ class MmuModel:
             depth = self.accounts.queue_band(copy.queue, cycle, frame.src, 0, 0, 0)
             within = depth.below(reserved, reserved)
             shared += [0] if within is Verdict.ADMIT else [1] if within is Verdict.REFUSE else [0, 1]
-        self.accounts.charge(copy.charge, cycle, min(shared), max(shared), copy.charge.sure)
+        self.accounts.charge(copy.charge, cycle, 0, max(shared), copy.charge.sure)
         self.bump("refused_cells_charged")
         self.version += 1
 
@@ -368,9 +368,11 @@ class MmuModel:
             self.bump("copies_refused")
             self.bump("refused_" + reason)
             if frame.cut_through and cell > 0:
-                # A refused cut-through copy is sent cut short and keeps its charges until its last beat
+                # A refused cut-through copy is sent cut short, and stays charged for the refused cell and every
+                # later one until its last beat
                 copy.expected = bytes(frame.data[: cell * CELL_BYTES])
                 copy.abort = True
+                self._charge_refused(frame, copy, cycle)
                 return True
             if copy.charge is not None:
                 self.accounts.give_back(copy.charge, cycle, early=True)
