@@ -419,7 +419,7 @@ async def automatic_sweep(dut):
     readback = await registers(env).read_address(SWEEP_AUTO)
     env.log.info("SWEEP_AUTO written with ENABLE, reads 0x%x, error %d", readback.data, int(response.error))
     if response.error or readback.error or readback.data != 1:
-        env.fail(f"SWEEP_AUTO write error {response.error}, read 0x{readback.data:x} error {readback.error}")
+        env.defer(f"SWEEP_AUTO write error {response.error}, read 0x{readback.data:x} error {readback.error}")
     hold_ports(env, [fill_port])
     await fill_shared_pool(env, [0, 2, 5], fill_port, shared_size)
     await env.clear_irqs()
@@ -430,7 +430,11 @@ async def automatic_sweep(dut):
     status = await env.fields("SWEEP_STATUS")
     env.log.info("walk stopped, %d pages left behind, SWEEP_STATUS %s", len(leaked), status)
     if not status["BUSY"]:
-        env.fail(f"no sweep started by the block after the walk stopped, SWEEP_STATUS {status}")
+        # Start it by hand, so that the accounts of the stranded pages are still checked
+        env.defer(f"no sweep started by the block after the walk stopped, SWEEP_STATUS {status}")
+        await env.write("SWEEP_CTRL", 1)
+        status = await env.fields("SWEEP_STATUS")
+        env.log.info("sweep started by the test, SWEEP_STATUS %s", status)
     record = env.ledger.sweep_start(env.cycle())
     if status["EPOCH"] != env.ledger.epoch:
         env.fail(f"SWEEP_STATUS.EPOCH {status['EPOCH']} while the sweep waits, expected {env.ledger.epoch}")
@@ -515,7 +519,7 @@ async def broken_before_length(dut):
     await env.start()
     await env.setting("SCRUB_INTERVAL", 0)
     reservations = {queue_of(port, SCHEDULED): 256 for port in (2, 3, 4)}
-    await apply_settings(env, settings_with(env, reservations=reservations))
+    await apply_settings(env, settings_with(env, reservations=reservations, shared_size=2048))
     env.scheduler.enabled = True
 
     # Two copies, whose frame reclaim releases, then a lone walker that frees behind it
@@ -527,8 +531,9 @@ async def broken_before_length(dut):
         for port in destinations:
             depth = await register(env, "DEPTH", queue_of(port, SCHEDULED))
             if depth:
-                env.fail(f"{label}: DEPTH of queue {queue_of(port, SCHEDULED)} reads {depth} after the sweep")
-        await check_idle_accounts(env)
+                env.defer(f"{label}: DEPTH of queue {queue_of(port, SCHEDULED)} reads {depth} after the sweep")
+        env.model.check_idle()
+        await compare_accounts(env, f"{label}, after the sweep")
 
     await back_to_zero(env, "broken before the length was known")
     env.finish()
