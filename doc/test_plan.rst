@@ -721,6 +721,28 @@ four discarded 256-cell scheduled frames wait for reclaim while the shared
 pool is full. Their uncharged pages exceed the commit margin of 512 pages,
 so best effort holds reserved pages for a while.
 
+The top-level tests below fail on the current RTL because it does not yet
+follow the specification's rules on charges and the automatic sweep. They are
+not marked as expected failures.
+
+* ``test_top_refused_copy_charged``: ``DEPTH`` of the refused copy's queue
+  stays at the 2 cells admitted before the refusal, where every cell of the
+  frame (100) must be charged while the copy is queued.
+* ``test_top_flush_stops_writer``: once the last copy is flushed no page is
+  allocated for the rest of the frame, but the flushed copies keep their
+  cells in ``DEPTH`` and ``RESERVED_USE`` until the frame's last beat is taken
+  at the port, where their pages must count as uncharged.
+* ``test_top_automatic_sweep``: ``SWEEP_AUTO`` ends with ``PSLVERR``, and no
+  sweep starts after the walk stops. The test then starts the sweep itself,
+  and the stranded pages count in ``UNCHARGED_PAGES`` and are freed.
+* ``test_top_broken_before_length``: a copy ended by a broken chain while its
+  writer is active keeps its charges, and ``DEPTH`` of its queue reads the
+  frame's 60 cells after the sweep. With a lone walker, ``UNCHARGED_PAGES``
+  counts 2 of the 26 pages allocated while the writer is held.
+* ``test_top_cut_through_refusal`` now fails too. The model charges the cut
+  copy for all 10 cells of its frame, and the test itself still expects the 4
+  cells admitted before the refusal.
+
 Limits of the model and the tests
 ---------------------------------
 

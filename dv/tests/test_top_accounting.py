@@ -153,26 +153,44 @@ async def flush_reserved_queue(dut):
     depth = await register(env, "DEPTH", queue)
     env.log.info("queue %d holds %d cells, free_count %d", queue, depth, env.free_count())
 
-    # Best effort keeps the walkers busy among the other ports while the flush returns the queue to reclaim
-    background = Background(env, walkers, walkers, lengths=(64, 1024))
-    background.start()
-    await env.cycles(500)
+    # Flush with the block quiet, so that every page freed until the reads is one of the flushed frames
+    uncharged_before = await register(env, "UNCHARGED_PAGES")
+    allocated_before = env.allocated_pages()
     written, status = await flush(env, queue, limit=40_000)
-    env.log.info("flush removed %d copies, DEPTH %d", status["removed"], await register(env, "DEPTH", queue))
+    uncharged = await register(env, "UNCHARGED_PAGES")
+    allocated = env.allocated_pages()
+    waiting = allocated - allocated_before + depth + uncharged_before
+    env.log.info("flush removed %d copies: UNCHARGED_PAGES %d with %d flushed pages still allocated, DEPTH %d",
+                 status["removed"], uncharged, waiting, await register(env, "DEPTH", queue))
     if status["removed"] != len(first):
         env.fail(f"flush removed {status['removed']} copies, {len(first)} were queued")
+    if uncharged < waiting - 1:
+        env.defer(f"UNCHARGED_PAGES {uncharged} after the flush of {depth} cells, of which {waiting} pages still "
+                  f"wait for reclaim, read from cycle {written[1]} on")
+
+    # Best effort keeps the walkers busy among the other ports while the flushed pages wait for reclaim
+    background = Background(env, walkers, walkers, lengths=(64, 1024))
+    background.start()
 
     # Refill the queue within its reservation while the flushed pages wait for slow reclaim
     stall_before = await register(env, "STALL_CYCLES")
     dry_before = env.counters()["dry_stall"]
     refill = [env.forwarding.unicast(rng.choice(walkers), port, cells * CELL_BYTES - 7, class_id=SCHEDULED)
               for _ in range((reserved - 60) // cells)]
+    taken = []
+    env.model.frame_listeners.append(lambda frame: frame.user.port_map == 1 << port and taken.append(frame))
     for spec in refill:
         env.send(spec)
+
+    # Sample the free pages until every refill frame has been taken, which the background never lets the sources be
     lowest = env.geometry.num_pages
-    while not env.sources_idle():
+    waited = 0
+    while len(taken) < len(refill):
         lowest = min(lowest, env.free_count())
         await env.cycles(8)
+        waited += 8
+        if waited > 200_000:
+            env.fail(f"{len(taken)} of {len(refill)} refill frames taken after {waited} cycles")
     await env.cycles(2_000)
     background.stop()
     stall = await register(env, "STALL_CYCLES")
