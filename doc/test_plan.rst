@@ -597,8 +597,12 @@ Tests
        queue is flushed while best effort keeps arriving, then refilled
        with 1,140 cells within its reservation while the flushed pages wait
        for reclaim. The lowest ``free_count``, ``STALL_CYCLES`` and the
-       cycles with no bank offering a page are reported. No refill copy is
-       lost, and every account and the page total read zero at the end.
+       cycles with no bank offering a page are reported. With the block
+       quiet, ``UNCHARGED_PAGES`` must cover the flushed pages still
+       allocated just after the flush, and the flush must be seen done within
+       its bound plus the time it takes effect and two status polls. No
+       refill copy is lost, and every account and the page total read zero
+       at the end.
      - none
      - small
      - fixed per test
@@ -739,6 +743,13 @@ not marked as expected failures.
   writer is active keeps its charges, and ``DEPTH`` of its queue reads the
   frame's 60 cells after the sweep. With a lone walker, ``UNCHARGED_PAGES``
   counts 2 of the 26 pages allocated while the writer is held.
+* ``test_top_flush_reserved_queue``: after a flush of 1,140 reserved cells
+  with the block quiet, ``UNCHARGED_PAGES`` reads 101 while 395 of the
+  flushed pages still wait for reclaim. The flush of its 38 copies is also
+  seen done 1,149 cycles after its write, where the bound with the time to
+  take effect and two status polls is 360.
+* ``test_top_flush_cut_through_writer`` fails in its lone-copy case for the
+  same reason as ``test_top_flush_stops_writer``.
 * ``test_top_cut_through_refusal`` now fails too. The model charges the cut
   copy for all 10 cells of its frame, and the test itself still expects the 4
   cells admitted before the refusal.
@@ -800,6 +811,11 @@ then fails only when the queues' shared parts exceed ``NUM_PAGES`` less the
 reservations, and it does not see the design's own count of uncharged pages,
 which the design checks with an assertion of its own. The tests that fill the
 pool log the least margin that the check saw.
+
+In ``test_top_flush_reserved_queue`` reclaim frees the flushed pages before
+the refill needs them, and the lowest ``free_count`` of the run was 894. No
+reserved cell waited for a page, so the bound of ``4 × RECLAIM_SHARE + 64``
+cycles on such a wait is not reached by this test.
 
 Planned cases
 -------------
