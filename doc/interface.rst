@@ -431,7 +431,8 @@ accounts are these.
   is taken or when it is flushed. A refused or aborted cut-through copy is
   already queued, so it keeps its charges until it ends, and it is charged
   for every later cell that the writer stores for its frame as well, although
-  it does not send them. Every queued copy of a frame therefore pays for every
+  it does not send them. Such a cell is charged as an admitted cell would be,
+  to ``Q`` and, for its shared part, to ``I(p)``, and is never refused. Every queued copy of a frame therefore pays for every
   page of the frame.
 * ``R``: reservation of a queue (register ``RESERVATION``). Only queues of
   scheduled classes may have a reservation. The reserved part of a queue is

@@ -30,10 +30,12 @@ A checker module bound into ``ism_top`` checks these in every cycle:
 * an offered egress beat stays unchanged until it is taken,
 * every grant is handed to its walker (``walk_valid``) within 2 cycles, and
   no ``walk_valid`` comes without a grant,
-* in a test that sets reservations, ``free_count`` is at least the reserved
-  pages not yet used, the sum of ``R − min(Q, R)`` with ``Q`` from the model.
-  The testbench hands the checker that sum whenever the model's accounts
-  change.
+* in a test that sets reservations, ``NUM_PAGES`` minus the stored cells of
+  the frames with a queued copy is at least the reserved pages not yet used,
+  the sum of ``R − min(Q, R)``. This is the form of the third invariant that
+  the specification gives for a testbench. The testbench takes both sums from
+  the model and hands them to the checker whenever the model's accounts
+  change, with no hold-off.
 
 The checker also keeps the access counters that the rate tests read: data
 writes in total and per bank, walker reads per port, link accesses by kind,
@@ -670,6 +672,84 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_flush_reserved_queue``
+     - A scheduled queue without overflow holds 1,140 cells of its 1,200
+       reserved in frames of 30 cells, best effort with alpha 8 fills a shared pool of
+       ``NUM_PAGES`` − 512 − 1,200 pages, and ``RECLAIM_SHARE`` is 255. The
+       queue is flushed while best effort keeps arriving, then refilled
+       with 1,140 cells within its reservation while the flushed pages wait
+       for reclaim. The lowest ``free_count``, ``STALL_CYCLES`` and the
+       cycles with no bank offering a page are reported. With the block
+       quiet, ``UNCHARGED_PAGES`` must cover the flushed pages still
+       allocated just after the flush, and the flush must be seen done within
+       its bound plus the time it takes effect and two status polls. No
+       refill copy is lost, and every account and the page total read zero
+       at the end.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_jumbo_discards``
+     - With the shared pool full, every port sends a 9,000-byte scheduled
+       frame at once, three times, with a ``tkeep`` gap in the middle or the
+       error bit on the last beat. Every jumbo frame is discarded, a
+       scheduled frame sent after each on every port leaves whole, and the
+       accounts are compared with the model after each round and read zero
+       at the end.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_refused_copy_charged``
+     - A cut-through frame of 100 cells of class 7 goes to a queue without a
+       reservation, which its source's ingress limit refuses at cell 2, and
+       to one within its reservation. Best effort fills 85% of the shared
+       pool, because the first copy must still be admitted at its first
+       cells with a sure outcome. ``DEPTH`` of
+       the refused copy's queue is read against the model every 200 cycles
+       while the frame is written, and must reach 100 once it is. The
+       scheduled copy then leaves whole, the refused one with ``abort`` after
+       2 cells.
+     - R3-1
+     - small
+     - fixed per test
+   * - ``test_top_flush_stops_writer``
+     - With the shared pool full, a cut-through frame of 200 cells with one
+       copy, then one with two copies, is flushed in mid-write. After the
+       flush of a copy with another still queued the writer goes on, and
+       after the flush of the last one no page is allocated for the rest of
+       the frame. ``DEPTH`` of the flushed queues reads zero.
+     - R3-2
+     - small
+     - fixed per test
+   * - ``test_top_automatic_sweep``
+     - With ``SWEEP_AUTO.ENABLE`` set and the shared pool full, a lone walker
+       stops on a link written with a double-bit error through
+       ``LINK_INJECT``. The block must start a sweep, which waits for the
+       full pool's frames of the old epoch. Meanwhile ``UNCHARGED_PAGES``
+       must equal the pages left behind the link. Once those frames leave,
+       the sweep frees exactly those pages.
+     - R3-5
+     - small
+     - fixed per test
+   * - ``test_top_broken_before_length``
+     - A cut-through frame of 60 cells whose link at cell 5 is broken while
+       its writer is active, first with two copies and then with one lone
+       walker. With the walks stopped and the writer held at cell 30, every
+       account is compared with the model and ``UNCHARGED_PAGES`` must equal
+       the allocated pages. After the frame ends and a sweep frees what it
+       left, ``DEPTH`` of each queue and every account read zero.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_multicast_under_overload``
+     - The set-up of ``test_top_scheduled_under_overload``, with every
+       fourth frame a class 7 multicast frame with one copy on a queue with a
+       reservation of 192 cells and one on a queue of an overloaded port
+       without one, which is charged to the shared pool. It reports the
+       scheduled loss within the reservation, which must be none, and the
+       worst scheduled first beat, which must be at most 20 cycles.
+     - none
+     - large
+     - fixed per test
 
 Cover points
 ------------
@@ -849,6 +929,35 @@ four discarded 256-cell scheduled frames wait for reclaim while the shared
 pool is full. Their uncharged pages exceed the commit margin of 512 pages,
 so best effort holds reserved pages for a while.
 
+The top-level tests below fail on the current RTL because it does not yet
+follow the specification's rules on charges and the automatic sweep. They are
+not marked as expected failures.
+
+* ``test_top_refused_copy_charged``: ``DEPTH`` of the refused copy's queue
+  stays at the 2 cells admitted before the refusal, where every cell of the
+  frame (100) must be charged while the copy is queued.
+* ``test_top_flush_stops_writer``: once the last copy is flushed no page is
+  allocated for the rest of the frame, but the flushed copies keep their
+  cells in ``DEPTH`` and ``RESERVED_USE`` until the frame's last beat is taken
+  at the port, where their pages must count as uncharged.
+* ``test_top_automatic_sweep``: ``SWEEP_AUTO`` ends with ``PSLVERR``, and no
+  sweep starts after the walk stops. The test then starts the sweep itself,
+  and the stranded pages count in ``UNCHARGED_PAGES`` and are freed.
+* ``test_top_broken_before_length``: a copy ended by a broken chain while its
+  writer is active keeps its charges, and ``DEPTH`` of its queue reads the
+  frame's 60 cells after the sweep. With a lone walker, ``UNCHARGED_PAGES``
+  counts 2 of the 26 pages allocated while the writer is held.
+* ``test_top_flush_reserved_queue``: after a flush of 1,140 reserved cells
+  with the block quiet, ``UNCHARGED_PAGES`` reads 101 while 395 of the
+  flushed pages still wait for reclaim. The flush of its 38 copies is also
+  seen done 1,149 cycles after its write, where the bound with the time to
+  take effect and two status polls is 360.
+* ``test_top_flush_cut_through_writer`` fails in its lone-copy case for the
+  same reason as ``test_top_flush_stops_writer``.
+* ``test_top_cut_through_refusal`` now fails too. The model charges the cut
+  copy for all 10 cells of its frame, and the test itself still expects the 4
+  cells admitted before the refusal.
+
 Limits of the model and the tests
 ---------------------------------
 
@@ -895,6 +1004,22 @@ No test measures the order in which reclaim serves its chains. The flush tests
 learn that a flush is done from ``FLUSH_STATUS``, read about every 32 cycles,
 so the check that no grant comes while a flush runs covers the time from 16
 cycles after the write to that read.
+
+The third invariant is checked in the form that needs only the model. Because
+every queued copy pays for every page of its frame, the stored cells of the
+frames with a queued copy are the charged pages, and ``NUM_PAGES`` less them
+is exactly the free plus uncharged pages. The testbench takes the lower bound
+of that sum and the lower bound of the unused reservations, the one with the
+highest ``Q`` of each queue, so that no open decision can fail the check. It
+then fails only when the queues' shared parts exceed ``NUM_PAGES`` less the
+reservations, and it does not see the design's own count of uncharged pages,
+which the design checks with an assertion of its own. The tests that fill the
+pool log the least margin that the check saw.
+
+In ``test_top_flush_reserved_queue`` reclaim frees the flushed pages before
+the refill needs them, and the lowest ``free_count`` of the run was 894. No
+reserved cell waited for a page, so the bound of ``4 × RECLAIM_SHARE + 64``
+cycles on such a wait is not reached by this test.
 
 Planned cases
 -------------
