@@ -473,7 +473,9 @@ decided against the same ``I(p)``, the value before that cell's charges. A
 frame that ends with an ingress error returns the charges of its
 store-and-forward copies when its last cell, the one that carries the error, is
 decided. ``DEPTH`` and ``INGRESS_SHARED`` show the accounts as they are when the
-register read reaches the core, with no delay of their own. The shared use in the compare
+register read reaches the core, with no delay of their own. A copy's charges
+are returned to ``DEPTH`` and ``INGRESS_SHARED`` within 2 core cycles of the
+edge that takes its last beat. The shared use in the compare
 is the value from a fixed number of cycles earlier, at most 8 (the design uses
 the value 5 cycles before the ``Q`` that the decision reads). A decision whose
 outcome would differ with any value of ``U`` seen in the last 8 cycles can go
@@ -489,6 +491,12 @@ A refused cell ends that copy only:
   flag and a final cell count of its own, is sent with the cells admitted
   before the refusal and ends with ``abort``. The writer goes on for the other
   copies, which are sent whole.
+
+A cut-through copy that ends while its writer is still active (flushed,
+dropped for lack of a copy entry, or ended by its walker) is cut at admission.
+From the cut on it is charged for no further cell, and it returns what it was
+charged once, when the writer ends. Cuts of several copies of one frame on
+consecutive cycles all take effect.
 
 Each copy records its ingress port and the number of cells it charged to
 ``I(p)``, and returns that number when it ends, whatever ``Q`` and

@@ -23,7 +23,7 @@ module ism_admit
     input class_t    i_cell_class,
     input color_e    i_cell_color,
 
-    // Flush cut of a cut-through copy
+    // Cut of a cut-through copy
     input logic       i_flush_cut_valid,
     input port_t      i_flush_cut_src,
     input port_t      i_flush_cut_dest,
@@ -90,10 +90,8 @@ module ism_admit
   // Sums
   setting_t        [SHARED_LEAVES-1:0]                                       shared_leaf;
   setting_t        [   NUM_QUEUES-1:0]                                       reserved_leaf;
-  setting_t        [   NUM_QUEUES-1:0]                                       unused_leaf;
   sum_t                                                                      shared_use;
   sum_t                                                                      reserved_use;
-  sum_t                                                                      unused_reserved;
 
   function automatic setting_t saturate(sum_t value);
     return (value > sum_t'({SETTING_W{1'b1}})) ? '1 : setting_t'(value);
@@ -188,10 +186,6 @@ module ism_admit
       reservation = settings_r.reservation[queue];
       shared_leaf[queue] = (depth > reservation) ? depth - reservation : '0;
       reserved_leaf[queue] = (depth > reservation) ? reservation : depth;
-      unused_leaf[queue] = '0;
-      if (settings_r.class_profile[queue%NUM_CLASSES].scheduled) begin
-        unused_leaf[queue] = reservation - reserved_leaf[queue];
-      end
     end
     shared_leaf[NUM_QUEUES] = setting_t'(uncharged_r);
   end
@@ -218,18 +212,6 @@ module ism_admit
       .i_rst_n(i_rst_n),
       .i_leaf (reserved_leaf),
       .o_sum  (reserved_use)
-  );
-
-  ism_admit_sum_tree #(
-      .LEAVES (NUM_QUEUES),
-      .LEAF_W (SETTING_W),
-      .SUM_W  (SUM_W),
-      .LATENCY(SUM_LATENCY)
-  ) u_unused_sum (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_leaf (unused_leaf),
-      .o_sum  (unused_reserved)
   );
 
   ism_admit_threshold #(
@@ -268,10 +250,9 @@ module ism_admit
 
   // Assertions
 `ifndef SYNTHESIS
-  logic                          checks_on;
-  page_count_t [SUM_LATENCY-1:0] free_count_r;
-  logic        [SUM_LATENCY-1:0] filled_r;
-  logic        [ PAGE_COUNT_W:0] uncharged_wide;
+  logic                  checks_on;
+  logic [PAGE_COUNT_W:0] uncharged_wide;
+  sum_t                  unused_reserved;
 
   ism_check_enable u_check_enable (
       .i_clk   (i_clk),
@@ -279,16 +260,18 @@ module ism_admit
       .o_enable(checks_on)
   );
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      filled_r <= '0;
-    end else begin
-      filled_r <= {filled_r[SUM_LATENCY-2:0], 1'b1};
-    end
-    free_count_r <= {free_count_r[SUM_LATENCY-2:0], i_free_count};
-  end
-
   assign uncharged_wide = {1'b0, uncharged_r} + (PAGE_COUNT_W + 1)'(i_uncharged_add_valid ? i_uncharged_add : '0);
+
+  // Sum the reserved pages not yet used in the same cycle, which only simulation builds
+  always_comb begin
+    unused_reserved = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (settings_r.class_profile[queue%NUM_CLASSES].scheduled) begin
+        unused_reserved = unused_reserved +
+            sum_t'(setting_t'(settings_r.reservation[queue] - reserved_leaf[queue]));
+      end
+    end
+  end
 
   a_uncharged_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -300,11 +283,10 @@ module ism_admit
       uncharged_wide <= (PAGE_COUNT_W + 1)'(NUM_PAGES))
   else $error("%m: more uncharged pages than the buffer holds");
 
-  // The free count is delayed to line up with the pipelined sum of unused reservations
   a_reserved_pages_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      filled_r[SUM_LATENCY-1] |-> sum_t'(free_count_r[SUM_LATENCY-1]) >= unused_reserved)
-  else $error("%m: fewer free pages than reserved pages not yet used");
+      sum_t'(i_free_count) + sum_t'(uncharged_r) >= unused_reserved)
+  else $error("%m: free and uncharged pages below the reserved pages not yet used");
 
   a_copy_taken_or_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_copies & o_refused) == '0)

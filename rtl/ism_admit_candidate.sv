@@ -24,7 +24,9 @@ module ism_admit_candidate
   setting_t depth_r;
   setting_t reservation_r;
   logic     sample_last_r;
-  setting_t term;
+  setting_t term_nxt;
+  setting_t term_r;
+  logic     term_last_r;
   total_t   total_r;
   total_t   total_nxt;
   total_t   pass_total;
@@ -50,13 +52,14 @@ module ism_admit_candidate
     end
   end
 
-  // Add the sampled queue's shared part
+  // Take the sampled queue's shared part, and add it in the next cycle
+  assign term_nxt = (depth_r > reservation_r) ? depth_r - reservation_r : '0;
+
   always_comb begin
-    term = (depth_r > reservation_r) ? depth_r - reservation_r : '0;
-    pass_total = total_r + total_t'(term);
-    total_nxt = sample_last_r ? '0 : pass_total;
+    pass_total = total_r + total_t'(term_r);
+    total_nxt = term_last_r ? '0 : pass_total;
     use_nxt = use_r;
-    if (sample_last_r) begin
+    if (term_last_r) begin
       pass_total = pass_total + total_t'(i_uncharged);
       use_nxt = (pass_total > total_t'({SETTING_W{1'b1}})) ? '1 : setting_t'(pass_total);
     end
@@ -68,6 +71,8 @@ module ism_admit_candidate
       depth_r <= '0;
       reservation_r <= '0;
       sample_last_r <= 1'b0;
+      term_r <= '0;
+      term_last_r <= 1'b0;
       total_r <= '0;
       use_r <= '0;
       valid_r <= 1'b0;
@@ -76,9 +81,11 @@ module ism_admit_candidate
       depth_r <= sampled_depth;
       reservation_r <= sampled_reservation;
       sample_last_r <= last;
+      term_r <= term_nxt;
+      term_last_r <= sample_last_r;
       total_r <= total_nxt;
       use_r <= use_nxt;
-      valid_r <= sample_last_r;
+      valid_r <= term_last_r;
     end
   end
 
@@ -101,7 +108,7 @@ module ism_admit_candidate
 
   a_valid_at_pass_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_candidate_valid |-> index_r == queue_t'(1 % NUM_QUEUES))
+      o_candidate_valid |-> index_r == queue_t'(2 % NUM_QUEUES))
   else $error("%m: candidate use reported away from the end of a pass");
 `endif
 

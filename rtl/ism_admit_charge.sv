@@ -29,7 +29,7 @@ module ism_admit_charge
     input class_t    i_cell_class,
     input color_e    i_cell_color,
 
-    // Flush cut of a cut-through copy, applied from the next cell of its frame
+    // Cut of a cut-through copy, applied from the next cell of its frame
     input logic       i_flush_cut_valid,
     input port_t      i_flush_cut_src,
     input port_t      i_flush_cut_dest,
@@ -57,6 +57,8 @@ module ism_admit_charge
 
   typedef logic [INGRESS_W-1:0] ingress_t;
   typedef logic [THRESHOLD_W-1:0] threshold_t;
+  typedef logic [CELL_COUNT_W:0] low_t;
+  typedef logic [SETTING_W-CELL_COUNT_W-1:0] high_t;
 
   // Frame context per ingress port
   port_map_t    [ NUM_PORTS-1:0]                live_r;
@@ -84,19 +86,41 @@ module ism_admit_charge
   // Accounts
   setting_t     [NUM_QUEUES-1:0]                depth_r;
   setting_t     [NUM_QUEUES-1:0]                depth_nxt;
+  setting_t     [NUM_QUEUES-1:0]                depth_account;
   logic         [NUM_QUEUES-1:0]                depth_credit;
-  setting_t     [NUM_QUEUES-1:0]                depth_debit;
+  logic         [NUM_QUEUES-1:0]                depth_refund;
+  logic         [NUM_QUEUES-1:0]                last_credit_r;
+  logic         [NUM_QUEUES-1:0]                last_debit_r;
+  cell_count_t  [ NUM_PORTS-1:0]                last_cells_r;
+  port_map_t                                    last_charge_r;
+  port_map_t                                    last_report_r;
+  cell_count_t  [ NUM_PORTS-1:0]                last_queue_after;
+  cell_count_t  [ NUM_PORTS-1:0]                last_ingress_after;
+  logic         [NUM_QUEUES-1:0]                queue_below;
+  logic         [NUM_QUEUES-1:0][          1:0] queue_under;
   ingress_t     [ NUM_PORTS-1:0]                shared_r;
   ingress_t     [ NUM_PORTS-1:0]                shared_nxt;
-  ingress_t     [ NUM_PORTS-1:0]                shared_credit;
-  ingress_t     [ NUM_PORTS-1:0]                shared_debit;
+  ingress_t     [ NUM_PORTS-1:0]                shared_account;
+  logic         [ NUM_PORTS-1:0]                shared_open;
+
+  // Ingress change of the last cell, summed and applied in the cycle after its decision
+  logic                                         last_valid_r;
+  port_t                                        last_port_r;
+  port_map_t                                    last_shared_r;
+  port_map_t                                    last_refund_r;
+  cell_count_t  [ NUM_PORTS-1:0]                last_prior_r;
+  ingress_t                                     last_before;
+  setting_t                                     last_limit;
+  ingress_t                                     last_charged;
+  ingress_t                                     last_refunded;
+  ingress_t                                     last_after;
+  logic                                         last_open;
 
   // Cell port context, selected by comparing every port
   logic                                         port_cut;
   class_t                                       port_class;
   logic                                         port_yellow;
-  ingress_t                                     port_shared;
-  setting_t                                     port_limit;
+  logic                                         port_plain_open;
   port_map_t                                    port_live;
   cell_count_t  [ NUM_PORTS-1:0]                port_queue_cells;
   cell_count_t  [ NUM_PORTS-1:0]                port_ingress_cells;
@@ -109,41 +133,74 @@ module ism_admit_charge
   logic                                         cell_backlog;
   logic                                         class_scheduled;
   logic                                         class_overflow;
-  threshold_t                                   threshold;
   logic                                         port_open;
   port_map_t                                    candidates;
   cell_count_t  [ NUM_PORTS-1:0]                prior_queue_cells;
   cell_count_t  [ NUM_PORTS-1:0]                prior_ingress_cells;
 
   // Copies of the cell
-  setting_t     [ NUM_PORTS-1:0]                copy_depth;
-  setting_t     [ NUM_PORTS-1:0]                copy_reservation;
   port_map_t                                    copy_below;
   port_map_t                                    copy_under;
   port_map_t                                    take;
   port_map_t                                    refuse;
   port_map_t                                    refund;
   drop_reason_e [ NUM_PORTS-1:0]                reason;
-  cell_count_t  [ NUM_PORTS-1:0]                queue_cells_after;
-  cell_count_t  [ NUM_PORTS-1:0]                ingress_cells_after;
-  ingress_t                                     ingress_charged;
-  ingress_t                                     ingress_refunded;
+  port_map_t                                    shared_charge;
 
   // Decision outputs
   logic                                         decision_valid_r;
   port_map_t                                    copies_r;
   port_map_t                                    refused_r;
   drop_reason_e [ NUM_PORTS-1:0]                reason_r;
-  cell_count_t  [ NUM_PORTS-1:0]                report_cells_r;
-  cell_count_t  [ NUM_PORTS-1:0]                report_cells_nxt;
+  cell_count_t  [ NUM_PORTS-1:0]                report_cells;
+
+  // Count the last cell's charges per copy, written to its port's context in this cycle
+  always_comb begin
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      last_queue_after[copy] = last_cells_r[copy] + cell_count_t'(last_charge_r[copy]);
+      last_ingress_after[copy] = last_prior_r[copy] + cell_count_t'(last_shared_r[copy]);
+      report_cells[copy] = last_report_r[copy] ? last_ingress_after[copy] : '0;
+    end
+  end
+
+  // Sum the last cell's ingress change from registers. The decisions of this cycle see it through
+  // the account and open bit of its port, which keeps the late sum out of the decision's cycle.
+  always_comb begin
+    last_before = '0;
+    last_limit  = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (last_port_r == PORT_W'(port)) begin
+        last_before = shared_r[port];
+        last_limit  = i_ingress_limit[port];
+      end
+    end
+    last_charged  = '0;
+    last_refunded = '0;
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      last_charged  = last_charged + ingress_t'(last_shared_r[copy]);
+      last_refunded = last_refunded + (last_refund_r[copy] ? ingress_t'(last_prior_r[copy]) : '0);
+    end
+    last_after = last_before + last_charged - last_refunded;
+    last_open  = last_after < ingress_t'(last_limit);
+  end
+
+  // Show every ingress account with the last cell's change, and compare each without it
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      shared_account[port] = shared_r[port];
+      shared_open[port]    = shared_r[port] < ingress_t'(i_ingress_limit[port]);
+      if (last_valid_r && (last_port_r == PORT_W'(port))) begin
+        shared_account[port] = last_after;
+      end
+    end
+  end
 
   // Select the context of the cell's port, so that no port number reads past the last port
   always_comb begin
     port_cut           = 1'b0;
     port_class         = '0;
     port_yellow        = 1'b0;
-    port_shared        = '0;
-    port_limit         = '0;
+    port_plain_open    = 1'b0;
     port_live          = '0;
     port_queue_cells   = '0;
     port_ingress_cells = '0;
@@ -154,11 +211,14 @@ module ism_admit_charge
         port_cut           = cut_r[port];
         port_class         = class_r[port];
         port_yellow        = yellow_r[port];
-        port_shared        = shared_r[port];
-        port_limit         = i_ingress_limit[port];
+        port_plain_open    = shared_open[port];
         port_live          = live_r[port];
         port_queue_cells   = queue_cells_r[port];
         port_ingress_cells = ingress_cells_r[port];
+        if (last_valid_r && (last_port_r == PORT_W'(port))) begin
+          port_queue_cells   = last_queue_after;
+          port_ingress_cells = last_ingress_after;
+        end
       end
     end
   end
@@ -172,8 +232,7 @@ module ism_admit_charge
     class_scheduled = i_class_profile[cell_class].scheduled;
     class_overflow = i_class_profile[cell_class].overflow;
     cell_backlog = i_cell_first && i_backlog && !class_scheduled;
-    threshold = i_threshold[cell_class][cell_yellow?COLOR_SELECT_YELLOW : COLOR_SELECT_GREEN];
-    port_open = port_shared < ingress_t'(port_limit);
+    port_open = (last_valid_r && (i_cell_port == last_port_r)) ? last_open : port_plain_open;
   end
 
   // Select the surviving copies and their charges so far
@@ -188,19 +247,59 @@ module ism_admit_charge
     end
   end
 
+  // Show every queue depth with the last cell's change, which is kept in registers until the
+  // cycle after its decision so that the decision only selects. The change is added over the
+  // width of a cell count, and the upper part is taken ready stepped, to keep the carry chain
+  // short.
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      low_t  low;
+      low_t  low_up;
+      low_t  low_down;
+      high_t high;
+
+      low                  = {1'b0, depth_r[queue][CELL_COUNT_W-1:0]};
+      high                 = depth_r[queue][SETTING_W-1:CELL_COUNT_W];
+      low_up               = low + low_t'(1);
+      low_down             = low - {1'b0, last_cells_r[queue/NUM_CLASSES]};
+
+      depth_account[queue] = depth_r[queue];
+      if (last_credit_r[queue]) begin
+        depth_account[queue] = {
+          low_up[CELL_COUNT_W] ? high + high_t'(1) : high, low_up[CELL_COUNT_W-1:0]
+        };
+      end else if (last_debit_r[queue]) begin
+        depth_account[queue] = {
+          low_down[CELL_COUNT_W] ? high - high_t'(1) : high, low_down[CELL_COUNT_W-1:0]
+        };
+      end
+    end
+  end
+
+  // Compare every queue with its reservation and both thresholds of its class, ahead of the
+  // class select
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      queue_below[queue] = depth_account[queue] < i_reservation[queue];
+      queue_under[queue][COLOR_SELECT_GREEN] =
+          threshold_t'(depth_account[queue]) < i_threshold[queue%NUM_CLASSES][COLOR_SELECT_GREEN];
+      queue_under[queue][COLOR_SELECT_YELLOW] =
+          threshold_t'(depth_account[queue]) < i_threshold[queue%NUM_CLASSES][COLOR_SELECT_YELLOW];
+    end
+  end
+
   // Decide every copy against its queue
   always_comb begin
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
       logic admit;
       logic shared_ok;
-      copy_depth[copy] = depth_r[queue_of(port_t'(copy), cell_class)];
-      copy_reservation[copy] = i_reservation[queue_of(port_t'(copy), cell_class)];
-      copy_below[copy] = copy_depth[copy] < copy_reservation[copy];
-      copy_under[copy] = threshold_t'(copy_depth[copy]) < threshold;
+      copy_below[copy] = queue_below[queue_of(port_t'(copy), cell_class)];
+      copy_under[copy] = queue_under[queue_of(port_t'(copy), cell_class)][
+          cell_yellow?COLOR_SELECT_YELLOW : COLOR_SELECT_GREEN];
 
       shared_ok = copy_under[copy] && port_open && (!class_scheduled || class_overflow);
       admit = !cell_red && ((class_scheduled && copy_below[copy]) || (!cell_backlog && shared_ok));
-      // A copy that a flush cut is neither taken nor refused, and keeps its charges for its writer end
+      // A cut copy is neither taken nor refused, and keeps its charges for its writer end
       cut_now[copy] = candidates[copy] && !i_cell_first && cell_cut && port_flush_cut[copy];
       take[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && admit;
       refuse[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && !admit;
@@ -217,46 +316,37 @@ module ism_admit_charge
       end else begin
         reason[copy] = DROP_INGRESS_LIMIT;
       end
-
-      queue_cells_after[copy] = prior_queue_cells[copy] + cell_count_t'(take[copy]);
-      ingress_cells_after[copy] =
-          prior_ingress_cells[copy] + cell_count_t'(take[copy] && !copy_below[copy]);
-      report_cells_nxt[copy] = candidates[copy] ? ingress_cells_after[copy] : '0;
     end
   end
 
-  // Sum the cell's change to the ingress account
+  // Keep the copies that change the ingress account
   always_comb begin
-    ingress_charged  = '0;
-    ingress_refunded = '0;
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
-      ingress_charged = ingress_charged + ingress_t'(take[copy] && !copy_below[copy]);
-      ingress_refunded = ingress_refunded + (refund[copy] ? ingress_t'(prior_ingress_cells[copy]) : '0);
+      shared_charge[copy] = take[copy] && !copy_below[copy];
     end
   end
 
-  // Update queue depths
+  // Mark the queues that the cell charges or refunds
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       logic hit;
       hit = i_cell_valid && (cell_class == class_t'(queue % NUM_CLASSES));
       depth_credit[queue] = hit && take[queue/NUM_CLASSES];
-      depth_debit[queue] = setting_t'(i_queue_release[queue]);
-      if (hit && refund[queue/NUM_CLASSES]) begin
-        depth_debit[queue] = depth_debit[queue] + setting_t'(prior_queue_cells[queue/NUM_CLASSES]);
-      end
-      depth_nxt[queue] = depth_r[queue] + setting_t'(depth_credit[queue]) - depth_debit[queue];
+      depth_refund[queue] = hit && refund[queue/NUM_CLASSES];
     end
   end
 
-  // Update ingress accounts
+  // Update queue depths with the returns and the last cell's change
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      depth_nxt[queue] = depth_account[queue] - setting_t'(i_queue_release[queue]);
+    end
+  end
+
+  // Update ingress accounts with the returns and the last cell's change
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      logic hit;
-      hit = i_cell_valid && (i_cell_port == port_t'(port));
-      shared_credit[port] = hit ? ingress_charged : '0;
-      shared_debit[port] = ingress_t'(i_port_release[port]) + (hit ? ingress_refunded : '0);
-      shared_nxt[port] = shared_r[port] + shared_credit[port] - shared_debit[port];
+      shared_nxt[port] = shared_account[port] - ingress_t'(i_port_release[port]);
     end
   end
 
@@ -295,13 +385,15 @@ module ism_admit_charge
     yellow_nxt = yellow_r;
     queue_cells_nxt = queue_cells_r;
     ingress_cells_nxt = ingress_cells_r;
+    if (last_valid_r) begin
+      queue_cells_nxt[last_port_r]   = last_queue_after;
+      ingress_cells_nxt[last_port_r] = last_ingress_after;
+    end
     if (i_cell_valid) begin
       live_nxt[i_cell_port] = (i_cell_last || i_cell_discard) ? '0 : take;
       cut_nxt[i_cell_port] = cell_cut;
       class_nxt[i_cell_port] = cell_class;
       yellow_nxt[i_cell_port] = cell_yellow;
-      queue_cells_nxt[i_cell_port] = queue_cells_after;
-      ingress_cells_nxt[i_cell_port] = ingress_cells_after;
     end
   end
 
@@ -317,12 +409,21 @@ module ism_admit_charge
       queue_cells_r <= '0;
       ingress_cells_r <= '0;
       depth_r <= '0;
+      last_credit_r <= '0;
+      last_debit_r <= '0;
+      last_cells_r <= '0;
+      last_charge_r <= '0;
+      last_report_r <= '0;
       shared_r <= '0;
+      last_valid_r <= 1'b0;
+      last_port_r <= '0;
+      last_shared_r <= '0;
+      last_refund_r <= '0;
+      last_prior_r <= '0;
       decision_valid_r <= 1'b0;
       copies_r <= '0;
       refused_r <= '0;
       reason_r <= {NUM_PORTS{DROP_THRESHOLD}};
-      report_cells_r <= '0;
     end else begin
       live_r <= live_nxt;
       tag_r <= tag_nxt;
@@ -334,14 +435,23 @@ module ism_admit_charge
       queue_cells_r <= queue_cells_nxt;
       ingress_cells_r <= ingress_cells_nxt;
       depth_r <= depth_nxt;
+      last_credit_r <= depth_credit;
+      last_debit_r <= depth_refund;
+      last_cells_r <= prior_queue_cells;
+      last_charge_r <= take;
+      last_report_r <= candidates;
       shared_r <= shared_nxt;
+      last_valid_r <= i_cell_valid;
+      last_port_r <= i_cell_port;
+      last_shared_r <= shared_charge;
+      last_refund_r <= refund;
+      last_prior_r <= prior_ingress_cells;
       decision_valid_r <= i_cell_valid;
       copies_r <= take;
       refused_r <= refuse;
       for (int copy = 0; copy < NUM_PORTS; copy++) begin
         reason_r[copy] <= refuse[copy] ? reason[copy] : DROP_THRESHOLD;
       end
-      report_cells_r <= report_cells_nxt;
     end
   end
 
@@ -349,10 +459,10 @@ module ism_admit_charge
   assign o_copies = copies_r;
   assign o_refused = refused_r;
   assign o_refused_reason = reason_r;
-  assign o_ingress_cells = report_cells_r;
+  assign o_ingress_cells = report_cells;
   assign o_flush_cut = cut_out_r;
-  assign o_queue_depth = depth_r;
-  assign o_ingress_shared = shared_r;
+  assign o_queue_depth = depth_account;
+  assign o_ingress_shared = shared_account;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -364,23 +474,36 @@ module ism_admit_charge
       .o_enable(checks_on)
   );
 
-  logic [NUM_QUEUES-1:0] depth_underflow;
-  logic [NUM_QUEUES-1:0] depth_overflow;
-  logic [ NUM_PORTS-1:0] shared_underflow;
-  logic [ NUM_PORTS-1:0] shared_overflow;
+  typedef logic [SETTING_W+1:0] depth_wide_t;
+  typedef logic [INGRESS_W+1:0] shared_wide_t;
 
+  logic         [NUM_QUEUES-1:0] depth_underflow;
+  logic         [NUM_QUEUES-1:0] depth_overflow;
+  logic         [ NUM_PORTS-1:0] shared_underflow;
+  logic         [ NUM_PORTS-1:0] shared_overflow;
+  depth_wide_t                   depth_gain;
+  depth_wide_t                   depth_loss;
+  shared_wide_t                  shared_gain;
+  shared_wide_t                  shared_loss;
+
+  // Widen every account update, so that a wrap shows
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      depth_underflow[queue] = ({1'b0, depth_r[queue]} + (SETTING_W + 1)'(depth_credit[queue]))
-          < {1'b0, depth_debit[queue]};
-      depth_overflow[queue] = (depth_r[queue] == '1) && depth_credit[queue]
-          && (depth_debit[queue] == '0);
+      depth_gain = depth_wide_t'(depth_r[queue]) + depth_wide_t'(last_credit_r[queue]);
+      depth_loss = depth_wide_t'(i_queue_release[queue]);
+      if (last_debit_r[queue]) begin
+        depth_loss = depth_loss + depth_wide_t'(last_cells_r[queue/NUM_CLASSES]);
+      end
+      depth_underflow[queue] = depth_gain < depth_loss;
+      depth_overflow[queue]  = depth_gain > depth_loss + depth_wide_t'({SETTING_W{1'b1}});
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      shared_underflow[port] = ({1'b0, shared_r[port]} + {1'b0, shared_credit[port]})
-          < {1'b0, shared_debit[port]};
-      shared_overflow[port] = ({1'b0, shared_r[port]} + {1'b0, shared_credit[port]})
-          > ({1'b0, {INGRESS_W{1'b1}}} + {1'b0, shared_debit[port]});
+      logic hit;
+      hit = last_valid_r && (last_port_r == PORT_W'(port));
+      shared_gain = shared_wide_t'(shared_r[port]) + (hit ? shared_wide_t'(last_charged) : '0);
+      shared_loss = shared_wide_t'(i_port_release[port]) + (hit ? shared_wide_t'(last_refunded) : '0);
+      shared_underflow[port] = shared_gain < shared_loss;
+      shared_overflow[port] = shared_gain > shared_loss + shared_wide_t'({INGRESS_W{1'b1}});
     end
   end
 
@@ -420,10 +543,14 @@ module ism_admit_charge
       (refuse & ~candidates) == '0 && (take & ~candidates) == '0)
   else $error("%m: a decision for a copy that no longer survives");
 
-  a_flush_cut_of_live_copy :
+  a_cut_of_queued_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       ((cut_now & (take | refuse)) == '0) && ((cut_now & ~candidates) == '0))
-  else $error("%m: a flush cut of a copy that is taken, refused or gone");
+  else $error("%m: a cut of a copy that is taken, refused or gone");
+
+  a_credit_or_refund :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (depth_credit & depth_refund) == '0)
+  else $error("%m: a queue both charged and refunded by one cell");
 
   a_frame_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

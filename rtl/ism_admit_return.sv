@@ -15,7 +15,7 @@ module ism_admit_return
     input logic                    i_flush_return_valid,
     input charge_t                 i_flush_return,
 
-    // Sums per queue and per ingress port, applied in the next cycle
+    // Sums per queue and per ingress port, two cycles after the return
     output logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] o_queue_release,
     output logic [ NUM_PORTS-1:0][ PORT_RELEASE_W-1:0] o_port_release
 );
@@ -23,20 +23,40 @@ module ism_admit_return
   typedef logic [QUEUE_RELEASE_W-1:0] queue_release_t;
   typedef logic [PORT_RELEASE_W-1:0] port_release_t;
 
+  logic           [ NUM_PORTS-1:0] return_valid_r;
+  charge_t        [ NUM_PORTS-1:0] return_r;
+  logic                            flush_return_valid_r;
+  charge_t                         flush_return_r;
   queue_release_t [NUM_QUEUES-1:0] queue_release_r;
   queue_release_t [NUM_QUEUES-1:0] queue_release_nxt;
   port_release_t  [ NUM_PORTS-1:0] port_release_r;
   port_release_t  [ NUM_PORTS-1:0] port_release_nxt;
 
+  // Register the returns before any sum, since they arrive late from the egress handshake
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      return_valid_r       <= '0;
+      flush_return_valid_r <= 1'b0;
+    end else begin
+      return_valid_r       <= i_return_valid;
+      flush_return_valid_r <= i_flush_return_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    return_r       <= i_return;
+    flush_return_r <= i_flush_return;
+  end
+
   // Sum cells per queue, where only the port's own walker and the flush can meet
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       queue_release_nxt[queue] = '0;
-      if (i_return_valid[queue/NUM_CLASSES] && (i_return[queue/NUM_CLASSES].queue_id == queue_t'(queue))) begin
-        queue_release_nxt[queue] = queue_release_t'(i_return[queue/NUM_CLASSES].cells);
+      if (return_valid_r[queue/NUM_CLASSES] && (return_r[queue/NUM_CLASSES].queue_id == queue_t'(queue))) begin
+        queue_release_nxt[queue] = queue_release_t'(return_r[queue/NUM_CLASSES].cells);
       end
-      if (i_flush_return_valid && (i_flush_return.queue_id == queue_t'(queue))) begin
-        queue_release_nxt[queue] = queue_release_nxt[queue] + queue_release_t'(i_flush_return.cells);
+      if (flush_return_valid_r && (flush_return_r.queue_id == queue_t'(queue))) begin
+        queue_release_nxt[queue] = queue_release_nxt[queue] + queue_release_t'(flush_return_r.cells);
       end
     end
   end
@@ -46,12 +66,12 @@ module ism_admit_return
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_release_nxt[port] = '0;
       for (int walker = 0; walker < NUM_PORTS; walker++) begin
-        if (i_return_valid[walker] && (i_return[walker].src_port == port_t'(port))) begin
-          port_release_nxt[port] = port_release_nxt[port] + port_release_t'(i_return[walker].ingress_cells);
+        if (return_valid_r[walker] && (return_r[walker].src_port == port_t'(port))) begin
+          port_release_nxt[port] = port_release_nxt[port] + port_release_t'(return_r[walker].ingress_cells);
         end
       end
-      if (i_flush_return_valid && (i_flush_return.src_port == port_t'(port))) begin
-        port_release_nxt[port] = port_release_nxt[port] + port_release_t'(i_flush_return.ingress_cells);
+      if (flush_return_valid_r && (flush_return_r.src_port == port_t'(port))) begin
+        port_release_nxt[port] = port_release_nxt[port] + port_release_t'(flush_return_r.ingress_cells);
       end
     end
   end

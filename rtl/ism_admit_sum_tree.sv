@@ -13,9 +13,10 @@ module ism_admit_sum_tree #(
     output logic [ SUM_W-1:0]             o_sum
 );
 
-  // Pairs first, since the leaves arrive late from the per-queue subtract
-  localparam int FIRST_FAN = 2;
-  localparam int FAN = 4;
+  // Register the leaves alone first, since they arrive late from the account update and the
+  // per-queue subtract, and add groups of eight from registers after that
+  localparam int FIRST_FAN = 1;
+  localparam int FAN = 8;
 
   function automatic int level_fan(int level);
     return (level == 0) ? FIRST_FAN : FAN;

@@ -14,6 +14,11 @@ SETTING_MAX = 0xFFFF
 # Decisions may use any shared use seen in this many past cycles
 USE_WINDOW = 8
 
+# Edges from a walker or flush return to its subtraction from the accounts
+RETURN_LATENCY = 2
+
+FRAME_TAG_BITS = 3
+
 
 @dataclass
 class Profile:
@@ -68,7 +73,9 @@ class Frame:
     klass: int
     yellow: bool
     cut_through: bool
+    tag: int = 0
     copies: dict = field(default_factory=dict)
+    cut: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -98,9 +105,11 @@ class AdmitModel:
         self.ingress = [0] * self.ports
         self.uncharged = 0
         self.frames = {}
+        self.tags = [0] * self.ports
+        self.pending_cuts = [0] * self.ports
         self.use_history = deque([0] * (USE_WINDOW + 1), maxlen=USE_WINDOW + 1)
         self.reserved_history = deque([0] * (USE_WINDOW + 1), maxlen=USE_WINDOW + 1)
-        self.pending_returns = []
+        self.pending_returns = [[] for _ in range(RETURN_LATENCY)]
 
     def queue_of(self, port, klass):
         return port * self.classes + klass
@@ -139,14 +148,23 @@ class AdmitModel:
             return False, DROP_INGRESS_LIMIT
         return True, None
 
+    def cut_now(self, cell):
+        """Copies that a pending cut removes at this cell."""
+        frame = self.frames.get(cell.port)
+        if cell.first or frame is None or not frame.cut_through:
+            return set()
+        pending = self.pending_cuts[cell.port]
+        return {copy for copy in frame.copies if pending >> copy & 1}
+
     def options(self, settings, shared_limit, backlog, cell):
         """Acceptable (taken, reason) outcomes of each surviving copy, over the recent shared use."""
         frame = self.frames.get(cell.port)
         if cell.first:
-            frame = Frame(cell.klass, cell.color == 1, cell.cut_through)
+            frame = Frame(cell.klass, cell.color == 1, cell.cut_through, (self.tags[cell.port] + 1) % (1 << FRAME_TAG_BITS))
             copies = [port for port in range(self.ports) if cell.port_map >> port & 1]
         else:
-            copies = [port for port in (frame.copies if frame else {}) if cell.port_map >> port & 1]
+            cut = self.cut_now(cell)
+            copies = [port for port in (frame.copies if frame else {}) if cell.port_map >> port & 1 and port not in cut]
         uses = list(self.use_history)[-USE_WINDOW:]
         result = {}
         if cell.discard:
@@ -159,60 +177,88 @@ class AdmitModel:
             }
         return frame, result
 
-    def step(self, settings, latest, shared_limit, backlog, cell, chosen, returns, uncharged_add, uncharged_free):
+    def step(self, settings, latest, shared_limit, backlog, cell, chosen, returns, uncharged_add, uncharged_free,
+             cuts=()):
         """Advance one edge. The cell is decided under settings, and latest are the settings driven
-        for the next cell. chosen maps copy to taken. Returns the charges that copies hand to walkers,
-        the charges the unit returned itself, and the ingress cells reported per copy."""
+        for the next cell. chosen maps copy to taken. cuts holds (source, destination, tag) of cut-through
+        copies to cut. Returns the charges that copies hand to walkers, the charges the unit returned
+        itself, the ingress cells reported per copy and the copies cut at this cell."""
         ended = []
         refunded = []
         reported = {}
+        # A cut is checked against the copies as they were before this edge
+        before = {}
+        for src, _, _ in cuts:
+            frame = self.frames.get(src)
+            before[src] = set(frame.copies) if frame else set()
 
+        cut = set()
+        self.stored = False
         if cell is not None:
             frame, _ = self.options(settings, shared_limit, backlog, cell)
             if cell.first:
                 self.frames[cell.port] = frame
+                self.tags[cell.port] = frame.tag
                 for copy in chosen:
                     frame.copies[copy] = Copy(self.queue_of(copy, frame.klass))
-            charged = 0
-            for copy, taken in chosen.items():
-                record = frame.copies[copy]
-                if cell.discard:
-                    continue
-                if taken:
-                    shared = self.depth[record.queue] >= settings.reservation[record.queue]
-                    self.depth[record.queue] += 1
-                    record.cells += 1
-                    if shared:
-                        record.ingress_cells += 1
-                        charged += 1
+            cut = self.cut_now(cell)
+            self.pending_cuts[cell.port] = 0
+
+            # Copies cut here are charged no more, and wait for the frame's end
+            for copy in cut:
+                record = frame.copies.pop(copy)
+                frame.cut[copy] = record
                 reported[copy] = record.ingress_cells
+
+            charges = [frame.copies[copy] for copy, taken in chosen.items() if taken and not cell.discard]
+
+            # Charge against the accounts before the cell
+            shared = [self.depth[record.queue] >= settings.reservation[record.queue] for record in charges]
+            charged = 0
+            for record, above in zip(charges, shared):
+                self.depth[record.queue] += 1
+                record.cells += 1
+                if above:
+                    record.ingress_cells += 1
+                    charged += 1
             self.ingress[cell.port] += charged
+            self.stored = bool(charges)
+            for copy in chosen:
+                reported[copy] = frame.copies[copy].ingress_cells
 
             # Copies that end at this cell
             for copy, taken in chosen.items():
                 record = frame.copies[copy]
-                reported.setdefault(copy, record.ingress_cells)
+                if taken and not cell.discard:
+                    continue
+                del frame.copies[copy]
                 charge = Charge(record.queue, cell.port, record.cells, record.ingress_cells)
-                if cell.discard or not taken:
-                    del frame.copies[copy]
-                    if frame.cut_through:
-                        ended.append((copy, charge))
-                    else:
-                        self.depth[record.queue] -= record.cells
-                        self.ingress[cell.port] -= record.ingress_cells
-                        refunded.append((copy, charge))
-                elif cell.last:
+                if frame.cut_through:
                     ended.append((copy, charge))
+                else:
+                    self.depth[record.queue] -= record.cells
+                    self.ingress[cell.port] -= record.ingress_cells
+                    refunded.append((copy, charge))
             if cell.last or cell.discard:
+                for copy, record in list(frame.copies.items()) + list(frame.cut.items()):
+                    ended.append((copy, Charge(record.queue, cell.port, record.cells, record.ingress_cells)))
                 self.frames.pop(cell.port, None)
 
-        # Returns seen one edge ago reach the accounts now, after the cell was judged on the old values
-        for charge in self.pending_returns:
+        # Cuts take effect from the next cell of their frame
+        for src, dest, tag in cuts:
+            frame = self.frames.get(src)
+            if frame is None or frame.tag != tag or (cell is not None and cell.port == src and cell.first):
+                continue
+            if dest in before[src]:
+                self.pending_cuts[src] |= 1 << dest
+
+        # Returns reach the accounts RETURN_LATENCY edges after they were seen, after the cell was judged
+        for charge in self.pending_returns.pop(0):
             self.depth[charge.queue] -= charge.cells
             self.ingress[charge.src_port] -= charge.ingress_cells
             assert self.depth[charge.queue] >= 0, f"queue {charge.queue} returned below zero"
             assert self.ingress[charge.src_port] >= 0, f"port {charge.src_port} ingress returned below zero"
-        self.pending_returns = list(returns)
+        self.pending_returns.append(list(returns))
 
         # Pages charged to nobody
         if uncharged_add is not None:
@@ -223,7 +269,7 @@ class AdmitModel:
 
         self.use_history.append(self.shared_use(latest))
         self.reserved_history.append(self.reserved_use(latest))
-        return ended, refunded, reported
+        return ended, refunded, reported, cut
 
 
 def share_target(shift, congested, shared_size):

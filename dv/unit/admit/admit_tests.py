@@ -111,6 +111,9 @@ class Bench:
         self.walkers = [deque() for _ in range(self.ports)]
         self.return_chance = 0.3
         self.flush_chance = 0.0
+        self.cut_chance = 0.0
+        self.cuts_sent = 0
+        self.cuts_taken = 0
         self.reclaim_chance = 1.0
         self.frames = {}
         self.frame_of_port = {}
@@ -124,7 +127,7 @@ class Bench:
         self.refusals = {}
         self.taken = [0] * self.queues
         self.band_cases = 0
-        self.depth_history = deque(maxlen=self.queues + 4)
+        self.depth_history = deque(maxlen=self.queues + 5)
         self.candidate_pulses = []
         self.candidate_checks = 0
 
@@ -198,7 +201,7 @@ class Bench:
             await self.cycle()
 
     # One clock edge
-    async def cycle(self, cell=None):
+    async def cycle(self, cell=None, cut=None):
         dut = self.dut
         decided = self.active
         decided_limit = self.active_limit
@@ -246,6 +249,13 @@ class Bench:
             self.copy_done(frame)
         dut.i_flush_return_valid.value = int(flush is not None)
         dut.i_flush_return.value = self.charge_word(flush) if flush else 0
+
+        # Cut of a cut-through copy, as a flush, a copy-pool drop or a walker's end sends it
+        if cut is None and self.rng.random() < self.cut_chance:
+            cut = self.random_cut()
+        drive_flush_cut(dut, cut)
+        cuts = [cut] if cut is not None else []
+        self.cuts_sent += len(cuts)
 
         # Uncharged pages, one add a cycle, and frees by reclaim
         add = self.uncharged_adds.popleft() if self.uncharged_adds else None
@@ -296,25 +306,41 @@ class Bench:
         others = ~sum(1 << copy for copy in options) & ((1 << self.ports) - 1)
         assert copies & others == 0 and refused & others == 0, f"cycle {self.cycle_count}: decision for a dead copy"
 
-        ended, refunded, expected_cells = self.model.step(
-            decided, latest, decided_limit, backlog, cell, chosen, self.model_returns(returns), add, free
+        drive_flush_cut(dut, None)
+        ended, refunded, expected_cells, cut_copies = self.model.step(
+            decided, latest, decided_limit, backlog, cell, chosen, self.model_returns(returns), add, free, cuts
         )
         for copy in range(self.ports):
-            want = expected_cells.get(copy, 0) if copy in options else 0
+            want = expected_cells.get(copy, 0)
             got = field(reported, copy, CELL_COUNT_W)
             assert got == want, f"cycle {self.cycle_count}: copy {copy} ingress cells {got}, model {want}"
+        want_cut = sum(1 << copy for copy in cut_copies)
+        got_cut = int(dut.o_flush_cut.value)
+        assert got_cut == want_cut, f"cycle {self.cycle_count}: cut copies {got_cut:b}, model {want_cut:b}"
+        self.cuts_taken += len(cut_copies)
         if cell is not None:
-            self.track_frame(cell, chosen, copies, ended, refunded)
+            self.track_frame(cell, chosen, self.model.stored, ended, refunded)
 
         self.check_status(free_count, latest)
         self.active = latest
         self.active_limit = self.shared_limit
 
+    def random_cut(self):
+        """A cut of a queued copy of a cut-through frame that is still being written."""
+        frames = [(src, frame) for src, frame in self.model.frames.items() if frame.cut_through]
+        if not frames:
+            return None
+        src, frame = self.rng.choice(frames)
+        queued = sorted(frame.copies)
+        if not queued:
+            return None
+        return src, self.rng.choice(queued), frame.tag
+
     def model_returns(self, returns):
         return [Charge(charge.queue, charge.src_port, charge.cells, charge.ingress_cells) for charge in returns]
 
     # Frames and pages of the environment
-    def track_frame(self, cell, chosen, copies, ended, refunded):
+    def track_frame(self, cell, chosen, stored, ended, refunded):
         if cell.first:
             frame = {"pages": 0, "alive": set(chosen), "walking": 0, "ended": False}
             self.frames[self.next_frame] = frame
@@ -322,7 +348,7 @@ class Bench:
             self.next_frame += 1
         key = self.frame_of_port[cell.port]
         frame = self.frames[key]
-        if copies:
+        if stored:
             frame["pages"] += 1
             self.allocated += 1
         for copy, taken in chosen.items():
@@ -375,7 +401,9 @@ class Bench:
         # Best effort never holds a reserved page
         if self.check_reserve:
             unused = model.unused_reserved(latest)
-            assert free_count >= unused, f"cycle {self.cycle_count}: {free_count} free pages under {unused} reserved"
+            assert free_count + model.uncharged >= unused, (
+                f"cycle {self.cycle_count}: {free_count} free and {model.uncharged} uncharged pages under {unused} reserved"
+            )
 
         # Candidate use against the range its scan could have seen
         self.depth_history.append((tuple(model.depth), model.uncharged, tuple(self.candidate)))
@@ -385,7 +413,7 @@ class Bench:
 
     def check_candidate(self, got):
         history = list(self.depth_history)
-        if len(history) < self.queues + 3 or len({entry[2] for entry in history}) != 1:
+        if len(history) < self.queues + 4 or len({entry[2] for entry in history}) != 1:
             return
         low = high = 0
         for queue in range(self.queues):
@@ -448,7 +476,8 @@ class Bench:
         counts = ", ".join(f"{names[reason]} {count}" for reason, count in sorted(self.refusals.items()))
         self.dut._log.info(
             f"{name}: {self.cycle_count} cycles, {sum(self.taken)} copy cells taken, refusals: {counts or 'none'}, "
-            f"{self.band_cases} copy decisions inside the shared-use band"
+            f"{self.band_cases} copy decisions inside the shared-use band, "
+            f"{self.cuts_sent} cuts sent and {self.cuts_taken} taken at a cell"
         )
 
 
@@ -610,6 +639,7 @@ async def multicast_refusals(dut):
         profile.green = [-1, 0, 1, 2][klass % 4]
     bench.commit(settings)
     bench.return_chance = 0.05
+    bench.cut_chance = 0.02
     full = (1 << bench.ports) - 1
 
     def make(port):
@@ -627,6 +657,7 @@ async def multicast_refusals(dut):
     traffic = Traffic(bench.rng, make)
     await bench.run(traffic, 4000)
     await bench.finish_frames(traffic)
+    assert bench.cuts_taken > 0, "no cut took effect"
     bench.report("multicast_refusals")
     await bench.drain()
 
@@ -660,6 +691,7 @@ async def settings_under_traffic(dut):
     scheduled = [bench.classes - 2, bench.classes - 1]
     bench.return_chance = 0.08
     bench.flush_chance = 0.02
+    bench.cut_chance = 0.01
     full = (1 << bench.ports) - 1
 
     def make(port):
@@ -755,6 +787,7 @@ async def random_traffic(dut):
     bench.commit(settings)
     bench.return_chance = 0.1
     bench.flush_chance = 0.03
+    bench.cut_chance = 0.02
     bench.reclaim_chance = 0.7
     full = (1 << bench.ports) - 1
 
@@ -871,3 +904,82 @@ async def flush_cuts(dut):
         if other != cut_dest:
             assert charged_other == cells, f"frame {frame_number}: {charged_other} cells charged to the other copy"
         dut._log.info("frame %d: cut copy charged %d cells, other %d", frame_number, charged, charged_other)
+
+
+def frame_cells(port, port_map, klass, cells, cut_through=True):
+    """Cells of one frame, in order."""
+    return [
+        Cell(port=port, first=index == 0, last=index == cells - 1, port_map=port_map, klass=klass, color=0,
+             cut_through=cut_through)
+        for index in range(cells)
+    ]
+
+
+def scheduled_without_overflow(bench, reservations):
+    klass = scheduled_class(bench)
+    settings = bench.settings.copy()
+    settings.profiles[klass].overflow = False
+    for port, reservation in reservations.items():
+        settings.reservation[bench.model.queue_of(port, klass)] = reservation
+    settings.shared_size = bench.pages - COMMIT_MARGIN - sum(settings.reservation)
+    bench.commit(settings)
+    return klass
+
+
+@cocotb.test()
+async def cuts_back_to_back(dut):
+    """Cuts of two copies of one frame on consecutive cycles both take effect, with and without a cell of the
+    frame between them, a cut of a refused copy changes nothing, and a cut with a cell of its frame in the
+    same cycle applies from the next cell. Each cut copy returns exactly what it was charged, once."""
+    bench = Bench(dut)
+    await bench.reset()
+    refused, first, second, cells = 1, 2, 3 % bench.ports, 16
+    reservations = {refused: 3, first: 64, second: 64}
+    klass = scheduled_without_overflow(bench, reservations)
+    bench.return_chance = 0.0
+    queues = {port: bench.model.queue_of(port, klass) for port in reservations}
+    port_map = sum(1 << port for port in reservations)
+
+    # Idle cycles between the cuts: the refused copy, then the other one on the next cycle
+    frame = frame_cells(0, port_map, klass, cells)
+    for cell in frame[:6]:
+        await bench.cycle(cell)
+    tag = bench.model.frames[0].tag
+    await bench.cycle(None, cut=(0, refused, tag))
+    await bench.cycle(None, cut=(0, first, tag))
+    await bench.cycle(frame[6])
+    cut = int(dut.o_flush_cut.value)
+    assert cut == 1 << first, f"cuts {cut:b} at the cell after two cuts"
+    for cell in frame[7:10]:
+        await bench.cycle(cell)
+    await bench.cycle(frame[10], cut=(0, second, tag))
+    assert int(dut.o_flush_cut.value) == 0, "a cut applied to the cell of its own cycle"
+    await bench.cycle(frame[11])
+    assert int(dut.o_flush_cut.value) == 1 << second, "cut with a cell in its cycle not applied to the next cell"
+    for cell in frame[12:]:
+        await bench.cycle(cell)
+    await bench.run(None, 3)
+    charged = {port: depth_of(bench, queue) for port, queue in queues.items()}
+    dut._log.info("charges after idle cuts: %s", charged)
+    assert charged == {refused: 3, first: 6, second: 11}, f"charges {charged}"
+    await bench.drain()
+
+    # A cell of the frame between the two cuts
+    bench.return_chance = 0.0
+    frame = frame_cells(0, port_map, klass, cells)
+    for cell in frame[:6]:
+        await bench.cycle(cell)
+    tag = bench.model.frames[0].tag
+    await bench.cycle(None, cut=(0, refused, tag))
+    await bench.cycle(frame[6], cut=(0, first, tag))
+    assert int(dut.o_flush_cut.value) == 0, "a cut of a refused copy applied"
+    await bench.cycle(frame[7])
+    assert int(dut.o_flush_cut.value) == 1 << first, "second cut not applied at the cell after it"
+    for cell in frame[8:]:
+        await bench.cycle(cell)
+    await bench.run(None, 3)
+    charged = {port: depth_of(bench, queue) for port, queue in queues.items()}
+    dut._log.info("charges with a cell between the cuts: %s", charged)
+    assert charged == {refused: 3, first: 7, second: cells}, f"charges {charged}"
+    bench.report("cuts_back_to_back")
+    await bench.drain()
