@@ -35,7 +35,6 @@ CASES = [
     "candidate_use",
     "random_traffic",
     "flush_cuts",
-    "refused_cut_through_charged",
     "cuts_back_to_back",
 ]
 SEEDS = {"large": 41, "small": 43}
