@@ -51,6 +51,8 @@ module ism_egress
     output logic  o_finish_valid,
     output page_t o_finish_head,
     output logic  o_finish_aborted,
+    output logic  o_finish_cut,
+    output port_t o_finish_src,
     input  logic  i_finish_ready,
 
     // Egress stream
@@ -79,6 +81,7 @@ module ism_egress
   cell_count_t walk_commit;
   port_t       walk_src_port;
   cell_count_t walk_ingress_cells;
+  logic        walk_owed;
 
   // Follow the chain and issue reads and frees
   ism_egress_walk #(
@@ -116,6 +119,8 @@ module ism_egress
       .o_finish_valid      (o_finish_valid),
       .o_finish_head       (o_finish_head),
       .o_finish_aborted    (o_finish_aborted),
+      .o_finish_cut        (o_finish_cut),
+      .o_finish_src        (o_finish_src),
       .i_finish_ready      (i_finish_ready),
       .i_buffer_room       (buffer_room),
       .i_stream_room       (stream_room),
@@ -129,7 +134,8 @@ module ism_egress
       .o_class             (walk_class),
       .o_commit            (walk_commit),
       .o_src_port          (walk_src_port),
-      .o_ingress_cells     (walk_ingress_cells)
+      .o_ingress_cells     (walk_ingress_cells),
+      .o_owed              (walk_owed)
   );
 
   // Buffer the returned cells and cut them into beats
@@ -149,6 +155,7 @@ module ism_egress
       .i_walk_commit        (walk_commit),
       .i_walk_src_port      (walk_src_port),
       .i_walk_ingress_cells (walk_ingress_cells),
+      .i_walk_owed          (walk_owed),
       .i_read_valid         (o_read_valid),
       .i_read_ready         (i_read_ready),
       .i_read_rvalid        (i_read_rvalid),

@@ -20,6 +20,7 @@ module ism_egress_stream
     input cell_count_t i_walk_commit,
     input port_t       i_walk_src_port,
     input cell_count_t i_walk_ingress_cells,
+    input logic        i_walk_owed,
 
     // Data reads and their returns
     input  logic       i_read_valid,
@@ -137,6 +138,7 @@ module ism_egress_stream
   class_t                     prev_class_r;
   port_t                      prev_src_port_r;
   cell_count_t                prev_ingress_cells_r;
+  logic                       prev_owed_r;
   logic        [FRAMES_W-1:0] frames_r;
   logic        [FRAMES_W-1:0] frames_nxt;
 
@@ -150,6 +152,7 @@ module ism_egress_stream
       prev_class_r          <= '0;
       prev_src_port_r       <= '0;
       prev_ingress_cells_r  <= '0;
+      prev_owed_r           <= 1'b0;
     end else if (i_walk_start) begin
       prev_end_known_r      <= i_walk_end_known;
       prev_writer_aborted_r <= i_walk_writer_aborted;
@@ -159,6 +162,7 @@ module ism_egress_stream
       prev_class_r          <= i_walk_class;
       prev_src_port_r       <= i_walk_src_port;
       prev_ingress_cells_r  <= i_walk_ingress_cells;
+      prev_owed_r           <= i_walk_owed;
     end
   end
 
@@ -184,6 +188,7 @@ module ism_egress_stream
   logic                         tx_last_r;
   tx_user_t                     tx_user_r;
   charge_t                      tx_charge_r;
+  logic                         tx_owed_r;
   charge_t                      beat_charge;
 
   logic                         head_valid;
@@ -200,6 +205,7 @@ module ism_egress_stream
   class_t                       sel_class;
   port_t                        sel_src_port;
   cell_count_t                  sel_ingress_cells;
+  logic                         sel_owed;
   logic                         at_last_beat;
   logic                         more_cells;
   logic                         load_ok;
@@ -226,9 +232,9 @@ module ism_egress_stream
   assign sel_class = frame_current ? i_walk_class : prev_class_r;
   assign sel_src_port = frame_current ? i_walk_src_port : prev_src_port_r;
   assign sel_ingress_cells = frame_current ? i_walk_ingress_cells : prev_ingress_cells_r;
+  assign sel_owed = frame_current ? i_walk_owed : prev_owed_r;
 
-  // Return every cell charged to the copy. A broken chain of unknown length returns none,
-  // and the sweep's page recovery leaves its queue charge behind.
+  // Return every cell charged to the copy, unless its writer end returns them
   always_comb begin
     beat_charge.queue_id = queue_of(port_t'(PORT), sel_class);
     beat_charge.src_port = sel_src_port;
@@ -344,6 +350,7 @@ module ism_egress_stream
       tx_last_r   <= beat_last;
       tx_user_r   <= '{stream: sel_stream, class_id: sel_class, abort: beat_abort};
       tx_charge_r <= beat_charge;
+      tx_owed_r   <= sel_owed;
     end
   end
 
@@ -353,7 +360,7 @@ module ism_egress_stream
   assign o_tx_tlast = tx_last_r;
   assign o_tx_tuser = tx_user_r;
 
-  assign o_return_valid = tx_valid_r && i_tx_tready && tx_last_r;
+  assign o_return_valid = tx_valid_r && i_tx_tready && tx_last_r && !tx_owed_r;
   assign o_return = tx_charge_r;
 
   assign o_buffer_room = buffer_room;

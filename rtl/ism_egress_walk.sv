@@ -51,6 +51,8 @@ module ism_egress_walk
     output logic  o_finish_valid,
     output page_t o_finish_head,
     output logic  o_finish_aborted,
+    output logic  o_finish_cut,
+    output port_t o_finish_src,
     input  logic  i_finish_ready,
 
     // Room in the cell buffer and the stream
@@ -68,7 +70,8 @@ module ism_egress_walk
     output class_t      o_class,
     output cell_count_t o_commit,
     output port_t       o_src_port,
-    output cell_count_t o_ingress_cells
+    output cell_count_t o_ingress_cells,
+    output logic        o_owed
 );
 
   localparam int RING_DEPTH = 8;
@@ -123,6 +126,8 @@ module ism_egress_walk
   cell_count_t   commit_nxt;
   logic          writer_live_r;
   logic          writer_live_nxt;
+  logic          owed_r;
+  logic          owed_nxt;
   cell_count_t   ingress_r;
   cell_count_t   ingress_nxt;
   writer_state_t writer_r;
@@ -163,6 +168,22 @@ module ism_egress_walk
   logic          reads_done;
   logic          frees_done;
   logic          walk_done;
+  logic          settling;
+  logic          finish_cut;
+  cell_count_t   notice_cells;
+
+  // Pages left behind a broken chain whose writer was still active, completed at its end
+  logic          left_run;
+  cell_count_t   left_run_pages;
+  cell_count_t   left_counted;
+  logic          left_arm;
+  logic          left_hit_now;
+  logic          left_hit_later;
+  logic          left_watch_r;
+  page_t         left_watch_head_r;
+  port_t         left_watch_src_r;
+  cell_count_t   left_watch_counted_r;
+  cell_count_t   left_hit_counted;
 
   // Walk control
 
@@ -236,14 +257,59 @@ module ism_egress_walk
   assign o_free_page = (walk_state_r == WALK_FREE_HEAD) ? head_r : ring_r[freed_r[RING_PTR_W-1:0]];
   assign o_free_head = (walk_state_r == WALK_FREE_HEAD);
 
-  // Count the pages after the last one freed; while the writer is live only its committed cells
-  // are known, so later pages of the frame are not counted
-  assign o_left_valid = (walk_state_r == WALK_RUN) && walk_done && error_r && lone_r;
-  assign o_left_pages = (end_known_r ? last_cell + cell_count_t'(1) : commit_r) - freed_r;
+  // Count the pages after the last one freed. While the writer is live only its committed cells
+  // are known, so the rest is counted from its end notice.
+  assign left_run       = (walk_state_r == WALK_RUN) && walk_done && error_r && lone_r;
+  assign left_counted   = end_known_r ? last_cell + cell_count_t'(1) : commit_r;
+  assign left_run_pages = left_counted - freed_r;
+  assign left_arm       = left_run && writer_live_r;
+  assign left_hit_now   = left_arm && notice_match;
+  assign left_hit_later = left_watch_r && i_writer_end_notify && (i_writer_end_notice.head == left_watch_head_r)
+                        && (i_writer_end_notice.src_port == left_watch_src_r);
+  assign left_hit_counted = left_hit_now ? left_counted : left_watch_counted_r;
+
+  // Cells the writer stored, from its end notice
+  assign notice_cells = (i_writer_end_notice.length == '0) ? '0
+                      : last_cell_of(i_writer_end_notice.length - LEN_W'(1)) + cell_count_t'(1);
+
+  always_comb begin
+    o_left_valid = left_run || left_hit_later;
+    o_left_pages = left_run ? left_run_pages : '0;
+    if ((left_hit_now || left_hit_later) && (notice_cells > left_hit_counted)) begin
+      o_left_pages = o_left_pages + (notice_cells - left_hit_counted);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      left_watch_r <= 1'b0;
+    end else if (left_arm && !left_hit_now) begin
+      left_watch_r <= 1'b1;
+    end else if (left_hit_later) begin
+      left_watch_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (left_arm) begin
+      left_watch_head_r    <= head_r;
+      left_watch_src_r     <= src_r;
+      left_watch_counted_r <= left_counted;
+    end
+  end
 
   assign o_finish_valid = (walk_state_r == WALK_FINISH);
   assign o_finish_head = head_r;
   assign o_finish_aborted = error_r || writer_aborted_r;
+
+  // A copy that ends before its writer is cut at its finish, and its charges come back with
+  // the writer end. Its end stays hidden from the stream until then, so the stream returns
+  // the charges of a copy that is not cut and of no other.
+  assign finish_cut = bound_r && writer_live_r && !notice_match;
+  assign settling = bound_r && writer_live_r
+                  && ((walk_state_r == WALK_RUN) || (walk_state_r == WALK_FINISH));
+  assign o_finish_cut = finish_cut;
+  assign o_finish_src = src_r;
 
   assign read_accept = o_read_valid && i_read_ready;
   assign link_accept = o_link_valid && i_link_ready;
@@ -253,7 +319,8 @@ module ism_egress_walk
   assign reads_done = (end_known_r || error_r) && (issued_r == final_cells)
                     && (returned_r == issued_r) && !link_busy_r;
   assign frees_done = !lone_r || (freed_r >= free_end);
-  assign walk_done = lone_known_r && reads_done && frees_done;
+  // A second lone walk over a broken chain waits until the first one's writer has ended
+  assign walk_done = lone_known_r && reads_done && frees_done && !(left_watch_r && error_r && lone_r);
 
   always_comb begin
     walk_state_nxt     = walk_state_r;
@@ -273,6 +340,7 @@ module ism_egress_walk
     lone_nxt           = lone_r;
     commit_nxt         = commit_r;
     writer_live_nxt    = writer_live_r;
+    owed_nxt           = owed_r;
     ingress_nxt        = ingress_r;
     known_nxt          = known_r;
     issued_nxt         = issued_r;
@@ -299,6 +367,7 @@ module ism_egress_walk
           writer_aborted_nxt = i_walk.copy.aborted || (grant_notice && i_writer_end_notice.aborted)
                              || grant_cut;
           writer_live_nxt = i_walk.bound && !grant_notice;
+          owed_nxt = 1'b0;
           ingress_nxt = grant_notice ? i_writer_end_notice.ingress_cells[PORT] : i_walk.copy.ingress_cells;
           error_nxt = 1'b0;
           lone_known_nxt = !i_walk.copy.shared || i_lone_valid;
@@ -346,33 +415,6 @@ module ism_egress_walk
           lone_nxt       = i_lone;
         end
 
-        // Track the writer until its end notice
-        if (writer_live_r) begin
-          if (writer_match) begin
-            commit_nxt = writer_r.committed;
-          end
-          if (writer_cut && !end_known_r) begin
-            end_known_nxt      = 1'b1;
-            length_m1_nxt      = cut_length - LEN_W'(1);
-            writer_aborted_nxt = 1'b1;
-            ingress_nxt        = writer_r.cut_ingress_cells[PORT];
-          end
-          if (notice_match) begin
-            writer_live_nxt = 1'b0;
-            if (!end_known_r) begin
-              end_known_nxt = 1'b1;
-              ingress_nxt   = i_writer_end_notice.ingress_cells[PORT];
-              if (i_writer_end_notice.cut[PORT]) begin
-                length_m1_nxt = (length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT) - LEN_W'(1);
-                writer_aborted_nxt = 1'b1;
-              end else begin
-                length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
-                writer_aborted_nxt = i_writer_end_notice.aborted;
-              end
-            end
-          end
-        end
-
         // Return the head once the rest is done
         if (walk_done) begin
           walk_state_nxt = shared_r ? WALK_FINISH : WALK_FREE_HEAD;
@@ -388,6 +430,7 @@ module ism_egress_walk
       WALK_FINISH: begin
         if (i_finish_ready) begin
           walk_state_nxt = WALK_IDLE;
+          owed_nxt       = finish_cut;
         end
       end
 
@@ -395,6 +438,35 @@ module ism_egress_walk
         walk_state_nxt = WALK_IDLE;
       end
     endcase
+
+    // Track the writer until its end notice, also while the finish waits
+    if ((walk_state_r == WALK_RUN) || (walk_state_r == WALK_FINISH)) begin
+      if (writer_live_r) begin
+        if (writer_match) begin
+          commit_nxt = writer_r.committed;
+        end
+        if (writer_cut && !end_known_r) begin
+          end_known_nxt      = 1'b1;
+          length_m1_nxt      = cut_length - LEN_W'(1);
+          writer_aborted_nxt = 1'b1;
+          ingress_nxt        = writer_r.cut_ingress_cells[PORT];
+        end
+        if (notice_match) begin
+          writer_live_nxt = 1'b0;
+          if (!end_known_r) begin
+            end_known_nxt = 1'b1;
+            ingress_nxt   = i_writer_end_notice.ingress_cells[PORT];
+            if (i_writer_end_notice.cut[PORT]) begin
+              length_m1_nxt = (length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT) - LEN_W'(1);
+              writer_aborted_nxt = 1'b1;
+            end else begin
+              length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
+              writer_aborted_nxt = i_writer_end_notice.aborted;
+            end
+          end
+        end
+      end
+    end
   end
 
   // Pick the source port's writer state, whose port count need not be a power of two
@@ -426,6 +498,7 @@ module ism_egress_walk
       lone_r           <= 1'b0;
       commit_r         <= '0;
       writer_live_r    <= 1'b0;
+      owed_r           <= 1'b0;
       ingress_r        <= '0;
       writer_r         <= '0;
       known_r          <= '0;
@@ -452,6 +525,7 @@ module ism_egress_walk
       lone_r           <= lone_nxt;
       commit_r         <= commit_nxt;
       writer_live_r    <= writer_live_nxt;
+      owed_r           <= owed_nxt;
       ingress_r        <= ingress_nxt;
       writer_r         <= writer_select;
       known_r          <= known_nxt;
@@ -478,15 +552,16 @@ module ism_egress_walk
 
   assign o_walk_start     = walk_start;
   assign o_tag            = tag_r;
-  assign o_end_known      = end_known_r;
+  assign o_end_known      = end_known_r && !settling;
   assign o_writer_aborted = writer_aborted_r;
-  assign o_error          = error_r;
+  assign o_error          = error_r && !settling;
   assign o_length_m1      = length_m1_r;
   assign o_stream         = stream_r;
   assign o_class          = class_r;
-  assign o_commit         = commit_r;
+  assign o_commit         = (end_known_r && settling) ? last_cell + cell_count_t'(1) : commit_r;
   assign o_src_port       = src_r;
   assign o_ingress_cells  = ingress_r;
+  assign o_owed           = owed_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -41,6 +41,8 @@ module ism_queue
     input  logic  [NUM_PORTS-1:0] i_finish_valid,
     input  page_t [NUM_PORTS-1:0] i_finish_head,
     input  logic  [NUM_PORTS-1:0] i_finish_aborted,
+    input  logic  [NUM_PORTS-1:0] i_finish_cut,
+    input  port_t [NUM_PORTS-1:0] i_finish_src,
     output logic  [NUM_PORTS-1:0] o_finish_ready,
 
     // Releases to reclaim
@@ -64,7 +66,7 @@ module ism_queue
     output logic    o_charge_return_valid,
     output charge_t o_charge_return,
 
-    // Cuts of removed or dropped copies whose writer is still active
+    // Cuts of copies that end while their writer is still active
     output logic  o_flush_cut_valid,
     output port_t o_flush_cut_src,
     output port_t o_flush_cut_dest,
@@ -226,10 +228,36 @@ module ism_queue
   logic                           owed_valid;
   charge_t                        owed;
   logic                           owed_ready;
-  logic                           cut_valid_r;
-  port_t                          cut_src_r;
-  port_t                          cut_dest_r;
-  page_t                          cut_head_r;
+
+  // Cuts of ended copies, queued for the writer one a cycle
+  localparam int CUT_DEPTH = 4;
+  localparam int CUT_PTR_W = $clog2(CUT_DEPTH);
+  localparam int CUT_COUNT_W = $clog2(CUT_DEPTH + 1);
+
+  typedef struct packed {
+    port_t src;
+    port_t dest;
+    page_t head;
+  } cut_t;
+
+  logic                           cut_room;
+  logic        [   NUM_PORTS-1:0] finish_valid;
+  logic        [   NUM_PORTS-1:0] finish_ready;
+  logic                           walker_cut_valid;
+  cut_t                           walker_cut;
+  logic                           flush_cut_push;
+  logic                           drop_cut_push;
+  cut_t                           flush_cut;
+  cut_t                           drop_cut;
+  cut_t                           cut_fifo_r        [CUT_DEPTH];
+  logic        [   CUT_PTR_W-1:0] cut_read_r;
+  logic        [   CUT_PTR_W-1:0] cut_write_r;
+  logic        [ CUT_COUNT_W-1:0] cut_count_r;
+  logic        [ CUT_COUNT_W-1:0] cut_count_nxt;
+  logic        [   CUT_PTR_W-1:0] cut_slot_flush;
+  logic        [   CUT_PTR_W-1:0] cut_slot_drop;
+  logic        [   CUT_PTR_W-1:0] cut_slot_walker;
+  logic                           cut_pop;
 
   // Frame state and release
   logic                           state_enqueue_ready;
@@ -279,7 +307,7 @@ module ism_queue
       .i_pool_empty    (pool_empty),
       .i_link_free     (link_free),
       .i_store_free    (store_free),
-      .i_state_ready   (state_enqueue_ready),
+      .i_state_ready   (state_enqueue_ready && cut_room),
       .i_end_desc_valid(end_desc_valid),
       .i_end_desc_macro(end_desc_page[BANK_W-1:0]),
       .o_fire          (fire),
@@ -542,6 +570,10 @@ module ism_queue
       .o_flush_bound          (flush_lookup_bound),
       .o_flush_length         (flush_lookup_length),
       .o_flush_ingress_cells  (flush_lookup_ingress_cells),
+      .i_walker_cut_valid     (walker_cut_valid),
+      .i_walker_cut_src       (walker_cut.src),
+      .i_walker_cut_dest      (walker_cut.dest),
+      .i_walker_cut_head      (walker_cut.head),
       .o_owed_valid           (owed_valid),
       .o_owed                 (owed),
       .i_owed_ready           (owed_ready)
@@ -597,10 +629,10 @@ module ism_queue
       .i_enqueue_refcount (enqueue_refcount),
       .i_enqueue_writing  (enqueue_frame.cut_through),
       .o_enqueue_ready    (state_enqueue_ready),
-      .i_finish_valid     (i_finish_valid),
+      .i_finish_valid     (finish_valid),
       .i_finish_head      (i_finish_head),
       .i_finish_aborted   (i_finish_aborted),
-      .o_finish_ready     (o_finish_ready),
+      .o_finish_ready     (finish_ready),
       .i_flush_valid      (flush_state_valid),
       .i_flush_head       (flush_state_head),
       .i_flush_direct     (flush_state_direct),
@@ -651,31 +683,65 @@ module ism_queue
     end
   end
 
-  // Ask the writer to stop charging a removed bound copy, else a dropped cut-through one
+  // Hold back walker finishes that end a copy under its writer while the cut queue is short
+  // of room, which keeps one slot free for a flush removal in every cycle
+  assign cut_room = (cut_count_r <= CUT_COUNT_W'(CUT_DEPTH - 3));
+  assign finish_valid = i_finish_valid & ~(i_finish_cut & {NUM_PORTS{!cut_room}});
+  assign o_finish_ready = finish_ready;
+
+  // Pick the cut of the finish taken this cycle, at most one
+  always_comb begin
+    walker_cut_valid = 1'b0;
+    walker_cut       = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (finish_ready[port] && i_finish_cut[port]) begin
+        walker_cut_valid = 1'b1;
+        walker_cut       = '{src: i_finish_src[port], dest: PORT_W'(port), head: i_finish_head[port]};
+      end
+    end
+  end
+
+  // Queue every cut: a removed bound copy, a dropped cut-through copy and a walker's
+  assign flush_cut_push = flush_remove && flush_lookup_bound;
+  assign drop_cut_push  = fire && enqueue_drop && enqueue_frame.cut_through;
+  assign flush_cut      = '{src: flush_lookup_copy.src_port, dest: flush_lookup_port, head: flush_lookup_copy.head};
+  assign drop_cut       = '{src: enqueue_frame.src_port, dest: enqueue_port, head: enqueue_frame.head};
+  assign cut_pop        = (cut_count_r != '0);
+
+  assign cut_slot_flush  = cut_write_r;
+  assign cut_slot_drop   = cut_write_r + CUT_PTR_W'(flush_cut_push);
+  assign cut_slot_walker = cut_slot_drop + CUT_PTR_W'(drop_cut_push);
+  assign cut_count_nxt   = cut_count_r + CUT_COUNT_W'(flush_cut_push) + CUT_COUNT_W'(drop_cut_push)
+      + CUT_COUNT_W'(walker_cut_valid) - CUT_COUNT_W'(cut_pop);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cut_valid_r <= 1'b0;
+      cut_read_r  <= '0;
+      cut_write_r <= '0;
+      cut_count_r <= '0;
     end else begin
-      cut_valid_r <= (flush_remove && flush_lookup_bound) || (fire && enqueue_drop && enqueue_frame.cut_through);
+      cut_read_r  <= cut_read_r + CUT_PTR_W'(cut_pop);
+      cut_write_r <= cut_slot_walker + CUT_PTR_W'(walker_cut_valid);
+      cut_count_r <= cut_count_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (flush_remove && flush_lookup_bound) begin
-      cut_src_r  <= flush_lookup_copy.src_port;
-      cut_dest_r <= flush_lookup_port;
-      cut_head_r <= flush_lookup_copy.head;
-    end else begin
-      cut_src_r  <= enqueue_frame.src_port;
-      cut_dest_r <= enqueue_port;
-      cut_head_r <= enqueue_frame.head;
+    if (flush_cut_push) begin
+      cut_fifo_r[cut_slot_flush] <= flush_cut;
+    end
+    if (drop_cut_push) begin
+      cut_fifo_r[cut_slot_drop] <= drop_cut;
+    end
+    if (walker_cut_valid) begin
+      cut_fifo_r[cut_slot_walker] <= walker_cut;
     end
   end
 
-  assign o_flush_cut_valid = cut_valid_r;
-  assign o_flush_cut_src   = cut_src_r;
-  assign o_flush_cut_dest  = cut_dest_r;
-  assign o_flush_cut_head  = cut_head_r;
+  assign o_flush_cut_valid = cut_pop;
+  assign o_flush_cut_src   = cut_fifo_r[cut_read_r].src;
+  assign o_flush_cut_dest  = cut_fifo_r[cut_read_r].dest;
+  assign o_flush_cut_head  = cut_fifo_r[cut_read_r].head;
 
   assign o_flushed_valid   = flush_remove;
   assign o_flushed_queue   = flush_queue;

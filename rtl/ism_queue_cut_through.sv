@@ -73,6 +73,12 @@ module ism_queue_cut_through
     output length_t     o_flush_length,
     output cell_count_t o_flush_ingress_cells,
 
+    // Copy that its walker ended while the writer is still active
+    input logic  i_walker_cut_valid,
+    input port_t i_walker_cut_src,
+    input port_t i_walker_cut_dest,
+    input page_t i_walker_cut_head,
+
     // Charges of removed or dropped copies, owed once their writer has ended
     output logic    o_owed_valid,
     output charge_t o_owed,
@@ -470,6 +476,16 @@ module ism_queue_cut_through
       record_pin_nxt[flush_src] = 1'b0;
     end
 
+    // A copy that its walker ended owes its charges like a removed one
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (i_walker_cut_valid && (i_walker_cut_src == PORT_W'(src)) && (i_walker_cut_dest == PORT_W'(dest)) &&
+            record_valid_r[src] && !record_ended_r[src] && (record_head_r[src] == i_walker_cut_head)) begin
+          record_owed_nxt[src][dest] = 1'b1;
+        end
+      end
+    end
+
     if (owed_valid_r && i_owed_ready) begin
       record_owed_nxt[owed_src_r][owed_dest_r] = 1'b0;
     end
@@ -596,6 +612,13 @@ module ism_queue_cut_through
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_flush_valid && flush_match && !flush_ended |-> !record_owed_r[flush_src][i_flush_port])
   else $error("%m: a removed copy owes its charges twice");
+
+  a_walker_cut_of_live_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_walker_cut_valid |-> record_valid_r[i_walker_cut_src] && !record_ended_r[i_walker_cut_src] &&
+        (record_head_r[i_walker_cut_src] == i_walker_cut_head) &&
+        !record_owed_r[i_walker_cut_src][i_walker_cut_dest])
+  else $error("%m: walker cut of a copy whose writer has ended or that owes already");
 
   a_notify_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) notify_r |=> !notify_r)

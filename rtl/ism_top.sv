@@ -344,6 +344,8 @@ module ism_top
   logic          [          NUM_PORTS-1:0]                    finish_valid;
   page_t         [          NUM_PORTS-1:0]                    finish_head;
   logic          [          NUM_PORTS-1:0]                    finish_aborted;
+  logic          [          NUM_PORTS-1:0]                    finish_cut;
+  port_t         [          NUM_PORTS-1:0]                    finish_src;
   logic          [          NUM_PORTS-1:0]                    finish_ready;
 
   // Data reads
@@ -759,6 +761,8 @@ module ism_top
       .i_finish_valid        (finish_valid),
       .i_finish_head         (finish_head),
       .i_finish_aborted      (finish_aborted),
+      .i_finish_cut          (finish_cut),
+      .i_finish_src          (finish_src),
       .o_finish_ready        (finish_ready),
       .o_release_valid       (release_valid),
       .o_release             (release_frame),
@@ -819,6 +823,8 @@ module ism_top
         .o_finish_valid      (finish_valid[port]),
         .o_finish_head       (finish_head[port]),
         .o_finish_aborted    (finish_aborted[port]),
+        .o_finish_cut        (finish_cut[port]),
+        .o_finish_src        (finish_src[port]),
         .i_finish_ready      (finish_ready[port]),
         .o_tx_tvalid         (tx_tvalid[port]),
         .i_tx_tready         (i_tx_tready[port]),
@@ -1246,6 +1252,27 @@ module ism_top
       (left_pending_r == '0) && (walker_left_r == '0)
       |-> uncharged_pages == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
+
+  // A cell that waits for a free page while reclaim has uncharged pages to free gets one within
+  // the wait bound. Waits for a bank to wake and for the sweep are left out.
+  logic [15:0] page_wait_r;
+  logic        page_wait_counted;
+
+  assign page_wait_counted = alloc_stall && (bank_powered_up == '1) &&
+      (PAGE_COUNT_W'(uncharged_pages) > left_uncharged_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n || !page_wait_counted) begin
+      page_wait_r <= '0;
+    end else if (page_wait_r != '1) begin
+      page_wait_r <= page_wait_r + 16'd1;
+    end
+  end
+
+  a_page_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+      page_wait_r <= (16'(settings.reclaim_share) << 2) + 16'd64)
+  else $error("%m: a cell waited %0d cycles for a page while reclaim had uncharged pages", page_wait_r);
 
   // Free plus allocated pages equal the total, unless a list is rebuilt or a fault was refused
   a_pages_conserved :

@@ -253,6 +253,7 @@ class Env:
         self.live_heads = set()
         self.broken_ends = {"filler": 0, "stored": 0}
         self.returns = 0
+        self.cuts = 0
 
     def random_foreign_page(self):
         while True:
@@ -398,7 +399,8 @@ class Env:
             self.on_free(int(dut.o_free_page.value))
             progress = True
         if int(dut.o_finish_valid.value) and self.finish_ready:
-            self.on_finish(int(dut.o_finish_head.value), int(dut.o_finish_aborted.value))
+            self.on_finish(int(dut.o_finish_head.value), int(dut.o_finish_aborted.value),
+                           int(dut.o_finish_cut.value))
             progress = True
 
         # Stream stability and beats
@@ -413,8 +415,10 @@ class Env:
         self.previous_tx = beat if valid and not self.tx_ready else None
         returned = int(dut.o_return_valid.value)
         if valid and self.tx_ready:
-            if returned != beat[2]:
-                self.fail(f"charge return {returned} with a beat whose tlast is {beat[2]}")
+            # A copy cut at its finish leaves its charges to the writer end
+            expected = int(beat[2] and not getattr(self.tx_queue[0], "owed", False))
+            if returned != expected:
+                self.fail(f"charge return {returned} with a beat whose tlast is {beat[2]}, expected {expected}")
             if returned:
                 self.check_return(self.tx_queue[0], int(dut.o_return.value))
             self.on_beat(*beat)
@@ -532,7 +536,7 @@ class Env:
             self.fail(f"frame {frame.number}: cell {index} freed before its next pointer returned")
         frame.next_free += 1
 
-    def on_finish(self, head, aborted):
+    def on_finish(self, head, aborted, cut=0):
         frame = self.walk_frame
         if frame is None or not frame.shared:
             self.fail("finish outside a shared walk")
@@ -541,6 +545,11 @@ class Env:
         expected = int(frame.error_cell is not None or frame.ended_at is not None)
         if aborted != expected:
             self.fail(f"frame {frame.number}: finish aborted {aborted}, expected {expected}")
+        if cut and not frame.bound:
+            self.fail(f"frame {frame.number}: cut at the finish of a copy with no writer")
+        frame.owed = bool(cut)
+        if cut:
+            self.cuts += 1
         if frame.lone:
             self.check_frees_complete(frame)
         elif frame.next_free != 1:
@@ -832,8 +841,8 @@ async def cut_through(dut):
     cut = sum(frame.cut_at is not None for frame in env.frames)
     bound = sum(frame.bound for frame in env.frames)
     dut._log.info("%d frames were bound at the grant, %d aborted by the writer, %d copies cut by admission, "
-                  "%d charge returns", bound, aborted, cut, env.returns)
-    assert env.returns == len(env.frames)
+                  "%d charge returns, %d copies cut at their finish", bound, aborted, cut, env.returns, env.cuts)
+    assert env.returns + env.cuts == len(env.frames)
 
 
 @cocotb.test()

@@ -142,6 +142,8 @@ class Bench:
         dut.i_finish_valid.value = 0
         dut.i_finish_head.value = 0
         dut.i_finish_aborted.value = 0
+        dut.i_finish_cut.value = 0
+        dut.i_finish_src.value = 0
         dut.i_release_ready.value = 0
         dut.i_flush_start.value = 0
         dut.i_flush_queue.value = 0
