@@ -1463,12 +1463,15 @@ fetch, a walker finish or a charge return of another queue, so a flush of
 ``n`` copies takes at least ``n`` cycles after it takes effect. Each removed
 copy counts in ``FLUSHED`` of its queue, and the interrupt ``FLUSH_DONE`` is
 raised when the flush ends. A removed copy whose cut-through writer
-is still active is charged for no cell that admission decides three or more
+is still active is charged for no cell that admission decides six or more
 cycles after the removal, and it returns the cells charged before when the
-writer ends. A cut-through copy dropped for lack of a copy entry is handled
-the same way, and a flush removal and such a drop that reach admission in the
-same cycle both take effect. A flush is done within the bound given under
-Budgets, whatever the enqueue and grant traffic.
+writer ends. A cut-through copy dropped for lack of a copy entry, and a copy
+whose walker ends it while its writer is still active (a refused copy at its
+final count, or a broken chain), are handled the same way, counted from the
+drop or from the end of the walk. Such ends are queued and reach admission one
+per cycle, so a removal, a drop and a walker's end in the same cycle all take
+effect. A flush is done within the bound given under Budgets, whatever the
+enqueue and grant traffic.
 ``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
 while a flush runs, or a queue number not in the build), the queue in [14:8]
 and the copies removed by the last flush in [31:16]. Only one flush runs at a

@@ -65,7 +65,12 @@ module ism_egress
 
     // Charges of a copy whose last beat is taken
     output logic    o_return_valid,
-    output charge_t o_return
+    output charge_t o_return,
+
+    // Pages a lone walker holds past its copy's return
+    output logic        o_held_valid,
+    output cell_count_t o_held_pages,
+    output logic        o_held_free
 );
 
   logic        buffer_room;
@@ -82,6 +87,7 @@ module ism_egress
   port_t       walk_src_port;
   cell_count_t walk_ingress_cells;
   logic        walk_owed;
+  logic        return_tag;
 
   // Follow the chain and issue reads and frees
   ism_egress_walk #(
@@ -135,7 +141,11 @@ module ism_egress
       .o_commit            (walk_commit),
       .o_src_port          (walk_src_port),
       .o_ingress_cells     (walk_ingress_cells),
-      .o_owed              (walk_owed)
+      .o_owed              (walk_owed),
+      .i_return_taken      (o_return_valid && (return_tag == walk_tag)),
+      .o_held_valid        (o_held_valid),
+      .o_held_pages        (o_held_pages),
+      .o_held_free         (o_held_free)
   );
 
   // Buffer the returned cells and cut them into beats
@@ -169,7 +179,8 @@ module ism_egress
       .o_tx_tlast           (o_tx_tlast),
       .o_tx_tuser           (o_tx_tuser),
       .o_return_valid       (o_return_valid),
-      .o_return             (o_return)
+      .o_return             (o_return),
+      .o_return_tag         (return_tag)
   );
 
 endmodule

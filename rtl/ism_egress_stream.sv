@@ -40,7 +40,8 @@ module ism_egress_stream
 
     // Charges of a copy whose last beat is taken
     output logic    o_return_valid,
-    output charge_t o_return
+    output charge_t o_return,
+    output logic    o_return_tag
 );
 
   localparam int BUFFER_DEPTH = 4;
@@ -189,6 +190,7 @@ module ism_egress_stream
   tx_user_t                     tx_user_r;
   charge_t                      tx_charge_r;
   logic                         tx_owed_r;
+  logic                         tx_tag_r;
   charge_t                      beat_charge;
 
   logic                         head_valid;
@@ -351,6 +353,7 @@ module ism_egress_stream
       tx_user_r   <= '{stream: sel_stream, class_id: sel_class, abort: beat_abort};
       tx_charge_r <= beat_charge;
       tx_owed_r   <= sel_owed;
+      tx_tag_r    <= frame_tag;
     end
   end
 
@@ -362,6 +365,7 @@ module ism_egress_stream
 
   assign o_return_valid = tx_valid_r && i_tx_tready && tx_last_r && !tx_owed_r;
   assign o_return = tx_charge_r;
+  assign o_return_tag = tx_tag_r;
 
   assign o_buffer_room = buffer_room;
 

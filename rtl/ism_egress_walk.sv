@@ -71,7 +71,13 @@ module ism_egress_walk
     output cell_count_t o_commit,
     output port_t       o_src_port,
     output cell_count_t o_ingress_cells,
-    output logic        o_owed
+    output logic        o_owed,
+
+    // Return of this walk's charges, and the pages still held then
+    input  logic        i_return_taken,
+    output logic        o_held_valid,
+    output cell_count_t o_held_pages,
+    output logic        o_held_free
 );
 
   localparam int RING_DEPTH = 8;
@@ -171,6 +177,11 @@ module ism_egress_walk
   logic          settling;
   logic          finish_cut;
   cell_count_t   notice_cells;
+
+  // Pages still to free when the copy's charges come back
+  cell_count_t   held_pages;
+  cell_count_t   held_r;
+  logic          held_add;
 
   // Pages left behind a broken chain whose writer was still active, completed at its end
   logic          left_run;
@@ -295,6 +306,32 @@ module ism_egress_walk
       left_watch_head_r    <= head_r;
       left_watch_src_r     <= src_r;
       left_watch_counted_r <= left_counted;
+    end
+  end
+
+  // Count the pages a lone walker has not freed when its copy's charges return. A shared
+  // frame's head is counted when its release is read, and a broken chain at its end.
+  always_comb begin
+    held_pages = '0;
+    if (lone_known_r && lone_r && !error_r) begin
+      if (walk_state_r == WALK_RUN) begin
+        held_pages = last_cell + cell_count_t'(1) - freed_r + cell_count_t'(!shared_r);
+      end else if (walk_state_r == WALK_FREE_HEAD) begin
+        held_pages = cell_count_t'(1);
+      end
+    end
+  end
+
+  assign held_add     = i_return_taken && end_known_r && (held_pages != '0);
+  assign o_held_valid = held_add;
+  assign o_held_pages = held_pages;
+  assign o_held_free  = free_accept && ((held_r != '0) || held_add);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || walk_start) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_r + (held_add ? held_pages : '0) - cell_count_t'(o_held_free);
     end
   end
 
@@ -687,6 +724,10 @@ module ism_egress_walk
   ) + cell_count_t'(1))
   else $error("%m: free pointer did not step by one");
 
+
+  a_held_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) walk_start |-> held_r == '0)
+  else $error("%m: walk started with %0d held pages not freed", held_r);
 
   a_ring_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

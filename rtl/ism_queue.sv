@@ -45,7 +45,9 @@ module ism_queue
     input  port_t [NUM_PORTS-1:0] i_finish_src,
     output logic  [NUM_PORTS-1:0] o_finish_ready,
 
-    // Releases to reclaim
+    // Released pages counted as uncharged, and the releases to reclaim
+    output logic        o_release_count_valid,
+    output cell_count_t o_release_count_pages,
     output logic     o_release_valid,
     output release_t o_release,
     input  logic     i_release_ready,
@@ -769,6 +771,8 @@ module ism_queue
       .i_request_head(request_head),
       .i_request_head_only(request_head_only),
       .o_request_room(request_room),
+      .o_count_valid(o_release_count_valid),
+      .o_count_pages(o_release_count_pages),
       .o_release_valid(o_release_valid),
       .o_release(o_release),
       .i_release_ready(i_release_ready)

@@ -4,7 +4,7 @@ module ism_queue_release
   import ism_pkg::*;
 #(
     parameter int REQUEST_DEPTH = 8,
-    parameter int OUTPUT_DEPTH  = 4
+    parameter int OUTPUT_DEPTH  = 12
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,6 +23,10 @@ module ism_queue_release
     input  logic  i_request_head_only,
     output logic  o_request_room,
 
+    // Pages of a release, counted as uncharged once its length is read
+    output logic        o_count_valid,
+    output cell_count_t o_count_pages,
+
     // Releases to reclaim
     output logic     o_release_valid,
     output release_t o_release,
@@ -38,8 +42,11 @@ module ism_queue_release
   localparam int OUT_PTR_W = $clog2(OUTPUT_DEPTH);
   localparam int OUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
 
-  // Four requests may be in flight in the frame-state pipeline when room is granted
+  // Four requests may be in flight in the frame-state pipeline when room is granted. Room
+  // counts every release held here, so that a request is read and counted at once and never
+  // waits for reclaim.
   localparam int ROOM_MARK = REQUEST_DEPTH - 4;
+  localparam int HELD_W = $clog2(OUTPUT_DEPTH + 1);
 
   typedef logic [MACRO_W-1:0] macro_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -66,6 +73,8 @@ module ism_queue_release
   request_t                                  s2_request_r;
   length_t                                   s2_length_r;
   logic        [OUT_COUNT_W-1:0]             in_flight;
+  logic        [     HELD_W-1:0]             held;
+  cell_count_t                               s2_pages;
 
   // Output FIFO
   release_t                                  output_r        [ OUTPUT_DEPTH];
@@ -86,7 +95,8 @@ module ism_queue_release
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign request_head = request_r[request_rd_r];
-  assign o_request_room = (request_count_r <= REQ_COUNT_W'(ROOM_MARK));
+  assign held = HELD_W'(request_count_r) + HELD_W'(in_flight) + HELD_W'(output_count_r);
+  assign o_request_room = (held <= HELD_W'(OUTPUT_DEPTH - 4)) && (request_count_r <= REQ_COUNT_W'(ROOM_MARK));
 
   // Read when the macro is not written and the output has room
   assign in_flight = OUT_COUNT_W'(s1_valid_r) + OUT_COUNT_W'(s2_valid_r);
@@ -172,6 +182,11 @@ module ism_queue_release
     end
   end
 
+  // Count the pages as the release is formed
+  assign s2_pages = s2_request_r.head_only ? cell_count_t'(1) : cells_of(s2_length_r);
+  assign o_count_valid = s2_valid_r;
+  assign o_count_pages = s2_pages;
+
   // Capture the length, then count its cells
   always_ff @(posedge i_clk) begin
     if (i_request_valid) begin
@@ -218,6 +233,12 @@ module ism_queue_release
     i_end_write_valid && i_frame_write_valid |->
         i_end_write_page[MACRO_W-1:0] != i_frame_write_page[MACRO_W-1:0])
   else $error("%m: two descriptor writes to one macro");
+
+  // Counting at the read keeps a released page out of the shared use for a few cycles only
+  a_read_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (request_count_r != '0) && !read_busy |-> request_pop)
+  else $error("%m: release request waits for the output");
 
   a_release_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -163,9 +163,13 @@ module ism_top
   logic            [   NUM_PORTS-1:0] return_valid;
   charge_t         [   NUM_PORTS-1:0] return_charge;
 
-  // Pages handed to reclaim, counted in shared use until reclaim frees them
-  logic                               reclaim_release_taken;
+  // Pages that no copy pays for, counted in shared use until they are freed
   logic                               reclaim_discard_taken;
+  logic                               release_count_valid;
+  cell_count_t                        release_count_pages;
+  logic            [   NUM_PORTS-1:0] held_valid;
+  cell_count_t     [   NUM_PORTS-1:0] held_pages;
+  logic            [   NUM_PORTS-1:0] held_free;
   logic                               uncharged_add_valid;
   cell_count_t                        uncharged_add;
   logic                               uncharged_free;
@@ -764,6 +768,8 @@ module ism_top
       .i_finish_cut          (finish_cut),
       .i_finish_src          (finish_src),
       .o_finish_ready        (finish_ready),
+      .o_release_count_valid (release_count_valid),
+      .o_release_count_pages (release_count_pages),
       .o_release_valid       (release_valid),
       .o_release             (release_frame),
       .i_release_ready       (release_ready),
@@ -833,7 +839,10 @@ module ism_top
         .o_tx_tlast          (o_tx_tlast[port]),
         .o_tx_tuser          (tx_user),
         .o_return_valid      (return_valid[port]),
-        .o_return            (return_charge[port])
+        .o_return            (return_charge[port]),
+        .o_held_valid        (held_valid[port]),
+        .o_held_pages        (held_pages[port]),
+        .o_held_free         (held_free[port])
     );
 
     assign o_tx_tuser[port] = tx_user;
@@ -873,7 +882,6 @@ module ism_top
   );
 
   // Admission
-  assign reclaim_release_taken = release_valid && release_ready;
   assign reclaim_discard_taken = discard_valid && discard_ready;
   assign sweep_free_taken = free_valid[FREE_SOURCE_SWEEP] && free_ready[FREE_SOURCE_SWEEP];
 
@@ -907,24 +915,73 @@ module ism_top
     end
   end
 
-  // Add them to the shared use in the cycles reclaim does not take a chain
-  assign left_add = !reclaim_release_taken && !reclaim_discard_taken && (left_pending_r != '0);
+  // Count a discarded chain once, as soon as the write pipeline hands it on
+  logic                    discard_counted_r;
+  logic                    discard_count;
+
+  assign discard_count = discard_valid && !discard_counted_r;
+
+  // Sum the pages that lone walkers hold past their copies' returns, and their frees
+  logic [PAGE_COUNT_W-1:0] held_add_sum;
+  logic [PAGE_COUNT_W-1:0] held_free_sum;
+  logic [PAGE_COUNT_W-1:0] held_pending_r;
+  logic [PAGE_COUNT_W-1:0] held_pending_nxt;
+  logic                    held_apply;
+  cell_count_t             held_apply_pages;
+
+  always_comb begin
+    held_add_sum  = '0;
+    held_free_sum = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      held_add_sum  = held_add_sum + (held_valid[port] ? PAGE_COUNT_W'(held_pages[port]) : '0);
+      held_free_sum = held_free_sum + PAGE_COUNT_W'(held_free[port]);
+    end
+  end
+
+  // Add one amount a cycle: a release as its length is read, else a discard, else held pages,
+  // else pages left behind a broken chain
+  assign held_apply = !release_count_valid && !discard_count && (held_pending_r != '0);
+  assign held_apply_pages = (held_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
+      cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(held_pending_r);
+  assign held_pending_nxt = held_pending_r + held_add_sum - (held_apply ? PAGE_COUNT_W'(held_apply_pages) : '0);
+
+  assign left_add = !release_count_valid && !discard_count && !held_apply && (left_pending_r != '0);
   assign left_add_pages = (left_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
       cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(left_pending_r);
   assign left_pending_nxt = left_pending_r + walker_left_moved -
       (left_add ? PAGE_COUNT_W'(left_add_pages) : '0);
 
-  assign uncharged_add_valid = reclaim_release_taken || reclaim_discard_taken || left_add;
+  assign uncharged_add_valid = release_count_valid || discard_count || held_apply || left_add;
 
-  // Pages left behind an uncorrectable link stay in shared use until the sweep frees them. The
-  // sweep can also free such pages before they are added, so only as many sweep frees as were
-  // added are taken out of it.
-  assign uncharged_free = (free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM]) ||
-      (sweep_free_taken && (left_uncharged_r != '0));
+  always_comb begin
+    uncharged_add = left_add_pages;
+    if (release_count_valid) begin
+      uncharged_add = release_count_pages;
+    end else if (discard_count) begin
+      uncharged_add = discard.cells;
+    end else if (held_apply) begin
+      uncharged_add = held_apply_pages;
+    end
+  end
+
+  // Take one free a cycle out of the shared use, and owe the rest. Pages left behind an
+  // uncorrectable link stay until the sweep frees them, and the sweep can also free such pages
+  // before they are added, so only as many sweep frees as were added are taken out. Frees wait
+  // while held pages are still to be added, so that the count never drops below the pages in it.
+  logic                    sweep_left_free;
+  logic [PAGE_COUNT_W-1:0] free_events;
+  logic [PAGE_COUNT_W-1:0] free_owed_r;
+  logic [PAGE_COUNT_W-1:0] free_owed_nxt;
+
+  assign sweep_left_free = sweep_free_taken && (left_uncharged_r != '0);
+  assign free_events = PAGE_COUNT_W'(free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM]) +
+      PAGE_COUNT_W'(sweep_left_free) + held_free_sum;
+  assign uncharged_free = ((free_owed_r + free_events) != '0) && (held_pending_r == '0);
+  assign free_owed_nxt = free_owed_r + free_events - PAGE_COUNT_W'(uncharged_free);
 
   always_comb begin
     left_uncharged_nxt = left_uncharged_r;
-    if (sweep_free_taken && (left_uncharged_r != '0)) begin
+    if (sweep_left_free) begin
       left_uncharged_nxt = left_uncharged_nxt - PAGE_COUNT_W'(1);
     end
     if (reclaim_uncorrectable) begin
@@ -937,22 +994,19 @@ module ism_top
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
-      left_uncharged_r <= '0;
-      left_pending_r   <= '0;
-      walker_left_r    <= '0;
+      left_uncharged_r  <= '0;
+      left_pending_r    <= '0;
+      walker_left_r     <= '0;
+      discard_counted_r <= 1'b0;
+      held_pending_r    <= '0;
+      free_owed_r       <= '0;
     end else begin
-      left_uncharged_r <= left_uncharged_nxt;
-      left_pending_r   <= left_pending_nxt;
-      walker_left_r    <= walker_left_nxt;
-    end
-  end
-
-  always_comb begin
-    uncharged_add = discard.cells;
-    if (reclaim_release_taken) begin
-      uncharged_add = release_frame.head_only ? cell_count_t'(1) : release_frame.cells;
-    end else if (left_add) begin
-      uncharged_add = left_add_pages;
+      left_uncharged_r  <= left_uncharged_nxt;
+      left_pending_r    <= left_pending_nxt;
+      walker_left_r     <= walker_left_nxt;
+      discard_counted_r <= (discard_counted_r || discard_count) && !reclaim_discard_taken;
+      held_pending_r    <= held_pending_nxt;
+      free_owed_r       <= free_owed_nxt;
     end
   end
 
@@ -1249,7 +1303,7 @@ module ism_top
   a_uncharged_idle :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || reclaim_uncorrectable)
       !reclaim_busy && !release_valid && !discard_valid && (left_uncharged_r == '0) &&
-      (left_pending_r == '0) && (walker_left_r == '0)
+      (left_pending_r == '0) && (walker_left_r == '0) && (held_pending_r == '0) && (free_owed_r == '0)
       |-> uncharged_pages == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
 
@@ -1273,6 +1327,21 @@ module ism_top
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
       page_wait_r <= (16'(settings.reclaim_share) << 2) + 16'd64)
   else $error("%m: a cell waited %0d cycles for a page while reclaim had uncharged pages", page_wait_r);
+
+  // Held pages of lone walkers and discarded chains reach the shared use within 16 cycles
+  logic [4:0] add_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n || !(discard_count || (held_pending_r != '0))) begin
+      add_wait_r <= '0;
+    end else if (add_wait_r != '1) begin
+      add_wait_r <= add_wait_r + 5'd1;
+    end
+  end
+
+  a_uncharged_add_wait :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on) add_wait_r <= 5'd16)
+  else $error("%m: uncharged pages waited %0d cycles to be counted", add_wait_r);
 
   // Free plus allocated pages equal the total, unless a list is rebuilt or a fault was refused
   a_pages_conserved :

@@ -333,7 +333,7 @@ module ism_write_context
     end
   end
 
-  // Pass on a flush cut only while its frame is still open here, so that admission
+  // Pass on a cut only while its frame is still open here, so that admission
   // is at most a few frames ahead and the tag names one frame
   always_comb begin
     cut_open = 1'b0;
@@ -464,6 +464,39 @@ module ism_write_context
 `ifndef SYNTHESIS
   logic checks_on;
 
+  // Keep the copies each writer still has, those taken at its first cell less the cuts sent
+  // on. Once none is left, admission cuts the rest of the frame, so that only cells decided
+  // before the last cut are still placed.
+  localparam int LATE_CELLS = 6;
+
+  port_map_t [NUM_PORTS-1:0] live_r;
+  logic      [NUM_PORTS-1:0][3:0] late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+      late_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (update_select[port] && i_update_ct_start) begin
+          live_r[port] <= i_update_copies;
+          late_r[port] <= '0;
+        end else begin
+          if (i_flush_cut_valid && cut_open && (i_flush_cut_src == PORT_W'(port))) begin
+            for (int dest = 0; dest < NUM_PORTS; dest++) begin
+              if (i_flush_cut_dest == PORT_W'(dest)) begin
+                live_r[port][dest] <= 1'b0;
+              end
+            end
+          end
+          if (update_select[port] && i_update_place && ct_r[port] && (live_r[port] == '0) && (late_r[port] != '1)) begin
+            late_r[port] <= late_r[port] + 4'd1;
+          end
+        end
+      end
+    end
+  end
+
   ism_check_enable u_check_enable (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -493,6 +526,11 @@ module ism_write_context
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       chain_retire[port] |-> pending_r[port] != '0 || chain_issue_r[port])
     else $error("%m: chain done with no write outstanding");
+
+    a_writer_stops :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      ws_active_r[port] && ct_r[port] |-> late_r[port] <= 4'(LATE_CELLS))
+    else $error("%m: writer placed %0d cells after its last copy was cut", late_r[port]);
 
     a_committed_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
