@@ -704,8 +704,9 @@ the allocation and free observation points.
   live from that allocation until its head page is freed, by the walker of an
   unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
   behind an uncorrectable link are added to ``U`` when the walk stops, and
-  each sweep free takes one page out of ``U`` until all pages so added have
-  left it.
+  the pages that the frame's writer stores after that are added when the
+  writer ends. Each sweep free takes one page out of ``U`` until all pages so
+  added have left it.
 
 The model checks of the page ownership protocol (see the model document) fixed
 these further rules. Each was needed to remove a counterexample.
@@ -1551,9 +1552,13 @@ Departures of the current RTL
 -----------------------------
 
 The RTL builds every part of this specification. It departs from the text
-above in the case below, and a test of that case is expected to fail.
+above in the case below.
 
-* When a lone walker stops at an uncorrectable link while the frame's writer
-  is still active, only the cells committed by then are counted in ``U`` as
-  left behind. Pages the writer places later stay allocated until the sweep
-  frees them but are not counted in ``U`` or ``UNCHARGED_PAGES``.
+* A frame released whole, and the head page of a shared frame whose walker was
+  lone, count in ``U`` once the release has read the frame's length, a few
+  cycles after the frame state releases the frame. The frame state holds a
+  release while more than eight releases wait for reclaim, so under a long
+  reclaim backlog such pages can stay outside both ``Q`` and ``U`` for more
+  than 16 cycles after the charges of the last copy return. The design asserts
+  the 16-cycle bound for the pages that a lone walker still holds when its
+  charges return and for discarded chains, not on this path.

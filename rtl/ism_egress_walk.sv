@@ -177,6 +177,7 @@ module ism_egress_walk
   logic          settling;
   logic          finish_cut;
   cell_count_t   notice_cells;
+  length_t       notice_length;
 
   // Pages still to free when the copy's charges come back
   cell_count_t   held_pages;
@@ -278,6 +279,10 @@ module ism_egress_walk
   assign left_hit_later = left_watch_r && i_writer_end_notify && (i_writer_end_notice.head == left_watch_head_r)
                         && (i_writer_end_notice.src_port == left_watch_src_r);
   assign left_hit_counted = left_hit_now ? left_counted : left_watch_counted_r;
+
+  // Length of this copy from a writer end
+  assign notice_length = i_writer_end_notice.cut[PORT] ?
+      length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT : i_writer_end_notice.length;
 
   // Cells the writer stored, from its end notice
   assign notice_cells = (i_writer_end_notice.length == '0) ? '0
@@ -452,6 +457,33 @@ module ism_egress_walk
           lone_nxt       = i_lone;
         end
 
+        // Track the writer until its end notice
+        if (writer_live_r) begin
+          if (writer_match) begin
+            commit_nxt = writer_r.committed;
+          end
+          if (writer_cut && !end_known_r) begin
+            end_known_nxt      = 1'b1;
+            length_m1_nxt      = cut_length - LEN_W'(1);
+            writer_aborted_nxt = 1'b1;
+            ingress_nxt        = writer_r.cut_ingress_cells[PORT];
+          end
+          if (notice_match) begin
+            writer_live_nxt = 1'b0;
+            if (!end_known_r) begin
+              end_known_nxt = 1'b1;
+              ingress_nxt   = i_writer_end_notice.ingress_cells[PORT];
+              if (i_writer_end_notice.cut[PORT]) begin
+                length_m1_nxt = (length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT) - LEN_W'(1);
+                writer_aborted_nxt = 1'b1;
+              end else begin
+                length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
+                writer_aborted_nxt = i_writer_end_notice.aborted;
+              end
+            end
+          end
+        end
+
         // Return the head once the rest is done
         if (walk_done) begin
           walk_state_nxt = shared_r ? WALK_FINISH : WALK_FREE_HEAD;
@@ -465,6 +497,16 @@ module ism_egress_walk
       end
 
       WALK_FINISH: begin
+        // Take a writer end that comes while the finish waits
+        if (writer_live_r && notice_match) begin
+          writer_live_nxt = 1'b0;
+          if (!end_known_r) begin
+            end_known_nxt      = 1'b1;
+            length_m1_nxt      = notice_length - LEN_W'(1);
+            writer_aborted_nxt = 1'b1;
+            ingress_nxt        = i_writer_end_notice.ingress_cells[PORT];
+          end
+        end
         if (i_finish_ready) begin
           walk_state_nxt = WALK_IDLE;
           owed_nxt       = finish_cut;
@@ -475,35 +517,6 @@ module ism_egress_walk
         walk_state_nxt = WALK_IDLE;
       end
     endcase
-
-    // Track the writer until its end notice, also while the finish waits
-    if ((walk_state_r == WALK_RUN) || (walk_state_r == WALK_FINISH)) begin
-      if (writer_live_r) begin
-        if (writer_match) begin
-          commit_nxt = writer_r.committed;
-        end
-        if (writer_cut && !end_known_r) begin
-          end_known_nxt      = 1'b1;
-          length_m1_nxt      = cut_length - LEN_W'(1);
-          writer_aborted_nxt = 1'b1;
-          ingress_nxt        = writer_r.cut_ingress_cells[PORT];
-        end
-        if (notice_match) begin
-          writer_live_nxt = 1'b0;
-          if (!end_known_r) begin
-            end_known_nxt = 1'b1;
-            ingress_nxt   = i_writer_end_notice.ingress_cells[PORT];
-            if (i_writer_end_notice.cut[PORT]) begin
-              length_m1_nxt = (length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT) - LEN_W'(1);
-              writer_aborted_nxt = 1'b1;
-            end else begin
-              length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
-              writer_aborted_nxt = i_writer_end_notice.aborted;
-            end
-          end
-        end
-      end
-    end
   end
 
   // Pick the source port's writer state, whose port count need not be a power of two

@@ -794,6 +794,15 @@ module ism_queue
   ))
   else $error("%m: two charge returns in one cycle");
 
+  a_cut_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) cut_count_r <= CUT_COUNT_W'(CUT_DEPTH))
+  else $error("%m: cut queue overflow");
+
+  a_cut_room_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    drop_cut_push || walker_cut_valid |-> cut_room)
+  else $error("%m: copy-pool drop or walker cut queued without room");
+
   a_one_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(heads_free_valid && flush_free_valid))
   else $error("%m: head fetch and flush freed an entry in one cycle");

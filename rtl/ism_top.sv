@@ -916,10 +916,10 @@ module ism_top
   end
 
   // Count a discarded chain once, as soon as the write pipeline hands it on
-  logic                    discard_counted_r;
-  logic                    discard_count;
+  logic                    discard_seen_r;
+  logic                    discard_new;
 
-  assign discard_count = discard_valid && !discard_counted_r;
+  assign discard_new = discard_valid && !discard_seen_r;
 
   // Sum the pages that lone walkers hold past their copies' returns, and their frees
   logic [PAGE_COUNT_W-1:0] held_add_sum;
@@ -938,27 +938,26 @@ module ism_top
     end
   end
 
-  // Add one amount a cycle: a release as its length is read, else a discard, else held pages,
+  // Add one amount a cycle: a release as its length is read, else discarded and held pages,
   // else pages left behind a broken chain
-  assign held_apply = !release_count_valid && !discard_count && (held_pending_r != '0);
+  assign held_apply = !release_count_valid && (held_pending_r != '0);
   assign held_apply_pages = (held_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
       cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(held_pending_r);
-  assign held_pending_nxt = held_pending_r + held_add_sum - (held_apply ? PAGE_COUNT_W'(held_apply_pages) : '0);
+  assign held_pending_nxt = held_pending_r + held_add_sum + (discard_new ? PAGE_COUNT_W'(discard.cells) : '0) -
+      (held_apply ? PAGE_COUNT_W'(held_apply_pages) : '0);
 
-  assign left_add = !release_count_valid && !discard_count && !held_apply && (left_pending_r != '0);
+  assign left_add = !release_count_valid && !held_apply && (left_pending_r != '0);
   assign left_add_pages = (left_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
       cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(left_pending_r);
   assign left_pending_nxt = left_pending_r + walker_left_moved -
       (left_add ? PAGE_COUNT_W'(left_add_pages) : '0);
 
-  assign uncharged_add_valid = release_count_valid || discard_count || held_apply || left_add;
+  assign uncharged_add_valid = release_count_valid || held_apply || left_add;
 
   always_comb begin
     uncharged_add = left_add_pages;
     if (release_count_valid) begin
       uncharged_add = release_count_pages;
-    end else if (discard_count) begin
-      uncharged_add = discard.cells;
     end else if (held_apply) begin
       uncharged_add = held_apply_pages;
     end
@@ -967,7 +966,8 @@ module ism_top
   // Take one free a cycle out of the shared use, and owe the rest. Pages left behind an
   // uncorrectable link stay until the sweep frees them, and the sweep can also free such pages
   // before they are added, so only as many sweep frees as were added are taken out. Frees wait
-  // while held pages are still to be added, so that the count never drops below the pages in it.
+  // until every held or discarded page seen so far is added, so that the count never drops below
+  // the pages in it.
   logic                    sweep_left_free;
   logic [PAGE_COUNT_W-1:0] free_events;
   logic [PAGE_COUNT_W-1:0] free_owed_r;
@@ -976,7 +976,7 @@ module ism_top
   assign sweep_left_free = sweep_free_taken && (left_uncharged_r != '0);
   assign free_events = PAGE_COUNT_W'(free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM]) +
       PAGE_COUNT_W'(sweep_left_free) + held_free_sum;
-  assign uncharged_free = ((free_owed_r + free_events) != '0) && (held_pending_r == '0);
+  assign uncharged_free = ((free_owed_r + free_events) != '0) && (held_pending_nxt == '0);
   assign free_owed_nxt = free_owed_r + free_events - PAGE_COUNT_W'(uncharged_free);
 
   always_comb begin
@@ -997,14 +997,14 @@ module ism_top
       left_uncharged_r  <= '0;
       left_pending_r    <= '0;
       walker_left_r     <= '0;
-      discard_counted_r <= 1'b0;
+      discard_seen_r    <= 1'b0;
       held_pending_r    <= '0;
       free_owed_r       <= '0;
     end else begin
       left_uncharged_r  <= left_uncharged_nxt;
       left_pending_r    <= left_pending_nxt;
       walker_left_r     <= walker_left_nxt;
-      discard_counted_r <= (discard_counted_r || discard_count) && !reclaim_discard_taken;
+      discard_seen_r    <= discard_valid && !reclaim_discard_taken;
       held_pending_r    <= held_pending_nxt;
       free_owed_r       <= free_owed_nxt;
     end
@@ -1328,11 +1328,11 @@ module ism_top
       page_wait_r <= (16'(settings.reclaim_share) << 2) + 16'd64)
   else $error("%m: a cell waited %0d cycles for a page while reclaim had uncharged pages", page_wait_r);
 
-  // Held pages of lone walkers and discarded chains reach the shared use within 16 cycles
+  // Discarded chains and the held pages of lone walkers reach the shared use within 16 cycles
   logic [4:0] add_wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (!core_rst_n || !(discard_count || (held_pending_r != '0))) begin
+    if (!core_rst_n || (held_pending_r == '0)) begin
       add_wait_r <= '0;
     end else if (add_wait_r != '1) begin
       add_wait_r <= add_wait_r + 5'd1;

@@ -24,6 +24,8 @@ DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_F
         ("small", "refusals", 43),
         ("large", "refusals", 47),
         ("small", "flush_cuts", 53),
+        ("small", "queue_cuts", 59),
+        ("large", "queue_cuts", 61),
         ("small", "bank_stalls", 31),
         ("small", "page_reuse", 37),
         ("formal", "page_reuse", 41),

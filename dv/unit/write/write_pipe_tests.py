@@ -116,6 +116,9 @@ class Bench:
         self.state_w = state_w
         self.decision = None
         self.flush_cut_share = 0.0
+        self.queue_cuts = False
+        self.queue_cut_pending = deque()
+        self.queue_cut_sent = None
         self.requests = [deque() for _ in range(self.ports)]
         self.chances = {
             "write_ready": 0.8,
@@ -149,7 +152,7 @@ class Bench:
         self.speeds = [SPEED_10G] * self.ports
         self.writer = [None] * self.ports
         self.expect_enqueue = [deque() for _ in range(self.ports)]
-        self.counts = {"flush_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
+        self.counts = {"flush_cuts": 0, "queue_cuts": 0, "admit_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
                        "discards": 0, "stalls": 0}
 
     # ------------------------------------------------------------------
@@ -306,7 +309,28 @@ class Bench:
         dut.i_decision_ingress_cells.value = decision[2]
         dut.i_decision_flush_cut.value = decision[3]
 
+        # Queue unit: one cut a cycle of a copy whose frame is still being written
+        cut = None
+        if self.queue_cut_pending and self.queue_cut_pending[0][0].pages:
+            cut = self.queue_cut_pending.popleft()
+        dut.i_flush_cut_valid.value = int(cut is not None)
+        if cut is not None:
+            frame, dest = cut
+            dut.i_flush_cut_src.value = frame.port
+            dut.i_flush_cut_dest.value = dest
+            dut.i_flush_cut_head.value = frame.pages[0]
+            self.counts["queue_cuts"] += 1
+
         await Timer(1, unit="ns")
+
+        # A cut sent on while its frame is open comes out towards admission a cycle later
+        if int(dut.o_admit_flush_cut_valid.value):
+            assert self.queue_cut_sent is not None, f"cycle {self.cycle}: cut to admission without a queue cut"
+            frame, dest = self.queue_cut_sent
+            assert dut.o_admit_flush_cut_src.value.to_unsigned() == frame.port and \
+                dut.o_admit_flush_cut_dest.value.to_unsigned() == dest, f"cycle {self.cycle}: cut to admission differs"
+            self.counts["admit_cuts"] += 1
+        self.queue_cut_sent = cut
 
         self.decision = None
         if int(dut.o_admit_valid.value):
@@ -372,6 +396,12 @@ class Bench:
             if (candidates >> dest) & 1:
                 count = min(frame.refuse.get(dest, len(frame.cells)), index + int(bool((taken >> dest) & 1)))
                 ingress |= count << (dest * self.count_w)
+        # The queue unit cuts a copy two cells before admission does, as a flush removal would
+        if self.queue_cuts and frame.cut_through and index > 0:
+            for dest, cell in frame.cut_map().items():
+                if cell == index + 2 or (cell <= 2 and index == 1):
+                    self.queue_cut_pending.append((frame, dest))
+
         # A later cell can cut a copy for a flush instead, which the pipe must treat as a refusal
         flush_cut = 0
         if index > 0:
@@ -619,6 +649,19 @@ async def flush_cuts(dut):
     bench.flush_cut_share = 0.5
     await run_refusals(bench)
     assert bench.counts["flush_cuts"] > 0, "no flush cut was sent"
+
+
+@cocotb.test()
+async def queue_cuts(dut):
+    """The queue unit cuts copies of cut-through frames whose writer is active, every copy of some frames. Each cut
+    goes on to admission, and a writer whose copies are all cut stops placing cells."""
+    bench = Bench(dut, seed_of(10), chances={"enqueue_ready": 0.6, "end_ready": 0.5})
+    bench.flush_cut_share = 1.0
+    bench.queue_cuts = True
+    await run_refusals(bench)
+    dut._log.info("queue cuts: %d sent, %d passed on to admission", bench.counts["queue_cuts"],
+                  bench.counts["admit_cuts"])
+    assert bench.counts["queue_cuts"] > 0 and bench.counts["admit_cuts"] > 0, "no queue cut reached admission"
 
 
 async def run_refusals(bench):
