@@ -462,6 +462,16 @@ Tests
      - DR-3 (flush part)
      - small
      - fixed per test
+   * - ``test_top_writer_stops_without_copies``
+     - A cut-through frame of 120 cells from a slow writer whose only copy is
+       flushed after 12 cells, in two rounds on different queues. At most 10
+       pages are allocated from the flush write on, the queue's accounts
+       match the model and ``DEPTH`` reads zero once the rest of the frame is
+       taken, and after the drain every page is free and ``UNCHARGED_PAGES``
+       reads zero.
+     - none
+     - small
+     - fixed per test
    * - ``test_top_flush_against_grants``
      - Forty one-cell copies on a queue that the scheduler asks for all the
        time, flushed after 2 to 14 grants in five rounds. No grant on the queue

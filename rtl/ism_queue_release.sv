@@ -4,7 +4,7 @@ module ism_queue_release
   import ism_pkg::*;
 #(
     parameter int REQUEST_DEPTH = 8,
-    parameter int OUTPUT_DEPTH  = 12
+    parameter int OUTPUT_DEPTH  = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -96,7 +96,7 @@ module ism_queue_release
 
   assign request_head = request_r[request_rd_r];
   assign held = HELD_W'(request_count_r) + HELD_W'(in_flight) + HELD_W'(output_count_r);
-  assign o_request_room = (held <= HELD_W'(OUTPUT_DEPTH - 4)) && (request_count_r <= REQ_COUNT_W'(ROOM_MARK));
+  assign o_request_room = (held <= HELD_W'(OUTPUT_DEPTH - REQUEST_DEPTH)) && (request_count_r <= REQ_COUNT_W'(ROOM_MARK));
 
   // Read when the macro is not written and the output has room
   assign in_flight = OUT_COUNT_W'(s1_valid_r) + OUT_COUNT_W'(s2_valid_r);
