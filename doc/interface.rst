@@ -713,8 +713,9 @@ the allocation and free observation points.
   live from that allocation until its head page is freed, by the walker of an
   unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
   behind an uncorrectable link are added to ``U`` when the walk stops, and
-  each sweep free takes one page out of ``U`` until all pages so added have
-  left it.
+  the pages that the frame's writer stores after that are added when the
+  writer ends. Each sweep free takes one page out of ``U`` until all pages so
+  added have left it.
 
 The model checks of the page ownership protocol (see the model document) fixed
 these further rules. Each was needed to remove a counterexample.
@@ -1473,12 +1474,15 @@ fetch, a walker finish or a charge return of another queue, so a flush of
 ``n`` copies takes at least ``n`` cycles after it takes effect. Each removed
 copy counts in ``FLUSHED`` of its queue, and the interrupt ``FLUSH_DONE`` is
 raised when the flush ends. A removed copy whose cut-through writer
-is still active is charged for no cell that admission decides three or more
+is still active is charged for no cell that admission decides six or more
 cycles after the removal, and it returns the cells charged before when the
-writer ends. A cut-through copy dropped for lack of a copy entry is handled
-the same way, and a flush removal and such a drop that reach admission in the
-same cycle both take effect. A flush is done within the bound given under
-Budgets, whatever the enqueue and grant traffic.
+writer ends. A cut-through copy dropped for lack of a copy entry, and a copy
+whose walker ends it while its writer is still active (a refused copy at its
+final count, or a broken chain), are handled the same way, counted from the
+drop or from the end of the walk. Such ends are queued and reach admission one
+per cycle, so a removal, a drop and a walker's end in the same cycle all take
+effect. A flush is done within the bound given under Budgets, whatever the
+enqueue and grant traffic.
 ``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
 while a flush runs, or a queue number not in the build), the queue in [14:8]
 and the copies removed by the last flush in [31:16]. Only one flush runs at a
@@ -1559,9 +1563,13 @@ Departures of the current RTL
 -----------------------------
 
 The RTL builds every part of this specification. It departs from the text
-above in the case below, and a test of that case is expected to fail.
+above in the case below.
 
-* When a lone walker stops at an uncorrectable link while the frame's writer
-  is still active, only the cells committed by then are counted in ``U`` as
-  left behind. Pages the writer places later stay allocated until the sweep
-  frees them but are not counted in ``U`` or ``UNCHARGED_PAGES``.
+* A frame released whole, and the head page of a shared frame whose walker was
+  lone, count in ``U`` once the release has read the frame's length, a few
+  cycles after the frame state releases the frame. The frame state holds a
+  release while more than eight releases wait for reclaim, so under a long
+  reclaim backlog such pages can stay outside both ``Q`` and ``U`` for more
+  than 16 cycles after the charges of the last copy return. The design asserts
+  the 16-cycle bound for the pages that a lone walker still holds when its
+  charges return and for discarded chains, not on this path.
