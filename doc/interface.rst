@@ -523,7 +523,9 @@ its copy until the copy ends, so they are never outside both ``Q`` and ``U``.
 A cut-through writer whose every copy has ended (flushed, or dropped for lack
 of a copy entry) stops storing the frame. The rest of the ingress frame is
 taken at the port as usual and dropped, and no page is allocated for it. The
-pages it stored count in ``U`` as uncharged until reclaim frees them.
+writer ends when the frame's last beat is taken. The removed copies keep
+their charges until then and return them when the writer ends, and from then
+on the pages it stored count in ``U`` as uncharged until reclaim frees them.
 
 A scheduled cell within its reservation is always admitted. While more than
 the commit margin of uncharged pages waits for reclaim with the shared pool
