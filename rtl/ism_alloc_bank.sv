@@ -177,6 +177,8 @@ module ism_alloc_bank
   bank_count_t                         free_count_nxt;
   bank_count_t                         lost_r;
   bank_count_t                         lost_nxt;
+  bank_count_t                         free_less_pending;
+  bank_count_t                         lost_at_cut;
 
   // Decisions
   logic        [      OCCUPANCY_W-1:0] occupancy;
@@ -438,6 +440,13 @@ module ism_alloc_bank
     end
   end
 
+  // Count the pages a cut loses without the free taken now, which adds to the free count and
+  // to the pending frees alike. This keeps the late free handshake off the lost count.
+  assign free_less_pending = free_count_r - bank_count_t'(pending_r);
+  assign lost_at_cut = free_less_pending - bank_count_t'(i_pop) - (i_lost_ack ? lost_r : '0) -
+      bank_count_t'(i_verdict_valid && i_verdict_refused) - bank_count_t'(verdict_drop) -
+      bank_count_t'(entry_refused) + bank_count_t'(rebuild_put) + bank_count_t'(i_verdict_valid);
+
   // Free and lost counts: a cut loses every held page, and the scan finds them again
   always_comb begin
     lost_nxt = i_lost_ack ? '0 : lost_r;
@@ -445,7 +454,7 @@ module ism_alloc_bank
         (i_lost_ack ? lost_r : '0) - bank_count_t'(i_verdict_valid && i_verdict_refused) -
         bank_count_t'(verdict_drop) - bank_count_t'(entry_refused) + bank_count_t'(rebuild_put);
     if (cut) begin
-      lost_nxt = free_count_nxt - bank_count_t'(pending_nxt);
+      lost_nxt = lost_at_cut;
     end
     if (i_restart) begin
       lost_nxt = '0;
@@ -545,6 +554,11 @@ module ism_alloc_bank
       bank_count_t'(level_r) + bank_count_t'(reserved_r) + bank_count_t'(push_count_r) +
       bank_count_t'(pending_r) + bank_count_t'(entry_count_r) +
       bank_count_t'(entry_checking) + lost_r;
+
+  a_lost_at_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      cut |-> lost_at_cut == free_count_nxt - bank_count_t'(pending_nxt))
+  else $error("%m: lost count at a cut off the held pages");
 
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_pop |-> o_available)
