@@ -109,8 +109,9 @@ module ism_egress_walk
   logic          bound_nxt;
   logic          end_known_r;
   logic          end_known_nxt;
-  length_t       length_m1_r;
-  length_t       length_m1_nxt;
+  length_t       length_r;
+  length_t       length_nxt;
+  length_t       last_byte;
   logic          writer_aborted_r;
   logic          writer_aborted_nxt;
   logic          error_r;
@@ -192,7 +193,10 @@ module ism_egress_walk
   assign writer_cut = writer_match && writer_r.cut[PORT];
   assign cut_length = length_t'(writer_r.cut_cells[PORT]) << CELL_SHIFT;
 
-  assign last_cell = last_cell_of(length_m1_r);
+  // Keep the length itself and subtract one from the register, because the granted length
+  // arrives late in the grant cycle and has no time left for the subtraction
+  assign last_byte = length_r - LEN_W'(1);
+  assign last_cell = last_cell_of(last_byte);
   assign final_cells = error_r ? known_r : last_cell + cell_count_t'(1);
   assign free_end = error_r ? known_r - cell_count_t'(1) : last_cell + cell_count_t'(1);
 
@@ -266,7 +270,7 @@ module ism_egress_walk
     shared_nxt         = shared_r;
     bound_nxt          = bound_r;
     end_known_nxt      = end_known_r;
-    length_m1_nxt      = length_m1_r;
+    length_nxt         = length_r;
     writer_aborted_nxt = writer_aborted_r;
     error_nxt          = error_r;
     lone_known_nxt     = lone_known_r;
@@ -295,7 +299,7 @@ module ism_egress_walk
           shared_nxt = i_walk.copy.shared;
           bound_nxt = i_walk.bound;
           end_known_nxt = !i_walk.bound || grant_notice;
-          length_m1_nxt = start_length - LEN_W'(1);
+          length_nxt = start_length;
           writer_aborted_nxt = i_walk.copy.aborted || (grant_notice && i_writer_end_notice.aborted)
                              || grant_cut;
           writer_live_nxt = i_walk.bound && !grant_notice;
@@ -353,7 +357,7 @@ module ism_egress_walk
           end
           if (writer_cut && !end_known_r) begin
             end_known_nxt      = 1'b1;
-            length_m1_nxt      = cut_length - LEN_W'(1);
+            length_nxt         = cut_length;
             writer_aborted_nxt = 1'b1;
             ingress_nxt        = writer_r.cut_ingress_cells[PORT];
           end
@@ -363,10 +367,10 @@ module ism_egress_walk
               end_known_nxt = 1'b1;
               ingress_nxt   = i_writer_end_notice.ingress_cells[PORT];
               if (i_writer_end_notice.cut[PORT]) begin
-                length_m1_nxt = (length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT) - LEN_W'(1);
+                length_nxt = length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT;
                 writer_aborted_nxt = 1'b1;
               end else begin
-                length_m1_nxt      = i_writer_end_notice.length - LEN_W'(1);
+                length_nxt         = i_writer_end_notice.length;
                 writer_aborted_nxt = i_writer_end_notice.aborted;
               end
             end
@@ -419,7 +423,7 @@ module ism_egress_walk
       shared_r         <= 1'b0;
       bound_r          <= 1'b0;
       end_known_r      <= 1'b0;
-      length_m1_r      <= '0;
+      length_r         <= LEN_W'(1);
       writer_aborted_r <= 1'b0;
       error_r          <= 1'b0;
       lone_known_r     <= 1'b0;
@@ -445,7 +449,7 @@ module ism_egress_walk
       shared_r         <= shared_nxt;
       bound_r          <= bound_nxt;
       end_known_r      <= end_known_nxt;
-      length_m1_r      <= length_m1_nxt;
+      length_r         <= length_nxt;
       writer_aborted_r <= writer_aborted_nxt;
       error_r          <= error_nxt;
       lone_known_r     <= lone_known_nxt;
@@ -481,7 +485,7 @@ module ism_egress_walk
   assign o_end_known      = end_known_r;
   assign o_writer_aborted = writer_aborted_r;
   assign o_error          = error_r;
-  assign o_length_m1      = length_m1_r;
+  assign o_length_m1      = last_byte;
   assign o_stream         = stream_r;
   assign o_class          = class_r;
   assign o_commit         = commit_r;
