@@ -110,9 +110,9 @@ module ism_queue_cut_through
   logic                                       end_ended;
   page_t                                      end_head;
   descriptor_t                                notice_desc;
-  logic                                       install_valid;
+  logic                                       install_hit;
+  logic        [NUM_PORTS-1:0]                install_hits;
   logic                                       install_ended;
-  page_t                                      install_head;
   length_t                                    install_length;
   logic                                       install_aborted;
   cell_count_t                                install_ingress;
@@ -135,6 +135,11 @@ module ism_queue_cut_through
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] owed_candidate;
   logic                                       owed_keep;
   logic                                       owed_found;
+  logic        [NUM_PORTS-1:0]                owed_source_any;
+  port_map_t                                  owed_source_pick;
+  port_map_t   [NUM_PORTS-1:0]                owed_dest_pick;
+  port_t       [NUM_PORTS-1:0]                owed_source_dest;
+  charge_t     [NUM_PORTS-1:0]                owed_source_charge;
   port_t                                      owed_src;
   port_t                                      owed_dest;
   charge_t                                    owed_charge;
@@ -159,6 +164,15 @@ module ism_queue_cut_through
   port_t                                      fix_next_dest;
   logic                                       fix_installed;
   logic                                       fix_found;
+  logic        [NUM_PORTS-1:0]                fix_source_any;
+  port_map_t                                  fix_source_pick;
+  port_map_t   [NUM_PORTS-1:0]                fix_dest_pick;
+  port_t       [NUM_PORTS-1:0]                fix_source_dest;
+  page_t       [NUM_PORTS-1:0]                fix_source_entry;
+  cell_count_t [NUM_PORTS-1:0]                fix_source_ingress;
+  logic        [NUM_PORTS-1:0]                fix_source_cut;
+  copy_t       [NUM_PORTS-1:0]                fix_source_copy;
+  cell_count_t [NUM_PORTS-1:0]                fix_source_cut_cells;
   port_t                                      fix_src;
   port_t                                      fix_dest;
   page_t                                      fix_entry;
@@ -181,9 +195,8 @@ module ism_queue_cut_through
     end_ended         = 1'b0;
     end_head          = '0;
     notice_desc       = '0;
-    install_valid     = 1'b0;
+    install_hit       = 1'b0;
     install_ended     = 1'b0;
-    install_head      = '0;
     install_length    = '0;
     install_aborted   = 1'b0;
     install_ingress   = '0;
@@ -207,9 +220,8 @@ module ism_queue_cut_through
         notice_desc = record_desc_r[src];
       end
       if (install_src == PORT_W'(src)) begin
-        install_valid   = record_valid_r[src];
+        install_hit     = install_hits[src];
         install_ended   = record_ended_r[src];
-        install_head    = record_head_r[src];
         install_length  = record_desc_r[src].length;
         install_aborted = record_aborted_r[src];
         for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -248,7 +260,14 @@ module ism_queue_cut_through
   assign accept = i_writer_end_valid && o_writer_end_ready;
 
   // Look up the record of a head being installed
-  assign install_match = i_install_copy.cut_through && install_valid && (install_head == i_install_copy.head);
+  // Compare the installed head with every record at once, then select by its source port
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      install_hits[src] = record_valid_r[src] && (record_head_r[src] == i_install_copy.head);
+    end
+  end
+
+  assign install_match = i_install_copy.cut_through && install_hit;
   assign o_install_bound = install_match && !install_ended;
   assign install_cut = install_match && install_ended && install_dest_cut;
 
@@ -297,36 +316,70 @@ module ism_queue_cut_through
     end
   end
 
+  // Find the lowest destination of every source and the lowest source, as one-hot maps,
+  // and select the fields by AND-OR. A running search over all pairs formed one long chain.
   always_comb begin
-    fix_found = 1'b0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      fix_source_any[src] = (fix_candidate[src] != '0);
+      fix_dest_pick[src]  = fix_candidate[src] & (~fix_candidate[src] + port_map_t'(1));
+    end
+    fix_source_pick = fix_source_any & (~fix_source_any + port_map_t'(1));
+    fix_found       = (fix_source_any != '0);
+  end
+
+  // Select each source's own destination fields
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      fix_source_dest[src]      = '0;
+      fix_source_entry[src]     = '0;
+      fix_source_ingress[src]   = '0;
+      fix_source_cut[src]       = 1'b0;
+      fix_source_cut_cells[src] = '0;
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (fix_dest_pick[src][dest]) begin
+          fix_source_dest[src] |= PORT_W'(dest);
+          fix_source_entry[src] |= record_entry_r[src][dest];
+          fix_source_ingress[src] |= record_ingress_r[src][dest];
+          fix_source_cut[src] |= record_cut_r[src][dest];
+          fix_source_cut_cells[src] |= record_cut_cells_r[src][dest];
+        end
+      end
+    end
+  end
+
+  // Build each source's copy, then select the chosen source
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      fix_source_copy[src] = '{
+          head: record_head_r[src],
+          length: record_desc_r[src].length,
+          stream: record_desc_r[src].stream,
+          src_port: PORT_W'(src),
+          cut_through: 1'b1,
+          shared: 1'b1,
+          aborted: record_aborted_r[src],
+          cut: 1'b0,
+          ingress_cells: fix_source_ingress[src]
+      };
+      if (fix_source_cut[src]) begin
+        fix_source_copy[src].length  = length_t'(fix_source_cut_cells[src]) << CELL_SHIFT;
+        fix_source_copy[src].aborted = 1'b1;
+        fix_source_copy[src].cut     = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     fix_src   = '0;
     fix_dest  = '0;
     fix_entry = '0;
     fix_copy  = '0;
     for (int src = 0; src < NUM_PORTS; src++) begin
-      for (int dest = 0; dest < NUM_PORTS; dest++) begin
-        if (!fix_found && fix_candidate[src][dest]) begin
-          fix_found = 1'b1;
-          fix_src = PORT_W'(src);
-          fix_dest = PORT_W'(dest);
-          fix_entry = record_entry_r[src][dest];
-          fix_copy = '{
-              head: record_head_r[src],
-              length: record_desc_r[src].length,
-              stream: record_desc_r[src].stream,
-              src_port: PORT_W'(src),
-              cut_through: 1'b1,
-              shared: 1'b1,
-              aborted: record_aborted_r[src],
-              cut: 1'b0,
-              ingress_cells: record_ingress_r[src][dest]
-          };
-          if (record_cut_r[src][dest]) begin
-            fix_copy.length  = length_t'(record_cut_cells_r[src][dest]) << CELL_SHIFT;
-            fix_copy.aborted = 1'b1;
-            fix_copy.cut     = 1'b1;
-          end
-        end
+      if (fix_source_pick[src]) begin
+        fix_src |= PORT_W'(src);
+        fix_dest |= fix_source_dest[src];
+        fix_entry |= fix_source_entry[src];
+        fix_copy |= fix_source_copy[src];
       end
     end
   end
@@ -372,23 +425,45 @@ module ism_queue_cut_through
     end
   end
 
+  // Pick the lowest owed pair as one-hot maps, like the fixes above
   always_comb begin
-    owed_found  = 1'b0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      owed_source_any[src] = (owed_candidate[src] != '0);
+      owed_dest_pick[src]  = owed_candidate[src] & (~owed_candidate[src] + port_map_t'(1));
+    end
+    owed_source_pick = owed_source_any & (~owed_source_any + port_map_t'(1));
+    owed_found       = (owed_source_any != '0);
+  end
+
+  // Build each source's charge from its lowest owed destination
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      owed_source_dest[src]            = '0;
+      owed_source_charge[src]          = '0;
+      owed_source_charge[src].src_port = PORT_W'(src);
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (owed_dest_pick[src][dest]) begin
+          owed_source_dest[src] |= PORT_W'(dest);
+          owed_source_charge[src].queue_id |= queue_of(PORT_W'(dest), record_desc_r[src].class_id);
+          owed_source_charge[src].cells |= record_cut_r[src][dest] ? record_cut_cells_r[src][dest] :
+              cells_of(
+              record_desc_r[src].length
+          );
+          owed_source_charge[src].ingress_cells |= record_ingress_r[src][dest];
+        end
+      end
+    end
+  end
+
+  always_comb begin
     owed_src    = '0;
     owed_dest   = '0;
     owed_charge = '0;
     for (int src = 0; src < NUM_PORTS; src++) begin
-      for (int dest = 0; dest < NUM_PORTS; dest++) begin
-        if (!owed_found && owed_candidate[src][dest]) begin
-          owed_found = 1'b1;
-          owed_src = PORT_W'(src);
-          owed_dest = PORT_W'(dest);
-          owed_charge.queue_id = queue_of(PORT_W'(dest), record_desc_r[src].class_id);
-          owed_charge.src_port = PORT_W'(src);
-          owed_charge.cells = record_cut_r[src][dest] ? record_cut_cells_r[src][dest] :
-              cells_of(record_desc_r[src].length);
-          owed_charge.ingress_cells = record_ingress_r[src][dest];
-        end
+      if (owed_source_pick[src]) begin
+        owed_src |= PORT_W'(src);
+        owed_dest |= owed_source_dest[src];
+        owed_charge |= owed_source_charge[src];
       end
     end
   end

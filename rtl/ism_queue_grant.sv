@@ -51,24 +51,25 @@ module ism_queue_grant
   typedef logic [NUM_CLASSES-1:0] class_map_t;
 
   // Requests and choice, registered
-  logic       [NUM_PORTS-1:0] request_valid_r;
-  class_map_t [NUM_PORTS-1:0] request_classes_r;
-  logic       [NUM_PORTS-1:0] after_r;
-  logic       [NUM_PORTS-1:0] offer_r;
-  port_t                      offer_port_r;
-  class_t                     offer_class;
-  logic       [NUM_PORTS-1:0] eligible;
-  logic                       choice_any;
-  port_t                      choice_port;
+  logic       [ NUM_PORTS-1:0] request_valid_r;
+  class_map_t [ NUM_PORTS-1:0] request_classes_r;
+  logic       [ NUM_PORTS-1:0] after_r;
+  logic       [ NUM_PORTS-1:0] offer_r;
+  port_t                       offer_port_r;
+  class_t                      offer_class;
+  logic       [ NUM_PORTS-1:0] eligible;
+  logic                        choice_any;
+  port_t                       choice_port;
 
   // Per-port view of its own queues
-  class_map_t [NUM_PORTS-1:0] class_ready;
-  class_map_t [NUM_PORTS-1:0] class_soon;
-  logic       [NUM_PORTS-1:0] port_ready;
-  copy_t      [NUM_PORTS-1:0] port_copy;
-  logic       [NUM_PORTS-1:0] port_bound;
-  logic       [NUM_PORTS-1:0] port_fetch;
-  page_t      [NUM_PORTS-1:0] port_entry;
+  class_map_t [ NUM_PORTS-1:0] class_ready;
+  class_map_t [ NUM_PORTS-1:0] class_soon;
+  logic       [ NUM_PORTS-1:0] port_ready;
+  copy_t      [ NUM_PORTS-1:0] port_copy;
+  copy_t      [NUM_QUEUES-1:0] final_copy;
+  logic       [NUM_QUEUES-1:0] final_bound;
+  logic       [ NUM_PORTS-1:0] port_fetch;
+  page_t      [ NUM_PORTS-1:0] port_entry;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -151,31 +152,39 @@ module ism_queue_grant
     end
   end
 
-  // Hand each port its own head, with the final length if its writer ends now
+  // Give every head its final length if its writer ends now, ahead of the class select, so
+  // that the late class request only drives the last multiplexer
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic ending;
+      ending = i_notify && i_head_bound[queue] && (i_head_copy[queue].src_port == i_notice.src_port);
+      final_copy[queue] = i_head_copy[queue];
+      final_bound[queue] = i_head_bound[queue] && !ending;
+      if (ending) begin
+        final_copy[queue].length        = i_notice.length;
+        final_copy[queue].aborted       = i_notice.aborted;
+        final_copy[queue].ingress_cells = i_notice.ingress_cells[queue/NUM_CLASSES];
+        if (i_notice.cut[queue/NUM_CLASSES]) begin
+          final_copy[queue].length = length_t'(i_notice.cut_cells[queue/NUM_CLASSES]) << CELL_SHIFT;
+          final_copy[queue].aborted = 1'b1;
+          final_copy[queue].cut = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hand each port its own head
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       queue_t queue;
-      logic   ending;
-      queue = queue_of(PORT_W'(port), i_deq_class[port]);
-      port_copy[port] = i_head_copy[queue];
-      port_bound[port] = i_head_bound[queue];
-      port_fetch[port] = i_head_fetch[queue];
-      port_entry[port] = i_head_entry[queue];
-      ending = i_notify && port_bound[port] && (port_copy[port].src_port == i_notice.src_port);
-      o_walk[port].copy = port_copy[port];
-      if (ending) begin
-        o_walk[port].copy.length        = i_notice.length;
-        o_walk[port].copy.aborted       = i_notice.aborted;
-        o_walk[port].copy.ingress_cells = i_notice.ingress_cells[port];
-        if (i_notice.cut[port]) begin
-          o_walk[port].copy.length  = length_t'(i_notice.cut_cells[port]) << CELL_SHIFT;
-          o_walk[port].copy.aborted = 1'b1;
-          o_walk[port].copy.cut     = 1'b1;
-        end
-      end
+      queue                  = queue_of(PORT_W'(port), i_deq_class[port]);
+      port_copy[port]        = i_head_copy[queue];
+      port_fetch[port]       = i_head_fetch[queue];
+      port_entry[port]       = i_head_entry[queue];
+      o_walk[port].copy      = final_copy[queue];
       o_walk[port].class_id  = i_deq_class[port];
       o_walk[port].scheduled = i_class_scheduled[i_deq_class[port]];
-      o_walk[port].bound     = port_bound[port] && !ending;
+      o_walk[port].bound     = final_bound[queue];
     end
   end
 
@@ -241,7 +250,8 @@ module ism_queue_grant
   else $error("%m: more than one grant in a cycle");
 
   a_grant_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_deq_ready != '0) |-> i_enable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (o_deq_ready != '0) |-> i_enable)
   else $error("%m: grant while closed or without pool room");
 
   a_grant_requested :

@@ -86,8 +86,12 @@ module ism_queue_heads
   typedef logic [PAGE_COUNT_W-1:0] count_t;
 
   // Queue state
-  count_t [NUM_QUEUES-1:0] count_r;
-  count_t [NUM_QUEUES-1:0] count_nxt;
+  count_t [NUM_QUEUES-1:0] count_base_r;
+  count_t [NUM_QUEUES-1:0] count_base_nxt;
+  logic   [NUM_QUEUES-1:0] placed_r;
+  logic   [NUM_QUEUES-1:0] granted_r;
+  count_t [NUM_QUEUES-1:0] count;
+  logic   [NUM_QUEUES-1:0] count_two;
   logic   [NUM_QUEUES-1:0] linked_r;
   logic   [NUM_QUEUES-1:0] linked_nxt;
   logic   [NUM_QUEUES-1:0] single_r;
@@ -160,7 +164,7 @@ module ism_queue_heads
     o_flush_copy  = '0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (i_flush_queue == QUEUE_W'(queue)) begin
-        o_flush_count = count_r[queue];
+        o_flush_count = count[queue];
         o_flush_head  = head_r[queue];
         o_flush_copy  = head_copy_r[queue];
       end
@@ -172,22 +176,30 @@ module ism_queue_heads
       (f1_valid_r && (f1_queue_r == i_flush_queue)) || (f2_valid_r && (f2_queue_r == i_flush_queue)) ||
       (f3_valid_r && (f3_queue_r == i_flush_queue));
 
+  // Apply the grants and placements of the last cycle to the count a cycle late, because
+  // both decisions arrive too late for a count adder behind them
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      count[queue] = count_base_r[queue] + count_t'(placed_r[queue]) - count_t'(granted_r[queue]);
+      unique case ({
+        placed_r[queue], granted_r[queue]
+      })
+        2'b10:   count_two[queue] = (count_base_r[queue] == count_t'(1));
+        2'b01:   count_two[queue] = (count_base_r[queue] == count_t'(3));
+        default: count_two[queue] = (count_base_r[queue] == count_t'(2));
+      endcase
+    end
+  end
+
   // Update the queues
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       logic granted;
       logic placed;
-      granted = i_grant_queues[queue];
-      placed  = i_place_valid && i_place_queues[queue];
+      granted               = i_grant_queues[queue];
+      placed                = i_place_valid && i_place_queues[queue];
 
-      // Step the count by selecting a precomputed neighbour, keeping the adder off the decision
-      unique case ({
-        placed, granted
-      })
-        2'b10:   count_nxt[queue] = count_r[queue] + count_t'(1);
-        2'b01:   count_nxt[queue] = count_r[queue] - count_t'(1);
-        default: count_nxt[queue] = count_r[queue];
-      endcase
+      count_base_nxt[queue] = count[queue];
       head_ready_nxt[queue] = head_ready_r[queue] && !granted;
       head_copy_nxt[queue]  = head_copy_r[queue];
       bound_nxt[queue]      = bound_r[queue];
@@ -219,7 +231,7 @@ module ism_queue_heads
 
       // Empty a detached queue; grants, placements and fetches are held off it then
       if (detach[queue]) begin
-        count_nxt[queue]      = '0;
+        count_base_nxt[queue] = '0;
         head_ready_nxt[queue] = 1'b0;
         bound_nxt[queue]      = 1'b0;
       end
@@ -244,7 +256,7 @@ module ism_queue_heads
         end
         2'b01: begin
           linked_nxt[queue] = !single_r[queue];
-          single_nxt[queue] = (count_r[queue] == count_t'(2));
+          single_nxt[queue] = count_two[queue];
         end
         default: begin
           linked_nxt[queue] = linked_r[queue];
@@ -260,7 +272,9 @@ module ism_queue_heads
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r      <= '0;
+      count_base_r <= '0;
+      placed_r     <= '0;
+      granted_r    <= '0;
       linked_r     <= '0;
       single_r     <= '0;
       head_ready_r <= '0;
@@ -270,7 +284,9 @@ module ism_queue_heads
       f2_valid_r   <= 1'b0;
       f3_valid_r   <= 1'b0;
     end else begin
-      count_r      <= count_nxt;
+      count_base_r <= count_base_nxt;
+      placed_r     <= i_place_valid ? i_place_queues : '0;
+      granted_r    <= i_grant_queues;
       linked_r     <= linked_nxt;
       single_r     <= single_nxt;
       head_ready_r <= head_ready_nxt;
@@ -327,7 +343,7 @@ module ism_queue_heads
   // Exports
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      o_q_nonempty[queue]   = (count_r[queue] != '0);
+      o_q_nonempty[queue]   = (count[queue] != '0);
       o_q_head_bound[queue] = head_ready_r[queue] && bound_r[queue];
       if (!head_ready_r[queue]) begin
         o_q_head_length[queue] = LEN_W'(MAX_FRAME_LEN);
@@ -356,12 +372,12 @@ module ism_queue_heads
 
   a_grant_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_grant_valid |-> (count_r[i_grant_queue] != '0) && head_ready_r[i_grant_queue])
+    i_grant_valid |-> (count[i_grant_queue] != '0) && head_ready_r[i_grant_queue])
   else $error("%m: grant of an empty queue");
 
   a_install_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    f3_valid_r |-> !head_ready_r[f3_queue_r] && (count_r[f3_queue_r] != '0))
+    f3_valid_r |-> !head_ready_r[f3_queue_r] && (count[f3_queue_r] != '0))
   else $error("%m: head installed twice");
 
   a_place_into_empty :
@@ -393,12 +409,12 @@ module ism_queue_heads
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue_checks
     a_count_bounded :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r[queue] <= count_t'(NUM_PAGES))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count[queue] <= count_t'(NUM_PAGES))
     else $error("%m: queue %0d count overflow", queue);
 
     a_count_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      (linked_r[queue] == (count_r[queue] != '0)) && (single_r[queue] == (count_r[queue] == count_t'(1))))
+      (linked_r[queue] == (count[queue] != '0)) && (single_r[queue] == (count[queue] == count_t'(1))))
     else $error("%m: queue %0d empty or single flag off its count", queue);
 
     a_no_grant_and_place_single :
@@ -414,7 +430,7 @@ module ism_queue_heads
     entries_used = (PAGE_COUNT_W + QUEUE_W)'(f0_valid_r) + (PAGE_COUNT_W + QUEUE_W)'(f1_valid_r) +
         (PAGE_COUNT_W + QUEUE_W)'(i_flush_entries);
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      entries_used = entries_used + (PAGE_COUNT_W + QUEUE_W)'(count_r[queue]);
+      entries_used = entries_used + (PAGE_COUNT_W + QUEUE_W)'(count[queue]);
     end
   end
 
