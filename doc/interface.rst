@@ -312,7 +312,8 @@ These rules apply to the handshake:
   a cycle is not chosen for the cycle after it.
 * ``o_deq_ready[p]`` is high only when the core is open, the egress port can
   start a frame, the requested queue shows ``o_q_nonempty`` with its head copy
-  loaded, and that queue is not being flushed.
+  loaded, that queue is not being flushed, and no flush slot holds the grants
+  of all ports (see Queue flush).
 * A request whose queue empties is not an error and is not granted. It may be
   held, and it is granted once the queue shows a frame again and the port is
   chosen. ``o_deq_ready`` is low for a queue from the cycle its flush takes
@@ -1459,16 +1460,27 @@ A flush removes all copies that are in the queue when the flush takes effect,
 one per cycle, and returns each copy's charges. Copies enqueued later stay in
 the queue and can be granted once the flush is done. The flush takes effect
 within 16 core cycles of the write. A removal can wait a cycle for a head
-fetch, a walker finish or a charge return of another queue, so a flush of
-``n`` copies takes at least ``n`` cycles after it takes effect. Each removed
-copy counts in ``FLUSHED`` of its queue, and the interrupt ``FLUSH_DONE`` is
-raised when the flush ends. A removed copy whose cut-through writer
+fetch, a walker finish, an enqueue or a charge return of another queue, so a
+flush of ``n`` copies takes at least ``n`` cycles after it takes effect.
+Each removed copy counts in ``FLUSHED`` of its queue, and the interrupt
+``FLUSH_DONE`` is raised when the flush ends. A removed copy whose cut-through writer
 is still active is charged for no cell that admission decides three or more
 cycles after the removal, and it returns the cells charged before when the
 writer ends. A cut-through copy dropped for lack of a copy entry is handled
 the same way, and a flush removal and such a drop that reach admission in the
 same cycle both take effect. A flush is done within the bound given under
 Budgets, whatever the enqueue and grant traffic.
+
+Once a removal or a read of the flushed list has had to wait, the flush takes
+a slot of its own in every third cycle until it is done. In the two cycles
+before each slot ``o_deq_ready`` is low on every port, and an enqueue that
+needs the frame state waits in the cycle before the slot and in the slot
+itself. Charges owed by other queues are held in the slot, and the slot goes
+to the flush ahead of grants, writer ends, enqueues and walker finishes. While
+a flush is held up in this way, grants and such enqueues each keep one cycle
+in three, and no grant, enqueue or charge return of another queue can delay a
+removal in the flush's own slots.
+
 ``FLUSH_STATUS`` holds ``BUSY`` in bit 0, ``REFUSED`` in bit 1 (``START``
 while a flush runs, or a queue number not in the build), the queue in [14:8]
 and the copies removed by the last flush in [31:16]. Only one flush runs at a

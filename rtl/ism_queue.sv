@@ -184,6 +184,9 @@ module ism_queue
   logic        [  NUM_QUEUES-1:0] flush_grant_hold;
   logic        [  NUM_QUEUES-1:0] flush_place_hold;
   logic                           flush_walking;
+  logic                           flush_grant_stall;
+  logic                           flush_enqueue_hold;
+  logic                           flush_state_first;
   logic                           flush_fetching;
   logic                           flush_detach;
   logic        [PAGE_COUNT_W-1:0] flush_count;
@@ -309,6 +312,7 @@ module ism_queue
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_enable         (grant_enable),
+      .i_stall          (flush_grant_stall),
       .i_class_scheduled(i_settings.class_scheduled),
       .i_deq_valid      (i_deq_valid),
       .i_deq_class      (i_deq_class),
@@ -403,6 +407,9 @@ module ism_queue
       .o_grant_hold          (flush_grant_hold),
       .o_place_hold          (flush_place_hold),
       .o_walking             (flush_walking),
+      .o_grant_stall         (flush_grant_stall),
+      .o_enqueue_hold        (flush_enqueue_hold),
+      .o_state_first         (flush_state_first),
       .i_fetching            (flush_fetching),
       .o_detach              (flush_detach),
       .i_count               (flush_count),
@@ -544,7 +551,8 @@ module ism_queue
       .o_flush_ingress_cells  (flush_lookup_ingress_cells),
       .o_owed_valid           (owed_valid),
       .o_owed                 (owed),
-      .i_owed_ready           (owed_ready)
+      .i_owed_ready           (owed_ready),
+      .i_owed_hold            (flush_state_first)
   );
 
   assign o_writer_end_notify = notify;
@@ -605,6 +613,8 @@ module ism_queue
       .i_flush_head       (flush_state_head),
       .i_flush_direct     (flush_state_direct),
       .o_flush_ready      (flush_state_ready),
+      .i_flush_first      (flush_state_first),
+      .i_enqueue_hold     (flush_enqueue_hold),
       .i_release_room     (request_room),
       .o_release_valid    (request_valid),
       .o_release_head     (request_head),

@@ -76,7 +76,8 @@ module ism_queue_cut_through
     // Charges of removed or dropped copies, owed once their writer has ended
     output logic    o_owed_valid,
     output charge_t o_owed,
-    input  logic    i_owed_ready
+    input  logic    i_owed_ready,
+    input  logic    i_owed_hold
 );
 
   localparam int CELL_SHIFT = $clog2(CELL_BYTES);
@@ -134,6 +135,7 @@ module ism_queue_cut_through
   // Owed charges
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] owed_candidate;
   logic                                       owed_keep;
+  logic                                       owed_taken;
   logic                                       owed_found;
   logic        [NUM_PORTS-1:0]                owed_source_any;
   port_map_t                                  owed_source_pick;
@@ -468,7 +470,9 @@ module ism_queue_cut_through
     end
   end
 
-  assign owed_keep = owed_valid_r && !i_owed_ready;
+  // Keep the offer also while it is held for a flush slot
+  assign owed_taken = owed_valid_r && i_owed_ready && !i_owed_hold;
+  assign owed_keep  = owed_valid_r && !owed_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -486,7 +490,7 @@ module ism_queue_cut_through
     end
   end
 
-  assign o_owed_valid = owed_valid_r;
+  assign o_owed_valid = owed_valid_r && !i_owed_hold;
   assign o_owed       = owed_r;
 
   // Update records
@@ -545,7 +549,7 @@ module ism_queue_cut_through
       record_pin_nxt[flush_src] = 1'b0;
     end
 
-    if (owed_valid_r && i_owed_ready) begin
+    if (owed_taken) begin
       record_owed_nxt[owed_src_r][owed_dest_r] = 1'b0;
     end
 
@@ -662,7 +666,7 @@ module ism_queue_cut_through
 
   a_owed_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    owed_valid_r && !i_owed_ready |=> owed_valid_r && $stable(
+    owed_valid_r && !owed_taken |=> owed_valid_r && $stable(
       owed_r
   ))
   else $error("%m: owed charge changed before it was taken");

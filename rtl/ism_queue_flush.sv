@@ -20,6 +20,11 @@ module ism_queue_flush
     output logic   [NUM_QUEUES-1:0] o_place_hold,
     output logic                    o_walking,
 
+    // Flush slot: grants and enqueue state updates held, the frame state taken first
+    output logic o_grant_stall,
+    output logic o_enqueue_hold,
+    output logic o_state_first,
+
     // Detach of the queue
     input  logic                     i_fetching,
     output logic                     o_detach,
@@ -71,6 +76,12 @@ module ism_queue_flush
     FLUSH_WALK = 2'd2
   } flush_state_e;
 
+  typedef enum logic [1:0] {
+    SLOT_TAKE   = 2'd0,
+    SLOT_CLEAR  = 2'd1,
+    SLOT_SETTLE = 2'd2
+  } slot_phase_e;
+
   typedef struct packed {
     copy_t copy;
     page_t entry;
@@ -111,6 +122,11 @@ module ism_queue_flush
   removal_t                      head_item;
   logic                          credit;
   logic                          resources_ok;
+
+  // Slot sequence
+  logic                          blocked;
+  logic                          slot_mode_r;
+  slot_phase_e                   slot_phase_r;
 
   assign accept   = i_start && (state_r == FLUSH_IDLE);
 
@@ -168,7 +184,9 @@ module ism_queue_flush
   assign head_item = fifo_r[rd_ptr_r];
   assign o_lookup_copy = head_item.copy;
   assign o_lookup_port = PORT_W'(queue_r >> CLASS_W);
-  assign resources_ok = (count_r != '0) && i_free_ready && (i_lookup_bound || i_return_ready);
+  // Wait for the return slot also for a bound copy, which needs none, so that the record
+  // lookup stays off the removal handshake
+  assign resources_ok = (count_r != '0) && i_free_ready && i_return_ready;
 
   assign o_state_valid = resources_ok;
   assign o_state_head = head_item.copy.head;
@@ -185,6 +203,40 @@ module ism_queue_flush
           cells: cells_of(i_lookup_length),
           ingress_cells: i_lookup_ingress_cells
       };
+
+  // A walk that could not remove or read a copy takes a slot every third cycle until it
+  // ends. A grant uses the frame state one cycle later, the free port two cycles later and
+  // the copy read three cycles later, and a dropped copy returns its charges a cycle after
+  // it enqueues. Grants are therefore held for the two cycles before the slot, and enqueue
+  // state updates for the cycle before and the slot itself. Issues then find both reads
+  // free in the cycle before the slot.
+  assign blocked = (state_r == FLUSH_WALK) && (((count_r != '0) && !pop) ||
+      ((to_issue_r != '0) && credit && !issue));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_mode_r  <= 1'b0;
+      slot_phase_r <= SLOT_TAKE;
+    end else begin
+      if (state_nxt != FLUSH_WALK) begin
+        slot_mode_r  <= 1'b0;
+        slot_phase_r <= SLOT_TAKE;
+      end else if (slot_mode_r) begin
+        unique case (slot_phase_r)
+          SLOT_CLEAR:  slot_phase_r <= SLOT_SETTLE;
+          SLOT_SETTLE: slot_phase_r <= SLOT_TAKE;
+          default:     slot_phase_r <= SLOT_CLEAR;
+        endcase
+      end else if (blocked) begin
+        slot_mode_r  <= 1'b1;
+        slot_phase_r <= SLOT_CLEAR;
+      end
+    end
+  end
+
+  assign o_grant_stall  = slot_mode_r && (slot_phase_r != SLOT_TAKE);
+  assign o_enqueue_hold = slot_mode_r && (slot_phase_r != SLOT_CLEAR);
+  assign o_state_first  = slot_mode_r && (slot_phase_r == SLOT_TAKE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,6 +374,44 @@ module ism_queue_flush
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (state_r != FLUSH_IDLE) |-> (mask_r == (NUM_QUEUES'(1) << queue_r)))
   else $error("%m: grant hold off the flushed queue");
+
+  // Progress bound: a flush of n copies ends within 4 n + 32 cycles of its detach
+  localparam int BOUND_W = PAGE_COUNT_W + 3;
+
+  logic [BOUND_W-1:0] bound_limit_r;
+  logic [BOUND_W-1:0] bound_elapsed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_limit_r   <= '0;
+      bound_elapsed_r <= '0;
+    end else if (o_detach) begin
+      bound_limit_r   <= (BOUND_W'(i_count) << 2) + BOUND_W'(32);
+      bound_elapsed_r <= BOUND_W'(1);
+    end else if (state_r == FLUSH_WALK) begin
+      bound_elapsed_r <= bound_elapsed_r + BOUND_W'(1);
+    end
+  end
+
+  a_progress_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (state_r == FLUSH_WALK) |-> bound_elapsed_r < bound_limit_r)
+  else
+    $error(
+        "%m: flush of %0d copies still running %0d cycles after its detach",
+        (bound_limit_r - BOUND_W'(32)) >> 2,
+        bound_elapsed_r
+    );
+
+  a_slot_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_state_first |-> $past(
+      o_grant_stall, 1
+  ) && $past(
+      o_grant_stall, 2
+  ) && $past(
+      o_enqueue_hold, 1
+  ))
+  else $error("%m: flush slot without the grants before it held");
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) done_r |-> (state_r == FLUSH_IDLE))

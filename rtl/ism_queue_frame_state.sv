@@ -41,6 +41,8 @@ module ism_queue_frame_state
     input  page_t i_flush_head,
     input  logic  i_flush_direct,
     output logic  o_flush_ready,
+    input  logic  i_flush_first,
+    input  logic  i_enqueue_hold,
 
     // Release requests
     input  logic  i_release_room,
@@ -82,7 +84,6 @@ module ism_queue_frame_state
   port_t                        finish_port;
   logic                         finish_any;
   port_t                        finish_last_r;
-  logic                         flush_urgent_r;
 
   // Read stage
   logic                         s0_valid_r;
@@ -147,13 +148,18 @@ module ism_queue_frame_state
         finish_port = PORT_W'(index % NUM_PORTS);
       end
     end
-    finish_any = found;
   end
 
-  // Arbitrate: grant, writer end, enqueue, then walkers
-  assign o_writer_ready = !i_grant_valid && i_release_room;
-  assign o_enqueue_ready = !i_grant_valid && !i_writer_valid && i_release_room && !flush_urgent_r;
-  assign finish_slot = o_enqueue_ready && !i_enqueue_pending;
+  // Test for any finish request rather than the round robin's pick, to keep the pick off the
+  // flush handshake
+  assign finish_any = (i_finish_valid != '0);
+
+  // Arbitrate: grant, writer end, enqueue, then walkers. The flush slot comes first, and
+  // the flush unit holds grants off it.
+  assign o_writer_ready = !i_grant_valid && i_release_room && !i_flush_first;
+  assign o_enqueue_ready = !i_grant_valid && !i_writer_valid && i_release_room && !i_enqueue_hold;
+  assign finish_slot = !i_grant_valid && !i_writer_valid && i_release_room && !i_enqueue_pending &&
+      !i_flush_first;
 
   always_comb begin
     finish_pick = '0;
@@ -164,18 +170,8 @@ module ism_queue_frame_state
 
   assign o_finish_ready = finish_pick;
 
-  // Flushes take the slots that no walker wants, or after a refused cycle the
-  // enqueue slot, because a copy waiting to enqueue can wait on the flush itself
-  assign o_flush_ready = flush_urgent_r ? (!i_grant_valid && !i_writer_valid && i_release_room) :
-      (finish_slot && !finish_any);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_urgent_r <= 1'b0;
-    end else begin
-      flush_urgent_r <= i_flush_valid && !o_flush_ready;
-    end
-  end
+  // Flushes take their own slot, and otherwise the slots that no walker wants
+  assign o_flush_ready  = i_flush_first ? i_release_room : (finish_slot && !finish_any);
 
   always_comb begin
     op_valid   = 1'b1;
@@ -388,6 +384,11 @@ module ism_queue_frame_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_flush_valid && o_flush_ready |-> !i_grant_valid && !i_enqueue_valid && (o_finish_ready == '0))
   else $error("%m: flush operation taken over a higher request");
+
+  a_flush_first_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_flush_first |-> !i_grant_valid && (o_finish_ready == '0))
+  else $error("%m: grant or finish in the flush slot");
 
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(o_finish_ready))

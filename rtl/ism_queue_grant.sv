@@ -6,6 +6,7 @@ module ism_queue_grant
     input logic                   i_clk,
     input logic                   i_rst_n,
     input logic                   i_enable,
+    input logic                   i_stall,
     input logic [NUM_CLASSES-1:0] i_class_scheduled,
 
     // Scheduler
@@ -147,8 +148,8 @@ module ism_queue_grant
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_ready[port] = class_ready[port][i_deq_class[port]];
-      o_deq_ready[port] = offer_r[port] && i_enable && i_deq_valid[port] && i_walker_idle[port] &&
-          port_ready[port];
+      o_deq_ready[port] = offer_r[port] && i_enable && !i_stall && i_deq_valid[port] &&
+          i_walker_idle[port] && port_ready[port];
     end
   end
 
@@ -251,7 +252,7 @@ module ism_queue_grant
 
   a_grant_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    (o_deq_ready != '0) |-> i_enable)
+    (o_deq_ready != '0) |-> i_enable && !i_stall)
   else $error("%m: grant while closed or without pool room");
 
   a_grant_requested :

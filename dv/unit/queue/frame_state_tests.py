@@ -85,6 +85,8 @@ class Bench:
         dut.i_flush_valid.value = 0
         dut.i_flush_head.value = 0
         dut.i_flush_direct.value = 0
+        dut.i_flush_first.value = 0
+        dut.i_enqueue_hold.value = 0
         dut.i_release_room.value = 1
 
     def pick_heads(self, count):

@@ -96,6 +96,7 @@ class Bench:
         self.outstanding = 0
         self.copy_limit = 24 if geo.variant == "formal" else 160
         self.enqueue_rate = 0.5
+        self.request_rate = 0.3
         self.enqueue_on = True
         self.schedule_on = True
         self.release_rate = 0.8
@@ -117,6 +118,8 @@ class Bench:
         self.flush_refused = False
         self.flush_status = None
         self.flush_done = 0
+        self.flush_detach = None
+        self.flush_detached = 0
         self.expected_returns = Counter()
         self.returns_seen = 0
         self.pool_drops_seen = 0
@@ -247,7 +250,7 @@ class Bench:
                 continue
             if self.requests[port] is not None and not self.aimed[port] and rng.random() < 0.03:
                 self.requests[port] = None
-            if self.requests[port] is None and rng.random() < 0.3:
+            if self.requests[port] is None and rng.random() < self.request_rate:
                 busy = [c for c in range(geo.classes) if self.queues[geo.queue_of(port, c)]]
                 if busy and rng.random() < 0.85:
                     self.requests[port] = rng.choice(busy)
@@ -519,6 +522,9 @@ class Bench:
         geo = self.geo
         status = int(dut.o_flush_status.value)
         busy = status & 1
+        if int(dut.flush_detach.value):
+            self.flush_detach = self.cycle
+            self.flush_detached = int(dut.flush_count.value)
         if int(dut.o_flushed_valid.value):
             queue = int(dut.o_flushed_queue.value)
             assert queue == self.flushing, f"cycle {self.cycle}: removal from queue {queue}, flushing {self.flushing}"
@@ -625,7 +631,7 @@ class Bench:
         dut = self.dut
         geo = self.geo
         heads = dut.u_heads
-        count = field(int(heads.count_r.value), queue, geo.page_w + 1)
+        count = field(int(heads.count_base_r.value), queue, geo.page_w + 1)
         ready = int(heads.head_ready_r.value) >> queue & 1
         copy = geo.copy.unpack(field(int(heads.head_copy_r.value), queue, geo.copy.width))
         dut._log.info("cycle %d queue %d: count %d ready %d head %s place %s enq_q %s fire %s drop %s f3 %s/%s",
@@ -1457,6 +1463,58 @@ async def flush_refused(dut):
     await bench.flush(geo.queues - 1)
     assert bench.flush_status & 3 == 0 and bench.flush_status >> 16 == 2, f"status {bench.flush_status:#x}"
     await bench.drain()
+
+
+@cocotb.test()
+async def flush_under_load(dut):
+    """A flush of a long queue while every port asks for a grant in every cycle and the enqueue never
+    rests: the flush of n copies ends within 4 n + 32 cycles of its detach, and grants and enqueues go
+    on around it."""
+    bench = Bench(dut, "flush_under_load")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.walk_delays = [0, 1, 2]
+    bench.release_rate = 1.0
+    worst = None
+    for round_index in range(6):
+        # Fill one queue with the traffic stopped
+        bench.schedule_on = False
+        bench.enqueue_on = False
+        port = rng.randrange(geo.ports)
+        class_id = rng.randrange(geo.classes)
+        queue = geo.queue_of(port, class_id)
+        count = rng.randint(6, 12) if geo.variant == "formal" else rng.randint(30, 90)
+        await fill_queue(bench, port, class_id, count)
+
+        # Load every port and the enqueue, then flush under that load
+        bench.request_rate = 1.0
+        bench.enqueue_rate = 1.0
+        bench.schedule_on = True
+        bench.enqueue_on = True
+        await quiet(bench, 20)
+        grants = bench.stats["grants"]
+        frames = bench.stats["frames"]
+        bench.flush_detach = None
+        await bench.flush(queue, limit=4 * geo.pages + 200)
+        assert bench.flush_detach is not None, f"round {round_index}: flush of queue {queue} never detached"
+        copies = bench.flush_detached
+        took = bench.cycle - 1 - bench.flush_detach
+        grants = bench.stats["grants"] - grants
+        frames = bench.stats["frames"] - frames
+        limit = 4 * copies + 32
+        dut._log.info("round %d: flush of %d copies from queue %d took %d cycles after its detach (bound %d), "
+                      "%.2f cycles a copy, %d grants and %d enqueued frames meanwhile",
+                      round_index, copies, queue, took, limit, took / max(copies, 1), grants, frames)
+        assert took <= limit, f"round {round_index}: {copies} copies took {took} cycles, bound {limit}"
+        assert grants > 0 and frames > 0, f"round {round_index}: no load during the flush"
+        if copies and (worst is None or took / copies > worst[0]):
+            worst = (took / copies, copies, took)
+        bench.request_rate = 0.3
+        bench.enqueue_rate = 0.5
+        await drain_and_calm(bench)
+    dut._log.info("done at cycle %d: slowest flush %.2f cycles a copy (%d copies in %d cycles), %s",
+                  bench.cycle, worst[0], worst[1], worst[2], bench.stats)
 
 
 @cocotb.test()

@@ -34,7 +34,7 @@ def test_frame_state(testcase):
     ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race",
      "writer_end_after_handover", "grant_at_first_ready", "enqueue_behind_grant", "flush_idle_queue",
      "flush_meets_grant", "flush_meets_enqueue", "flush_multicast_reader", "flush_bound_copy", "flush_refused",
-     "random_traffic_with_flushes"],
+     "flush_under_load", "random_traffic_with_flushes"],
 )
 def test_queue(size, testcase):
     if testcase == "pool_exhaustion" and size != "formal":
