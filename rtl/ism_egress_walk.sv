@@ -167,7 +167,9 @@ module ism_egress_walk
 
   // Walk control
 
-  assign walk_start = i_walk_valid && (walk_state_r == WALK_IDLE);
+  // A grant comes only while the walker shows itself idle, so the grant alone starts the walk
+  // and its late valid drives no gate ahead of the walk registers
+  assign walk_start = i_walk_valid;
 
   // A writer end in the grant cycle gives the final length and abort flag,
   // whether or not the queue has already cleared the bound flag for it.
