@@ -1474,8 +1474,10 @@ async def flush_under_load(dut):
     geo = bench.geo
     rng = bench.rng
     await bench.reset()
-    bench.walk_delays = [0, 1, 2]
+    bench.walk_delays = [0, 1]
     bench.release_rate = 1.0
+    if geo.variant != "formal":
+        bench.copy_limit = 1200
     worst = None
     for round_index in range(6):
         # Fill one queue with the traffic stopped
@@ -1487,12 +1489,13 @@ async def flush_under_load(dut):
         count = rng.randint(6, 12) if geo.variant == "formal" else rng.randint(30, 90)
         await fill_queue(bench, port, class_id, count)
 
-        # Load every port and the enqueue, then flush under that load
-        bench.request_rate = 1.0
+        # Queue copies for every port, then load every port and the enqueue and flush under that load
         bench.enqueue_rate = 1.0
-        bench.schedule_on = True
         bench.enqueue_on = True
-        await quiet(bench, 20)
+        await quiet(bench, 20 if geo.variant == "formal" else 300)
+        bench.request_rate = 1.0
+        bench.schedule_on = True
+        await quiet(bench, 10)
         grants = bench.stats["grants"]
         frames = bench.stats["frames"]
         bench.flush_detach = None

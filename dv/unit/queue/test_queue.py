@@ -44,3 +44,8 @@ def test_queue(size, testcase):
     if testcase == "fix_race" and size == "formal":
         pytest.skip("with two ports every fix is written before a fetch can reach its entry")
     run("ism_queue", size, "queue_tests", testcase, seed=5)
+
+
+def test_queue_large_flush_under_load():
+    # Twelve ports give the heaviest grant load on a flush
+    run("ism_queue", "large", "queue_tests", "flush_under_load", seed=5)
