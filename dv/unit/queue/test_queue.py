@@ -34,7 +34,7 @@ def test_frame_state(testcase):
     ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race",
      "writer_end_after_handover", "grant_at_first_ready", "enqueue_behind_grant", "flush_idle_queue",
      "flush_meets_grant", "flush_meets_enqueue", "flush_multicast_reader", "flush_bound_copy", "flush_refused",
-     "random_traffic_with_flushes"],
+     "flush_under_load", "random_traffic_with_flushes"],
 )
 def test_queue(size, testcase):
     if testcase == "pool_exhaustion" and size != "formal":
@@ -44,3 +44,8 @@ def test_queue(size, testcase):
     if testcase == "fix_race" and size == "formal":
         pytest.skip("with two ports every fix is written before a fetch can reach its entry")
     run("ism_queue", size, "queue_tests", testcase, seed=5)
+
+
+def test_queue_large_flush_under_load():
+    # Twelve ports give the heaviest grant load on a flush
+    run("ism_queue", "large", "queue_tests", "flush_under_load", seed=5)
