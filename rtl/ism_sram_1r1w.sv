@@ -14,8 +14,20 @@ module ism_sram_1r1w #(
     input  logic [ WIDTH-1:0] i_write_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem[2 ** ADDR_W];
   logic [WIDTH-1:0] rdata_r;
+  logic             read_in_range;
+  logic             write_in_range;
+
+  // Size the array to the address range and drop writes past the depth, so that a read past it
+  // stays inside the array, and synthesis removes the words never written
+  if (DEPTH < 2 ** ADDR_W) begin : g_partial
+    assign read_in_range  = (i_read_addr < ADDR_W'(DEPTH));
+    assign write_in_range = (i_write_addr < ADDR_W'(DEPTH));
+  end else begin : g_whole
+    assign read_in_range  = 1'b1;
+    assign write_in_range = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_read_enable) begin
@@ -27,7 +39,7 @@ module ism_sram_1r1w #(
       end
 `endif
     end
-    if (i_write_enable) begin
+    if (i_write_enable && write_in_range) begin
       mem[i_write_addr] <= i_write_data;
     end
   end
@@ -53,6 +65,16 @@ module ism_sram_1r1w #(
       {i_read_enable, i_write_enable}
   ))
   else $error("%m: unknown memory control");
+
+  a_read_in_range :
+  assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)
+      i_read_enable |-> read_in_range)
+  else $error("%m: read past the depth");
+
+  a_write_in_range :
+  assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)
+      i_write_enable |-> write_in_range)
+  else $error("%m: write past the depth");
 `endif
 
 endmodule
