@@ -42,6 +42,11 @@ module ism_sram_1r1w #(
     endcase
   endfunction
 
+  function automatic longint grid_macros(input int shape, input int depth, input int width);
+    return longint'((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+        longint'((width + shape_width(shape) - 1) / shape_width(shape));
+  endfunction
+
   // Pick the shape whose grid covers the array in the least area
   function automatic int best_shape(input int depth, input int width);
     longint best_area;
@@ -50,8 +55,7 @@ module ism_sram_1r1w #(
     best      = SHAPE_128X64;
     best_area = -1;
     for (int shape = 0; shape < NUM_SHAPES; shape++) begin
-      area = longint'((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-          longint'((width + shape_width(shape) - 1) / shape_width(shape)) * shape_area(shape);
+      area = grid_macros(shape, depth, width) * shape_area(shape);
       if (best_area < 0 || area < best_area) begin
         best      = shape;
         best_area = area;
@@ -60,15 +64,35 @@ module ism_sram_1r1w #(
     return best;
   endfunction
 
-  if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
+  // Map an array over the flop limit to macros, and a smaller one only where it fills more than
+  // half of the bits of its grid, because a mostly empty macro costs more than its flops in the
+  // floorplan
+  function automatic bit use_macros(input int depth, input int width);
+    int     shape;
+    longint grid_bits;
+    shape = best_shape(depth, width);
+    grid_bits = grid_macros(shape, depth, width) * longint'(shape_depth(shape) * shape_width(shape));
+    return (depth * width > FLOP_LIMIT) || (2 * longint'(depth * width) > grid_bits);
+  endfunction
+
+  if (!use_macros(DEPTH, WIDTH)) begin : g_flops
+    logic [WIDTH-1:0] mem[2 ** ADDR_W];
     logic [WIDTH-1:0] rdata_r;
+    logic             write_in_range;
+
+    // Size the array to the address range and drop writes past the depth, so that a read past it
+    // stays inside the array, and synthesis removes the words never written
+    if (DEPTH < 2 ** ADDR_W) begin : g_partial
+      assign write_in_range = (i_write_addr < ADDR_W'(DEPTH));
+    end else begin : g_whole
+      assign write_in_range = 1'b1;
+    end
 
     always_ff @(posedge i_clk) begin
       if (i_read_enable) begin
         rdata_r <= mem[i_read_addr];
       end
-      if (i_write_enable) begin
+      if (i_write_enable && write_in_range) begin
         mem[i_write_addr] <= i_write_data;
       end
     end

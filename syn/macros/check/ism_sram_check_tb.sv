@@ -3,7 +3,7 @@
 module ism_sram_check_tb;
 
   localparam int CYCLES = 20000;
-  localparam int CHECKS = 9;
+  localparam int CHECKS = 13;
 
   logic              clk;
   logic [CHECKS-1:0] done;
@@ -16,7 +16,8 @@ module ism_sram_check_tb;
 
   always #1 clk = ~clk;
 
-  // Two-port shapes: flops, each macro shape, several rows and columns, odd depth
+  // Two-port shapes: each macro shape, several rows and columns, odd depth, small arrays that fill a
+  // macro, and flops
   ism_sram_1r1w_check #(
       .DEPTH(2048),
       .WIDTH(6)
@@ -83,6 +84,50 @@ module ism_sram_check_tb;
       .o_done  (done[5])
   );
 
+  ism_sram_1r1w_check #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_1r1w_64x64 (
+      .i_clk   (clk),
+      .i_cycles(CYCLES),
+      .o_reads (reads[6]),
+      .o_errors(errors[6]),
+      .o_done  (done[6])
+  );
+
+  ism_sram_1r1w_check #(
+      .DEPTH(64),
+      .WIDTH(32)
+  ) u_1r1w_64x32 (
+      .i_clk   (clk),
+      .i_cycles(CYCLES),
+      .o_reads (reads[7]),
+      .o_errors(errors[7]),
+      .o_done  (done[7])
+  );
+
+  ism_sram_1r1w_check #(
+      .DEPTH(64),
+      .WIDTH(48)
+  ) u_1r1w_64x48 (
+      .i_clk   (clk),
+      .i_cycles(CYCLES),
+      .o_reads (reads[8]),
+      .o_errors(errors[8]),
+      .o_done  (done[8])
+  );
+
+  ism_sram_1r1w_check #(
+      .DEPTH(24),
+      .WIDTH(10)
+  ) u_1r1w_24x10 (
+      .i_clk   (clk),
+      .i_cycles(CYCLES),
+      .o_reads (reads[9]),
+      .o_errors(errors[9]),
+      .o_done  (done[9])
+  );
+
   // Single-port shapes: one and two macro rows, flops
   ism_sram_1rw_check #(
       .DEPTH(2048),
@@ -90,9 +135,9 @@ module ism_sram_check_tb;
   ) u_1rw_2048x64 (
       .i_clk   (clk),
       .i_cycles(CYCLES),
-      .o_reads (reads[6]),
-      .o_errors(errors[6]),
-      .o_done  (done[6])
+      .o_reads (reads[10]),
+      .o_errors(errors[10]),
+      .o_done  (done[10])
   );
 
   ism_sram_1rw_check #(
@@ -101,9 +146,9 @@ module ism_sram_check_tb;
   ) u_1rw_4096x40 (
       .i_clk   (clk),
       .i_cycles(CYCLES),
-      .o_reads (reads[7]),
-      .o_errors(errors[7]),
-      .o_done  (done[7])
+      .o_reads (reads[11]),
+      .o_errors(errors[11]),
+      .o_done  (done[11])
   );
 
   ism_sram_1rw_check #(
@@ -112,9 +157,9 @@ module ism_sram_check_tb;
   ) u_1rw_64x32 (
       .i_clk   (clk),
       .i_cycles(CYCLES),
-      .o_reads (reads[8]),
-      .o_errors(errors[8]),
-      .o_done  (done[8])
+      .o_reads (reads[12]),
+      .o_errors(errors[12]),
+      .o_done  (done[12])
   );
 
   // Report once every check has run its cycles
