@@ -92,4 +92,6 @@ puts "== report_design_area"
 report_design_area
 puts "== report_cell_usage"
 report_cell_usage
+puts "== report_estimate"
+report_estimate -path_count 4
 puts "== end"

@@ -8,7 +8,7 @@ import sys
 from pathlib import Path
 
 SECTIONS = ["report_results", "report_units", "report_endpoints", "report_checks", "report_design_area",
-            "report_cell_usage", "end"]
+            "report_cell_usage", "report_estimate", "end"]
 RESULTS = {
     "cells": r"^cells (\d+)$",
     "registers": r"^registers (\d+)$",
