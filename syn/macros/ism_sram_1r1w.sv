@@ -65,8 +65,7 @@ module ism_sram_1r1w #(
   endfunction
 
   // Map an array over the flop limit to macros, and a smaller one only where it fills more than
-  // half of the bits of its grid, because a mostly empty macro costs more than its flops in the
-  // floorplan
+  // half of the bits of its grid, so that no macro is placed mostly empty
   function automatic bit use_macros(input int depth, input int width);
     int     shape;
     longint grid_bits;
