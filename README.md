@@ -115,32 +115,35 @@ names the run that measured it.
 | Step from 20% to 100% load on every port | no frame lost to wake latency | no loss, 0 cycles with no bank able to give a page | `make test` (`test_top_idle_power`) |
 | Link accesses per delivered cell | at most 2 | 1.91 at 20% load, 1.78 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
 | 65-byte frames from two awake banks | 0.830 per cycle, no loss | passes, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better in every unit | -300 ps (admission); per unit below | `make synth` |
-| Cells, registers, memory macros | | 1,164,787 cells, 248,778 registers, 345 macros | `make synth` |
-| Area | | 1,196,706 um2, memory macros included | `make synth` |
+| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better in every unit | -1,484 ps (admission); per unit below | `make synth` |
+| Cells, registers, memory macros | | 736,274 cells, 144,282 registers, 442 macros | `make synth` |
+| Area | | 1,146,177 um2, memory macros included | `make synth` |
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 54 of 54 run rows killed, row 21 waived, row 35 proved equivalent | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.1% of lines, 97.8% of branches, 8 of 8 cover points, no exclusions | `make test COVERAGE=1` then `make coverage` |
 | CI on a clean clone, 8 jobs | about half an hour | 34.2 minutes: lint 39 s, test with coverage 22.6 minutes, coverage 6 s, elab 4 s, formal 7.0 minutes, mutants 3.6 minutes | `.ci/run` |
 | Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 
-Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires):
+Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires).
+In this run synthesis took the clock as out of reach and built the whole design for a longer period,
+so the figures show every unit slowed by that, not only by its own logic.
 
 | Unit | Worst slack (ps) | Worst endpoint |
 |---|---|---|
-| `ism_admit` | -300 | charge returns of the walkers (`u_return`), then the per-port shared count (`u_charge`, -90) |
-| `ism_alloc` | -241 | per-bank count of lost pages |
-| `ism_audit` | -221 | allocated-page count, then a page-state read copy (-14) |
-| `ism_queue` | -31 | head counts |
-| `ism_egress` | +27 | walker length |
-| `ism_power` | +41 | write-pressure count |
-| `ism_link` | +61 | bank fix index |
-| `ism_stats` | +99 | counter read-modify-write |
-| `ism_bank` | +213 | arbiter round robin |
-| `ism_csr` | +221 | |
-| `ism_reclaim` | +279 | |
-| `ism_ingress` | +363 | |
-| `ism_write_pipe` | +411 | |
+| `ism_admit` | -1,484 | charge returns of the walkers (`u_return`), then the per-port shared count (`u_charge`, -1,147) |
+| `ism_queue` | -1,071 | owed charge of cut-through copies (`u_cut_through`), then head counts (`u_heads`, -935) |
+| `ism_link` | -979 | bank fix index |
+| `ism_alloc` | -849 | per-bank count of lost pages |
+| `ism_top` registers | -637 | count of pages left uncharged |
+| `ism_audit` | -632 | allocated-page count, then the page-state banks (+284) |
+| `ism_power` | -593 | write-pressure window position |
+| `ism_reclaim` | -442 | reclaim state |
+| `ism_egress` | -438 | walker link-busy flag |
+| `ism_bank` | -248 | memory index |
+| `ism_stats` | -93 | counter read-modify-write, queue counters, then bank counters (-45) |
+| `ism_csr` | +36 | |
+| `ism_write_pipe` | +59 | |
+| `ism_ingress` | +198 | |
 
 ## Known issues
 
