@@ -111,6 +111,11 @@ class Charge:
     admitted: int | None = None
     ended: int | None = None
     shared_sure: int = 0
+    floor: int = 0
+    times: list = field(default_factory=list)
+
+    def cells_by(self, cycle):
+        return sum(1 for when in self.times if when <= cycle)
 
 
 @dataclass
@@ -192,6 +197,7 @@ class Accounts:
             self.live_in[charge.queue].add(charge)
             self.live_from[charge.src].add(charge)
         charge.cells += 1
+        charge.times.append(cycle)
         charge.ingress_high += shared_high
         charge.shared_sure += shared_low
         self.queue_high[charge.queue] += 1
@@ -204,17 +210,19 @@ class Accounts:
         self.recent_queue[charge.queue].add(cycle, 1, charge.src)
         self.recent_all.add(cycle, 1)
 
-    def _unsure(self, charge):
+    def _unsure(self, charge, floor=0):
         self.open[charge.queue].add(charge)
         self.open_from[charge.src].add(charge)
-        self.queue_low[charge.queue] -= charge.cells
+        self.queue_low[charge.queue] -= charge.cells - floor
         self.ingress_low[charge.src] -= charge.ingress_low
         charge.ingress_low = 0
+        charge.floor = floor
         charge.sure = False
 
-    def unsure(self, charge):
+    def unsure(self, charge, floor=0):
+        """Open a sure charge above the given number of cells, which stay in the low bound of Q."""
         if charge.live and charge.sure:
-            self._unsure(charge)
+            self._unsure(charge, min(floor, charge.cells))
 
     def give_back(self, charge, cycle, early=False):
         # Each copy returns its charges once, whatever Q and R are by then
@@ -233,6 +241,8 @@ class Accounts:
         if charge.sure:
             self.queue_low[charge.queue] -= charge.cells
             self.ingress_low[charge.src] -= charge.ingress_low
+        else:
+            self.queue_low[charge.queue] -= charge.floor
         if early:
             # The model returns these when it sees the refused cell, the design when it decides it
             self.recent_refusals.add(cycle, charge.cells)

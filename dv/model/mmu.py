@@ -395,12 +395,14 @@ class MmuModel:
     def _update_pages(self, frame):
         live = [charge for charge in frame.charges if charge.live]
         high = max((charge.cells for charge in live), default=0)
-        low = max((charge.cells for charge in live if charge.sure), default=0)
+        low = max((charge.cells if charge.sure else charge.floor for charge in live), default=0)
         self.accounts.set_frame_pages(frame, low, high)
 
     def _bad_frame(self, frame, cycle):
         if frame.cut_through:
-            self._close_cut_through(frame)
+            # A stopped writer ends with the frame's last beat, whatever the beats before it were
+            if not frame.writer_stopped:
+                self._close_cut_through(frame)
             return
 
         # Charges of a discarded frame are returned by the time its last beat is taken
@@ -733,9 +735,9 @@ class MmuModel:
                 flush.opened.append(copy)
 
             # Cells of an active writer may or may not be charged between the flush taking effect and the status
-            # that shows it done
+            # that shows it done. Cells that the design has decided before the write stay charged.
             if copy.frame.cut_through and not copy.frame.ended_copies and copy.charge is not None:
-                self.accounts.unsure(copy.charge)
+                self.accounts.unsure(copy.charge, copy.charge.cells_by(start - DECISION_LAG))
         self.flushing[queue] = flush
         self.flushes.append(flush)
         self.version += 1
@@ -806,12 +808,11 @@ class MmuModel:
             self._release(copy, cycle)
             return
 
-        # A writer left with no copy ends the frame at once and drops the rest of it
+        # A writer left with no copy stores no more of its frame, but it ends only with the frame's last beat, and
+        # the removed copies keep their charges until then
         if all(other.flushed or other.delivered for other in frame.copies):
             frame.writer_stopped = True
             self.bump("writers_stopped")
-            for other in frame.copies:
-                self._release(other, cycle)
 
     # Egress frames as the sink collected them
     def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):
