@@ -118,6 +118,22 @@ async def pause_at(env, spec, cells, limit=20_000):
             env.fail(f"frame of stream 0x{spec.stream:03x} did not reach cell {cells}")
 
 
+async def kept_charges(env, label, queues, when):
+    """Read DEPTH of flushed queues whose writer is still active. Each removed copy keeps the cells it was charged
+    before the cut, so the reading is within the model and above zero."""
+    depths = []
+    for queue in queues:
+        depth = await register(env, "DEPTH", queue)
+        band = env.model.depth(queue)
+        depths.append(depth)
+        env.log.info("%s, %s: DEPTH of flushed queue %d reads %d, model %d to %d", label, when, queue, depth,
+                     band.low, band.high)
+        if not depth or not band.low <= depth <= band.high:
+            env.defer(f"{label}, {when}: DEPTH of flushed queue {queue} reads {depth}, model {band.low} to "
+                      f"{band.high}, while the removed copy keeps its charges until the writer ends")
+    return depths
+
+
 @cocotb.test()
 async def flush_reserved_queue(dut):
     env = ErrorsEnv(dut, watchdog=3_000_000)
@@ -409,22 +425,38 @@ async def flush_stops_writer(dut):
                 env.defer(f"{label}: {stored} pages allocated after the last copy was flushed at cell {seen}")
             if not last and not stored:
                 env.fail(f"{label}: the writer stopped with a copy still queued")
-        await compare_accounts(env, f"{label}, writer stopped",
-                               queues=[queue_of(port, SCHEDULED) for port in destinations])
-        for port in destinations:
-            depth = await register(env, "DEPTH", queue_of(port, SCHEDULED))
-            if depth:
-                env.defer(f"{label}: DEPTH of flushed queue {queue_of(port, SCHEDULED)} reads {depth}")
+        # The removed copies keep their charges while the stopped writer takes the rest of the frame
+        flushed = [queue_of(port, SCHEDULED) for port in destinations]
+        await compare_accounts(env, f"{label}, writer stopped", queues=flushed)
+        kept = await kept_charges(env, label, flushed, "writer stopped")
+        if env.model.rx[src] is not frame:
+            env.fail(f"{label}: the frame ended before the charges of the removed copies were read")
 
-        # The rest of the frame is taken and dropped, and the pages written go back
+        # Hold the frame just before its last beat, where the charges must still be kept
         allocs = env.counters()["allocs"]
         env.set_ingress_gaps(1.0, [src])
+        await pause_at(env, spec, cells - 1)
+        await env.cycles(64)
+        held = await kept_charges(env, label, flushed, "before the last beat")
+        if env.model.rx[src] is not frame:
+            env.fail(f"{label}: the frame ended before the charges were read at its last cell")
+        if held != kept:
+            env.defer(f"{label}: DEPTH of the flushed queues {held} before the last beat, {kept} once the writer "
+                      f"stopped")
+
+        # The writer ends with the last beat, the charges come back, and the pages written go back
+        env.resume(spec)
         await env.wait_for(lambda: env.model.rx[src] is None, 40_000, "rest of the frame taken", step=16)
         stored = env.counters()["allocs"] - allocs
         env.log.info("%s: %d pages allocated for the rest of the frame", label, stored)
         if stored:
             env.defer(f"{label}: {stored} pages allocated for the rest of a frame with no copy")
-        await compare_accounts(env, f"{label}, frame dropped", queues=[queue_of(fill_port, 0), queue_of(fill_port, 1)])
+        await compare_accounts(env, f"{label}, frame dropped",
+                               queues=flushed + [queue_of(fill_port, 0), queue_of(fill_port, 1)])
+        for queue in flushed:
+            depth = await register(env, "DEPTH", queue)
+            if depth:
+                env.defer(f"{label}: DEPTH of flushed queue {queue} reads {depth} after the writer ended")
         if any(d.copy.frame is frame for d in env.model.deliveries):
             env.fail(f"{label}: a flushed copy left its port")
 

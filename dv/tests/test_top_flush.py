@@ -154,6 +154,14 @@ async def flush_cut_through_writer(dut):
         if depth > after_flush:
             env.fail(f"DEPTH of the flushed queue {queue} grew from {after_flush} to {depth} after the flush, so "
                      f"admission still charges the removed copy")
+
+        # The removed copy keeps what it was charged until the writer ends, also when it was the only copy
+        band = env.model.depth(queue)
+        env.log.info("%s: DEPTH of the flushed queue %d with the writer active, model %d to %d", label, depth,
+                     band.low, band.high)
+        if not depth:
+            env.fail(f"DEPTH of the flushed queue {queue} reads 0 with the writer active, model {band.low} to "
+                     f"{band.high}, so the removed copy returned its charges before the writer ended")
         watched = [queue] + ([queue_of(other, class_id)] if other is not None else [])
         await check_accounts(env, queues=watched)
         env.set_ingress_gaps(0.3, [src])
