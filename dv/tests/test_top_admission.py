@@ -174,11 +174,14 @@ async def cut_through_refusal(dut):
     await send_all(env, specs)
     await env.cycles(200)
 
-    # The refused copy keeps its charges until its last beat is taken
+    # The refused copy keeps its charges until its last beat is taken, and pays for every cell of its frame
     await check_accounts(env, queues=[short_queue, roomy_queue])
     depth = await register(env, "DEPTH", short_queue)
-    env.log.info("DEPTH of the short queue with its cut copy still queued: %d", depth)
-    assert depth == 4, f"DEPTH {depth} of the short queue, expected the 4 cells of the refused copy"
+    expected = env.model.depth(short_queue)
+    env.log.info("DEPTH of the short queue with its cut copy still queued: %d, model %d to %d", depth, expected.low,
+                 expected.high)
+    assert expected.low == expected.high, f"model DEPTH of the short queue open from {expected.low} to {expected.high}"
+    assert depth == expected.low, f"DEPTH {depth} of the short queue, model {expected.low} for the refused copy"
 
     hold_ports(env, [])
     await env.drain(limit=100_000)
