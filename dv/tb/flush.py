@@ -15,6 +15,15 @@ FLUSH_BUSY = 1 << 0
 FLUSH_REFUSED = 1 << 1
 IRQ_FLUSH_DONE = 1 << 12
 
+# o_irq follows a change of IRQ_STATUS within this many core cycles
+IRQ_DELAY = 4
+
+
+def flush_allowed(copies):
+    """Cycles from the write of a flush of this many copies to the rise of o_irq on FLUSH_DONE: the time to take
+    effect, the flush bound from then, and the interrupt delay."""
+    return FLUSH_EFFECT_CYCLES + 4 * copies + 32 + IRQ_DELAY
+
 
 def decode_status(word):
     return {

@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import FLUSH_EFFECT_CYCLES, ClassProfile, ModelError, Verdict, queue_of  # noqa: E402
+from model import ClassProfile, ModelError, Verdict, queue_of  # noqa: E402
 from model.geometry import BEATS_PER_CELL, CELL_BYTES  # noqa: E402
 from model.pages import Injection  # noqa: E402
 from tb.admission import (  # noqa: E402
@@ -23,7 +23,7 @@ from tb.admission import (  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
 from tb.errors import ErrorsEnv  # noqa: E402
-from tb.flush import flush  # noqa: E402
+from tb.flush import flush, flush_allowed, flush_timed  # noqa: E402
 from tb.scheduler import Gates  # noqa: E402
 from tb.traffic import Background, keep_gap  # noqa: E402
 
@@ -32,7 +32,6 @@ EAGER = {0: ClassProfile(green_shift=3), 1: ClassProfile(green_shift=3)}
 SLOWEST_RECLAIM = 255
 SWEEP_AUTO = 0x0214
 FILL_CELLS = 4
-FLUSH_POLL = 80
 
 
 def scheduled_profile(overflow=True, green_shift=0):
@@ -173,8 +172,8 @@ async def flush_reserved_queue(dut):
     # Flush with the block quiet, so that every page freed until the reads is one of the flushed frames
     uncharged_before = await register(env, "UNCHARGED_PAGES")
     allocated_before = env.allocated_pages()
-    written, status = await flush(env, queue, limit=40_000)
-    done = env.cycle()
+    flushed_from = env.cycle()
+    status, took = await flush_timed(env, queue, limit=40_000)
     uncharged = await register(env, "UNCHARGED_PAGES")
     allocated = env.allocated_pages()
     waiting = allocated - allocated_before + depth + uncharged_before
@@ -183,17 +182,16 @@ async def flush_reserved_queue(dut):
     if status["removed"] != len(first):
         env.fail(f"flush removed {status['removed']} copies, {len(first)} were queued")
 
-    # The status is polled, so allow the time it takes effect and two polls on top of the flush bound
-    took = done - written[1]
-    bound = 4 * len(first) + 32 + FLUSH_EFFECT_CYCLES + 2 * FLUSH_POLL
-    env.log.info("flush of %d copies seen done %d cycles after its write, bound with polling %d", len(first), took,
-                 bound)
-    if took > bound:
-        env.defer(f"flush of {len(first)} copies seen done {took} cycles after its write, above "
-                  f"4 x {len(first)} + 32 after it takes effect")
+    # Time the flush by FLUSH_DONE on o_irq, which allows only the time to take effect and the interrupt delay
+    allowed = flush_allowed(len(first))
+    env.log.info("flush of %d copies: FLUSH_DONE on o_irq %d cycles after its write, allowed %d (4 x %d + 32 after "
+                 "it takes effect)", len(first), took, allowed, len(first))
+    if took > allowed:
+        env.defer(f"flush of {len(first)} copies done {took} cycles after its write, above the {allowed} allowed "
+                  f"for 4 x {len(first)} + 32 after it takes effect")
     if uncharged < waiting - 1:
         env.defer(f"UNCHARGED_PAGES {uncharged} after the flush of {depth} cells, of which {waiting} pages still "
-                  f"wait for reclaim, read from cycle {written[1]} on")
+                  f"wait for reclaim, read after the flush written from cycle {flushed_from} on")
 
     # Best effort keeps the walkers busy among the other ports while the flushed pages wait for reclaim
     background = Background(env, walkers, walkers, lengths=(64, 1024))
