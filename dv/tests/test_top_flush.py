@@ -9,6 +9,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import queue_of  # noqa: E402
+from model.admission import DECISION_LAG  # noqa: E402
 from model.geometry import CELL_BYTES  # noqa: E402
 from model.mmu import FLUSH_EFFECT_CYCLES  # noqa: E402
 from tb.admission import check_accounts, hold_ports, read_counter, register  # noqa: E402
@@ -29,6 +30,7 @@ from tb.flush import (  # noqa: E402
 from tb.review_env import ReviewEnv  # noqa: E402
 
 SLOW_READY = 0.12
+RETURN_CYCLES = 2
 
 
 def deliveries_on(env, port, streams, start=0):
@@ -166,6 +168,9 @@ async def flush_cut_through_writer(dut):
         await check_accounts(env, queues=watched)
         env.set_ingress_gaps(0.3, [src])
         await env.wait_for(lambda: env.model.rx[src] is None, 40_000, "writer finished", step=16)
+
+        # Read once the last cell has reached the writer, which ends the frame there, and its returns show
+        await env.cycles(DECISION_LAG + RETURN_CYCLES)
         depth = await register(env, "DEPTH", queue)
         if depth:
             env.fail(f"DEPTH of the flushed queue {queue} reads {depth} after its writer ended")
