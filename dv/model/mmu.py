@@ -448,7 +448,7 @@ class MmuModel:
         frame.ended_copies = True
         self.bump("cut_through_aborted" if frame.bad_cell is not None else "cut_through_whole")
         for copy in frame.copies:
-            if copy.flushed:
+            if copy.flushed or copy.delivered:
                 self._release(copy)
                 continue
             stop = frame.bad_cell
@@ -856,7 +856,7 @@ class MmuModel:
         self.sent[copy.queue] += 1
         if copy.charge is not None:
             self._check_admitted(copy, cells_of(len(data)), where)
-        self._release(copy, last_cycle)
+        self._copy_ended(copy, last_cycle, cells_of(len(data)))
 
         # Export seen at the grant
         if not grant.bound and grant.length != len(data):
@@ -891,6 +891,24 @@ class MmuModel:
                     break
                 skipped.append(copy)
         return None
+
+    def _copy_ended(self, copy, cycle, cells):
+        """A copy has left after its walker read this many cells of it.
+
+        A cut-through copy that its walker ends while the writer is active returns its charges when the writer ends.
+        It is charged until a few cycles after the walk ends, which the egress shows only later, so only the cells
+        decided before the walker read its last cell are sure.
+        """
+        frame = copy.frame
+        charge = copy.charge
+        if not (frame.cut_through and not frame.ended_copies):
+            self._release(copy, cycle)
+            return
+        if charge is not None and cells and charge.times:
+            read = charge.times[min(cells, len(charge.times)) - 1]
+            self.accounts.unsure(charge, charge.cells_by(read - DECISION_LAG))
+            self._update_pages(frame)
+            self.version += 1
 
     def _release(self, copy, cycle=None):
         # A copy returns its charges once, when its last beat is taken or when it is known to be dropped

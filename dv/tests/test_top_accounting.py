@@ -545,18 +545,16 @@ async def broken_while_writing(env, label, src, destinations, cells, at, paused_
                        20_000, "broken copies ended")
     env.log.info("%s: walks stopped at cell %d, writer held at cell %d of %d", label, at, frame.cells_seen, cells)
 
-    # Writer still active: each copy has returned its charges, and every allocated page is uncharged
+    # Writer still active: each copy keeps what it was charged before the walk ended until the writer ends
     await compare_accounts(env, f"{label}, walks stopped", queues=queues)
     uncharged = await env.read("UNCHARGED_PAGES")
     allocated = env.allocated_pages()
     env.log.info("%s: UNCHARGED_PAGES %d with %d pages allocated and the writer active", label, uncharged, allocated)
-    if uncharged != allocated:
-        env.defer(f"{label}: UNCHARGED_PAGES {uncharged} with {allocated} pages allocated, all of the frame whose "
-                  f"copies ended at the broken link at cell {at}, writer held at cell {frame.cells_seen}")
     for queue in queues:
         depth = await register(env, "DEPTH", queue)
-        if depth:
-            env.defer(f"{label}: DEPTH of queue {queue} {depth} after its copy ended at the broken link")
+        if not depth:
+            env.defer(f"{label}: DEPTH of queue {queue} reads 0 with the writer active, where the copy that ended at "
+                      f"the broken link keeps its charges until the writer ends")
 
     # Writer ends, and the pages past the link stay for the sweep
     env.resume(spec)
