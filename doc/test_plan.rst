@@ -251,9 +251,11 @@ Tests
    * - ``test_top_cut_through_refusal``
      - Cut-through frames of 10 cells to a scheduled queue with 4 reserved
        cells and no overflow and to one with 64. The first copy is cut with
-       ``abort`` after 4 cells and keeps its 4 cells in ``DEPTH`` until it is
-       sent, the other copy is sent whole.
-     - DR-3 (charges), R2-3 (partly)
+       ``abort`` after 4 cells and is charged for every cell of its frame
+       until it is sent, so ``DEPTH`` must read the model's value, all 10
+       cells. The later copies to that queue are refused at their first
+       cell, and the other copies are sent whole.
+     - DR-3 (charges), R2-3 (partly), R3-1
      - small
      - 948218
    * - ``test_top_charges_returned``
@@ -458,9 +460,12 @@ Tests
        flushed after 12 cells while the other copy reads behind the writer,
        while the other copy is held, and when the flushed copy is the only
        one. ``DEPTH`` of the flushed queue must not grow after the flush while
-       16 more cells are written, and must read zero after the writer's end.
-       With the writer paused, the accounts are compared with the model. The
-       other copy arrives whole, and the lone case returns every page.
+       16 more cells are written. It must not read zero while the writer is
+       active, because the removed copy keeps its charges until the writer
+       ends, also when it was the only copy, and it must read zero after the
+       writer's end. With the writer paused, the accounts are compared with
+       the model. The other copy arrives whole, and the lone case returns
+       every page.
      - DR-3 (flush part)
      - small
      - fixed per test
@@ -691,10 +696,11 @@ Tests
        for reclaim. The lowest ``free_count``, ``STALL_CYCLES`` and the
        cycles with no bank offering a page are reported. With the block
        quiet, ``UNCHARGED_PAGES`` must cover the flushed pages still
-       allocated just after the flush, and the flush must be seen done within
-       its bound plus the time it takes effect and two status polls. No
-       refill copy is lost, and every account and the page total read zero
-       at the end.
+       allocated just after the flush. The flush is timed from the completed
+       write to the rise of ``o_irq`` on ``FLUSH_DONE``, and must take no more
+       than its bound plus the 16 cycles it takes to take effect and the 4
+       cycles that ``o_irq`` may lag. No refill copy is lost, and every
+       account and the page total read zero at the end.
      - none
      - small
      - fixed per test
@@ -726,7 +732,12 @@ Tests
        copy, then one with two copies, is flushed in mid-write. After the
        flush of a copy with another still queued the writer goes on, and
        after the flush of the last one no page is allocated for the rest of
-       the frame. ``DEPTH`` of the flushed queues reads zero.
+       the frame. The removed copies keep their charges until the writer
+       ends with the frame's last beat, so ``DEPTH`` of the flushed queues
+       must be within the model and above zero once the writer has stopped,
+       and unchanged just before the last beat. After it ``DEPTH`` reads
+       zero, and the accounts, ``UNCHARGED_PAGES`` included, are compared
+       with the model.
      - R3-2
      - small
      - fixed per test
@@ -744,9 +755,11 @@ Tests
      - A cut-through frame of 60 cells whose link at cell 5 is broken while
        its writer is active, first with two copies and then with one lone
        walker. With the walks stopped and the writer held at cell 30, every
-       account is compared with the model and ``UNCHARGED_PAGES`` must equal
-       the allocated pages. After the frame ends and a sweep frees what it
-       left, ``DEPTH`` of each queue and every account read zero.
+       account is compared with the model, and ``DEPTH`` of each queue must
+       not read zero, because a copy that its walker ends while the writer is
+       active keeps its charges until the writer ends. The writer must store
+       all 60 cells. After the frame ends and a sweep frees what it left,
+       ``DEPTH`` of each queue and every account read zero.
      - none
      - small
      - fixed per test
@@ -940,33 +953,27 @@ pool is full. Their uncharged pages exceed the commit margin of 512 pages,
 so best effort holds reserved pages for a while.
 
 The top-level tests below fail on the current RTL because it does not yet
-follow the specification's rules on charges and the automatic sweep. They are
-not marked as expected failures.
+follow the specification's rules on charges, on the writer's stop and on the
+flush time. They are not marked as expected failures. The figures are from
+their small-build runs under ``make test``.
 
 * ``test_top_refused_copy_charged``: ``DEPTH`` of the refused copy's queue
   stays at the 2 cells admitted before the refusal, where every cell of the
   frame (100) must be charged while the copy is queued.
-* ``test_top_flush_stops_writer``: once the last copy is flushed no page is
-  allocated for the rest of the frame, but the flushed copies keep their
-  cells in ``DEPTH`` and ``RESERVED_USE`` until the frame's last beat is taken
-  at the port, where their pages must count as uncharged.
-* ``test_top_automatic_sweep``: ``SWEEP_AUTO`` ends with ``PSLVERR``, and no
-  sweep starts after the walk stops. The test then starts the sweep itself,
-  and the stranded pages count in ``UNCHARGED_PAGES`` and are freed.
-* ``test_top_broken_before_length``: a copy ended by a broken chain while its
-  writer is active keeps its charges, and ``DEPTH`` of its queue reads the
-  frame's 60 cells after the sweep. With a lone walker, ``UNCHARGED_PAGES``
-  counts 2 of the 26 pages allocated while the writer is held.
-* ``test_top_flush_reserved_queue``: after a flush of 1,140 reserved cells
-  with the block quiet, ``UNCHARGED_PAGES`` reads 101 while 395 of the
-  flushed pages still wait for reclaim. The flush of its 38 copies is also
-  seen done 1,149 cycles after its write, where the bound with the time to
-  take effect and two status polls is 360.
-* ``test_top_flush_cut_through_writer`` fails in its lone-copy case for the
-  same reason as ``test_top_flush_stops_writer``.
-* ``test_top_cut_through_refusal`` now fails too. The model charges the cut
-  copy for all 10 cells of its frame, and the test itself still expects the 4
-  cells admitted before the refusal.
+* ``test_top_cut_through_refusal``: for the same reason, ``DEPTH`` of the
+  short queue reads the 4 cells admitted before the refusal, where the model
+  charges the cut copy for all 10 cells of its frame.
+* ``test_top_broken_before_length``: once the walks of both copies have
+  stopped at the broken link, the writer stores no more of the frame, and 8
+  of its 60 cells are stored. The specification stops a writer only when
+  its copies are flushed or dropped for lack of a copy entry, and has the
+  writer store after a walk stopped. The test stops there, so its lone-walker
+  case does not run.
+* ``test_top_flush_reserved_queue``: ``FLUSH_DONE`` on ``o_irq`` rises 1,138
+  cycles after the write of the flush of 38 copies, where 204 are allowed.
+  ``UNCHARGED_PAGES`` read 361 with 356 flushed pages waiting for reclaim,
+  so the late count of released pages that the specification lists as a
+  departure of the RTL did not show in this run.
 
 Limits of the model and the tests
 ---------------------------------
@@ -1025,6 +1032,15 @@ then fails only when the queues' shared parts exceed ``NUM_PAGES`` less the
 reservations, and it does not see the design's own count of uncharged pages,
 which the design checks with an assertion of its own. The tests that fill the
 pool log the least margin that the check saw.
+
+A cut-through copy that ends while its writer is active is charged for the
+cells that admission decides until a few cycles after the end, which no port
+shows. The model therefore keeps as sure only the cells it saw at least the
+decision lag (32 cycles) before the flush write, or before the walker read
+the copy's last cell, and accepts any count from there up to the cells it
+saw before the end showed. The specification gives no bound from a frame's
+last beat at the port to its writer's end, so the tests read the returned
+charges no earlier than the decision lag and 2 cycles after that beat.
 
 In ``test_top_flush_reserved_queue`` reclaim frees the flushed pages before
 the refill needs them, and the lowest ``free_count`` of the run was 894. No
