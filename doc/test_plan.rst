@@ -955,7 +955,8 @@ so best effort holds reserved pages for a while.
 The top-level tests below fail on the current RTL because it does not yet
 follow the specification's rules on charges, on the writer's stop and on the
 flush time. They are not marked as expected failures. The figures are from
-their small-build runs under ``make test``.
+runs of these tests on the small build with the fixed seeds that
+``make test`` uses.
 
 * ``test_top_refused_copy_charged``: ``DEPTH`` of the refused copy's queue
   stays at the 2 cells admitted before the refusal, where every cell of the
