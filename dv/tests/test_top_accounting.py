@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import FLUSH_EFFECT_CYCLES, ClassProfile, ModelError, Verdict, queue_of  # noqa: E402
+from model import ClassProfile, ModelError, Verdict, queue_of  # noqa: E402
 from model.geometry import BEATS_PER_CELL, CELL_BYTES  # noqa: E402
 from model.pages import Injection  # noqa: E402
 from tb.admission import (  # noqa: E402
@@ -23,7 +23,7 @@ from tb.admission import (  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
 from tb.errors import ErrorsEnv  # noqa: E402
-from tb.flush import flush  # noqa: E402
+from tb.flush import flush, flush_allowed, flush_timed  # noqa: E402
 from tb.scheduler import Gates  # noqa: E402
 from tb.traffic import Background, keep_gap  # noqa: E402
 
@@ -32,7 +32,6 @@ EAGER = {0: ClassProfile(green_shift=3), 1: ClassProfile(green_shift=3)}
 SLOWEST_RECLAIM = 255
 SWEEP_AUTO = 0x0214
 FILL_CELLS = 4
-FLUSH_POLL = 80
 
 
 def scheduled_profile(overflow=True, green_shift=0):
@@ -118,6 +117,22 @@ async def pause_at(env, spec, cells, limit=20_000):
             env.fail(f"frame of stream 0x{spec.stream:03x} did not reach cell {cells}")
 
 
+async def kept_charges(env, label, queues, when):
+    """Read DEPTH of flushed queues whose writer is still active. Each removed copy keeps the cells it was charged
+    before the cut, so the reading is within the model and above zero."""
+    depths = []
+    for queue in queues:
+        depth = await register(env, "DEPTH", queue)
+        band = env.model.depth(queue)
+        depths.append(depth)
+        env.log.info("%s, %s: DEPTH of flushed queue %d reads %d, model %d to %d", label, when, queue, depth,
+                     band.low, band.high)
+        if not depth or not band.low <= depth <= band.high:
+            env.defer(f"{label}, {when}: DEPTH of flushed queue {queue} reads {depth}, model {band.low} to "
+                      f"{band.high}, while the removed copy keeps its charges until the writer ends")
+    return depths
+
+
 @cocotb.test()
 async def flush_reserved_queue(dut):
     env = ErrorsEnv(dut, watchdog=3_000_000)
@@ -157,8 +172,8 @@ async def flush_reserved_queue(dut):
     # Flush with the block quiet, so that every page freed until the reads is one of the flushed frames
     uncharged_before = await register(env, "UNCHARGED_PAGES")
     allocated_before = env.allocated_pages()
-    written, status = await flush(env, queue, limit=40_000)
-    done = env.cycle()
+    flushed_from = env.cycle()
+    status, took = await flush_timed(env, queue, limit=40_000)
     uncharged = await register(env, "UNCHARGED_PAGES")
     allocated = env.allocated_pages()
     waiting = allocated - allocated_before + depth + uncharged_before
@@ -167,17 +182,16 @@ async def flush_reserved_queue(dut):
     if status["removed"] != len(first):
         env.fail(f"flush removed {status['removed']} copies, {len(first)} were queued")
 
-    # The status is polled, so allow the time it takes effect and two polls on top of the flush bound
-    took = done - written[1]
-    bound = 4 * len(first) + 32 + FLUSH_EFFECT_CYCLES + 2 * FLUSH_POLL
-    env.log.info("flush of %d copies seen done %d cycles after its write, bound with polling %d", len(first), took,
-                 bound)
-    if took > bound:
-        env.defer(f"flush of {len(first)} copies seen done {took} cycles after its write, above "
-                  f"4 x {len(first)} + 32 after it takes effect")
+    # Time the flush by FLUSH_DONE on o_irq, which allows only the time to take effect and the interrupt delay
+    allowed = flush_allowed(len(first))
+    env.log.info("flush of %d copies: FLUSH_DONE on o_irq %d cycles after its write, allowed %d (4 x %d + 32 after "
+                 "it takes effect)", len(first), took, allowed, len(first))
+    if took > allowed:
+        env.defer(f"flush of {len(first)} copies done {took} cycles after its write, above the {allowed} allowed "
+                  f"for 4 x {len(first)} + 32 after it takes effect")
     if uncharged < waiting - 1:
         env.defer(f"UNCHARGED_PAGES {uncharged} after the flush of {depth} cells, of which {waiting} pages still "
-                  f"wait for reclaim, read from cycle {written[1]} on")
+                  f"wait for reclaim, read after the flush written from cycle {flushed_from} on")
 
     # Best effort keeps the walkers busy among the other ports while the flushed pages wait for reclaim
     background = Background(env, walkers, walkers, lengths=(64, 1024))
@@ -409,22 +423,38 @@ async def flush_stops_writer(dut):
                 env.defer(f"{label}: {stored} pages allocated after the last copy was flushed at cell {seen}")
             if not last and not stored:
                 env.fail(f"{label}: the writer stopped with a copy still queued")
-        await compare_accounts(env, f"{label}, writer stopped",
-                               queues=[queue_of(port, SCHEDULED) for port in destinations])
-        for port in destinations:
-            depth = await register(env, "DEPTH", queue_of(port, SCHEDULED))
-            if depth:
-                env.defer(f"{label}: DEPTH of flushed queue {queue_of(port, SCHEDULED)} reads {depth}")
+        # The removed copies keep their charges while the stopped writer takes the rest of the frame
+        flushed = [queue_of(port, SCHEDULED) for port in destinations]
+        await compare_accounts(env, f"{label}, writer stopped", queues=flushed)
+        kept = await kept_charges(env, label, flushed, "writer stopped")
+        if env.model.rx[src] is not frame:
+            env.fail(f"{label}: the frame ended before the charges of the removed copies were read")
 
-        # The rest of the frame is taken and dropped, and the pages written go back
+        # Hold the frame just before its last beat, where the charges must still be kept
         allocs = env.counters()["allocs"]
         env.set_ingress_gaps(1.0, [src])
+        await pause_at(env, spec, cells - 1)
+        await env.cycles(64)
+        held = await kept_charges(env, label, flushed, "before the last beat")
+        if env.model.rx[src] is not frame:
+            env.fail(f"{label}: the frame ended before the charges were read at its last cell")
+        if held != kept:
+            env.defer(f"{label}: DEPTH of the flushed queues {held} before the last beat, {kept} once the writer "
+                      f"stopped")
+
+        # The writer ends with the last beat, the charges come back, and the pages written go back
+        env.resume(spec)
         await env.wait_for(lambda: env.model.rx[src] is None, 40_000, "rest of the frame taken", step=16)
         stored = env.counters()["allocs"] - allocs
         env.log.info("%s: %d pages allocated for the rest of the frame", label, stored)
         if stored:
             env.defer(f"{label}: {stored} pages allocated for the rest of a frame with no copy")
-        await compare_accounts(env, f"{label}, frame dropped", queues=[queue_of(fill_port, 0), queue_of(fill_port, 1)])
+        await compare_accounts(env, f"{label}, frame dropped",
+                               queues=flushed + [queue_of(fill_port, 0), queue_of(fill_port, 1)])
+        for queue in flushed:
+            depth = await register(env, "DEPTH", queue)
+            if depth:
+                env.defer(f"{label}: DEPTH of flushed queue {queue} reads {depth} after the writer ended")
         if any(d.copy.frame is frame for d in env.model.deliveries):
             env.fail(f"{label}: a flushed copy left its port")
 
@@ -515,18 +545,16 @@ async def broken_while_writing(env, label, src, destinations, cells, at, paused_
                        20_000, "broken copies ended")
     env.log.info("%s: walks stopped at cell %d, writer held at cell %d of %d", label, at, frame.cells_seen, cells)
 
-    # Writer still active: each copy has returned its charges, and every allocated page is uncharged
+    # Writer still active: each copy keeps what it was charged before the walk ended until the writer ends
     await compare_accounts(env, f"{label}, walks stopped", queues=queues)
     uncharged = await env.read("UNCHARGED_PAGES")
     allocated = env.allocated_pages()
     env.log.info("%s: UNCHARGED_PAGES %d with %d pages allocated and the writer active", label, uncharged, allocated)
-    if uncharged != allocated:
-        env.defer(f"{label}: UNCHARGED_PAGES {uncharged} with {allocated} pages allocated, all of the frame whose "
-                  f"copies ended at the broken link at cell {at}, writer held at cell {frame.cells_seen}")
     for queue in queues:
         depth = await register(env, "DEPTH", queue)
-        if depth:
-            env.defer(f"{label}: DEPTH of queue {queue} {depth} after its copy ended at the broken link")
+        if not depth:
+            env.defer(f"{label}: DEPTH of queue {queue} reads 0 with the writer active, where the copy that ended at "
+                      f"the broken link keeps its charges until the writer ends")
 
     # Writer ends, and the pages past the link stay for the sweep
     env.resume(spec)

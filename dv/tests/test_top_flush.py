@@ -9,6 +9,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import queue_of  # noqa: E402
+from model.admission import DECISION_LAG  # noqa: E402
 from model.geometry import CELL_BYTES  # noqa: E402
 from model.mmu import FLUSH_EFFECT_CYCLES  # noqa: E402
 from tb.admission import check_accounts, hold_ports, read_counter, register  # noqa: E402
@@ -29,6 +30,7 @@ from tb.flush import (  # noqa: E402
 from tb.review_env import ReviewEnv  # noqa: E402
 
 SLOW_READY = 0.12
+RETURN_CYCLES = 2
 
 
 def deliveries_on(env, port, streams, start=0):
@@ -154,10 +156,21 @@ async def flush_cut_through_writer(dut):
         if depth > after_flush:
             env.fail(f"DEPTH of the flushed queue {queue} grew from {after_flush} to {depth} after the flush, so "
                      f"admission still charges the removed copy")
+
+        # The removed copy keeps what it was charged until the writer ends, also when it was the only copy
+        band = env.model.depth(queue)
+        env.log.info("%s: DEPTH of the flushed queue %d with the writer active, model %d to %d", label, depth,
+                     band.low, band.high)
+        if not depth:
+            env.fail(f"DEPTH of the flushed queue {queue} reads 0 with the writer active, model {band.low} to "
+                     f"{band.high}, so the removed copy returned its charges before the writer ended")
         watched = [queue] + ([queue_of(other, class_id)] if other is not None else [])
         await check_accounts(env, queues=watched)
         env.set_ingress_gaps(0.3, [src])
         await env.wait_for(lambda: env.model.rx[src] is None, 40_000, "writer finished", step=16)
+
+        # Read once the last cell has reached the writer, which ends the frame there, and its returns show
+        await env.cycles(DECISION_LAG + RETURN_CYCLES)
         depth = await register(env, "DEPTH", queue)
         if depth:
             env.fail(f"DEPTH of the flushed queue {queue} reads {depth} after its writer ended")
