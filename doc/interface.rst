@@ -521,8 +521,9 @@ uncorrectable link, also those that the frame's writer stores after the walk
 stopped. Pages that a lone walker has read but not yet freed stay charged to
 its copy until the copy ends, so they are never outside both ``Q`` and ``U``.
 
-A cut-through writer whose every copy has ended (flushed, or dropped for lack
-of a copy entry) stops storing the frame. The rest of the ingress frame is
+A cut-through writer whose every copy has ended (flushed, dropped for lack of
+a copy entry, or ended by its walker at a refusal, an abort or a broken chain)
+stops storing the frame. The rest of the ingress frame is
 taken at the port as usual and dropped, and no page is allocated for it. The
 writer ends when the frame's last beat is taken. The removed copies keep
 their charges until then and return them when the writer ends, and from then
@@ -622,10 +623,11 @@ Flush and grant on one queue    A granted copy is always sent whole. From the
 Flush and a walker of another   The walker is not affected, and no page it
 copy of the same frame          still reads is freed.
 Flush and the active writer of  The copy is removed, admission stops charging
-a cut-through copy              it, and its charges are returned. The writer
-                                goes on for the other copies. The frame's pages
-                                are freed only after the writer and all other
-                                copies are done with them.
+a cut-through copy              it, and its charges are returned when the
+                                writer ends. The writer goes on for the other
+                                copies, or stops storing if none is left. The
+                                frame's pages are freed only after the writer
+                                and all other copies are done with them.
 Frame-state updates of one      Grants, finishes, flushes and the writer's end
 frame in one cycle              are applied one after another. The frame is
                                 released exactly once.
