@@ -12,8 +12,9 @@ FORMAL_JOBS ?= 2
 # Tasks of the four-bank harness and of the one-bank harness, the longest first
 ALLOC_PROOFS := alloc_prove alloc_cover alloc_lists_cover
 BANK_PROOFS := alloc_bank_lists_prove alloc_bank_prove alloc_bank_lists_cover
+POWER_PROOFS := power_prove power_cover
 PROOFS := alloc_prove alloc_bank_lists_prove alloc_bank_prove alloc_cover alloc_lists_cover \
-	alloc_bank_lists_cover
+	alloc_bank_lists_cover $(POWER_PROOFS)
 OPEN := alloc_lists_prove
 
 # Package copy with a 4-entry free cache, so that frees reach the lists at 8 pages a bank
@@ -27,6 +28,11 @@ SIM_COMMON := ../rtl/ism_check_enable.sv ../rtl/ism_alloc_bank.sv
 SIM_BENCHES := ism_alloc_sim ism_alloc_bank_sim
 ism_alloc_sim_SOURCES := ../rtl/ism_alloc.sv ism_alloc_formal.sv ism_alloc_sim.sv
 ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv
+
+# Benches of the other units, run on the package as it is
+UNIT_BENCHES := ism_power_sim
+ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_power.sv ism_power_formal.sv \
+	ism_power_sim.sv
 
 include ../tools/formal_sim.mk
 
@@ -72,6 +78,9 @@ $(ALLOC_PROOFS) alloc_lists_prove: alloc_%:
 $(BANK_PROOFS): alloc_bank_%:
 	$(call run_task,ism_alloc_bank.sby,$*)
 
+$(POWER_PROOFS): power_%:
+	$(call run_task,ism_power.sby,$*)
+
 # Run each harness testbench on both cache depths, one run a seed
 sim: $(LISTS_PACKAGE)
 	@mkdir -p $(BUILD_DIR)/sim
@@ -87,6 +96,16 @@ sim: $(LISTS_PACKAGE)
 			grep -q '^$(bench): done' $$log || { echo "formal: $$log has no end of run"; exit 1; }; \
 			grep '^$(bench): done' $$log; \
 		done; \
+	done;)
+	@$(foreach bench,$(UNIT_BENCHES), \
+	printf '%s\n' +define+ISM_BUILD_FORMAL ../rtl/ism_pkg.sv $($(bench)_SOURCES) \
+		> $(BUILD_DIR)/sim/$(bench).f; \
+	for seed in $(SIM_SEEDS); do \
+		log=$(BUILD_DIR)/sim/$(bench).seed$$seed.log; \
+		echo "formal: $(bench), seed $$seed, $(SIM_CYCLES) cycles"; \
+		$(call harness_sim,$(BUILD_DIR)/sim/$(bench).f,$(bench),$$seed,$$log,CYCLES=$(SIM_CYCLES)); \
+		grep -q '^$(bench): done' $$log || { echo "formal: $$log has no end of run"; exit 1; }; \
+		grep '^$(bench): done' $$log; \
 	done;)
 	@echo "formal: harness simulation passed, $(words $(SIM_SEEDS)) seeds for each bench and cache depth"
 
