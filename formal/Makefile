@@ -13,9 +13,13 @@ FORMAL_JOBS ?= 2
 ALLOC_PROOFS := alloc_prove alloc_cover alloc_lists_cover
 BANK_PROOFS := alloc_bank_lists_prove alloc_bank_prove alloc_bank_lists_cover
 POWER_PROOFS := power_prove power_cover
+RECLAIM_PROOFS := reclaim_share_prove reclaim_share_cover
 PROOFS := alloc_prove alloc_bank_lists_prove alloc_bank_prove alloc_cover alloc_lists_cover \
-	alloc_bank_lists_cover $(POWER_PROOFS)
+	alloc_bank_lists_cover $(POWER_PROOFS) $(RECLAIM_PROOFS)
 OPEN := alloc_lists_prove
+
+# Properties that fail on the RTL as it stands, kept out of all
+FAULTS := reclaim_share_sleep_prove
 
 # Package copy with a 4-entry free cache, so that frees reach the lists at 8 pages a bank
 # The sby files name this path, so it does not follow BUILD_DIR.
@@ -30,13 +34,17 @@ ism_alloc_sim_SOURCES := ../rtl/ism_alloc.sv ism_alloc_formal.sv ism_alloc_sim.s
 ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv
 
 # Benches of the other units, run on the package as it is
-UNIT_BENCHES := ism_power_sim
+UNIT_BENCHES := ism_power_sim ism_reclaim_share_sim
 ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_power.sv ism_power_formal.sv \
 	ism_power_sim.sv
+ism_reclaim_share_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_secded_encode.sv \
+	../rtl/ism_secded_decode.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_link_inject.sv \
+	../rtl/ism_link_scrub.sv ../rtl/ism_link_bank.sv ../rtl/ism_link.sv \
+	ism_reclaim_share_formal.sv ism_reclaim_share_sim.sv
 
 include ../tools/formal_sim.mk
 
-.PHONY: all proofs open sim clean $(PROOFS) $(OPEN)
+.PHONY: all proofs open faults sim clean $(PROOFS) $(OPEN) $(FAULTS)
 
 # Run the two longest proofs side by side, as each solver takes one core
 all:
@@ -51,6 +59,12 @@ proofs: $(PROOFS)
 open:
 	@$(MAKE) --no-print-directory $(OPEN) PROOF_TIMEOUT=$(OPEN_TIMEOUT)
 
+# Found faults, each expected to fail until the RTL is mended
+faults:
+	@status=0; \
+	for task in $(FAULTS); do $(MAKE) --no-print-directory $$task || status=1; done; \
+	exit $$status
+
 $(LISTS_PACKAGE): ../rtl/ism_pkg.sv
 	@mkdir -p $(dir $@)
 	@sed 's/^\(  localparam int FREE_CACHE_DEPTH = \)8;/\14;/' $< > $@.tmp
@@ -59,6 +73,15 @@ $(LISTS_PACKAGE): ../rtl/ism_pkg.sv
 	@mv $@.tmp $@
 
 alloc_lists_cover alloc_lists_prove alloc_bank_lists_prove alloc_bank_lists_cover: $(LISTS_PACKAGE)
+
+# Copies of the link unit without its concurrent assertions, which the prover's reader refuses
+# The sby files name these paths, so they do not follow BUILD_DIR.
+STRIPPED_DIR := ../build/formal/stripped
+LINK_SOURCES := ism_link.sv ism_link_bank.sv ism_link_inject.sv ism_link_scrub.sv
+STRIPPED_LINK := $(addprefix $(STRIPPED_DIR)/,$(LINK_SOURCES))
+
+$(STRIPPED_LINK) &: $(addprefix ../rtl/,$(LINK_SOURCES)) strip_assertions.py
+	@python3 strip_assertions.py $(STRIPPED_DIR) $(addprefix ../rtl/,$(LINK_SOURCES))
 
 # Run one task under a wall-clock limit and fail unless its status reads PASS
 define run_task
@@ -80,6 +103,9 @@ $(BANK_PROOFS): alloc_bank_%:
 
 $(POWER_PROOFS): power_%:
 	$(call run_task,ism_power.sby,$*)
+
+$(RECLAIM_PROOFS) reclaim_share_sleep_prove: reclaim_share_%: $(STRIPPED_LINK)
+	$(call run_task,ism_reclaim_share.sby,$*)
 
 # Run each harness testbench on both cache depths, one run a seed
 sim: $(LISTS_PACKAGE)
