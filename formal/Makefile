@@ -14,12 +14,15 @@ ALLOC_PROOFS := alloc_prove alloc_cover alloc_lists_cover
 BANK_PROOFS := alloc_bank_lists_prove alloc_bank_prove alloc_bank_lists_cover
 POWER_PROOFS := power_prove power_cover
 RECLAIM_PROOFS := reclaim_share_prove reclaim_share_cover
+AUDIT_PROOFS := audit_bmc audit_cover
+QUEUE_PROOFS := queue_bmc queue_cover
 PROOFS := alloc_prove alloc_bank_lists_prove alloc_bank_prove alloc_cover alloc_lists_cover \
-	alloc_bank_lists_cover $(POWER_PROOFS) $(RECLAIM_PROOFS)
+	alloc_bank_lists_cover $(POWER_PROOFS) $(RECLAIM_PROOFS) $(AUDIT_PROOFS) \
+	$(QUEUE_PROOFS)
 OPEN := alloc_lists_prove
 
 # Properties that fail on the RTL as it stands, kept out of all
-FAULTS := reclaim_share_sleep_prove
+FAULTS := reclaim_share_sleep_prove audit_bound_sim
 
 # Package copy with a 4-entry free cache, so that frees reach the lists at 8 pages a bank
 # The sby files name this path, so it does not follow BUILD_DIR.
@@ -34,13 +37,19 @@ ism_alloc_sim_SOURCES := ../rtl/ism_alloc.sv ism_alloc_formal.sv ism_alloc_sim.s
 ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv
 
 # Benches of the other units, run on the package as it is
-UNIT_BENCHES := ism_power_sim ism_reclaim_share_sim
+UNIT_BENCHES := ism_power_sim ism_reclaim_share_sim ism_audit_sim ism_queue_sim
 ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_power.sv ism_power_formal.sv \
 	ism_power_sim.sv
 ism_reclaim_share_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_secded_encode.sv \
 	../rtl/ism_secded_decode.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_link_inject.sv \
 	../rtl/ism_link_scrub.sv ../rtl/ism_link_bank.sv ../rtl/ism_link.sv \
 	ism_reclaim_share_formal.sv ism_reclaim_share_sim.sv
+ism_audit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1r1w.sv ../rtl/ism_audit_bank.sv \
+	../rtl/ism_audit_scan.sv ../rtl/ism_audit.sv ism_audit_formal.sv ism_audit_sim.sv
+ism_queue_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_sram_1r1w.sv \
+	$(addprefix ../rtl/ism_queue_,enqueue.sv place.sv grant.sv heads.sv flush.sv copy_pool.sv \
+	copy_store.sv cut_through.sv frame_state.sv release.sv) ../rtl/ism_queue.sv \
+	ism_queue_formal.sv ism_queue_sim.sv
 
 include ../tools/formal_sim.mk
 
@@ -74,6 +83,17 @@ $(LISTS_PACKAGE): ../rtl/ism_pkg.sv
 
 alloc_lists_cover alloc_lists_prove alloc_bank_lists_prove alloc_bank_lists_cover: $(LISTS_PACKAGE)
 
+# Package copy without the commit margin, which is larger than the formal build's 32 pages, so
+# that a commit can pass its check and wait pending
+MARGIN_PACKAGE := ../build/formal/ism_pkg_margin0.sv
+
+$(MARGIN_PACKAGE): ../rtl/ism_pkg.sv
+	@mkdir -p $(dir $@)
+	@sed 's/^\(  localparam int COMMIT_MARGIN = \)512;/\10;/' $< > $@.tmp
+	@grep -q '^  localparam int COMMIT_MARGIN = 0;' $@.tmp || \
+		{ echo "formal: COMMIT_MARGIN = 512 not found in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
 # Copies of the link unit without its concurrent assertions, which the prover's reader refuses
 # The sby files name these paths, so they do not follow BUILD_DIR.
 STRIPPED_DIR := ../build/formal/stripped
@@ -106,6 +126,20 @@ $(POWER_PROOFS): power_%:
 
 $(RECLAIM_PROOFS) reclaim_share_sleep_prove: reclaim_share_%: $(STRIPPED_LINK)
 	$(call run_task,ism_reclaim_share.sby,$*)
+
+$(AUDIT_PROOFS): audit_%:
+	$(call run_task,ism_audit.sby,$*)
+
+$(QUEUE_PROOFS): queue_%:
+	$(call run_task,ism_queue.sby,$*)
+
+# Audit bench with the audit's own bound on its allocated count left on, which fails at present
+audit_bound_sim:
+	@mkdir -p $(BUILD_DIR)/sim
+	@printf '%s\n' +define+ISM_BUILD_FORMAL ../rtl/ism_pkg.sv $(ism_audit_sim_SOURCES) \
+		> $(BUILD_DIR)/sim/ism_audit_sim.f
+	@echo "formal: ism_audit_sim with the allocated bound, seed 1, $(SIM_CYCLES) cycles"
+	@$(call harness_sim,$(BUILD_DIR)/sim/ism_audit_sim.f,ism_audit_sim,1,$(BUILD_DIR)/sim/audit_bound.log,CYCLES=$(SIM_CYCLES) KEEP_BOUND=1)
 
 # Run each harness testbench on both cache depths, one run a seed
 sim: $(LISTS_PACKAGE)
