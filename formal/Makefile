@@ -12,13 +12,18 @@ FORMAL_JOBS ?= 2
 # Tasks of the four-bank harness and of the one-bank harness, the longest first
 ALLOC_PROOFS := alloc_prove alloc_cover alloc_lists_cover
 BANK_PROOFS := alloc_bank_lists_prove alloc_bank_prove alloc_bank_lists_cover
+
+# Tasks of the other units
 POWER_PROOFS := power_prove power_cover
 RECLAIM_PROOFS := reclaim_share_prove reclaim_share_cover
 AUDIT_PROOFS := audit_bmc audit_cover
 QUEUE_PROOFS := queue_bmc queue_cover
-PROOFS := alloc_prove alloc_bank_lists_prove alloc_bank_prove alloc_cover alloc_lists_cover \
-	alloc_bank_lists_cover $(POWER_PROOFS) $(RECLAIM_PROOFS) $(AUDIT_PROOFS) \
-	$(QUEUE_PROOFS)
+COMMIT_PROOFS := commit_prove commit_cover
+
+# Every CI task, the longest first so that the two job slots stay full
+PROOFS := alloc_prove alloc_bank_lists_prove audit_bmc queue_bmc queue_cover alloc_bank_prove \
+	alloc_bank_lists_cover alloc_lists_cover commit_prove alloc_cover reclaim_share_prove \
+	audit_cover power_prove reclaim_share_cover power_cover commit_cover
 OPEN := alloc_lists_prove
 
 # Properties that fail on the RTL as it stands, kept out of all
@@ -37,7 +42,7 @@ ism_alloc_sim_SOURCES := ../rtl/ism_alloc.sv ism_alloc_formal.sv ism_alloc_sim.s
 ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv
 
 # Benches of the other units, run on the package as it is
-UNIT_BENCHES := ism_power_sim ism_reclaim_share_sim ism_audit_sim ism_queue_sim
+UNIT_BENCHES := ism_power_sim ism_reclaim_share_sim ism_audit_sim ism_queue_sim ism_commit_sim
 ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_power.sv ism_power_formal.sv \
 	ism_power_sim.sv
 ism_reclaim_share_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_secded_encode.sv \
@@ -50,6 +55,9 @@ ism_queue_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1rw.sv ../rt
 	$(addprefix ../rtl/ism_queue_,enqueue.sv place.sv grant.sv heads.sv flush.sv copy_pool.sv \
 	copy_store.sv cut_through.sv frame_state.sv release.sv) ../rtl/ism_queue.sv \
 	ism_queue_formal.sv ism_queue_sim.sv
+ism_commit_sim_PACKAGE = $(MARGIN_PACKAGE) ../rtl/ism_csr_pkg.sv
+ism_commit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_csr_sum.sv ../rtl/ism_csr_settings.sv \
+	../rtl/ism_admit_candidate.sv ism_commit_formal.sv ism_commit_sim.sv
 
 include ../tools/formal_sim.mk
 
@@ -133,6 +141,9 @@ $(AUDIT_PROOFS): audit_%:
 $(QUEUE_PROOFS): queue_%:
 	$(call run_task,ism_queue.sby,$*)
 
+$(COMMIT_PROOFS): commit_%: $(MARGIN_PACKAGE)
+	$(call run_task,ism_commit.sby,$*)
+
 # Audit bench with the audit's own bound on its allocated count left on, which fails at present
 audit_bound_sim:
 	@mkdir -p $(BUILD_DIR)/sim
@@ -142,7 +153,7 @@ audit_bound_sim:
 	@$(call harness_sim,$(BUILD_DIR)/sim/ism_audit_sim.f,ism_audit_sim,1,$(BUILD_DIR)/sim/audit_bound.log,CYCLES=$(SIM_CYCLES) KEEP_BOUND=1)
 
 # Run each harness testbench on both cache depths, one run a seed
-sim: $(LISTS_PACKAGE)
+sim: $(LISTS_PACKAGE) $(MARGIN_PACKAGE)
 	@mkdir -p $(BUILD_DIR)/sim
 	@$(foreach bench,$(SIM_BENCHES), \
 	for package in ../rtl/ism_pkg.sv $(LISTS_PACKAGE); do \
@@ -158,7 +169,7 @@ sim: $(LISTS_PACKAGE)
 		done; \
 	done;)
 	@$(foreach bench,$(UNIT_BENCHES), \
-	printf '%s\n' +define+ISM_BUILD_FORMAL ../rtl/ism_pkg.sv $($(bench)_SOURCES) \
+	printf '%s\n' +define+ISM_BUILD_FORMAL $(or $($(bench)_PACKAGE),../rtl/ism_pkg.sv) $($(bench)_SOURCES) \
 		> $(BUILD_DIR)/sim/$(bench).f; \
 	for seed in $(SIM_SEEDS); do \
 		log=$(BUILD_DIR)/sim/$(bench).seed$$seed.log; \
