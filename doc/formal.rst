@@ -1,18 +1,38 @@
 Formal proofs
 =============
 
-The page allocator is checked with SymbiYosys on the formal build (2 ports,
-2 classes, 4 banks of 8 pages, 32 pages in all, selected by
-``ISM_BUILD_FORMAL``). You run every passing task with ``make formal`` (or
-``make -C formal all``), which fails unless each task ends in PASS within its
-wall-clock limit (``PROOF_TIMEOUT``, 1200 s) and the harness simulation passes.
-Work folders and logs are placed in ``build/formal/``. Yosys reads the sources
-with ``read_slang``, which defines ``SYNTHESIS``, so the RTL's own assertions
-are not read by the prover. They use ``|->`` and ``$onehot0``, which
-``read_slang`` refuses.
+The page allocator, the power manager, the page audit, the queue unit, the
+link's reclaim share and the pending commit are checked with SymbiYosys on the
+formal build (2 ports, 2 classes, 4 queues, 4 banks of 8 pages, 32 pages in
+all, selected by ``ISM_BUILD_FORMAL``). You run every CI task with
+``make formal`` (or ``make -C formal all``), which fails unless each task ends
+in PASS within its wall-clock limit (``PROOF_TIMEOUT``, 1200 s) and the harness
+simulation passes. Work folders and logs are placed in ``build/formal/``.
+
+Yosys reads the sources with ``read_slang``, which defines ``SYNTHESIS``, so
+the RTL's own assertions are not read by the prover where they sit inside
+``ifndef SYNTHESIS``. They use ``|->`` and ``$onehot0``, which ``read_slang``
+refuses. The link unit keeps its assertions outside that guard, so
+``formal/strip_assertions.py`` writes copies of its four files to
+``build/formal/stripped/`` without them and rewrites the one ``$onehot``
+outside an assertion as a function. The prover reads these copies, and the
+RTL itself is not changed.
+
+Every harness builds its environment from free inputs and a small shadow model,
+so that the same module can be driven by a random testbench in simulation. The
+proofs take immediate assertions under ``FORMAL``. The same checks are written
+as concurrent assertions outside ``FORMAL`` and run in the simulator (see
+Harness simulation below). Each assumption is listed with its reason.
+
+A proof is either unbounded (k-induction or pdr, which holds in every
+reachable state) or bounded to a depth, which holds for every run of that many
+cycles from reset and says nothing about longer runs.
+
+Page allocator
+--------------
 
 Harnesses
----------
+~~~~~~~~~
 
 Two harnesses build the environment from free inputs, so that the same module
 can be driven by a random testbench in simulation:
@@ -50,8 +70,9 @@ The environment is assumed to behave as follows:
 Refused frees, list cuts, the rebuild, bank sleep and restart are therefore not
 checked by these proofs.
 
+
 Cache depth and the lists
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the formal build the free cache is 8 entries deep, as deep as a bank. The
 cache then has room for every free page of its bank, so no free is ever pushed
@@ -61,8 +82,10 @@ To reach the lists at 8 pages a bank, the ``lists`` tasks use a copy of
 this copy to ``build/formal/ism_pkg_cache4.sv`` with ``sed`` and fails if the
 line it replaces is missing. The RTL itself is not changed.
 
+
 Properties
-----------
+~~~~~~~~~~
+
 
 ==================== ==================================================================
 Assertion            Meaning
@@ -93,78 +116,365 @@ other assertions strengthen the induction. ``a_total``, ``a_bank_sum`` and
 is summed from the per-bank counts, so that ``a_total`` follows from the bank
 checks by addition.
 
+
+Power manager
+-------------
+
+``formal/ism_power_formal.sv`` instantiates ``ism_power``. It models the
+free-page count of each bank: an allocation is taken only from a bank in the
+allocation set (awake and not draining, as the allocator takes it) and only
+while the bank has a free page, and a free is taken only for an allocated page.
+The checks read the unit's ports only.
+
+The environment is assumed to behave as follows:
+
+* a reset is applied in the first cycle, and may be applied again at any time,
+* the power settings are legal as the commit check accepts them (``MIN_AWAKE``
+  from 2 to ``NUM_BANKS``, ``DRAIN_MARK`` above ``WAKE_MARK``, the pressure
+  window not below the limit), because the register block refuses any other
+  commit. They may change in any cycle,
+* ``i_bank_busy`` is low for a shut-down bank, because no access is sent to a
+  bank that is not powered (the top level asserts this).
+
+The wake mark rule (at least 0.83 × (``WAKE_LATENCY`` + 32)) is not assumed,
+so the proof holds for any marks. At 32 pages the rule leaves no room for a
+drain.
+
+================================ =====================================================
+Assertion                        Meaning
+================================ =====================================================
+``a_power_floor``                At least 2 banks are powered (awake, waking or
+                                 draining).
+``a_power_minimum``              While ``MIN_AWAKE`` has held since reset, at least
+                                 ``MIN_AWAKE`` banks are powered.
+``a_power_fall``                 A bank is shut down only while more than
+                                 ``MIN_AWAKE`` banks are powered.
+``a_power_alloc_set``            The allocation set holds no waking or shut-down bank.
+``a_power_set_kept``             A bank in the allocation set is neither waking nor
+                                 shut down in the next cycle, so an allocation decided
+                                 on the set never reaches a bank that has just gone.
+``a_power_shutdown_empty``       A bank is shut down only if in the cycle before all
+                                 its pages were free and no access was pending.
+``a_power_off_free``             Every page of a shut-down bank is free.
+================================ =====================================================
+
+A raised ``MIN_AWAKE`` wakes banks one at a time, so ``a_power_minimum`` is
+checked only while the setting has not changed since reset. ``a_power_fall``
+covers a change: the count never falls while it is at or below the setting.
+
+Link reclaim share
+------------------
+
+``formal/ism_reclaim_share_formal.sv`` instantiates ``ism_link`` with its banks,
+the scrubber and error injection, and watches reclaim reads of one page chosen
+freely at reset (``i_watched_page``). It counts the cycles a read of that page
+has waited, and ``a_reclaim_share`` states that the read is taken within
+``RECLAIM_SHARE`` cycles, that is, after at most ``RECLAIM_SHARE`` − 1 cycles
+of waiting. A share of 0 acts as 1.
+
+The environment is assumed to behave as follows:
+
+* a reclaim read is held, with its page, until it is taken, as reclaim does,
+* ``RECLAIM_SHARE`` and ``LIGHT_SLEEP_IDLE`` do not change after reset, and
+  ``RECLAIM_SHARE`` is not 0, because the commit check refuses 0,
+* no chain write names the watched page. A queued chain write to the page
+  holds a reclaim read of it back, and scheduled walks can hold that write off
+  without bound, so the bound is proved only for pages that no chain write
+  names. That reclaim never reads a page with a chain write still queued is
+  not checked here,
+* the bank of the watched page stays on while the read waits, because a
+  shut-down bank holds no allocated page,
+* ``RECLAIM_SHARE`` is at least 2 or ``LIGHT_SLEEP_IDLE`` is 0 (see Found
+  faults).
+
+Walks, list accesses, other reclaim reads, scrubber reads, error injection and
+the settings of the scrubber are free. The induction is strengthened by three
+further assertions, which read the link's wait count and chain queues through
+the hierarchy: the harness count equals the link's own, the bank of a waiting
+read is out of light sleep after one cycle, and no queued chain write names the
+watched page.
+
+Page audit
+----------
+
+``formal/ism_audit_formal.sv`` instantiates ``ism_audit`` with its banks and
+scanners and checks it at its ports only, so the checks hold whether the page
+state sits in flops or in memories behind ``ism_sram_1r1w``. The harness keeps
+one shadow bit per page, set by an allocation and cleared by a free when they
+are presented. From it the harness expects each verdict: an allocation of an
+allocated page and a free of a free page are refused, and a cache entry of an
+allocated page is refused. Because a cache entry does not change a page's
+state and may name any page at any time, the entry verdicts show every page's
+state.
+
+The environment is assumed to behave as follows:
+
+* allocations, frees and cache entries name any page, double allocations and
+  double frees included, with at most one allocation and one free a cycle,
+* a request on a page is presented only after the verdict of the previous
+  request on that page, and an allocation, a free and a cache entry of one page
+  are not presented in the same cycle. Requests on other pages of the same
+  memory word may come in every cycle, so the forwarding of recent writes is
+  checked,
+* a bank goes to sleep only with no page allocated and no request in flight,
+  and takes no request while asleep, because the power manager shuts down only
+  empty, idle banks,
+* the rebuild and the leak sweep are not started. Their inputs are tied off.
+
+================================ =====================================================
+Assertion                        Meaning
+================================ =====================================================
+``a_audit_free_verdict``         Each free is answered three cycles later, for its page,
+                                 refused exactly when the page was free.
+``a_audit_entry_verdict``        Cache entries are answered in order, each refused
+                                 exactly when its page was allocated.
+``a_audit_fault_counts``         ``PAGE_FAULTS`` counts every refused allocation and
+                                 entry in [15:0] and every refused free in [31:16],
+                                 with its clears and saturation.
+``a_audit_fault_events``         The double-allocation and double-free events follow
+                                 the refusals.
+``a_audit_allocated``            ``AUDIT_ALLOCATED`` follows the allocations taken and
+                                 the verdicts.
+================================ =====================================================
+
+An allocation's refusal has no port of its own. It shows in the fault count, in
+the event and in ``AUDIT_ALLOCATED``.
+
+Queue unit
+----------
+
+``formal/ism_queue_formal.sv`` instantiates ``ism_queue`` and checks it at its
+ports against a shadow of tagged copies. Each accepted frame adds one tag, its
+head page, to the shadow queue of each destination. A grant must take the
+oldest tag of its queue, and a flush removal (``o_flushed_valid``) takes the
+oldest tag of the flushed queue. A shadow of frames keeps, for each head page,
+whether the frame is live, whether it has several copies, and how many of its
+copies are still to end. A walker model takes each grant: a shared copy ends
+with a finish to the frame state, another copy ends when the walker is done
+with it.
+
+The environment is assumed to behave as follows:
+
+* frames are store-and-forward with at least one destination, and no writer
+  end arrives. Cut-through copies, writer ends and aborted finishes are not
+  checked,
+* a frame's head page is not the head of a frame that is live or being walked,
+  because the write pipeline takes a fresh page for every frame,
+* a frame is enqueued only while every queue it goes to holds fewer than 4
+  copies in the shadow, which keeps the harness small. ``a_queue_no_drop``
+  checks that no copy is then dropped for lack of a copy entry,
+* a walker finishes only the copy it was granted, one at a time,
+* scheduler requests, the core's open state, release ready and flush commands
+  are free.
+
+================================ =====================================================
+Assertion                        Meaning
+================================ =====================================================
+``a_queue_order``                A grant takes the oldest copy of its queue, and the
+                                 queue is not empty.
+``a_queue_not_flushing``         No grant is made on a queue while its flush is busy.
+``a_queue_one_grant``            At most one grant a cycle.
+``a_queue_flushed``              A flush removal is made only from a queue that holds a
+                                 copy.
+``a_queue_no_drop``              No copy is dropped for lack of a copy entry.
+``a_queue_release``              A frame is released only while live and after all its
+                                 copies have ended, so only once.
+``a_queue_nonempty``             ``o_q_nonempty`` is high only for a queue that holds a
+                                 copy.
+================================ =====================================================
+
+Together these state that every copy leaves its queue once, by a grant or a
+flush removal and in order, and that nothing is taken from an empty or flushing
+queue. A flush removal names its queue only, so a removal of the wrong copy is
+seen at the next grant of that queue or at the frame's release.
+
+Pending commit
+--------------
+
+``formal/ism_commit_formal.sv`` instantiates ``ism_csr_settings`` and
+``ism_admit_candidate`` side by side, each on free inputs. ``a_commit_applies``
+states that a pending commit applies in the cycle in which a reported shared use
+at or below the new ``SHARED_SIZE`` arrives, unless it is cancelled in that
+cycle. While a commit that lowers the size is pending, the shared limit output
+shows the new size, which the check reads. ``a_candidate_period`` states that
+the candidate scan reports once every ``NUM_QUEUES`` cycles, and
+``a_candidate_use`` that a report made after the depths, the reservations and
+the uncharged pages have not changed for ``NUM_QUEUES`` + 2 cycles carries
+their shared use. ``a_commit_state`` strengthens the induction (a pending commit
+lowers the size, the scan is in step).
+
+Together they give the bound: once the shared use under the new reservations
+has settled at or below the new size, a pending commit applies within
+2 × ``NUM_QUEUES`` + 2 cycles, 10 cycles at the formal build. The bound follows
+from the checks by reasoning and is not checked as one property, because the
+two units are driven apart. The specification gives no bound for this.
+
+At the formal build every commit is refused by the pool check, because the
+commit margin of 512 pages is larger than the build's 32 pages. The commit
+tasks therefore use a copy of ``ism_pkg`` with ``COMMIT_MARGIN`` set to 0, which
+``formal/Makefile`` writes to ``build/formal/ism_pkg_margin0.sv``. The reset
+``DRAIN_MARK`` of the formal build (half a bank, 4) is below the reset
+``WAKE_MARK`` (256), so a commit is also refused until ``DRAIN_MARK`` is
+written.
+
+The environment is assumed to behave as follows:
+
+* no settings write comes while a commit is checked or pending, because the
+  register bridge refuses it (the RTL asserts this),
+* the candidate use, its valid, the depths, reservations and uncharged pages
+  are free.
+
 Results
 -------
 
-=============================== ======== ===== ================ ============ ======= ========================
-Make target                     Harness  Cache Engine           Depth        Run     Result
-                                         depth                               time
-=============================== ======== ===== ================ ============ ======= ========================
-``alloc_prove``                 4 banks  8     smtbmc bitwuzla  k-induction, 317 s   PASS, unbounded
-                                                                k = 1
-``alloc_bank_prove``            1 bank   8     smtbmc bitwuzla  k-induction, 60 s    PASS, unbounded
-                                                                k = 1
-``alloc_bank_lists_prove``      1 bank   4     smtbmc bitwuzla  k-induction, 323 s   PASS, unbounded
-                                                                k = 1
-``alloc_cover``                 4 banks  8     smtbmc yices     14 cycles    19 s    PASS, every cover reached
-``alloc_lists_cover``           4 banks  4     smtbmc yices     30 cycles    50 s    PASS, every cover reached
-``alloc_bank_lists_cover``      1 bank   4     smtbmc yices     30 cycles    55 s    PASS, every cover reached
-``alloc_lists_prove``           4 banks  4     smtbmc bitwuzla  k-induction, 1254 s  PASS, unbounded,
-                                                                k = 1                run by ``make -C
-                                                                                     formal open``
-=============================== ======== ===== ================ ============ ======= ========================
+The run times are from one ``make formal`` run with ``FORMAL_JOBS=2`` on a
+machine shared with other jobs, and include the time to read the design.
 
-``make formal`` took 8 minutes 16 seconds of wall time, with the two
-k-induction proofs of 317 s and 323 s running side by side
-(``FORMAL_JOBS=2``, the default) and the harness simulation after them. The
-run times were measured in that run while the machine's load average was about
-24 on 8 cores. The two long proofs took 215 s and 254 s of processor time, and
-``alloc_bank_prove`` took 44 s. The target is a few minutes, and it is not
-met.
+=============================== ========= ===== ================ ============= ======= ==============================
+Make target                     Harness   Cache Engine           Kind          Run     Result
+                                          depth                                time
+=============================== ========= ===== ================ ============= ======= ==============================
+``alloc_prove``                 4 banks   8     smtbmc bitwuzla  unbounded,    145 s   PASS
+                                                                 k = 1
+``alloc_bank_lists_prove``      1 bank    4     smtbmc bitwuzla  unbounded,    131 s   PASS
+                                                                 k = 1
+``alloc_bank_prove``            1 bank    8     smtbmc bitwuzla  unbounded,    20 s    PASS
+                                                                 k = 1
+``alloc_cover``                 4 banks   8     smtbmc yices     14 cycles     7 s     PASS, every cover reached
+``alloc_lists_cover``           4 banks   4     smtbmc yices     30 cycles     25 s    PASS, every cover reached
+``alloc_bank_lists_cover``      1 bank    4     smtbmc yices     30 cycles     28 s    PASS, every cover reached
+``power_prove``                 power           abc pdr          unbounded     5 s     PASS
+``power_cover``                 power           smtbmc yices     24 cycles     1 s     PASS, every cover reached
+``reclaim_share_prove``         link            smtbmc bitwuzla  unbounded,    2 s     PASS
+                                                                 k = 3
+``reclaim_share_cover``         link            smtbmc yices     12 cycles     2 s     PASS, every cover reached
+``audit_bmc``                   audit           abc bmc3         12 cycles     75 s    PASS, bounded
+``audit_cover``                 audit           smtbmc yices     10 cycles     17 s    PASS, every cover reached
+``queue_bmc``                   queue           smtbmc yices     9 cycles      67 s    PASS, bounded
+``queue_cover``                 queue           smtbmc yices     16 cycles     19 s    PASS, every cover reached
+``commit_prove``                commit          smtbmc bitwuzla  unbounded,    49 s    PASS
+                                                                 k = 8
+``commit_cover``                commit          smtbmc yices     20 cycles     2 s     PASS, every cover reached
+``alloc_lists_prove``           4 banks   4     smtbmc bitwuzla  unbounded,    1254 s  PASS, run by ``make -C
+                                                                 k = 1                 formal open``
+``reclaim_share_sleep_prove``   link            smtbmc bitwuzla  k = 3         5 s     FAIL (found fault), run by
+                                                                                       ``make -C formal faults``
+=============================== ========= ===== ================ ============= ======= ==============================
 
-With the allocator refilling its cache to half, the first list push is
-reached at cycle 13, the first list pop at cycle 20 and the first link
-response at cycle 22 in the one-bank harness with a 4-entry cache, so both
-list covers run to 30 cycles. The two cover run times above were measured
-alone, after the refill mark changed; the other times come from the run
-described above, before it. In the four-bank harness at the
-formal build, the first pop is reached at cycle 4, the first free at cycle 5
-and a full cache at cycle 11.
+``make formal`` took 5 minutes 27 seconds of wall time with ``FORMAL_JOBS=2``
+(the default) while the machine's load average was about 12 on 8 cores. The
+two allocator inductions ran side by side first, then the other tasks two at a
+time, then the harness simulation. That run measured every time above except
+those of ``alloc_lists_prove``, measured in an earlier run beside
+``alloc_prove`` (957 s of processor time) and not run again after the
+allocator's refill mark changed, and of ``reclaim_share_sleep_prove``, measured
+alone. The target is about 10 minutes, and it is met.
 
-A k-induction proof holds in every reachable state, not only for a number of
-cycles after reset.
+With the allocator refilling its cache to half, the first list push is reached
+at cycle 13, the first list pop at cycle 20 and the first link response at
+cycle 22 in the one-bank harness with a 4-entry cache, so both list covers run
+to 30 cycles. In the four-bank harness at the formal build, the first pop is
+reached at cycle 4, the first free at cycle 5 and a full cache at cycle 10.
+The power covers reach a drain at cycle 5, a shutdown at 6 and a wake after a
+shutdown at 7. The audit covers reach a double free at cycle 5 and a double
+allocation at 9. The queue covers reach a grant at cycle 5, a flush removal at
+7, a flush of two copies done at 11 and a release at 14. The commit covers
+reach a pending commit and its application at cycle 8.
 
-Requirements (1) and (2) are therefore proved without a bound at 4 banks and 32
-pages on the formal build (``alloc_prove``). At that build the lists are never
-used, so ``make formal`` proves the list paths without a bound on one bank
-with a 4-entry cache (``alloc_bank_lists_prove``) and covers them on four
-banks (``alloc_lists_cover``). ``alloc_lists_prove`` proves them without a
-bound on four banks with a 4-entry cache. It took 1254 s of wall time (957 s
-of processor time) while ``alloc_prove`` ran beside it, so it is kept out of
-``make formal``. It was not run again after the refill mark changed.
+Requirements (1) and (2) are proved without a bound at 4 banks and 32 pages on
+the formal build (``alloc_prove``). At that build the lists are never used, so
+``make formal`` proves the list paths without a bound on one bank with a
+4-entry cache (``alloc_bank_lists_prove``) and covers them on four banks
+(``alloc_lists_cover``). ``alloc_lists_prove`` proves them without a bound on
+four banks with a 4-entry cache, and is kept out of ``make formal`` for its run
+time.
+
+Mutants
+~~~~~~~
+
+To see that the new checks can fail, deliberate test bugs were applied to
+copies of the RTL in ``build/`` (never to the RTL) and the task run once:
+
+=============================================== ======================== ==========================================
+Deliberate test bug                             Task                     Result
+=============================================== ======================== ==========================================
+``ism_power``: a busy bank counts as empty      ``power_prove``          ``a_power_shutdown_empty`` fails, step 6
+``ism_link``: reclaim boost one cycle late      ``reclaim_share_prove``  ``a_reclaim_share`` fails, step 1
+``ism_audit_bank``: entry of index 0 never      ``audit_bmc``            ``a_audit_entry_verdict`` fails, step 8
+refused
+``ism_audit_bank``: newest write not forwarded  ``audit_bmc``            ``a_audit_entry_verdict`` fails, step 6
+``ism_queue_copy_store``: link written one      ``ism_queue_sim``,       ``a_queue_order_sim``, ``a_queue_release_sim``
+entry off                                       seed 1                   and RTL assertions fail
+``ism_admit_candidate``: uncharged pages left   ``commit_prove``         ``a_candidate_use`` fails, step 6
+out of the use
+=============================================== ======================== ==========================================
+
+Found faults
+------------
+
+Each fault below is kept failing in its own target, outside ``make formal``.
+``make -C formal faults`` runs them all and fails while any of them fails.
+
+Reclaim share in light sleep (``reclaim_share_sleep_prove``)
+    Stimulus: set ``RECLAIM_SHARE`` to 1 and ``LIGHT_SLEEP_IDLE`` to 1, leave
+    link bank 2 idle for one cycle so that it enters light sleep, then present
+    a reclaim read of a page of bank 2 with no other traffic. Expected: the
+    read is taken in its first cycle, as a share of 1 gives one slot in one
+    cycle. Seen: it is taken in its second cycle, after the light-sleep exit.
+    The task fails in its base case at step 2. The specification lets a link
+    bank leave light sleep one cycle after a request and also gives reclaim a
+    slot within ``RECLAIM_SHARE`` cycles, which cannot both hold at a share of
+    1. With a share of 2 or more, or light sleep off, the bound holds
+    (``reclaim_share_prove``).
+
+Allocated count above the page total (``audit_bound_sim``)
+    Stimulus: allocate all 32 pages, then allocate an allocated page again.
+    Expected: the allocation is refused and ``AUDIT_ALLOCATED`` (pages marked
+    allocated) stays at or below 32. Seen: the allocation is counted when it is
+    taken and its refusal three cycles later, so ``AUDIT_ALLOCATED`` reads 33
+    for three cycles, and the audit's own assertion ``a_allocated_bound``
+    fails. The target runs the audit bench with that assertion on, and it
+    fails at about cycle 1,740 with seed 1. The proof cannot reach it, because
+    it needs more than 33 cycles. ``make formal`` runs the bench with that one
+    assertion turned off.
 
 Harness simulation
 ------------------
 
 ``make -C formal sim`` (part of ``make formal``) runs the concurrent
-assertions of both harnesses in the simulator. These are the same checks as
-the proof's immediate assertions, written as ``assert property`` outside
-``FORMAL``, and the RTL's own assertions run alongside them. The testbenches
-``formal/ism_alloc_sim.sv`` and ``formal/ism_alloc_bank_sim.sv`` drive the
-harness's free inputs at random, change the pop, free and grant rates every few
-hundred cycles and apply a reset now and then. Each bench runs for 50,000
-cycles with seeds 1 to 6, at the formal build's cache depth and at 4 entries.
+assertions of every harness in the simulator, with the RTL's own assertions
+alongside them. The testbenches (``formal/*_sim.sv``) drive the harness's free
+inputs at random within the same rules as the proofs' assumptions, change
+their rates every few hundred cycles and apply a reset now and then. The
+allocator benches run at the formal build's cache depth and at 4 entries, the
+other benches on the formal build as it is (the commit bench on the package
+copy without the margin). Every bench runs for 50,000 cycles with seeds 1 to 6.
 A run fails on any failed assertion or error line, if the simulator is missing,
-if the run does not reach its end, if it made too few pops and frees, or, at 4
-entries, if no list was pushed and popped. The simulator commands are in
-``tools/formal_sim.mk``.
+if the run does not reach its end, or if it made too little of the traffic its
+checks are about (pops and frees; list pushes and pops at 4 entries; drains,
+shutdowns and wakes; reads of the watched page; double allocations, double
+frees and refused entries; grants, flush removals and releases; pending and
+applied commits). The simulator commands are in ``tools/formal_sim.mk``.
 
-In the ``make formal`` run above all 24 runs passed. Each made about 11,000
-to 13,000 pops and as many frees, and with a 4-entry cache each four-bank run
-pushed 3,200 to 3,500 pages to a list and each one-bank run 1,350 to 1,700. To
-see that a fault stops the run, two deliberate test bugs were applied to copies
-of ``ism_alloc_bank`` (never to the RTL) and run with seed 1. With bit 0 of a
-bump index cleared on its way to the entry FIFO, ``a_distinct`` failed in both
+Two RTL assertions are turned off in one bench each. The power bench turns off
+the wake mark rule, which at 32 pages leaves no room for a drain. The audit
+bench turns off ``a_allocated_bound`` (see Found faults).
+
+In the ``make formal`` run above all 60 runs passed. Each allocator run made
+about 11,000 to 13,000 pops and as many frees, and with a 4-entry cache each
+four-bank run pushed 1,550 to 1,830 pages to a list and each one-bank run 960
+to 1,110. Each power run made 115 to 245 drains, 112 to 206 shutdowns and 100
+to 195 wakes. Each link run read the watched page 4,300 to 5,000 times, and
+its longest wait was 12 cycles, the largest share drawn. Each audit run made
+about 16,000 to 19,000 allocations and as many frees, 4,600 to 6,200 refused
+frees and 21,700 to 30,100 refused entries. Each queue run enqueued about 7,700
+to 8,300 frames and made 6,200 to 7,200 grants, about 1,000 flushes with 2,500
+to 3,000 removals, and 3,200 to 3,600 releases. Each commit run left 340 to
+363 commits pending and applied about 1,050 to 1,120.
+
+To see that a fault stops the allocator benches, two deliberate test bugs were
+applied to copies of ``ism_alloc_bank`` (never to the RTL) and run with seed 1.
+With bit 0 of a bump index cleared on its way to the entry FIFO, ``a_distinct`` failed in both
 benches at the formal build. With a pushed page linked to the head of the other
 list, ``a_links`` failed in both benches with a 4-entry cache. Both runs exited
 with an error. The second bug also stops ``alloc_bank_lists_prove``: its
@@ -179,27 +489,56 @@ Open work
 (``OPEN_TIMEOUT``, 2400 s). It passes, but its run time is far above the
 target, so it is not part of ``make formal``.
 
-The inductions need bitwuzla. With yices, the four-bank induction at the
-formal build had not finished after five minutes and the one-bank induction
-after four, and abc pdr had not finished the four-bank proof after five
-minutes, all on the allocator before the audit was connected.
+The inductions of the allocator need bitwuzla. With yices, the four-bank
+induction at the formal build had not finished after five minutes and the
+one-bank induction after four, and abc pdr had not finished the four-bank
+proof after five minutes, all on the allocator before the audit was connected.
 
-These parts of the allocator are not checked by the proofs:
+The audit and queue checks are bounded:
 
-* refused frees and refused cache entries, so the audit's refusal of a double
-  free is not proved here,
-* list cuts, the rebuild, rebuild pushes and the retirement of lost pages,
-* bank sleep, restart and the drain flag of the free sources.
+* ``audit_bmc`` holds to 12 cycles. abc pdr had not closed the audit after
+  about four minutes. An unbounded proof would need invariants over the page
+  state memories, which the harness does not read so that it holds for either
+  organisation of them.
+* ``queue_bmc`` holds to 9 cycles. The grant, flush and release covers are
+  reached at steps 5 to 14, so most runs that the checks are about are longer
+  than the proof. With depth 16, step 9 had not finished after 19 minutes, and
+  abc bmc3 had not finished step 9 after three minutes. The harness simulation
+  is the deeper check of the queue unit.
 
-The audit is a model in both harnesses, not the RTL. Its fixed three-cycle
-verdict and its in-order answers to at most four cache entries a bank are
-assumptions here. The one-bank harness also stands in for the free arbiter:
-it takes a free only when the bank shows room, as the arbiter does, and the
-four-bank proof is what checks the arbiter itself.
+The flush bound of the specification (done within 4 × ``n`` + 32 cycles after
+it takes effect, and taking effect within 16 cycles of the write) is not
+proved, because a flush of 4 copies needs more cycles than the queue proof
+reaches. The queue bench measures it instead: from the accepted write to
+``o_flush_done`` it allows 4 × ``n`` + 48 cycles and fails a longer flush.
+In the ``make formal`` run the longest flush of each queue run left 41 to 44
+cycles of that allowance unused, so every flush was done within 4 × ``n`` + 7
+cycles of its write. This is random traffic on the formal build with at most 4
+copies a queue, not a proof of the bound.
 
-The list proofs run on a copy of the package with a 4-entry cache. A formal
-build whose cache is smaller than its bank, set in the package under
-``ISM_BUILD_FORMAL``, would let them run on the package as it is. That is a
-change to the RTL and has not been made.
+These parts are not checked by any proof:
 
-No proof has been written for the queue frame state's reference count.
+* the allocator's refused frees and refused cache entries, list cuts, the
+  rebuild, rebuild pushes, the retirement of lost pages, bank sleep, restart
+  and the drain flag of the free sources (the allocator proofs model the
+  audit),
+* the audit's rebuild and leak sweep,
+* the queue unit's cut-through copies, writer ends, copy-pool drops, charge
+  returns and head exports other than ``o_q_nonempty``,
+* that the allocator takes only banks of the allocation set, which its own
+  assertion checks in simulation, and that every released frame is released
+  at all (the queue checks are safety checks),
+* the pending commit across the register bridge and admission's queue depths.
+
+The allocator harnesses model the audit, with its fixed three-cycle verdict and
+in-order answers to at most four cache entries a bank. The one-bank harness
+also stands in for the free arbiter.
+
+The list proofs run on a copy of the package with a 4-entry cache, and the
+commit proofs on a copy without the commit margin. A formal build whose cache
+is smaller than its bank and whose margin fits its pages, set in the package
+under ``ISM_BUILD_FORMAL``, would let them run on the package as it is. That is
+a change to the RTL and has not been made.
+
+No proof has been written for the queue frame state's reference count beyond
+the release check above.

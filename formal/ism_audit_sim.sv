@@ -196,7 +196,7 @@ module ism_audit_sim
       $error("ism_audit_sim: too few faults (%0d double allocations, %0d double frees, %0d refused entries)",
              double_allocs, double_frees, refused_entries);
     end
-    $display("ism_audit_sim: done, %0d allocations, %0d frees, %0d entries, %0d double allocations, %0d double frees, %0d refused entries, %0d sleeps, %0d resets",
+    $display("ism_audit_sim: done, %0d allocations, %0d frees, %0d entries, %0d double-allocation events, %0d double-free events, %0d refused entries, %0d sleeps, %0d resets",
              allocs, frees, entries, double_allocs, double_frees, refused_entries, sleeps, resets);
     $finish;
   end

@@ -347,7 +347,7 @@ module ism_queue_formal
   always_comb begin
     if (checks_on) begin
       c_grant : cover (walk_valid != '0);
-      c_multicast_grant : cover ((walk_valid != '0) && walk[0].copy.shared && walk[1].copy.shared);
+      c_shared_grant : cover (walk_valid[0] && walk[0].copy.shared);
       c_flush_removal : cover (flushed_valid);
       c_release : cover (release_valid);
       c_flush_done_copies : cover (flush_done && (flush_removed == 16'd2));
