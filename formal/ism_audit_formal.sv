@@ -7,28 +7,28 @@ module ism_audit_formal
     input logic i_rst_n,
 
     // Environment choices
-    input logic   [NUM_BANKS-1:0]                   i_bank_awake,
-    input logic   [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bump,
-    input logic                                     i_alloc_valid,
-    input page_t                                    i_alloc_page,
-    input logic                                     i_alloc_epoch,
-    input logic                                     i_free_valid,
-    input page_t                                    i_free_page,
-    input logic                                     i_free_head,
-    input logic   [NUM_BANKS-1:0]                   i_entry_valid,
-    input index_t [NUM_BANKS-1:0]                   i_entry_index,
-    input logic                                     i_frame_start,
-    input logic                                     i_frame_start_epoch,
-    input logic                                     i_frame_end,
-    input logic                                     i_frame_end_epoch,
-    input logic   [PAGE_COUNT_W-1:0]                i_free_count,
-    input logic                                     i_free_busy,
-    input logic                                     i_push_ready,
-    input logic                                     i_sweep_free_ready,
-    input logic   [              31:0]              i_sweep_timeout,
-    input logic                                     i_audit_clear,
-    input logic   [               1:0]              i_fault_count_clear,
-    input logic                                     i_capture_clear
+    input logic   [   NUM_BANKS-1:0]                   i_bank_awake,
+    input logic   [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bump,
+    input logic                                        i_alloc_valid,
+    input page_t                                       i_alloc_page,
+    input logic                                        i_alloc_epoch,
+    input logic                                        i_free_valid,
+    input page_t                                       i_free_page,
+    input logic                                        i_free_head,
+    input logic   [   NUM_BANKS-1:0]                   i_entry_valid,
+    input index_t [   NUM_BANKS-1:0]                   i_entry_index,
+    input logic                                        i_frame_start,
+    input logic                                        i_frame_start_epoch,
+    input logic                                        i_frame_end,
+    input logic                                        i_frame_end_epoch,
+    input logic   [PAGE_COUNT_W-1:0]                   i_free_count,
+    input logic                                        i_free_busy,
+    input logic                                        i_push_ready,
+    input logic                                        i_sweep_free_ready,
+    input logic   [            31:0]                   i_sweep_timeout,
+    input logic                                        i_audit_clear,
+    input logic   [             1:0]                   i_fault_count_clear,
+    input logic                                        i_capture_clear
 );
 
   localparam int VERDICT_LATENCY = 3;
@@ -41,35 +41,35 @@ module ism_audit_formal
   typedef logic [ENTRY_COUNT_W-1:0] entry_count_t;
 
   // Audit ports
-  logic                                  free_done;
-  page_t                                 free_page;
-  logic                                  free_refused;
-  logic                                  free_push;
-  logic                                  free_head;
-  logic                                  free_epoch;
-  logic         [     NUM_BANKS-1:0]     entry_ready;
-  logic         [     NUM_BANKS-1:0]     entry_done;
-  logic         [     NUM_BANKS-1:0]     entry_refused;
-  index_t       [     NUM_BANKS-1:0]     entry_index;
-  logic                                  free_drain;
-  logic                                  sweep_free_valid;
-  page_t                                 sweep_free_page;
-  logic                                  sweep_busy;
-  logic                                  sweep_done;
-  logic                                  sweep_blocked;
-  logic         [              15:0]     sweep_freed;
-  logic                                  epoch;
-  logic         [     NUM_BANKS-1:0]     rebuilding;
-  logic         [     NUM_BANKS-1:0]     rebuild_done;
-  logic                                  push_valid;
-  page_t                                 push_page;
-  logic                                  audit_mismatch;
-  page_count_t                           audit_allocated;
-  logic         [              31:0]     fault_counts;
-  logic         [              31:0]     capture;
-  page_t                                 fault_alloc_page;
-  page_t                                 fault_free_page;
-  logic         [         IRQ_W-1:0]     irq_event;
+  logic                        free_done;
+  page_t                       free_page;
+  logic                        free_refused;
+  logic                        free_push;
+  logic                        free_head;
+  logic                        free_epoch;
+  logic        [NUM_BANKS-1:0] entry_ready;
+  logic        [NUM_BANKS-1:0] entry_done;
+  logic        [NUM_BANKS-1:0] entry_refused;
+  index_t      [NUM_BANKS-1:0] entry_index;
+  logic                        free_drain;
+  logic                        sweep_free_valid;
+  page_t                       sweep_free_page;
+  logic                        sweep_busy;
+  logic                        sweep_done;
+  logic                        sweep_blocked;
+  logic        [         15:0] sweep_freed;
+  logic                        epoch;
+  logic        [NUM_BANKS-1:0] rebuilding;
+  logic        [NUM_BANKS-1:0] rebuild_done;
+  logic                        push_valid;
+  page_t                       push_page;
+  logic                        audit_mismatch;
+  page_count_t                 audit_allocated;
+  logic        [         31:0] fault_counts;
+  logic        [         31:0] capture;
+  page_t                       fault_alloc_page;
+  page_t                       fault_free_page;
+  logic        [    IRQ_W-1:0] irq_event;
 
   ism_audit u_audit (
       .i_clk              (i_clk),
@@ -141,7 +141,7 @@ module ism_audit_formal
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      entry_take[bank] = i_entry_valid[bank] && entry_ready[bank];
+      entry_take[bank]   = i_entry_valid[bank] && entry_ready[bank];
       entry_refuse[bank] = allocated_r[{bank_t'(bank), i_entry_index[bank]}];
     end
   end
@@ -212,9 +212,9 @@ module ism_audit_formal
         refuses[count[ENTRY_COUNT_W-2:0]] = entry_refuse[bank];
         count = count + entry_count_t'(1);
       end
-      entry_index_r[bank] <= indices;
+      entry_index_r[bank]  <= indices;
       entry_refuse_r[bank] <= refuses;
-      entry_count_r[bank] <= i_rst_n ? count : '0;
+      entry_count_r[bank]  <= i_rst_n ? count : '0;
     end
   end
 
@@ -282,11 +282,11 @@ module ism_audit_formal
   end
 
   // Model the fault counters and the allocated count
-  fault_count_t           alloc_faults_r;
-  fault_count_t           free_faults_r;
-  logic         [2:0]     double_allocs;
-  logic                   double_alloc_irq_r;
-  logic                   double_free_irq_r;
+  fault_count_t       alloc_faults_r;
+  fault_count_t       free_faults_r;
+  logic         [2:0] double_allocs;
+  logic               double_alloc_irq_r;
+  logic               double_free_irq_r;
 
   function automatic fault_count_t saturating_add(fault_count_t count, logic [2:0] step);
     logic [FAULT_W:0] sum;
@@ -309,8 +309,10 @@ module ism_audit_formal
       double_free_irq_r  <= 1'b0;
     end else begin
       alloc_faults_r <= saturating_add(i_fault_count_clear[0] ? '0 : alloc_faults_r, double_allocs);
-      free_faults_r <= saturating_add(i_fault_count_clear[1] ? '0 : free_faults_r,
-                                      3'(free_valid_r[VERDICT_LATENCY] && free_refuse_r[VERDICT_LATENCY]));
+      free_faults_r <= saturating_add(
+          i_fault_count_clear[1] ? '0 : free_faults_r,
+          3'(free_valid_r[VERDICT_LATENCY] && free_refuse_r[VERDICT_LATENCY])
+      );
       double_alloc_irq_r <= (double_allocs != '0);
       double_free_irq_r <= free_valid_r[VERDICT_LATENCY] && free_refuse_r[VERDICT_LATENCY];
     end

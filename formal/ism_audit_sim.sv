@@ -19,7 +19,7 @@ module ism_audit_sim
   page_t                                    free_page;
   logic   [NUM_BANKS-1:0]                   entry_valid;
   index_t [NUM_BANKS-1:0]                   entry_index;
-  logic   [               1:0]              fault_count_clear;
+  logic   [          1:0]                   fault_count_clear;
 
   ism_audit_formal u_harness (
       .i_clk              (clk),
@@ -113,7 +113,7 @@ module ism_audit_sim
       bump[bank] = BANK_COUNT_W'(PAGES_PER_BANK);
     end
     alloc_rate = 50;
-    free_rate = 50;
+    free_rate  = 50;
     entry_rate = 30;
     fault_rate = 10;
 
@@ -148,9 +148,9 @@ module ism_audit_sim
 
       // Requests, a few of them faults on purpose
       alloc_valid = $urandom_range(99, 0) < alloc_rate;
-      alloc_page = pick_page($urandom_range(99, 0) < fault_rate);
-      free_valid = $urandom_range(99, 0) < free_rate;
-      free_page = pick_page($urandom_range(99, 0) >= fault_rate);
+      alloc_page  = pick_page($urandom_range(99, 0) < fault_rate);
+      free_valid  = $urandom_range(99, 0) < free_rate;
+      free_page   = pick_page($urandom_range(99, 0) >= fault_rate);
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         entry_valid[bank] = $urandom_range(99, 0) < entry_rate;
         entry_index[bank] = index_t'($urandom);
@@ -162,8 +162,11 @@ module ism_audit_sim
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (!bank_awake[bank] && $urandom_range(49, 0) == 0) begin
           bank_awake[bank] = 1'b1;
-        end else if (bank_awake[bank] && !u_harness.bank_used(bank) &&
-                     $urandom_range(9, 0) == 0) begin
+        end else if (bank_awake[bank] && !u_harness.bank_used(
+                bank
+            ) && $urandom_range(
+                9, 0
+            ) == 0) begin
           bank_awake[bank] = 1'b0;
           sleeps++;
         end
@@ -173,14 +176,18 @@ module ism_audit_sim
       if (!bank_awake[page_bank(alloc_page)] || u_harness.page_busy(alloc_page)) begin
         alloc_valid = 1'b0;
       end
-      if (!bank_awake[page_bank(free_page)] || u_harness.page_busy(free_page) ||
-          (alloc_valid && (alloc_page == free_page))) begin
+      if (!bank_awake[page_bank(
+              free_page
+          )] || u_harness.page_busy(
+              free_page
+          ) || (alloc_valid && (alloc_page == free_page))) begin
         free_valid = 1'b0;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (!bank_awake[bank] || u_harness.page_busy({bank_t'(bank), entry_index[bank]}) ||
-            (alloc_valid && (alloc_page == {bank_t'(bank), entry_index[bank]})) ||
-            (free_valid && (free_page == {bank_t'(bank), entry_index[bank]}))) begin
+        if (!bank_awake[bank] || u_harness.page_busy(
+                {bank_t'(bank), entry_index[bank]}
+            ) || (alloc_valid && (alloc_page == {bank_t'(bank), entry_index[bank]})) ||
+                (free_valid && (free_page == {bank_t'(bank), entry_index[bank]}))) begin
           entry_valid[bank] = 1'b0;
         end
       end
@@ -193,11 +200,13 @@ module ism_audit_sim
 
     // Fail a run that never refused an allocation, a free or an entry
     if (double_allocs == 0 || double_frees == 0 || refused_entries == 0) begin
-      $error("ism_audit_sim: too few faults (%0d double allocations, %0d double frees, %0d refused entries)",
-             double_allocs, double_frees, refused_entries);
+      $error(
+          "ism_audit_sim: too few faults (%0d double allocations, %0d double frees, %0d refused entries)",
+          double_allocs, double_frees, refused_entries);
     end
-    $display("ism_audit_sim: done, %0d allocations, %0d frees, %0d entries, %0d double-allocation events, %0d double-free events, %0d refused entries, %0d sleeps, %0d resets",
-             allocs, frees, entries, double_allocs, double_frees, refused_entries, sleeps, resets);
+    $display(
+        "ism_audit_sim: done, %0d allocations, %0d frees, %0d entries, %0d double-allocation events, %0d double-free events, %0d refused entries, %0d sleeps, %0d resets",
+        allocs, frees, entries, double_allocs, double_frees, refused_entries, sleeps, resets);
     $finish;
   end
 

@@ -8,20 +8,20 @@ module ism_commit_formal
     input logic i_rst_n,
 
     // Environment choices of the settings
-    input logic                          i_write,
-    input logic     [               7:0] i_word,
-    input logic                          i_active,
-    input word_t                         i_wdata,
-    input logic     [               3:0] i_strobe,
-    input logic                          i_apply,
-    input logic                          i_cancel,
-    input setting_t                      i_candidate_use,
-    input logic                          i_candidate_valid,
+    input logic           i_write,
+    input logic     [7:0] i_word,
+    input logic           i_active,
+    input word_t          i_wdata,
+    input logic     [3:0] i_strobe,
+    input logic           i_apply,
+    input logic           i_cancel,
+    input setting_t       i_candidate_use,
+    input logic           i_candidate_valid,
 
     // Environment choices of the candidate scan
-    input setting_t [    NUM_QUEUES-1:0] i_queue_depth,
-    input setting_t [    NUM_QUEUES-1:0] i_reservation,
-    input logic     [  PAGE_COUNT_W-1:0] i_uncharged
+    input setting_t [  NUM_QUEUES-1:0] i_queue_depth,
+    input setting_t [  NUM_QUEUES-1:0] i_reservation,
+    input logic     [PAGE_COUNT_W-1:0] i_uncharged
 );
 
   localparam int USE_W = SETTING_W + QUEUE_W + 1;
@@ -31,17 +31,17 @@ module ism_commit_formal
   localparam int SCAN_WINDOW = NUM_QUEUES + 2;
 
   // Settings, with the candidate use taken from free inputs
-  word_t                                rdata;
-  logic                                 locked;
-  word_t                                commit_status;
-  logic                                 refused;
-  logic                                 applied;
-  settings_t                            settings;
-  admit_settings_t                      admit_settings;
-  setting_t                             shared_limit;
-  power_settings_t                      power_settings;
-  setting_t                             scrub_interval;
-  setting_t        [  NUM_QUEUES-1:0]   candidate_reservation;
+  word_t                            rdata;
+  logic                             locked;
+  word_t                            commit_status;
+  logic                             refused;
+  logic                             applied;
+  settings_t                        settings;
+  admit_settings_t                  admit_settings;
+  setting_t                         shared_limit;
+  power_settings_t                  power_settings;
+  setting_t                         scrub_interval;
+  setting_t        [NUM_QUEUES-1:0] candidate_reservation;
 
   ism_csr_settings u_settings (
       .i_clk                  (i_clk),
@@ -87,7 +87,7 @@ module ism_commit_formal
   logic pending;
   logic apply_ok;
 
-  assign pending  = commit_status[1];
+  assign pending = commit_status[1];
   assign apply_ok = !(pending && !i_cancel && i_candidate_valid &&
       (i_candidate_use <= shared_limit)) || applied;
 
@@ -109,8 +109,8 @@ module ism_commit_formal
   setting_t [  NUM_QUEUES-1:0] depth_r;
   setting_t [  NUM_QUEUES-1:0] reservation_r;
   logic     [PAGE_COUNT_W-1:0] uncharged_r;
-  logic     [  STABLE_W-1:0]   stable_r;
-  logic     [  STABLE_W-1:0]   since_valid_r;
+  logic     [    STABLE_W-1:0] stable_r;
+  logic     [    STABLE_W-1:0] since_valid_r;
   logic                        held;
 
   assign held = (i_queue_depth == depth_r) && (i_reservation == reservation_r) &&

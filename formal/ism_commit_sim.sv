@@ -8,18 +8,18 @@ module ism_commit_sim
     parameter int REPORT_EVERY = 10000
 );
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                write;
-  logic     [               7:0]       word;
-  word_t                               wdata;
-  logic                                apply;
-  logic                                cancel;
-  setting_t                            candidate_use;
-  logic                                candidate_valid;
-  setting_t [    NUM_QUEUES-1:0]       queue_depth;
-  setting_t [    NUM_QUEUES-1:0]       reservation;
-  logic     [  PAGE_COUNT_W-1:0]       uncharged;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        write;
+  logic     [             7:0] word;
+  word_t                       wdata;
+  logic                        apply;
+  logic                        cancel;
+  setting_t                    candidate_use;
+  logic                        candidate_valid;
+  setting_t [  NUM_QUEUES-1:0] queue_depth;
+  setting_t [  NUM_QUEUES-1:0] reservation;
+  logic     [PAGE_COUNT_W-1:0] uncharged;
 
   ism_commit_formal u_harness (
       .i_clk            (clk),
@@ -107,7 +107,7 @@ module ism_commit_sim
       // the drain mark above the wake mark after each reset, because the formal build's reset
       // drain mark of half a bank is below it and the commit check refuses that.
       write = !u_harness.locked && ($urandom_range(99, 0) < 5);
-      word = 8'(SETTING_SHARED_SIZE);
+      word  = 8'(SETTING_SHARED_SIZE);
       wdata = 32'($urandom_range(NUM_PAGES, 0));
       if (!rst_n || since_reset < 2) begin
         write = rst_n && !u_harness.locked;
@@ -129,8 +129,8 @@ module ism_commit_sim
       end
 
       if ((cycle + 1) % REPORT_EVERY == 0) begin
-        $display("ism_commit_sim: cycle %0d, %0d commits pending, %0d applied", cycle + 1, pendings,
-                 applied);
+        $display("ism_commit_sim: cycle %0d, %0d commits pending, %0d applied", cycle + 1,
+                 pendings, applied);
       end
     end
 
@@ -138,8 +138,9 @@ module ism_commit_sim
       $error("ism_commit_sim: too little traffic (%0d pending, %0d applied, %0d held reports)",
              pendings, applied, held_reports);
     end
-    $display("ism_commit_sim: done, %0d commits pending, %0d applied, %0d reports after held inputs, %0d resets",
-             pendings, applied, held_reports, resets);
+    $display(
+        "ism_commit_sim: done, %0d commits pending, %0d applied, %0d reports after held inputs, %0d resets",
+        pendings, applied, held_reports, resets);
     $finish;
   end
 

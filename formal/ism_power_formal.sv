@@ -91,14 +91,14 @@ module ism_power_formal
   end
 
   // Keep the previous cycle for the edge checks
-  logic                                 past_valid_r;
-  awake_count_t                         past_count_r;
-  awake_count_t                         past_minimum_r;
-  logic         [NUM_BANKS-1:0]         past_powered_r;
-  logic         [NUM_BANKS-1:0]         past_alloc_set_r;
-  logic         [NUM_BANKS-1:0]         past_empty_r;
-  logic                                 minimum_held_r;
-  logic                                 shutdown_seen_r;
+  logic                         past_valid_r;
+  awake_count_t                 past_count_r;
+  awake_count_t                 past_minimum_r;
+  logic         [NUM_BANKS-1:0] past_powered_r;
+  logic         [NUM_BANKS-1:0] past_alloc_set_r;
+  logic         [NUM_BANKS-1:0] past_empty_r;
+  logic                         minimum_held_r;
+  logic                         shutdown_seen_r;
 
   always_ff @(posedge i_clk) begin
     past_count_r     <= powered_count;

@@ -82,7 +82,8 @@ module ism_power_sim
     // checks do not depend on it.
     $assertoff(0, u_harness.u_power.a_wake_mark_covers_latency);
 
-    $display("ism_power_sim: %0d cycles, %0d banks of %0d pages", CYCLES, NUM_BANKS, PAGES_PER_BANK);
+    $display("ism_power_sim: %0d cycles, %0d banks of %0d pages", CYCLES, NUM_BANKS,
+             PAGES_PER_BANK);
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -116,15 +117,15 @@ module ism_power_sim
       wake_request = $urandom_range(99, 0) < 2;
 
       if ((cycle + 1) % REPORT_EVERY == 0) begin
-        $display("ism_power_sim: cycle %0d, %0d drains, %0d shutdowns, %0d wakes", cycle + 1, drains,
-                 shutdowns, wakes);
+        $display("ism_power_sim: cycle %0d, %0d drains, %0d shutdowns, %0d wakes", cycle + 1,
+                 drains, shutdowns, wakes);
       end
     end
 
     // Fail a run that never drained, shut down or woke a bank
     if (drains == 0 || shutdowns == 0 || wakes == 0) begin
-      $error("ism_power_sim: too little power traffic (%0d drains, %0d shutdowns, %0d wakes)", drains,
-             shutdowns, wakes);
+      $error("ism_power_sim: too little power traffic (%0d drains, %0d shutdowns, %0d wakes)",
+             drains, shutdowns, wakes);
     end
     $display("ism_power_sim: done, %0d drains, %0d shutdowns, %0d wakes, %0d resets", drains,
              shutdowns, wakes, resets);

@@ -9,17 +9,17 @@ module ism_queue_formal
     input logic i_rst_n,
 
     // Environment choices
-    input logic                                i_open,
-    input settings_t                           i_settings,
-    input logic                                i_enqueue_valid,
-    input frame_t                              i_enqueue_frame,
-    input logic      [NUM_PORTS-1:0]           i_deq_valid,
+    input logic                                   i_open,
+    input settings_t                              i_settings,
+    input logic                                   i_enqueue_valid,
+    input frame_t                                 i_enqueue_frame,
+    input logic      [NUM_PORTS-1:0]              i_deq_valid,
     input logic      [NUM_PORTS-1:0][CLASS_W-1:0] i_deq_class,
-    input logic      [NUM_PORTS-1:0]           i_walker_done,
-    input logic      [NUM_PORTS-1:0]           i_finish_want,
-    input logic                                i_release_ready,
-    input logic                                i_flush_start,
-    input queue_t                              i_flush_queue
+    input logic      [NUM_PORTS-1:0]              i_walker_done,
+    input logic      [NUM_PORTS-1:0]              i_finish_want,
+    input logic                                   i_release_ready,
+    input logic                                   i_flush_start,
+    input queue_t                                 i_flush_queue
 );
 
   localparam int SHADOW_PTR_W = $clog2(SHADOW_DEPTH);
@@ -29,37 +29,37 @@ module ism_queue_formal
   typedef logic [SHADOW_COUNT_W-1:0] shadow_count_t;
 
   // Queue unit ports
-  logic                                  enqueue_ready;
-  logic                                  enqueue_backlog;
-  logic                                  writer_end_ready;
-  logic                                  writer_end_notify;
-  writer_end_t                           writer_end_notice;
-  logic        [ NUM_PORTS-1:0]          deq_ready;
-  logic        [NUM_QUEUES-1:0]          q_nonempty;
-  length_t     [NUM_QUEUES-1:0]          q_head_length;
-  logic        [NUM_QUEUES-1:0]          q_head_bound;
-  logic        [ NUM_PORTS-1:0]          walker_idle;
-  logic        [ NUM_PORTS-1:0]          walk_valid;
-  walk_t       [ NUM_PORTS-1:0]          walk;
-  logic        [ NUM_PORTS-1:0]          walk_lone_valid;
-  logic        [ NUM_PORTS-1:0]          walk_lone;
-  logic        [ NUM_PORTS-1:0]          finish_valid;
-  page_t       [ NUM_PORTS-1:0]          finish_head;
-  logic        [ NUM_PORTS-1:0]          finish_ready;
-  logic                                  release_valid;
-  release_t                              release_out;
-  logic        [          31:0]          flush_status;
-  logic                                  flush_done;
-  logic                                  flushed_valid;
-  queue_t                                flushed_queue;
-  logic                                  copy_pool_drop_valid;
-  queue_t                                copy_pool_drop_queue;
-  logic                                  charge_return_valid;
-  charge_t                               charge_return;
-  logic                                  flush_cut_valid;
-  port_t                                 flush_cut_src;
-  port_t                                 flush_cut_dest;
-  page_t                                 flush_cut_head;
+  logic                         enqueue_ready;
+  logic                         enqueue_backlog;
+  logic                         writer_end_ready;
+  logic                         writer_end_notify;
+  writer_end_t                  writer_end_notice;
+  logic        [ NUM_PORTS-1:0] deq_ready;
+  logic        [NUM_QUEUES-1:0] q_nonempty;
+  length_t     [NUM_QUEUES-1:0] q_head_length;
+  logic        [NUM_QUEUES-1:0] q_head_bound;
+  logic        [ NUM_PORTS-1:0] walker_idle;
+  logic        [ NUM_PORTS-1:0] walk_valid;
+  walk_t       [ NUM_PORTS-1:0] walk;
+  logic        [ NUM_PORTS-1:0] walk_lone_valid;
+  logic        [ NUM_PORTS-1:0] walk_lone;
+  logic        [ NUM_PORTS-1:0] finish_valid;
+  page_t       [ NUM_PORTS-1:0] finish_head;
+  logic        [ NUM_PORTS-1:0] finish_ready;
+  logic                         release_valid;
+  release_t                     release_out;
+  logic        [          31:0] flush_status;
+  logic                         flush_done;
+  logic                         flushed_valid;
+  queue_t                       flushed_queue;
+  logic                         copy_pool_drop_valid;
+  queue_t                       copy_pool_drop_queue;
+  logic                         charge_return_valid;
+  charge_t                      charge_return;
+  logic                         flush_cut_valid;
+  port_t                        flush_cut_src;
+  port_t                        flush_cut_dest;
+  page_t                        flush_cut_head;
 
   ism_queue u_queue (
       .i_clk                 (i_clk),
@@ -110,9 +110,9 @@ module ism_queue_formal
   );
 
   // Copies of one accepted frame, one queue per destination port
-  logic          enqueue_take;
-  logic [NUM_QUEUES-1:0] enqueue_queues;
-  refcount_t     enqueue_copies;
+  logic                       enqueue_take;
+  logic      [NUM_QUEUES-1:0] enqueue_queues;
+  refcount_t                  enqueue_copies;
 
   assign enqueue_take = i_enqueue_valid && enqueue_ready;
 
@@ -128,8 +128,8 @@ module ism_queue_formal
   end
 
   // Grants and flush removals, by queue
-  logic   [NUM_QUEUES-1:0] grant_queues;
-  logic   [NUM_QUEUES-1:0] flush_queues;
+  logic [NUM_QUEUES-1:0] grant_queues;
+  logic [NUM_QUEUES-1:0] flush_queues;
 
   always_comb begin
     grant_queues = '0;
@@ -175,11 +175,11 @@ module ism_queue_formal
   refcount_t [NUM_PAGES-1:0] copies_r;
 
   // Walkers: a shared copy finishes through the frame state, another one just ends
-  logic  [NUM_PORTS-1:0] walking_r;
-  logic  [NUM_PORTS-1:0] walking_shared_r;
-  page_t [NUM_PORTS-1:0] walking_head_r;
-  logic  [NUM_PORTS-1:0] finish_take;
-  logic  [NUM_PORTS-1:0] walk_end;
+  logic      [NUM_PORTS-1:0] walking_r;
+  logic      [NUM_PORTS-1:0] walking_shared_r;
+  page_t     [NUM_PORTS-1:0] walking_head_r;
+  logic      [NUM_PORTS-1:0] finish_take;
+  logic      [NUM_PORTS-1:0] walk_end;
 
   assign walker_idle = ~walking_r;
 
@@ -235,7 +235,7 @@ module ism_queue_formal
         live[release_out.head] = 1'b0;
       end
       if (enqueue_take) begin
-        live[i_enqueue_frame.head] = 1'b1;
+        live[i_enqueue_frame.head]   = 1'b1;
         copies[i_enqueue_frame.head] = enqueue_copies;
       end
       live_r   <= live;
@@ -250,10 +250,10 @@ module ism_queue_formal
   end
 
   // Flush under way and its time since the start was taken
-  logic                    flush_busy;
-  queue_t                  flush_busy_queue;
-  logic [FLUSH_TIME_W-1:0] flush_time_r;
-  logic [            15:0] flush_removed;
+  logic                      flush_busy;
+  queue_t                    flush_busy_queue;
+  logic   [FLUSH_TIME_W-1:0] flush_time_r;
+  logic   [            15:0] flush_removed;
 
   assign flush_busy       = flush_status[0];
   assign flush_busy_queue = queue_t'(flush_status[14:8]);
@@ -296,8 +296,7 @@ module ism_queue_formal
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       nonempty_ok &= !q_nonempty[queue] || (shadow_count_r[queue] != '0);
     end
-    flush_bound_ok = !flush_done ||
-        ({4'b0, flush_time_r} <= (16'(flush_removed) << 2) + 16'd32);
+    flush_bound_ok = !flush_done || ({4'b0, flush_time_r} <= (16'(flush_removed) << 2) + 16'd32);
   end
 
   // Environment rules

@@ -157,8 +157,8 @@ module ism_queue_sim
         finish_want[port] = $urandom_range(99, 0) < done_rate;
       end
       release_ready = $urandom_range(99, 0) < 80;
-      flush_start = $urandom_range(99, 0) < flush_rate;
-      flush_queue = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
+      flush_start   = $urandom_range(99, 0) < flush_rate;
+      flush_queue   = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
 
       // Keep the environment rules: drop a frame whose head is held or whose queues are full
       #1;
@@ -177,8 +177,9 @@ module ism_queue_sim
       $error("ism_queue_sim: too little traffic (%0d grants, %0d removals, %0d releases)", grants,
              removals, releases);
     end
-    $display("ism_queue_sim: done, %0d frames, %0d grants, %0d flushes, %0d removals, %0d releases, least flush slack %0d cycles, %0d resets",
-             enqueues, grants, flushes, removals, releases, flush_slack, resets);
+    $display(
+        "ism_queue_sim: done, %0d frames, %0d grants, %0d flushes, %0d removals, %0d releases, least flush slack %0d cycles, %0d resets",
+        enqueues, grants, flushes, removals, releases, flush_slack, resets);
     $finish;
   end
 

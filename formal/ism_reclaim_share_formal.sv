@@ -10,27 +10,27 @@ module ism_reclaim_share_formal
     input logic i_rst_n,
 
     // Environment choices
-    input page_t                                  i_watched_page,
-    input logic         [NUM_BANKS-1:0]           i_bank_on,
-    input logic         [          7:0]           i_reclaim_share,
-    input logic         [         15:0]           i_light_sleep_idle,
-    input setting_t                               i_scrub_interval,
-    input link_inject_t                           i_inject,
+    input page_t                                          i_watched_page,
+    input logic         [NUM_BANKS-1:0]                   i_bank_on,
+    input logic         [          7:0]                   i_reclaim_share,
+    input logic         [         15:0]                   i_light_sleep_idle,
+    input setting_t                                       i_scrub_interval,
+    input link_inject_t                                   i_inject,
     input logic         [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bump,
-    input logic                                   i_chain_valid,
-    input page_t                                  i_chain_page,
-    input page_t                                  i_chain_next,
-    input port_t                                  i_chain_tag,
-    input logic         [NUM_PORTS-1:0]           i_walk_valid,
-    input page_t        [NUM_PORTS-1:0]           i_walk_page,
-    input logic         [NUM_PORTS-1:0]           i_walk_scheduled,
-    input logic         [NUM_BANKS-1:0]           i_list_valid,
-    input logic         [NUM_BANKS-1:0]           i_list_write,
-    input logic         [NUM_BANKS-1:0]           i_list_null,
-    input index_t       [NUM_BANKS-1:0]           i_list_index,
-    input page_t        [NUM_BANKS-1:0]           i_list_wdata,
-    input logic                                   i_reclaim_valid,
-    input page_t                                  i_reclaim_page
+    input logic                                           i_chain_valid,
+    input page_t                                          i_chain_page,
+    input page_t                                          i_chain_next,
+    input port_t                                          i_chain_tag,
+    input logic         [NUM_PORTS-1:0]                   i_walk_valid,
+    input page_t        [NUM_PORTS-1:0]                   i_walk_page,
+    input logic         [NUM_PORTS-1:0]                   i_walk_scheduled,
+    input logic         [NUM_BANKS-1:0]                   i_list_valid,
+    input logic         [NUM_BANKS-1:0]                   i_list_write,
+    input logic         [NUM_BANKS-1:0]                   i_list_null,
+    input index_t       [NUM_BANKS-1:0]                   i_list_index,
+    input page_t        [NUM_BANKS-1:0]                   i_list_wdata,
+    input logic                                           i_reclaim_valid,
+    input page_t                                          i_reclaim_page
 );
 
   // Link ports
@@ -113,14 +113,14 @@ module ism_reclaim_share_formal
   );
 
   // Count the cycles a read of the watched page has waited
-  logic       watched;
-  logic [8:0] wait_r;
-  logic       reclaim_held_r;
-  page_t      reclaim_page_r;
-  logic [7:0] share_r;
-  logic [7:0] share;
-  logic [15:0] sleep_idle_r;
-  page_t      watched_page_r;
+  logic         watched;
+  logic  [ 8:0] wait_r;
+  logic         reclaim_held_r;
+  page_t        reclaim_page_r;
+  logic  [ 7:0] share_r;
+  logic  [ 7:0] share;
+  logic  [15:0] sleep_idle_r;
+  page_t        watched_page_r;
 
   assign watched = i_reclaim_valid && (i_reclaim_page == i_watched_page);
   assign share   = (i_reclaim_share == '0) ? 8'd1 : i_reclaim_share;
@@ -154,16 +154,18 @@ module ism_reclaim_share_formal
   logic watched_awake;
   logic [NUM_BANKS-1:0] queue_clear;
 
-  assign wait_aligned = (wait_r == '0) || (wait_r == {1'b0, u_link.reclaim_wait_r});
+  assign wait_aligned  = (wait_r == '0) || (wait_r == {1'b0, u_link.reclaim_wait_r});
   assign watched_awake = (wait_r == '0) || !light_sleep[page_bank(i_watched_page)];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_queue
     always_comb begin
       queue_clear[bank] = 1'b1;
       for (int entry = 0; entry < 4; entry++) begin
-        if (u_link.g_bank[bank].u_bank.queue_valid_r[entry] &&
-            (page_bank(i_watched_page) == bank_t'(bank)) &&
-            (u_link.g_bank[bank].u_bank.queue_index_r[entry] == page_index(i_watched_page))) begin
+        if (u_link.g_bank[bank].u_bank.queue_valid_r[entry] && (page_bank(
+                i_watched_page
+            ) == bank_t'(bank)) && (u_link.g_bank[bank].u_bank.queue_index_r[entry] == page_index(
+                i_watched_page
+            ))) begin
           queue_clear[bank] = 1'b0;
         end
       end
@@ -233,8 +235,13 @@ module ism_reclaim_share_formal
   // Same check as a concurrent assertion for the simulator
   a_reclaim_share_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) share_met)
-  else $error("%m: reclaim read of page %0d waited %0d cycles with a share of %0d", i_reclaim_page,
-              wait_r + 1, share);
+  else
+    $error(
+        "%m: reclaim read of page %0d waited %0d cycles with a share of %0d",
+        i_reclaim_page,
+        wait_r + 1,
+        share
+    );
 
   a_reclaim_wait_aligned_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) wait_aligned)

@@ -91,7 +91,7 @@ module ism_reclaim_share_sim
       light_sleep_idle = '0;
     end
     scrub_interval = 16'($urandom_range(8, 0));
-    watched_page = page_t'($urandom);
+    watched_page   = page_t'($urandom);
   endtask
 
   // Drive the free inputs on the falling edge
@@ -104,7 +104,7 @@ module ism_reclaim_share_sim
     resets = 0;
     rst_n = 1'b0;
     draw_settings();
-    inject = '0;
+    inject  = '0;
     bank_on = '1;
     // Mark every entry written, so that the scrubber reads the whole bank
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -150,7 +150,7 @@ module ism_reclaim_share_sim
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         list_valid[bank] = $urandom_range(99, 0) < walk_rate / 2;
         list_write[bank] = $urandom_range(1, 0);
-        list_null[bank] = $urandom_range(3, 0) == 0;
+        list_null[bank]  = $urandom_range(3, 0) == 0;
         list_index[bank] = index_t'($urandom);
         list_wdata[bank] = page_t'($urandom);
         if ($urandom_range(99, 0) < 2) begin
@@ -169,12 +169,12 @@ module ism_reclaim_share_sim
         chain_page = chain_page + page_t'(1);
       end
       chain_next = page_t'($urandom);
-      chain_tag = port_t'($urandom_range(NUM_PORTS - 1, 0));
+      chain_tag  = port_t'($urandom_range(NUM_PORTS - 1, 0));
 
       // Read the watched page often, and keep its bank on while it waits
       if (!held) begin
         reclaim_valid = $urandom_range(99, 0) < reclaim_rate;
-        reclaim_page = ($urandom_range(1, 0) == 0) ? watched_page : page_t'($urandom);
+        reclaim_page  = ($urandom_range(1, 0) == 0) ? watched_page : page_t'($urandom);
       end
       if (reclaim_valid && reclaim_page == watched_page) begin
         bank_on[page_bank(watched_page)] = 1'b1;
@@ -185,16 +185,18 @@ module ism_reclaim_share_sim
           u_harness.chain_ready[page_bank(chain_page)];
 
       if ((cycle + 1) % REPORT_EVERY == 0) begin
-        $display("ism_reclaim_share_sim: cycle %0d, %0d reads of the watched page, longest wait %0d",
-                 cycle + 1, watched_reads, longest_wait);
+        $display(
+            "ism_reclaim_share_sim: cycle %0d, %0d reads of the watched page, longest wait %0d",
+            cycle + 1, watched_reads, longest_wait);
       end
     end
 
     if (watched_reads == 0) begin
       $error("ism_reclaim_share_sim: the watched page was never read");
     end
-    $display("ism_reclaim_share_sim: done, %0d reads of the watched page, longest wait %0d, %0d resets",
-             watched_reads, longest_wait, resets);
+    $display(
+        "ism_reclaim_share_sim: done, %0d reads of the watched page, longest wait %0d, %0d resets",
+        watched_reads, longest_wait, resets);
     $finish;
   end
 
