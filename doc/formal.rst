@@ -334,41 +334,43 @@ machine shared with other jobs, and include the time to read the design.
 Make target                     Harness   Cache Engine           Kind          Run     Result
                                           depth                                time
 =============================== ========= ===== ================ ============= ======= ==============================
-``alloc_prove``                 4 banks   8     smtbmc bitwuzla  unbounded,    145 s   PASS
+``alloc_prove``                 4 banks   8     smtbmc bitwuzla  unbounded,    128 s   PASS
                                                                  k = 1
-``alloc_bank_lists_prove``      1 bank    4     smtbmc bitwuzla  unbounded,    131 s   PASS
+``alloc_bank_lists_prove``      1 bank    4     smtbmc bitwuzla  unbounded,    112 s   PASS
                                                                  k = 1
-``alloc_bank_prove``            1 bank    8     smtbmc bitwuzla  unbounded,    20 s    PASS
+``alloc_bank_prove``            1 bank    8     smtbmc bitwuzla  unbounded,    25 s    PASS
                                                                  k = 1
 ``alloc_cover``                 4 banks   8     smtbmc yices     14 cycles     7 s     PASS, every cover reached
-``alloc_lists_cover``           4 banks   4     smtbmc yices     30 cycles     25 s    PASS, every cover reached
-``alloc_bank_lists_cover``      1 bank    4     smtbmc yices     30 cycles     28 s    PASS, every cover reached
+``alloc_lists_cover``           4 banks   4     smtbmc yices     30 cycles     35 s    PASS, every cover reached
+``alloc_bank_lists_cover``      1 bank    4     smtbmc yices     30 cycles     35 s    PASS, every cover reached
 ``power_prove``                 power           abc pdr          unbounded     5 s     PASS
 ``power_cover``                 power           smtbmc yices     24 cycles     1 s     PASS, every cover reached
 ``reclaim_share_prove``         link            smtbmc bitwuzla  unbounded,    2 s     PASS
                                                                  k = 3
 ``reclaim_share_cover``         link            smtbmc yices     12 cycles     2 s     PASS, every cover reached
-``audit_bmc``                   audit           abc bmc3         12 cycles     75 s    PASS, bounded
-``audit_cover``                 audit           smtbmc yices     10 cycles     17 s    PASS, every cover reached
-``queue_bmc``                   queue           smtbmc yices     9 cycles      67 s    PASS, bounded
-``queue_cover``                 queue           smtbmc yices     16 cycles     19 s    PASS, every cover reached
-``commit_prove``                commit          smtbmc bitwuzla  unbounded,    49 s    PASS
+``audit_bmc``                   audit           abc bmc3         12 cycles     79 s    PASS, bounded
+``audit_cover``                 audit           smtbmc yices     10 cycles     19 s    PASS, every cover reached
+``queue_bmc``                   queue           smtbmc yices     9 cycles      81 s    PASS, bounded
+``queue_cover``                 queue           smtbmc yices     16 cycles     24 s    PASS, every cover reached
+``commit_prove``                commit          smtbmc bitwuzla  unbounded,    42 s    PASS
                                                                  k = 8
 ``commit_cover``                commit          smtbmc yices     20 cycles     2 s     PASS, every cover reached
 ``alloc_lists_prove``           4 banks   4     smtbmc bitwuzla  unbounded,    1254 s  PASS, run by ``make -C
                                                                  k = 1                 formal open``
+``audit_deep_bmc``              audit           abc bmc3         14 cycles     420 s   PASS, bounded, run by
+                                                                                       ``make -C formal open``
 ``reclaim_share_sleep_prove``   link            smtbmc bitwuzla  k = 3         5 s     FAIL (found fault), run by
                                                                                        ``make -C formal faults``
 =============================== ========= ===== ================ ============= ======= ==============================
 
-``make formal`` took 5 minutes 27 seconds of wall time with ``FORMAL_JOBS=2``
-(the default) while the machine's load average was about 12 on 8 cores. The
+``make formal`` took 5 minutes 26 seconds of wall time with ``FORMAL_JOBS=2``
+(the default) while the machine's load average was about 9 on 8 cores. The
 two allocator inductions ran side by side first, then the other tasks two at a
 time, then the harness simulation. That run measured every time above except
 those of ``alloc_lists_prove``, measured in an earlier run beside
 ``alloc_prove`` (957 s of processor time) and not run again after the
-allocator's refill mark changed, and of ``reclaim_share_sleep_prove``, measured
-alone. The target is about 10 minutes, and it is met.
+allocator's refill mark changed, and of ``audit_deep_bmc`` and
+``reclaim_share_sleep_prove``, each measured alone. The target is about 10 minutes, and it is met.
 
 With the allocator refilling its cache to half, the first list push is reached
 at cycle 13, the first list pop at cycle 20 and the first link response at
@@ -485,9 +487,9 @@ proof's base case covers one cycle.
 Open work
 ---------
 
-``make -C formal open`` runs ``alloc_lists_prove`` with a limit of its own
-(``OPEN_TIMEOUT``, 2400 s). It passes, but its run time is far above the
-target, so it is not part of ``make formal``.
+``make -C formal open`` runs ``alloc_lists_prove`` and ``audit_deep_bmc`` with
+a limit of their own (``OPEN_TIMEOUT``, 2400 s). Both pass, but their run times
+are far above the target, so they are not part of ``make formal``.
 
 The inductions of the allocator need bitwuzla. With yices, the four-bank
 induction at the formal build had not finished after five minutes and the
@@ -496,8 +498,9 @@ proof after five minutes, all on the allocator before the audit was connected.
 
 The audit and queue checks are bounded:
 
-* ``audit_bmc`` holds to 12 cycles. abc pdr had not closed the audit after
-  about four minutes. An unbounded proof would need invariants over the page
+* ``audit_bmc`` holds to 12 cycles, and ``audit_deep_bmc`` to 14. Each further
+  cycle took about twice as long as the one before. abc pdr had not closed the
+  audit after about four minutes. An unbounded proof would need invariants over the page
   state memories, which the harness does not read so that it holds for either
   organisation of them.
 * ``queue_bmc`` holds to 9 cycles. The grant, flush and release covers are

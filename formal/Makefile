@@ -24,7 +24,7 @@ COMMIT_PROOFS := commit_prove commit_cover
 PROOFS := alloc_prove alloc_bank_lists_prove audit_bmc queue_bmc queue_cover alloc_bank_prove \
 	alloc_bank_lists_cover alloc_lists_cover commit_prove alloc_cover reclaim_share_prove \
 	audit_cover power_prove reclaim_share_cover power_cover commit_cover
-OPEN := alloc_lists_prove
+OPEN := alloc_lists_prove audit_deep_bmc
 
 # Properties that fail on the RTL as it stands, kept out of all
 FAULTS := reclaim_share_sleep_prove audit_bound_sim
@@ -135,7 +135,7 @@ $(POWER_PROOFS): power_%:
 $(RECLAIM_PROOFS) reclaim_share_sleep_prove: reclaim_share_%: $(STRIPPED_LINK)
 	$(call run_task,ism_reclaim_share.sby,$*)
 
-$(AUDIT_PROOFS): audit_%:
+$(AUDIT_PROOFS) audit_deep_bmc: audit_%:
 	$(call run_task,ism_audit.sby,$*)
 
 $(QUEUE_PROOFS): queue_%:
