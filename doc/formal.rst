@@ -499,7 +499,7 @@ proof after five minutes, all on the allocator before the audit was connected.
 The audit and queue checks are bounded:
 
 * ``audit_bmc`` holds to 12 cycles, and ``audit_deep_bmc`` to 14. Each further
-  cycle took about twice as long as the one before. abc pdr had not closed the
+  cycle took two to four times as long as the one before. abc pdr had not closed the
   audit after about four minutes. An unbounded proof would need invariants over the page
   state memories, which the harness does not read so that it holds for either
   organisation of them.
