@@ -196,7 +196,8 @@ def other(item):
 
 @cocotb.test()
 async def ce5_pop_in_cut_cycle(dut):
-    """CE-5: a cut with a pop of the other list taken in its cycle, and a cut with one in flight."""
+    """CE-5: a cut with a pop of the other list taken in its cycle, one with that pop in flight, and one with the
+    page of that pop in its audit check."""
     bench = CaseBench(dut)
     await bench.start()
 
@@ -240,19 +241,45 @@ async def ce5_pop_in_cut_cycle(dut):
     bench.check_held("pop in flight at the cut")
     await bench.hand_out_all("pop in flight at the cut")
 
+    # Pop both lists in turn and cut the second while the page of the first waits for its audit check
+    await bench.free_all(limit=awake_pages(bench) * 4 + 1000)
+    await bench.settle(20)
+    await bench.prepare(level=2)
+    first = await bench.tick()
+    second = await bench.tick(bad=True)
+    assert first["pop"] and second["pop"], "the two pops were not taken"
+    cut_list = second["pop_list"]
+    await bench.tick()
+    fourth = await bench.tick()
+    unit = bench.unit
+    checking = int(unit.entry_count_r.value) + int(unit.entry_checking.value)
+    dut._log.info(f"cycle {fourth['cycle']}: cut {fourth['cut']} on list {fourth['response_list']}, "
+                  f"{checking} refill page(s) of list {other(cut_list)} waiting for or in their audit check")
+    assert fourth["cut"] and fourth["response_list"] == cut_list, "the response was not uncorrectable"
+    assert checking, "no refill page waited for its audit check at the cut"
+    await bench.rebuild()
+    bench.check_held("refill in its check at the cut")
+    await bench.hand_out_all("refill in its check at the cut")
+
 
 @cocotb.test()
 async def ce6_push_in_cut_cycle(dut):
-    """CE-6: a free waiting for its push is pushed in the cycle its bank's lists are cut."""
+    """CE-6: a free waiting for its push is pushed in the cycle its bank's lists are cut, and a free taken before
+    the cut gets its verdict after it."""
     bench = CaseBench(dut)
     await bench.start()
     await bench.prepare(level=3)
     waiting = field(int(bench.unit.push_fifo_r.value), int(bench.unit.push_read_r.value), bench.index_w)
 
-    # Pop, hold the link port for a cycle, and free it in the cycle the response is uncorrectable
+    # Pop with a free requested in the same cycle, hold the link port for a cycle, and free it in the cycle the
+    # response is uncorrectable
+    late = max(bench.live, key=bench.index_of)
+    bench.free(late, source=0)
     first = await bench.tick(bad=True)
     assert first["pop"], "no pop taken"
-    dut._log.info(f"cycle {first['cycle']}: pop of list {first['pop_list']} taken, page {waiting} waits for a push")
+    assert not bench.free_pending, "the free was not taken with the pop"
+    dut._log.info(f"cycle {first['cycle']}: pop of list {first['pop_list']} taken, page {waiting} waits for a push, "
+                  f"free of page {bench.index_of(late)} taken")
     await bench.tick(ready=False)
     third = await bench.tick()
     dut._log.info(f"cycle {third['cycle']}: cut {third['cut']}, push {third['push']} of page "
@@ -264,6 +291,12 @@ async def ce6_push_in_cut_cycle(dut):
     dut._log.info(f"page {waiting}: found {found} time(s) by the scan, pushed {bench.list_pushes[waiting]} time(s) "
                   "during the rebuild")
     assert found == 1, f"page {waiting} found {found} times by the scan"
+    index = bench.index_of(late)
+    dropped = bench.verdict_drops.count(index)
+    found = bench.scan_pushes.count(index)
+    dut._log.info(f"page {index}: verdict after the cut left to the scan {dropped} time(s), found {found} time(s) by "
+                  f"the scan, pushed {bench.list_pushes[index]} time(s) during the rebuild")
+    assert dropped == 1 and found == 1, f"page {index} freed across the cut was not left to the scan"
     bench.check_held("push in the cut cycle")
     await bench.hand_out_all("push in the cut cycle")
 
