@@ -64,6 +64,7 @@ type
     enqueued: array [port_t] of boolean;
     writer_end: writer_end_t;
     final: count_t;
+    flushed: refcount_t;
     released: boolean;
   end;
 
@@ -316,6 +317,7 @@ begin
     undefine frame[f].handed;
     undefine frame[f].initialized;
     undefine frame[f].writer_end;
+    undefine frame[f].flushed;
     frame[f].released := true;
   end;
 end;
@@ -487,6 +489,16 @@ ruleset f: frame_t do
     HandToQueue(f);
   end;
 
+  -- A cut-through writer learns a few cycles late that its last copy was
+  -- flushed, so cells may still be placed before it stops.
+  rule "cut-through writer stop"
+    CutThrough(f) & frame[f].placed > 0 & !frame[f].ended
+    & frame[f].flushed = Copies(f)
+  ==>
+  begin
+    CutFrame(f);
+  end;
+
   -- The writer end waits for the frame's init, or it can reach the
   -- frame-state pipeline while the frame still sits in the enqueue FIFO.
   rule "cut-through writer end"
@@ -653,6 +665,9 @@ ruleset q: port_t do
   var f: frame_t;
   begin
     PopFrame(queue[q], f);
+    if CutThrough(f) then
+      frame[f].flushed := frame[f].flushed + 1;
+    end;
     if Shared(f) then
       flush_request.valid := true;
       flush_request.head := Head(f);
@@ -1005,6 +1020,7 @@ begin
     frame[f].initialized := false;
     for q: port_t do frame[f].enqueued[q] := false; end;
     frame[f].writer_end := END_NONE;
+    frame[f].flushed := 0;
     frame[f].released := false;
   end;
   epoch := 0;
