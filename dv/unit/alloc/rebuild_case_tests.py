@@ -271,8 +271,8 @@ async def ce6_push_in_cut_cycle(dut):
     await bench.prepare(level=3)
     waiting = field(int(bench.unit.push_fifo_r.value), int(bench.unit.push_read_r.value), bench.index_w)
 
-    # Pop with a free requested in the same cycle, hold the link port for a cycle, and free it in the cycle the
-    # response is uncorrectable
+    # Pop with a free requested in the same cycle, hold the link port for a cycle, and release it in the cycle the
+    # response comes back uncorrectable
     late = max(bench.live, key=bench.index_of)
     bench.free(late, source=0)
     first = await bench.tick(bad=True)
@@ -343,6 +343,7 @@ async def ce7_free_meets_scan(dut):
 
     # Land one free on each offset from the scan's read of its word, a few words apart
     offsets = [-2, -1, 0, 1, 2, 3]
+    assert 5 * len(offsets) < words - 1, f"{words} words per bank leave no room for the offsets"
     cases = []
     word = 5
     for offset in offsets:
