@@ -76,6 +76,13 @@ which discards a store-and-forward frame to reclaim and aborts a cut-through
 frame. Once every frame is done, further sweeps run while any page is still
 allocated, so the pages behind a broken chain are always recovered.
 
+A cut-through writer whose every copy has been flushed stops storing the
+frame and ends it, with the cells placed so far as its length and the abort
+flag set. The writer learns of the flush a few cycles late, so the model lets
+it place further cells between the flush and the stop. Ghost state counts the
+flushed copies of each cut-through frame. The frame is then released by the
+writer end like an aborted frame, and reclaim frees the pages it stored.
+
 =====================================  ========================================================
 Property                               How it is checked
 =====================================  ========================================================
@@ -128,6 +135,9 @@ What the message model leaves out
 * A bad cell on a store-and-forward frame, and a flush of queue 1. The first
   ends the frame as a refusal does, and the second meets only F0's copy, which
   queue 0 also holds.
+* A cut-through copy dropped for lack of a copy entry, because the model's
+  queues never run out of entries. For the writer such a drop is the same
+  event as a flush of the copy, which the model has.
 
 The full stimulus set does not finish within the five-minute limit (the
 uncorrectable link on any frame together with a sweep under traffic alone
@@ -212,26 +222,30 @@ What the pipeline model leaves out
 Results
 -------
 
-The figures below were measured by ``make -C model all`` with one verifier
-thread on a machine shared with other jobs.
+The figures below were measured by ``make model`` with one verifier thread on
+a machine shared with other jobs, with ``make -C model mutants`` running
+beside it.
 
 =========================  ===================================  ===========  ========
 Run                        Stimulus or part                     States       Time
 =========================  ===================================  ===========  ========
-``ownership_abort_flush``  Bad cell on F2, flush of queue 0       2,376,316     101 s
-``ownership_link_sweep``   Uncorrectable link on F0, one sweep    4,814,799     191 s
+``ownership_abort_flush``  Bad cell on F2, flush of queue 0       2,482,164      99 s
+``ownership_link_sweep``   Uncorrectable link on F0, one sweep    4,814,799     178 s
                            under traffic
-``ownership_link_any``     Uncorrectable link on any frame        1,404,521      46 s
-``ownership_cut_through``  Bad cell on F2, flush of queue 0,      3,425,859     140 s
+``ownership_link_any``     Uncorrectable link on any frame        1,404,521      44 s
+``ownership_cut_through``  Bad cell on F2, flush of queue 0,      3,553,793     130 s
                            uncorrectable link on F2
-``pipeline_frame_state``   Frame-state pipeline                   1,129,339     111 s
-``pipeline_free_list``     Free-list pipeline of one bank           102,835      16 s
+``pipeline_frame_state``   Frame-state pipeline                   1,129,339     101 s
+``pipeline_free_list``     Free-list pipeline of one bank           102,835      13 s
 =========================  ===================================  ===========  ========
 
-The whole of ``make -C model all`` took 11.4 minutes, and ``make -C model
-mutants`` 2.2 minutes. Each time includes generation and compilation, and it
-varies with the load on the machine (the frame-state run has taken between
-58 s and 111 s, and ``ownership_link_sweep`` between 157 s and 191 s).
+The whole of ``make model`` took 10.1 minutes, and ``make -C model mutants``
+1.6 minutes. Each time includes generation and compilation, and it varies
+with the load on the machine (the frame-state run has taken between 58 s and
+193 s, and ``ownership_link_sweep`` between 157 s and 214 s). The writer stop
+added states only to the two runs with a flush, the only event in the model
+that stops a writer. Before it, ``ownership_abort_flush`` had 2,376,316 states
+and ``ownership_cut_through`` 3,425,859.
 
 Every run passes. The rules below were needed to get there.
 
@@ -344,6 +358,121 @@ the RTL must take the same one or prove another safe.
 * A free in the cycle of a cut is left to the scan, which starts at index 0.
 * Refill from the bump region and list pops stop during a rebuild.
 
+Free-list rebuild in the RTL
+----------------------------
+
+The free-list part of the pipeline model was compared step by step with the
+rebuild as built, in ``ism_alloc_bank``, ``ism_audit``, ``ism_audit_bank``
+and ``ism_audit_scan`` and their wiring in ``ism_top``. The RTL follows the
+model in these steps:
+
+* A pop read returns two cycles after it is taken (``LINK_READ_LATENCY``).
+* A push goes only to a list with no pop in flight, and frees wait in the
+  push FIFO while both lists have one (CE-4).
+* An uncorrectable pop response drops both lists and the cache, empties the
+  push FIFO, and squashes the pops in flight together with a pop taken in the
+  same cycle (CE-5, CE-6).
+* Refill from the bump region and list pops stop during a rebuild, and the
+  bank offers no page until it ends.
+* An allocation in the cycle of a cut takes the cache head as it was at the
+  start of the cycle, and the scan does not read a word while an allocation
+  of its bank is still on its way to the page state.
+* A free placed in the cycle of a cut goes to the cache or the push FIFO,
+  which the cut empties, so it is left to the scan.
+
+The differences, and what was done about each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Step
+     - RTL compared with the model
+     - Action
+   * - Refill
+     - A page from the bump region or a pop goes through an audit check
+       before it enters the cache, and the model puts it in the cache at
+       once. A cut empties the entry FIFO and ignores the checks in flight,
+       and the scan finds those pages.
+     - Test: the third cut of ``ce5_pop_in_cut_cycle``.
+   * - Free placement
+     - A free is counted when it is taken and placed at its audit verdict
+       three cycles later. Whether it is pushed during a rebuild is decided
+       at its page-state read, one cycle after it is taken. The model places
+       a free in its own cycle. A free taken before a cut whose verdict comes
+       after it is dropped and left to the scan.
+     - Test: ``ce6_push_in_cut_cycle``.
+   * - Scan step
+     - The scan reads a word of page state (32 pages, half a bank in the
+       formal size) through the audit's check read slot and hands its free
+       pages to the bank's push FIFO one a cycle. The model scans one index
+       per link access and pushes the page at once.
+     - None. The order rules below do not depend on the word size.
+   * - Free meeting the scan (CE-7)
+     - A free is pushed when its word is below the words granted to the
+       scan, the word in flight included. A free and the scan never read a
+       bank's page state in the same cycle, because the free takes the read
+       slot and the scan reads its word a cycle later, where the free's write
+       is forwarded. The model's case of both in one cycle becomes that
+       deferred read.
+     - Test: ``ce7_free_meets_scan``, with frees read from two cycles before
+       to three cycles after the scan's read of their word.
+   * - Cache and push FIFO
+     - The cache holds 8 pages and is refilled only to 4, counting pops in
+       flight and pages in their check. A free goes to the cache below 8, or
+       with an allocation in the same cycle. The push FIFO holds 4, with a
+       slot booked for every free in flight and one kept from the scan. The
+       model has a cache of 2 and a push FIFO of 1.
+     - None. The sizes do not change the order rules, and the RTL asserts
+       the cache and FIFO bounds.
+   * - End of the rebuild
+     - The rebuild ends when the scan has handed over its last page, which
+       may still wait in the push FIFO. The model ends it with every page on
+       a list.
+     - None. The unit tests check the lists after the FIFO has drained.
+   * - Lost pages
+     - The bank keeps a count of the pages the cut lost, for the free count,
+       and the scan's pushes bring it back. The model keeps them in ghost
+       state.
+     - The unit tests check that the count returns to zero.
+   * - Banks
+     - One scanner serves every bank, one bank at a time, lowest pending
+       bank first. A bank waiting for it has no lists and gives no page, and
+       every free into it is left to the scan. The model has one bank.
+     - None. No test cuts two banks at once.
+
+No difference was found that breaks a rule of the model, so nothing was
+reported to the designers.
+
+Rebuild cases at the allocator unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit tests in ``dv/unit/alloc/test_rebuild_cases.py`` run the allocator
+and its page audit in the small size with one bank awake, acting as the link
+bank, the write pipeline and the walkers. They drive the link port's ready,
+the pops that come back uncorrectable, the allocations and the frees cycle by
+cycle, and read the bank's and the scan's state. Each asserts that its case
+was reached, and after the rebuild it walks both lists through the link
+memory and checks that every free page is held exactly once, in a list, the
+cache or the push FIFO, that no page was pushed twice during the rebuild, and
+that a drain then hands out every page once.
+
+==========================  ===================================================  ======
+Test case                   Case reached                                         Result
+==========================  ===================================================  ======
+``ce5_pop_in_cut_cycle``    Pop of the other list taken in the cycle of the      Pass
+                            cut after a push onto it, a pop of the other list
+                            in flight at the cut, and a page of the other
+                            list in its audit check at the cut
+``ce6_push_in_cut_cycle``   Waiting free pushed in the cycle of the cut, found   Pass
+                            once by the scan, and a free taken with the cut
+                            pop whose verdict is left to the scan
+``ce7_free_meets_scan``     Frees read their page state 2 and 1 cycles before,   Pass
+                            in, and 1 to 3 cycles after the cycle in which the
+                            scan asks for their word. The first three are
+                            found by the scan, the others pushed by the free.
+==========================  ===================================================  ======
+
 Deliberate bugs
 ---------------
 
@@ -372,6 +501,11 @@ Deliberate bug              Run                        Rule it undoes
 Every deliberate bug is reported within a few seconds, the lone release by
 reclaim as a page freed for a frame that does not own it, and the rest as
 the property named in the rule they undo.
+
+The writer stop has no deliberate bug of its own. To the frame-state pipeline
+and reclaim a stopped writer looks like an aborted one, which the bad cell
+already exercises, and a writer that goes on storing after the flush is
+allowed as the delay before it learns of the flush.
 
 Admission in the reference model
 --------------------------------
@@ -464,8 +598,9 @@ Known gaps
 * Deadlock freedom of the message model rests on the verifier's stuck-state
   check and on the argument that its state graph has no other cycle. A
   liveness property was dropped there to stay within the time limit.
-* The models follow the interface specification and were not compared with
-  the RTL beyond the stage arrangement of the frame-state pipeline.
+* The models follow the interface specification. Beyond the stage
+  arrangement of the frame-state pipeline, only the free-list rebuild was
+  compared with the RTL, as described above.
 * The admission bands of the reference model rest on its assumed decision
   lag and free rate. A design that decides a cell later than 32 cycles after
   its last beat can fail a test although it follows the specification.

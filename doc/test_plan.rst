@@ -514,9 +514,12 @@ Tests
        cycles before the cut and during the rebuild. The top level shows
        neither the scan index nor pops per list, so a free in the cycle the
        scan reads its index (CE-7) and a pop in flight on the other list
-       (CE-5) are reached only by chance. On the current RTL the two cuts
-       under traffic had 11 and 22 frees into the bank during its rebuild
-       and none just before the cut, so CE-6 was not reached.
+       (CE-5) are reached here only by chance. The allocator unit forces
+       them in ``ce5_pop_in_cut_cycle``, ``ce6_push_in_cut_cycle`` and
+       ``ce7_free_meets_scan`` of ``test_rebuild_cases``. On the current
+       RTL the two cuts under traffic had 11 and 22 frees into the bank
+       during its rebuild and none just before the cut, so CE-6 was not
+       reached there.
      - DR-9 (rebuild)
      - small
      - 930515
