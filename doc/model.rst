@@ -83,6 +83,9 @@ it place further cells between the flush and the stop. Ghost state counts the
 flushed copies of each cut-through frame. The frame is then released by the
 writer end like an aborted frame, and reclaim frees the pages it stored.
 
+The sweep under traffic may start in any state, which includes the start that
+``SWEEP_AUTO`` makes after a walker or reclaim stops on an uncorrectable link.
+
 =====================================  ========================================================
 Property                               How it is checked
 =====================================  ========================================================
@@ -594,7 +597,9 @@ Known gaps
 ----------
 
 * The message model runs in four parts, and the combinations listed under
-  the message model are not checked.
+  the message model are not checked. With ``SWEEP_AUTO`` set, a sweep under
+  traffic follows every uncorrectable link, so the unchecked sweep with the
+  uncorrectable link on F1 or F2 is a normal sequence, not a rare one.
 * Deadlock freedom of the message model rests on the verifier's stuck-state
   check and on the argument that its state graph has no other cycle. A
   liveness property was dropped there to stay within the time limit.
