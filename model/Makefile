@@ -11,10 +11,12 @@ RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CFLAGS := -O2 -mcx16
 
 # Runs, each a model with its constants set
-RUNS := ownership_abort_flush ownership_link_sweep ownership_link_any ownership_cut_through \
-  pipeline_frame_state pipeline_free_list
+RUNS := ownership_abort_flush ownership_link_sweep ownership_link_sweep_f1 ownership_link_sweep_f2 \
+  ownership_link_any ownership_cut_through pipeline_frame_state pipeline_free_list
 ownership_abort_flush_SET := ABORTS=1 FLUSHES=1 LINK_ERRORS=0 SWEEPS=0
 ownership_link_sweep_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=0
+ownership_link_sweep_f1_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=1
+ownership_link_sweep_f2_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=2
 ownership_link_any_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=0 LINK_ERROR_FRAME=3
 ownership_cut_through_SET := ABORTS=1 FLUSHES=1 LINK_ERRORS=1 SWEEPS=0 LINK_ERROR_FRAME=2
 pipeline_frame_state_SET := PART=1
