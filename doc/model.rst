@@ -22,7 +22,7 @@ files, binaries and logs are placed in ``build/model/``, one set per run.
 Target            What it runs
 ================  ==============================================================
 ``all``           Every run of both models, the default
-``ownership``     The four runs of the message model
+``ownership``     The six runs of the message model
 ``pipeline``      The frame-state run and the free-list run
 ``mutants``       The deliberate bugs described below, each of which must fail
 ``<run name>``    One run, for example ``ownership_link_sweep``
@@ -144,12 +144,12 @@ What the message model leaves out
 
 The full stimulus set does not finish within the five-minute limit (the
 uncorrectable link on any frame together with a sweep under traffic alone
-passed 7.5 million states at 300 s), so the model runs four times with
-different budgets. The combinations not checked are an abort or flush
-together with an uncorrectable link on F0 or F1 (the run on F0 passed, with
-5,832,042 states in 242 s, too close to the limit to keep), a sweep under
-traffic together with an abort or flush, and a sweep under traffic with the
-uncorrectable link on F1 or F2.
+passed 7.5 million states at 300 s), so the model runs six times with
+different budgets. The sweep under traffic runs once with the uncorrectable
+link on each of the three frames. The combinations not checked are an abort
+or flush together with an uncorrectable link on F0 or F1 (the run on F0
+passed, with 5,832,042 states in 242 s, too close to the limit to keep), and
+a sweep under traffic together with an abort or flush.
 
 Pipeline model
 --------------
@@ -227,28 +227,33 @@ Results
 
 The figures below were measured by ``make model`` with one verifier thread on
 a machine shared with other jobs, with ``make -C model mutants`` running
-beside it.
+beside it for part of the time.
 
-=========================  ===================================  ===========  ========
-Run                        Stimulus or part                     States       Time
-=========================  ===================================  ===========  ========
-``ownership_abort_flush``  Bad cell on F2, flush of queue 0       2,482,164      99 s
-``ownership_link_sweep``   Uncorrectable link on F0, one sweep    4,814,799     178 s
-                           under traffic
-``ownership_link_any``     Uncorrectable link on any frame        1,404,521      44 s
-``ownership_cut_through``  Bad cell on F2, flush of queue 0,      3,553,793     130 s
-                           uncorrectable link on F2
-``pipeline_frame_state``   Frame-state pipeline                   1,129,339     101 s
-``pipeline_free_list``     Free-list pipeline of one bank           102,835      13 s
-=========================  ===================================  ===========  ========
+=============================  ===================================  ===========  ========
+Run                            Stimulus or part                     States       Time
+=============================  ===================================  ===========  ========
+``ownership_abort_flush``      Bad cell on F2, flush of queue 0       2,482,164      89 s
+``ownership_link_sweep``       Uncorrectable link on F0, one sweep    4,814,799     162 s
+                               under traffic
+``ownership_link_sweep_f1``    Uncorrectable link on F1, one sweep    4,695,076     145 s
+                               under traffic
+``ownership_link_sweep_f2``    Uncorrectable link on F2, one sweep    3,455,623     129 s
+                               under traffic
+``ownership_link_any``         Uncorrectable link on any frame        1,404,521      49 s
+``ownership_cut_through``      Bad cell on F2, flush of queue 0,      3,553,793     136 s
+                               uncorrectable link on F2
+``pipeline_frame_state``       Frame-state pipeline                   1,129,339      90 s
+``pipeline_free_list``         Free-list pipeline of one bank           102,835      14 s
+=============================  ===================================  ===========  ========
 
-The whole of ``make model`` took 10.1 minutes, and ``make -C model mutants``
-1.6 minutes. Each time includes generation and compilation, and it varies
+The whole of ``make model`` took 14.8 minutes, and ``make -C model mutants``
+1.8 minutes. Each time includes generation and compilation, and it varies
 with the load on the machine (the frame-state run has taken between 58 s and
-193 s, and ``ownership_link_sweep`` between 157 s and 214 s). The writer stop
-added states only to the two runs with a flush, the only event in the model
-that stops a writer. Before it, ``ownership_abort_flush`` had 2,376,316 states
-and ``ownership_cut_through`` 3,425,859.
+193 s, ``ownership_link_sweep`` between 157 s and 214 s, and
+``ownership_link_sweep_f1`` between 145 s and 175 s). The writer stop added states
+only to the two runs with a flush, the only event in the model that stops a
+writer. Before it, ``ownership_abort_flush`` had 2,376,316 states and
+``ownership_cut_through`` 3,425,859.
 
 Every run passes. The rules below were needed to get there.
 
@@ -596,10 +601,14 @@ outcomes of each:
 Known gaps
 ----------
 
-* The message model runs in four parts, and the combinations listed under
-  the message model are not checked. With ``SWEEP_AUTO`` set, a sweep under
-  traffic follows every uncorrectable link, so the unchecked sweep with the
-  uncorrectable link on F1 or F2 is a normal sequence, not a rare one.
+* The message model runs in six parts, and the combinations listed under
+  the message model are not checked. ``ownership_link_sweep`` and
+  ``ownership_link_sweep_f1`` use more than half of the time limit with one
+  verifier thread, so on a loaded machine you may need ``THREADS=2``.
+* The sweeps after traffic free every page still allocated, also in runs and
+  paths without an uncorrectable link. A page that a released frame leaves
+  allocated is therefore recovered rather than reported, and the message
+  model finds no such leak.
 * Deadlock freedom of the message model rests on the verifier's stuck-state
   check and on the argument that its state graph has no other cycle. A
   liveness property was dropped there to stay within the time limit.
