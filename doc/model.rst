@@ -250,9 +250,9 @@ The whole of ``make model`` took 14.8 minutes, and ``make -C model mutants``
 1.8 minutes. Each time includes generation and compilation, and it varies
 with the load on the machine (the frame-state run has taken between 58 s and
 193 s, ``ownership_link_sweep`` between 157 s and 214 s, and
-``ownership_link_sweep_f1`` between 145 s and 175 s). The writer stop added states
-only to the two runs with a flush, the only event in the model that stops a
-writer. Before it, ``ownership_abort_flush`` had 2,376,316 states and
+``ownership_link_sweep_f1`` between 145 s and 175 s). The writer stop added
+states only to the two runs with a flush, the only event in the model that
+stops a writer. Before it, ``ownership_abort_flush`` had 2,376,316 states and
 ``ownership_cut_through`` 3,425,859.
 
 Every run passes. The rules below were needed to get there.
