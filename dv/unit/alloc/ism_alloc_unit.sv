@@ -81,9 +81,13 @@ module ism_alloc_unit
   logic                                               verdict_head;
   logic                                               verdict_epoch;
   logic                                               sweep_blocked;
-  logic   [                   31:0]                   capture;
-  page_t                                              fault_alloc_page;
-  page_t                                              fault_free_page;
+  ism_csr_pkg::event_count_t                          fault_allocs;
+  logic                                               fault_free;
+  logic                                               fault_valid;
+  logic                                               fault_is_free;
+  page_t                                              fault_page;
+  logic   [                   15:0]                   alloc_faults_r;
+  logic   [                   15:0]                   free_faults_r;
   logic   [              IRQ_W-1:0]                   irq_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -190,17 +194,27 @@ module ism_alloc_unit
       .o_push_page        (rebuild_push_page),
       .i_push_ready       (rebuild_push_ready),
       .o_audit_mismatch   (o_audit_mismatch),
-      .i_audit_clear      (1'b0),
       .o_audit_allocated  (o_audit_allocated),
-      .i_fault_count_clear(2'b00),
-      .o_fault_counts     (o_fault_counts),
-      .i_capture_clear    (1'b0),
-      .o_capture          (capture),
-      .o_fault_alloc_page (fault_alloc_page),
-      .o_fault_free_page  (fault_free_page),
+      .o_fault_allocs     (fault_allocs),
+      .o_fault_free       (fault_free),
+      .o_fault_valid      (fault_valid),
+      .o_fault_is_free    (fault_is_free),
+      .o_fault_page       (fault_page),
       .o_irq_event        (irq_event)
   );
 
+  // Count the page faults as the register file does, double frees in the upper half
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_faults_r <= '0;
+      free_faults_r  <= '0;
+    end else begin
+      alloc_faults_r <= alloc_faults_r + 16'(fault_allocs);
+      free_faults_r  <= free_faults_r + 16'(fault_free);
+    end
+  end
+
+  assign o_fault_counts      = {free_faults_r, alloc_faults_r};
   assign o_sweep_free_taken  = free_valid[FREE_SOURCE_SWEEP] && free_ready[FREE_SOURCE_SWEEP];
   assign o_sweep_free_page   = free_page[FREE_SOURCE_SWEEP];
   assign o_rebuild_free_push = verdict_valid && verdict_push;

@@ -13,6 +13,7 @@ sys.path.insert(0, str(HERE))
 SOURCES = [
     "dv/unit/alloc/package_waivers.vlt",
     "rtl/ism_pkg.sv",
+    "rtl/ism_csr_pkg.sv",
     "rtl/ism_check_enable.sv",
     "rtl/ism_sram_1r1w.sv",
     "rtl/ism_alloc_bank.sv",
