@@ -1261,11 +1261,25 @@ module ism_top
       .o_enable(checks_on)
   );
 
-  // Pages that reclaim leaves to the sweep stay counted until the sweep frees them
+  // Track held pages that lone walkers have yet to free
+  logic [PAGE_COUNT_W-1:0] held_unfreed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      held_unfreed_r <= '0;
+    end else begin
+      held_unfreed_r <= held_unfreed_r + held_add_sum - held_free_sum;
+    end
+  end
+
+  // Pages that reclaim leaves to the sweep stay counted until the sweep frees them. A held page
+  // stays counted while its walker waits for the free port, which can take several cycles when
+  // every walker frees at once.
   a_uncharged_idle :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || reclaim_uncorrectable)
       !reclaim_busy && !release_valid && !discard_valid && (left_uncharged_r == '0) &&
-      (left_pending_r == '0) && (walker_left_r == '0) && (held_pending_r == '0) && (free_owed_r == '0)
+      (left_pending_r == '0) && (walker_left_r == '0) && (held_pending_r == '0) && (free_owed_r == '0) &&
+      (held_unfreed_r == '0)
       |-> uncharged_pages == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
 
