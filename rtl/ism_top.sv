@@ -1283,6 +1283,11 @@ module ism_top
       |-> uncharged_pages == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
 
+  a_held_freed_idle :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+      (walker_idle == '1) |-> held_unfreed_r == '0)
+  else $error("%m: %0d held pages not freed with every walker idle", held_unfreed_r);
+
   // A cell that waits for a free page while reclaim has uncharged pages to free gets one within
   // the wait bound. Waits for a bank to wake and for the sweep are left out.
   logic [15:0] page_wait_r;
