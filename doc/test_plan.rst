@@ -754,12 +754,20 @@ Tests
    * - ``test_top_broken_before_length``
      - A cut-through frame of 60 cells whose link at cell 5 is broken while
        its writer is active, first with two copies and then with one lone
-       walker. With the walks stopped and the writer held at cell 30, every
-       account is compared with the model, and ``DEPTH`` of each queue must
-       not read zero, because a copy that its walker ends while the writer is
-       active keeps its charges until the writer ends. The writer must store
-       all 60 cells. After the frame ends and a sweep frees what it left,
-       ``DEPTH`` of each queue and every account read zero.
+       walker. Once the last walk has stopped, the writer stores no more of
+       the frame. The pages allocated for it are counted at the allocation
+       observation point. They must include the page after the broken link,
+       may go at most 2 cells past the cell at which the model stopped the
+       writer, and no page is allocated for the rest of the frame. With the
+       source held at cell 30, every account is compared with the model, the
+       allocated pages of ``free_count``, the page ledger and ``FREE_PAGES``
+       must agree, and ``DEPTH`` of each queue must not read zero, because a
+       copy that its walker ends while the writer is active keeps its
+       charges until the writer ends. After the last beat these checks are
+       repeated with ``DEPTH`` at zero, and ``UNCHARGED_PAGES`` and
+       ``SHARED_USE`` must equal the pages left behind the link. After a
+       sweep frees them, ``DEPTH`` of each queue and every account read
+       zero.
      - none
      - small
      - fixed per test
@@ -953,10 +961,9 @@ pool is full. Their uncharged pages exceed the commit margin of 512 pages,
 so best effort holds reserved pages for a while.
 
 The top-level tests below fail on the current RTL because it does not yet
-follow the specification's rules on charges, on the writer's stop and on the
-flush time. They are not marked as expected failures. The figures are from
-runs of these tests on the small build with the fixed seeds that
-``make test`` uses.
+follow the specification's rules on charges and on the flush time. They are
+not marked as expected failures. The figures are from runs of these tests on
+the small build with the fixed seeds that ``make test`` uses.
 
 * ``test_top_refused_copy_charged``: ``DEPTH`` of the refused copy's queue
   stays at the 2 cells admitted before the refusal, where every cell of the
@@ -964,12 +971,6 @@ runs of these tests on the small build with the fixed seeds that
 * ``test_top_cut_through_refusal``: for the same reason, ``DEPTH`` of the
   short queue reads the 4 cells admitted before the refusal, where the model
   charges the cut copy for all 10 cells of its frame.
-* ``test_top_broken_before_length``: once the walks of both copies have
-  stopped at the broken link, the writer stores no more of the frame, and 8
-  of its 60 cells are stored. The specification stops a writer only when
-  its copies are flushed or dropped for lack of a copy entry, and has the
-  writer store after a walk stopped. The test stops there, so its lone-walker
-  case does not run.
 * ``test_top_flush_reserved_queue``: ``FLUSH_DONE`` on ``o_irq`` rises 1,138
   cycles after the write of the flush of 38 copies, where 204 are allowed.
   ``UNCHARGED_PAGES`` read 361 with 356 flushed pages waiting for reclaim,

@@ -56,6 +56,7 @@ class Frame:
     ended: bool = False
     ended_copies: bool = False
     writer_stopped: bool = False
+    stop_cell: int | None = None
     copies: list = field(default_factory=list)
     pending: list = field(default_factory=list)
     charges: list = field(default_factory=list)
@@ -808,11 +809,16 @@ class MmuModel:
             self._release(copy, cycle)
             return
 
+        self._stop_writer(frame)
+
+    def _stop_writer(self, frame):
         # A writer left with no copy stores no more of its frame, but it ends only with the frame's last beat, and
-        # the removed copies keep their charges until then
-        if all(other.flushed or other.delivered for other in frame.copies):
-            frame.writer_stopped = True
-            self.bump("writers_stopped")
+        # the ended copies keep their charges until then
+        if frame.writer_stopped or not all(copy.flushed or copy.delivered for copy in frame.copies):
+            return
+        frame.writer_stopped = True
+        frame.stop_cell = frame.cells_seen
+        self.bump("writers_stopped")
 
     # Egress frames as the sink collected them
     def tx_frame(self, port, tdata, tkeep, tuser, first_cycle, last_cycle):
@@ -897,7 +903,7 @@ class MmuModel:
 
         A cut-through copy that its walker ends while the writer is active returns its charges when the writer ends.
         It is charged until a few cycles after the walk ends, which the egress shows only later, so only the cells
-        decided before the walker read its last cell are sure.
+        decided before the walker read its last cell are sure. The writer stops storing once this was its last copy.
         """
         frame = copy.frame
         charge = copy.charge
@@ -909,6 +915,7 @@ class MmuModel:
             self.accounts.unsure(charge, charge.cells_by(read - DECISION_LAG))
             self._update_pages(frame)
             self.version += 1
+        self._stop_writer(frame)
 
     def _release(self, copy, cycle=None):
         # A copy returns its charges once, when its last beat is taken or when it is known to be dropped

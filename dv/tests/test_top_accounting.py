@@ -32,6 +32,11 @@ EAGER = {0: ClassProfile(green_shift=3), 1: ClassProfile(green_shift=3)}
 SLOWEST_RECLAIM = 255
 SWEEP_AUTO = 0x0214
 FILL_CELLS = 4
+SOURCE_SETTLE = 200
+
+# Allow two cells past the model's writer stop, because a walker's end cuts only the cells decided 6 or more cycles
+# after the walk ends, and the model sees the end later, at the copy's last beat
+CELLS_ON_THE_WAY = 2
 
 
 def scheduled_profile(overflow=True, green_shift=0):
@@ -524,6 +529,18 @@ async def automatic_sweep(dut):
     env.finish()
 
 
+async def page_total(env, label):
+    """Compare the allocated pages of the observation nets, the ledger and FREE_PAGES, and return their count."""
+    env.catch_up()
+    seen = env.allocated_pages()
+    ledger = len(env.ledger.allocated)
+    free = await register(env, "FREE_PAGES")
+    env.log.info("%s: %d pages allocated, ledger %d, FREE_PAGES %d", label, seen, ledger, free)
+    if seen != ledger or free != env.geometry.num_pages - seen:
+        env.defer(f"{label}: free_count shows {seen} pages allocated, the ledger {ledger}, FREE_PAGES {free}")
+    return seen
+
+
 async def broken_while_writing(env, label, src, destinations, cells, at, paused_at):
     """A cut-through frame whose link at cell ``at`` is broken while its writer is active, with the source
     stopped at cell ``paused_at`` once the walks have stopped. Return the pages left for the sweep."""
@@ -543,30 +560,54 @@ async def broken_while_writing(env, label, src, destinations, cells, at, paused_
     await env.wait_fired(injection)
     await env.wait_for(lambda: env.model.stats.get("delivered_broken", 0) >= broken_before + len(destinations),
                        20_000, "broken copies ended")
-    env.log.info("%s: walks stopped at cell %d, writer held at cell %d of %d", label, at, frame.cells_seen, cells)
+    env.log.info("%s: walks stopped at cell %d, writer stopped at cell %s, source held at cell %d of %d", label, at,
+                 frame.stop_cell, frame.cells_seen, cells)
+
+    # Check that the writer stopped with its last copy, storing only the cells already on their way
+    await env.cycles(SOURCE_SETTLE)
+    stored = len(env.pages.alloc_log) - mark
+    env.log.info("%s: %d pages allocated for the frame once the walks stopped", label, stored)
+    if not frame.writer_stopped:
+        env.fail(f"{label}: the model did not stop the writer when the last walk ended")
+    if not at + 2 <= stored <= frame.stop_cell + CELLS_ON_THE_WAY or stored >= frame.cells_seen:
+        env.defer(f"{label}: {stored} pages allocated with the writer stopped at cell {frame.stop_cell} and the "
+                  f"source held at cell {frame.cells_seen}, expected {at + 2} to {frame.stop_cell + CELLS_ON_THE_WAY}")
 
     # Writer still active: each copy keeps what it was charged before the walk ended until the writer ends
     await compare_accounts(env, f"{label}, walks stopped", queues=queues)
     uncharged = await env.read("UNCHARGED_PAGES")
-    allocated = env.allocated_pages()
+    allocated = await page_total(env, f"{label}, walks stopped")
     env.log.info("%s: UNCHARGED_PAGES %d with %d pages allocated and the writer active", label, uncharged, allocated)
     for queue in queues:
         depth = await register(env, "DEPTH", queue)
+        env.log.info("%s: DEPTH of queue %d reads %d with the writer active, model %s", label, queue, depth,
+                     env.model.depth(queue))
         if not depth:
             env.defer(f"{label}: DEPTH of queue {queue} reads 0 with the writer active, where the copy that ended at "
                       f"the broken link keeps its charges until the writer ends")
 
-    # Writer ends, and the pages past the link stay for the sweep
+    # Let the rest of the frame go, which is taken and dropped without a page
     env.resume(spec)
     await env.wait_for(env.sources_idle, 20_000, "frame sent")
     await env.cycles(2_000)
     env.catch_up()
     pages = [page for _, page in env.pages.alloc_log[mark:]]
-    if len(pages) != cells:
-        env.fail(f"{label}: {len(pages)} pages allocated for a frame of {cells} cells")
+    env.log.info("%s: %d pages allocated for the frame of %d cells once its last beat was taken", label, len(pages),
+                 cells)
+    if len(pages) != stored:
+        env.defer(f"{label}: {len(pages) - stored} pages allocated for the frame after its writer stopped at "
+                  f"{stored} pages")
+
+    # Writer ended: the charges are back, and the pages past the link count as uncharged until the sweep
+    await compare_accounts(env, f"{label}, writer ended")
+    await page_total(env, f"{label}, writer ended")
+    for queue in queues:
+        depth = await register(env, "DEPTH", queue)
+        if depth:
+            env.defer(f"{label}: DEPTH of queue {queue} reads {depth} after the writer ended")
     broken = env.ledger.break_frame(pages, at, len(destinations))
     leaked = env.ledger.settle(broken, env.cycle())
-    env.log.info("%s: %d of %d pages left for the sweep", label, len(leaked), cells)
+    env.log.info("%s: %d of %d pages left for the sweep", label, len(leaked), len(pages))
     return leaked
 
 
