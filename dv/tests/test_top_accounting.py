@@ -598,7 +598,7 @@ async def broken_while_writing(env, label, src, destinations, cells, at, paused_
         env.defer(f"{label}: {len(pages) - stored} pages allocated for the frame after its writer stopped at "
                   f"{stored} pages")
 
-    # Writer ended: the charges are back, and the pages past the link count as uncharged until the sweep
+    # Check the returned charges, and the pages past the link that count as uncharged until the sweep
     await compare_accounts(env, f"{label}, writer ended")
     await page_total(env, f"{label}, writer ended")
     for queue in queues:
