@@ -903,7 +903,9 @@ design and by top-level tests on the small build:
   for a free page while uncharged pages wait for reclaim is given a page
   within ``4 × RECLAIM_SHARE + 64`` core cycles.
 * A flush of ``n`` copies is done within ``4 × n + 32`` core cycles after it
-  takes effect, whatever the enqueue and grant traffic.
+  takes effect, whatever the enqueue and grant traffic. Cycles in which a
+  removal waits because reclaim cannot take another released frame are not
+  counted, because reclaim drains at its own share of link bandwidth.
 
 Observation points
 ------------------

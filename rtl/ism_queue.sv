@@ -467,6 +467,7 @@ module ism_queue
       .o_state_head          (flush_state_head),
       .o_state_direct        (flush_state_direct),
       .i_state_ready         (flush_state_ready),
+      .i_release_room        (request_room),
       .o_return_valid        (flush_return_valid),
       .o_return              (flush_return),
       .i_return_ready        (flush_return_ready)

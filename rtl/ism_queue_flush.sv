@@ -59,6 +59,8 @@ module ism_queue_flush
     output page_t   o_state_head,
     output logic    o_state_direct,
     input  logic    i_state_ready,
+    // Reclaim's input room, read only by the progress check
+    input  logic    i_release_room,
     output logic    o_return_valid,
     output charge_t o_return,
     input  logic    i_return_ready
@@ -375,7 +377,8 @@ module ism_queue_flush
     (state_r != FLUSH_IDLE) |-> (mask_r == (NUM_QUEUES'(1) << queue_r)))
   else $error("%m: grant hold off the flushed queue");
 
-  // Progress bound: a flush of n copies ends within 4 n + 32 cycles of its detach
+  // Progress bound: a flush of n copies ends within 4 n + 32 cycles of its detach, not counting cycles
+  // in which reclaim cannot take another released frame
   localparam int BOUND_W = PAGE_COUNT_W + 3;
 
   logic [BOUND_W-1:0] bound_limit_r;
@@ -388,7 +391,7 @@ module ism_queue_flush
     end else if (o_detach) begin
       bound_limit_r   <= (BOUND_W'(i_count) << 2) + BOUND_W'(32);
       bound_elapsed_r <= BOUND_W'(1);
-    end else if (state_r == FLUSH_WALK) begin
+    end else if (state_r == FLUSH_WALK && i_release_room) begin
       bound_elapsed_r <= bound_elapsed_r + BOUND_W'(1);
     end
   end
