@@ -430,10 +430,11 @@ accounts are these.
   flushed, or when it is refused. A cut-through copy ends when its last beat
   is taken or when it is flushed. A refused or aborted cut-through copy is
   already queued, so it keeps its charges until it ends, and it is charged
-  for every later cell that the writer stores for its frame as well, although
-  it does not send them. Such a cell is charged as an admitted cell would be,
-  to ``Q`` and, for its shared part, to ``I(p)``, and is never refused. Every queued copy of a frame therefore pays for every
-  page of the frame.
+  for the refused cell and every later cell that the writer stores for its
+  frame as well, although it does not send them. Such a cell is charged as an
+  admitted cell would be, to ``Q`` and, for its shared part, to ``I(p)``. It is
+  never refused and does not count as admitted in the statistics. Every queued
+  copy of a frame therefore pays for every page of the frame.
 * ``R``: reservation of a queue (register ``RESERVATION``). Only queues of
   scheduled classes may have a reservation. The reserved part of a queue is
   ``min(Q, R)``, and the rest is shared.

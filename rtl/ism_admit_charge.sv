@@ -63,6 +63,8 @@ module ism_admit_charge
   // Frame context per ingress port
   port_map_t    [ NUM_PORTS-1:0]                live_r;
   port_map_t    [ NUM_PORTS-1:0]                live_nxt;
+  port_map_t    [ NUM_PORTS-1:0]                held_r;
+  port_map_t    [ NUM_PORTS-1:0]                held_nxt;
   logic         [ NUM_PORTS-1:0]                cut_r;
   logic         [ NUM_PORTS-1:0]                cut_nxt;
   class_t       [ NUM_PORTS-1:0]                class_r;
@@ -122,6 +124,7 @@ module ism_admit_charge
   logic                                         port_yellow;
   logic                                         port_plain_open;
   port_map_t                                    port_live;
+  port_map_t                                    port_held;
   cell_count_t  [ NUM_PORTS-1:0]                port_queue_cells;
   cell_count_t  [ NUM_PORTS-1:0]                port_ingress_cells;
 
@@ -135,6 +138,7 @@ module ism_admit_charge
   logic                                         class_overflow;
   logic                                         port_open;
   port_map_t                                    candidates;
+  port_map_t                                    held;
   cell_count_t  [ NUM_PORTS-1:0]                prior_queue_cells;
   cell_count_t  [ NUM_PORTS-1:0]                prior_ingress_cells;
 
@@ -143,6 +147,8 @@ module ism_admit_charge
   port_map_t                                    copy_under;
   port_map_t                                    take;
   port_map_t                                    refuse;
+  port_map_t                                    hold;
+  port_map_t                                    charge;
   port_map_t                                    refund;
   drop_reason_e [ NUM_PORTS-1:0]                reason;
   port_map_t                                    shared_charge;
@@ -202,6 +208,7 @@ module ism_admit_charge
     port_yellow        = 1'b0;
     port_plain_open    = 1'b0;
     port_live          = '0;
+    port_held          = '0;
     port_queue_cells   = '0;
     port_ingress_cells = '0;
     port_flush_cut     = '0;
@@ -213,6 +220,7 @@ module ism_admit_charge
         port_yellow        = yellow_r[port];
         port_plain_open    = shared_open[port];
         port_live          = live_r[port];
+        port_held          = held_r[port];
         port_queue_cells   = queue_cells_r[port];
         port_ingress_cells = ingress_cells_r[port];
         if (last_valid_r && (last_port_r == PORT_W'(port))) begin
@@ -235,11 +243,13 @@ module ism_admit_charge
     port_open = (last_valid_r && (i_cell_port == last_port_r)) ? last_open : port_plain_open;
   end
 
-  // Select the surviving copies and their charges so far
+  // Select the surviving copies, the refused ones still charged, and their charges so far
   always_comb begin
     candidates = '0;
+    held = '0;
     if (i_cell_valid) begin
       candidates = i_cell_first ? i_cell_port_map : (port_live & i_cell_port_map);
+      held = i_cell_first ? '0 : (port_held & i_cell_port_map);
     end
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
       prior_queue_cells[copy]   = i_cell_first ? '0 : port_queue_cells[copy];
@@ -300,9 +310,15 @@ module ism_admit_charge
       shared_ok = copy_under[copy] && port_open && (!class_scheduled || class_overflow);
       admit = !cell_red && ((class_scheduled && copy_below[copy]) || (!cell_backlog && shared_ok));
       // A cut copy is neither taken nor refused, and keeps its charges for its writer end
-      cut_now[copy] = candidates[copy] && !i_cell_first && cell_cut && port_flush_cut[copy];
+      cut_now[copy] = (candidates[copy] || held[copy]) && !i_cell_first && cell_cut &&
+          port_flush_cut[copy];
       take[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && admit;
       refuse[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && !admit;
+
+      // A queued cut-through copy is charged for its refused cell and every later one until cut
+      hold[copy] = (held[copy] && !cut_now[copy] && !i_cell_discard) ||
+          (refuse[copy] && cell_cut && !i_cell_first);
+      charge[copy] = take[copy] || hold[copy];
 
       // Store-and-forward copies that end here hand back what they hold
       refund[copy] = !cell_cut && candidates[copy] && (refuse[copy] || i_cell_discard);
@@ -316,13 +332,14 @@ module ism_admit_charge
       end else begin
         reason[copy] = DROP_INGRESS_LIMIT;
       end
+
     end
   end
 
   // Keep the copies that change the ingress account
   always_comb begin
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
-      shared_charge[copy] = take[copy] && !copy_below[copy];
+      shared_charge[copy] = charge[copy] && !copy_below[copy];
     end
   end
 
@@ -331,7 +348,7 @@ module ism_admit_charge
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       logic hit;
       hit = i_cell_valid && (cell_class == class_t'(queue % NUM_CLASSES));
-      depth_credit[queue] = hit && take[queue/NUM_CLASSES];
+      depth_credit[queue] = hit && charge[queue/NUM_CLASSES];
       depth_refund[queue] = hit && refund[queue/NUM_CLASSES];
     end
   end
@@ -369,7 +386,8 @@ module ism_admit_charge
       end
       if (request) begin
         for (int dest = 0; dest < NUM_PORTS; dest++) begin
-          if ((i_flush_cut_dest == PORT_W'(dest)) && live_r[port][dest]) begin
+          if ((i_flush_cut_dest == PORT_W'(dest)) &&
+              (live_r[port][dest] || held_r[port][dest])) begin
             flush_cut_nxt[port][dest] = 1'b1;
           end
         end
@@ -380,6 +398,7 @@ module ism_admit_charge
   // Keep the frame context of the cell's port
   always_comb begin
     live_nxt = live_r;
+    held_nxt = held_r;
     cut_nxt = cut_r;
     class_nxt = class_r;
     yellow_nxt = yellow_r;
@@ -391,6 +410,7 @@ module ism_admit_charge
     end
     if (i_cell_valid) begin
       live_nxt[i_cell_port] = (i_cell_last || i_cell_discard) ? '0 : take;
+      held_nxt[i_cell_port] = (i_cell_last || i_cell_discard) ? '0 : hold;
       cut_nxt[i_cell_port] = cell_cut;
       class_nxt[i_cell_port] = cell_class;
       yellow_nxt[i_cell_port] = cell_yellow;
@@ -400,6 +420,7 @@ module ism_admit_charge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
+      held_r <= '0;
       tag_r <= '0;
       flush_cut_r <= '0;
       cut_out_r <= '0;
@@ -426,6 +447,7 @@ module ism_admit_charge
       reason_r <= {NUM_PORTS{DROP_THRESHOLD}};
     end else begin
       live_r <= live_nxt;
+      held_r <= held_nxt;
       tag_r <= tag_nxt;
       flush_cut_r <= flush_cut_nxt;
       cut_out_r <= cut_now;
@@ -438,8 +460,8 @@ module ism_admit_charge
       last_credit_r <= depth_credit;
       last_debit_r <= depth_refund;
       last_cells_r <= prior_queue_cells;
-      last_charge_r <= take;
-      last_report_r <= candidates;
+      last_charge_r <= charge;
+      last_report_r <= candidates | held;
       shared_r <= shared_nxt;
       last_valid_r <= i_cell_valid;
       last_port_r <= i_cell_port;
@@ -545,16 +567,21 @@ module ism_admit_charge
 
   a_cut_of_queued_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      ((cut_now & (take | refuse)) == '0) && ((cut_now & ~candidates) == '0))
-  else $error("%m: a cut of a copy that is taken, refused or gone");
+      ((cut_now & (take | refuse | hold)) == '0) && ((cut_now & ~(candidates | held)) == '0))
+  else $error("%m: a cut of a copy that is taken, refused, charged or gone");
 
   a_credit_or_refund :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (depth_credit & depth_refund) == '0)
   else $error("%m: a queue both charged and refunded by one cell");
 
+  a_held_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      ((live_r[i_cell_port] & held_r[i_cell_port]) == '0) && ((take & hold) == '0))
+  else $error("%m: a copy both decided and held on charge");
+
   a_frame_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_cell_valid && i_cell_first |-> live_r[i_cell_port] == '0)
+      i_cell_valid && i_cell_first |-> (live_r[i_cell_port] | held_r[i_cell_port]) == '0)
   else $error("%m: a frame started before the previous frame of its port ended");
 `endif
 

@@ -75,6 +75,7 @@ class Frame:
     cut_through: bool
     tag: int = 0
     copies: dict = field(default_factory=dict)
+    held: dict = field(default_factory=dict)
     cut: dict = field(default_factory=dict)
 
 
@@ -154,7 +155,7 @@ class AdmitModel:
         if cell.first or frame is None or not frame.cut_through:
             return set()
         pending = self.pending_cuts[cell.port]
-        return {copy for copy in frame.copies if pending >> copy & 1}
+        return {copy for copy in list(frame.copies) + list(frame.held) if pending >> copy & 1}
 
     def options(self, settings, shared_limit, backlog, cell):
         """Acceptable (taken, reason) outcomes of each surviving copy, over the recent shared use."""
@@ -190,7 +191,7 @@ class AdmitModel:
         before = {}
         for src, _, _ in cuts:
             frame = self.frames.get(src)
-            before[src] = set(frame.copies) if frame else set()
+            before[src] = set(frame.copies) | set(frame.held) if frame else set()
 
         cut = set()
         self.stored = False
@@ -206,11 +207,20 @@ class AdmitModel:
 
             # Copies cut here are charged no more, and wait for the frame's end
             for copy in cut:
-                record = frame.copies.pop(copy)
+                record = frame.copies.pop(copy, None) or frame.held.pop(copy)
                 frame.cut[copy] = record
                 reported[copy] = record.ingress_cells
 
-            charges = [frame.copies[copy] for copy, taken in chosen.items() if taken and not cell.discard]
+            # A cut-through copy refused after its first cell stays queued, and is charged for that
+            # cell and every later one like an admitted copy
+            charges = []
+            if not cell.discard:
+                for copy, taken in chosen.items():
+                    if taken:
+                        charges.append(frame.copies[copy])
+                    elif frame.cut_through and not cell.first:
+                        frame.held[copy] = frame.copies.pop(copy)
+                charges += list(frame.held.values())
 
             # Charge against the accounts before the cell
             shared = [self.depth[record.queue] >= settings.reservation[record.queue] for record in charges]
@@ -224,12 +234,15 @@ class AdmitModel:
             self.ingress[cell.port] += charged
             self.stored = bool(charges)
             for copy in chosen:
-                reported[copy] = frame.copies[copy].ingress_cells
+                record = frame.copies.get(copy) or frame.held[copy]
+                reported[copy] = record.ingress_cells
+            for copy, record in frame.held.items():
+                reported[copy] = record.ingress_cells
 
             # Copies that end at this cell
             for copy, taken in chosen.items():
-                record = frame.copies[copy]
-                if taken and not cell.discard:
+                record = frame.copies.get(copy)
+                if record is None or (taken and not cell.discard):
                     continue
                 del frame.copies[copy]
                 charge = Charge(record.queue, cell.port, record.cells, record.ingress_cells)
@@ -240,7 +253,7 @@ class AdmitModel:
                     self.ingress[cell.port] -= record.ingress_cells
                     refunded.append((copy, charge))
             if cell.last or cell.discard:
-                for copy, record in list(frame.copies.items()) + list(frame.cut.items()):
+                for copy, record in list(frame.copies.items()) + list(frame.held.items()) + list(frame.cut.items()):
                     ended.append((copy, Charge(record.queue, cell.port, record.cells, record.ingress_cells)))
                 self.frames.pop(cell.port, None)
 

@@ -331,7 +331,7 @@ class Bench:
         if not frames:
             return None
         src, frame = self.rng.choice(frames)
-        queued = sorted(frame.copies)
+        queued = sorted(set(frame.copies) | set(frame.held))
         if not queued:
             return None
         return src, self.rng.choice(queued), frame.tag
@@ -927,10 +927,45 @@ def scheduled_without_overflow(bench, reservations):
 
 
 @cocotb.test()
+async def refused_cut_through_charged(dut):
+    """A cut-through copy refused after its first cell stays charged for the refused cell and every later
+    cell of its frame, so that it carries the whole frame, and returns it all once."""
+    bench = Bench(dut)
+    await bench.reset()
+    short, roomy, cells = 1, 2, 12
+    klass = scheduled_without_overflow(bench, {short: 4, roomy: 64})
+    bench.return_chance = 0.0
+    short_queue = bench.model.queue_of(short, klass)
+    roomy_queue = bench.model.queue_of(roomy, klass)
+
+    refused_at = []
+    for index, cell in enumerate(frame_cells(0, 1 << short | 1 << roomy, klass, cells)):
+        refusals = sum(bench.refusals.values())
+        await bench.cycle(cell)
+        if sum(bench.refusals.values()) > refusals:
+            refused_at.append(index)
+        assert not int(dut.o_copies.value) >> short & 1 or index < 4, f"cell {index}: refused copy taken again"
+    await bench.run(None, 3)
+    short_depth = depth_of(bench, short_queue)
+    roomy_depth = depth_of(bench, roomy_queue)
+    dut._log.info("refused at cells %s, short queue charged %d, roomy queue %d", refused_at, short_depth, roomy_depth)
+    assert refused_at == [4], f"short copy refused at cells {refused_at}, expected once at cell 4"
+    assert short_depth == cells and roomy_depth == cells, "a queued copy does not carry its whole frame"
+
+    # A later frame meets the full queue at its first cell, so its copy is never queued nor charged
+    for cell in frame_cells(0, 1 << short | 1 << roomy, klass, cells):
+        await bench.cycle(cell)
+    await bench.run(None, 3)
+    assert depth_of(bench, short_queue) == cells, "a copy refused at its first cell was charged"
+    bench.report("refused_cut_through_charged")
+    await bench.drain()
+
+
+@cocotb.test()
 async def cuts_back_to_back(dut):
-    """Cuts of two copies of one frame on consecutive cycles both take effect, with and without a cell of the
-    frame between them, a cut of a refused copy changes nothing, and a cut with a cell of its frame in the
-    same cycle applies from the next cell. Each cut copy returns exactly what it was charged, once."""
+    """Cuts of a refused copy and of another copy of the same frame on the next cycle both take effect, with
+    and without a cell of the frame between them, and a cut with a cell of its frame in the same cycle
+    applies from the next cell. Each cut copy returns exactly what it was charged, once."""
     bench = Bench(dut)
     await bench.reset()
     refused, first, second, cells = 1, 2, 3 % bench.ports, 16
@@ -949,7 +984,7 @@ async def cuts_back_to_back(dut):
     await bench.cycle(None, cut=(0, first, tag))
     await bench.cycle(frame[6])
     cut = int(dut.o_flush_cut.value)
-    assert cut == 1 << first, f"cuts {cut:b} at the cell after two cuts"
+    assert cut == (1 << refused | 1 << first), f"cuts {cut:b} at the cell after two cuts"
     for cell in frame[7:10]:
         await bench.cycle(cell)
     await bench.cycle(frame[10], cut=(0, second, tag))
@@ -961,7 +996,7 @@ async def cuts_back_to_back(dut):
     await bench.run(None, 3)
     charged = {port: depth_of(bench, queue) for port, queue in queues.items()}
     dut._log.info("charges after idle cuts: %s", charged)
-    assert charged == {refused: 3, first: 6, second: 11}, f"charges {charged}"
+    assert charged == {refused: 6, first: 6, second: 11}, f"charges {charged}"
     await bench.drain()
 
     # A cell of the frame between the two cuts
@@ -972,7 +1007,7 @@ async def cuts_back_to_back(dut):
     tag = bench.model.frames[0].tag
     await bench.cycle(None, cut=(0, refused, tag))
     await bench.cycle(frame[6], cut=(0, first, tag))
-    assert int(dut.o_flush_cut.value) == 0, "a cut of a refused copy applied"
+    assert int(dut.o_flush_cut.value) == 1 << refused, "first cut not applied at the next cell"
     await bench.cycle(frame[7])
     assert int(dut.o_flush_cut.value) == 1 << first, "second cut not applied at the cell after it"
     for cell in frame[8:]:
@@ -980,6 +1015,6 @@ async def cuts_back_to_back(dut):
     await bench.run(None, 3)
     charged = {port: depth_of(bench, queue) for port, queue in queues.items()}
     dut._log.info("charges with a cell between the cuts: %s", charged)
-    assert charged == {refused: 3, first: 7, second: cells}, f"charges {charged}"
+    assert charged == {refused: 6, first: 7, second: cells}, f"charges {charged}"
     bench.report("cuts_back_to_back")
     await bench.drain()

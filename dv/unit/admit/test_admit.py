@@ -35,6 +35,7 @@ CASES = [
     "candidate_use",
     "random_traffic",
     "flush_cuts",
+    "refused_cut_through_charged",
     "cuts_back_to_back",
 ]
 SEEDS = {"large": 41, "small": 43}
