@@ -36,6 +36,7 @@ module ism_admit
     output drop_reason_e [NUM_PORTS-1:0] o_refused_reason,
     output cell_count_t  [NUM_PORTS-1:0] o_ingress_cells,
     output port_map_t                    o_flush_cut,
+    output port_map_t                    o_held,
 
     // Charge returns
     input logic    [NUM_PORTS-1:0] i_return_valid,
@@ -152,6 +153,7 @@ module ism_admit
       .o_refused_reason  (o_refused_reason),
       .o_ingress_cells   (o_ingress_cells),
       .o_flush_cut       (o_flush_cut),
+      .o_held            (o_held),
       .i_queue_release   (queue_release),
       .i_port_release    (port_release),
       .o_queue_depth     (queue_depth),

@@ -42,6 +42,7 @@ module ism_admit_charge
     output drop_reason_e [NUM_PORTS-1:0] o_refused_reason,
     output cell_count_t  [NUM_PORTS-1:0] o_ingress_cells,
     output port_map_t                    o_flush_cut,
+    output port_map_t                    o_held,
 
     // Registered returns of ended copies
     input logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] i_queue_release,
@@ -157,6 +158,7 @@ module ism_admit_charge
   logic                                         decision_valid_r;
   port_map_t                                    copies_r;
   port_map_t                                    refused_r;
+  port_map_t                                    held_out_r;
   drop_reason_e [ NUM_PORTS-1:0]                reason_r;
   cell_count_t  [ NUM_PORTS-1:0]                report_cells;
 
@@ -444,6 +446,7 @@ module ism_admit_charge
       decision_valid_r <= 1'b0;
       copies_r <= '0;
       refused_r <= '0;
+      held_out_r <= '0;
       reason_r <= {NUM_PORTS{DROP_THRESHOLD}};
     end else begin
       live_r <= live_nxt;
@@ -471,6 +474,7 @@ module ism_admit_charge
       decision_valid_r <= i_cell_valid;
       copies_r <= take;
       refused_r <= refuse;
+      held_out_r <= hold;
       for (int copy = 0; copy < NUM_PORTS; copy++) begin
         reason_r[copy] <= refuse[copy] ? reason[copy] : DROP_THRESHOLD;
       end
@@ -483,6 +487,7 @@ module ism_admit_charge
   assign o_refused_reason = reason_r;
   assign o_ingress_cells = report_cells;
   assign o_flush_cut = cut_out_r;
+  assign o_held = held_out_r;
   assign o_queue_depth = depth_account;
   assign o_ingress_shared = shared_account;
 

@@ -195,6 +195,7 @@ class AdmitModel:
 
         cut = set()
         self.stored = False
+        self.held_now = set()
         if cell is not None:
             frame, _ = self.options(settings, shared_limit, backlog, cell)
             if cell.first:
@@ -233,6 +234,7 @@ class AdmitModel:
                     charged += 1
             self.ingress[cell.port] += charged
             self.stored = bool(charges)
+            self.held_now = set(frame.held) if not cell.discard else set()
             for copy in chosen:
                 record = frame.copies.get(copy) or frame.held[copy]
                 reported[copy] = record.ingress_cells

@@ -317,6 +317,9 @@ class Bench:
         want_cut = sum(1 << copy for copy in cut_copies)
         got_cut = int(dut.o_flush_cut.value)
         assert got_cut == want_cut, f"cycle {self.cycle_count}: cut copies {got_cut:b}, model {want_cut:b}"
+        want_held = sum(1 << copy for copy in self.model.held_now)
+        got_held = int(dut.o_held.value)
+        assert got_held == want_held, f"cycle {self.cycle_count}: held copies {got_held:b}, model {want_held:b}"
         self.cuts_taken += len(cut_copies)
         if cell is not None:
             self.track_frame(cell, chosen, self.model.stored, ended, refunded)
