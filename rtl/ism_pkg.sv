@@ -172,8 +172,10 @@ package ism_pkg;
     logic      lone;
   } frame_state_t;
 
-  // Copy entry payload; the next link is kept in its own memory
+  // Copy entry payload; the next link is kept in its own memory. A cut copy returns
+  // its charged cells to Q, which can exceed the cells it sends.
   typedef struct packed {
+    cell_count_t charged_cells;
     page_t   head;
     length_t length;
     stream_t stream;
@@ -205,6 +207,7 @@ package ism_pkg;
 
   // Cut-through writer end, sent to the queue unit
   typedef struct packed {
+    cell_count_t [NUM_PORTS-1:0] charged_cells;
     page_t                       head;
     port_t                       src_port;
     length_t                     length;

@@ -129,6 +129,7 @@ module ism_top
   port_t                              admit_flush_cut_dest;
   frame_tag_t                         admit_flush_cut_tag;
   port_map_t                          decision_flush_cut;
+  port_map_t                          decision_held;
 
   // Admission nets
   setting_t                           candidate_use;
@@ -418,6 +419,7 @@ module ism_top
       .i_decision_refused      (decision_refused),
       .i_decision_ingress_cells(decision_ingress_cells),
       .i_decision_flush_cut    (decision_flush_cut),
+      .i_decision_held         (decision_held),
       .i_flush_cut_valid       (flush_cut_valid),
       .i_flush_cut_src         (flush_cut_src),
       .i_flush_cut_dest        (flush_cut_dest),
@@ -1031,6 +1033,7 @@ module ism_top
       .o_refused_reason       (decision_reason),
       .o_ingress_cells        (decision_ingress_cells),
       .o_flush_cut            (decision_flush_cut),
+      .o_held                 (decision_held),
       .i_return_valid         (return_valid),
       .i_return               (return_charge),
       .i_flush_return_valid   (queue_return_valid),

@@ -34,6 +34,7 @@ module ism_write_admit
     input port_map_t                   i_decision_refused,
     input cell_count_t [NUM_PORTS-1:0] i_decision_ingress_cells,
     input port_map_t                   i_decision_flush_cut,
+    input port_map_t                   i_decision_held,
 
     // Decided cell
     output logic                        o_valid,
@@ -44,6 +45,7 @@ module ism_write_admit
     output port_map_t                   o_copies,
     output port_map_t                   o_refused,
     output cell_count_t [NUM_PORTS-1:0] o_ingress_cells,
+    output port_map_t                   o_held,
     output logic                        o_speed_ok
 );
 
@@ -75,6 +77,7 @@ module ism_write_admit
   port_map_t                                  kept_copies_r;
   port_map_t                                  kept_refused_r;
   cell_count_t [NUM_PORTS-1:0]                kept_ingress_r;
+  port_map_t                                  kept_held_r;
 
   assign slot_advance     = slot_valid_r && (!decide_valid_r || i_ready);
   assign o_pick_enable    = !slot_valid_r || slot_advance;
@@ -148,6 +151,7 @@ module ism_write_admit
       kept_copies_r  <= i_decision_copies;
       kept_refused_r <= i_decision_refused | i_decision_flush_cut;
       kept_ingress_r <= i_decision_ingress_cells;
+      kept_held_r    <= i_decision_held;
     end
   end
 
@@ -159,6 +163,7 @@ module ism_write_admit
   // A copy cut by a flush is cut here like a refused one
   assign o_refused = decide_fresh_r ? (i_decision_refused | i_decision_flush_cut) : kept_refused_r;
   assign o_ingress_cells = decide_fresh_r ? i_decision_ingress_cells : kept_ingress_r;
+  assign o_held = decide_fresh_r ? i_decision_held : kept_held_r;
   assign o_speed_ok = decide_speed_ok_r;
 
   always_ff @(posedge i_clk) begin
@@ -197,6 +202,8 @@ module ism_write_admit
       o_copies
   ) && $stable(
       o_refused
+  ) && $stable(
+      o_held
   ))
   else $error("%m: decided cell changed before it was taken");
 

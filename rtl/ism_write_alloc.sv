@@ -16,6 +16,7 @@ module ism_write_alloc
     input  port_map_t                   i_admit_copies,
     input  port_map_t                   i_admit_refused,
     input  cell_count_t [NUM_PORTS-1:0] i_admit_ingress_cells,
+    input  port_map_t                   i_admit_held,
     input  logic                        i_admit_speed_ok,
 
     // Page allocation
@@ -64,6 +65,7 @@ module ism_write_alloc
     output port_map_t                   o_update_copies,
     output port_map_t                   o_update_refused,
     output cell_count_t [NUM_PORTS-1:0] o_update_ingress_cells,
+    output port_map_t                   o_update_held,
     output logic                        o_update_epoch,
 
     // Ended frames
@@ -91,6 +93,7 @@ module ism_write_alloc
     port_map_t                   copies;
     port_map_t                   refused;
     cell_count_t [NUM_PORTS-1:0] ingress_cells;
+    port_map_t                   held;
     logic                        speed_ok;
   } slot_t;
 
@@ -176,6 +179,7 @@ module ism_write_alloc
       slot_r[slot_write_r].copies        <= i_admit_copies;
       slot_r[slot_write_r].refused       <= i_admit_refused;
       slot_r[slot_write_r].ingress_cells <= i_admit_ingress_cells;
+      slot_r[slot_write_r].held          <= i_admit_held;
       slot_r[slot_write_r].speed_ok      <= i_admit_speed_ok;
       slot_data_r[slot_write_r]          <= i_admit_data;
     end
@@ -281,6 +285,7 @@ module ism_write_alloc
     o_update_copies        <= slot.copies;
     o_update_refused       <= slot.refused;
     o_update_ingress_cells <= slot.ingress_cells;
+    o_update_held          <= slot.held;
     o_update_epoch         <= i_epoch;
   end
 

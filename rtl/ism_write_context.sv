@@ -31,6 +31,7 @@ module ism_write_context
     input port_map_t                   i_update_copies,
     input port_map_t                   i_update_refused,
     input cell_count_t [NUM_PORTS-1:0] i_update_ingress_cells,
+    input port_map_t                   i_update_held,
     input logic                        i_update_epoch,
 
     // Chain writes issued and done
@@ -128,6 +129,8 @@ module ism_write_context
   dest_cells_t                 cut_cells_nxt     [NUM_PORTS];
   dest_cells_t                 cut_ingress_r     [NUM_PORTS];
   dest_cells_t                 cut_ingress_nxt   [NUM_PORTS];
+  dest_cells_t                 charged_r         [NUM_PORTS];
+  dest_cells_t                 charged_nxt       [NUM_PORTS];
 
   // Frame tags and flush cuts
   frame_tag_t  [NUM_PORTS-1:0] tag_r;
@@ -255,6 +258,7 @@ module ism_write_context
     cut_nxt          = cut_r;
     cut_cells_nxt    = cut_cells_r;
     cut_ingress_nxt  = cut_ingress_r;
+    charged_nxt      = charged_r;
 
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (ws_active_r[port] && pending_zero[port]) begin
@@ -287,19 +291,32 @@ module ism_write_context
           ct_cells_nxt[port] = ct_cells_r[port] + CELL_COUNT_W'(1);
         end
 
-        // Track the ingress cells of every copy still decided
+        // Track the ingress cells of every copy still decided or held on charge
         if (i_update_ct_start || ct_r[port]) begin
           for (int dest = 0; dest < NUM_PORTS; dest++) begin
-            if (i_update_copies[dest] || i_update_refused[dest]) begin
+            if (i_update_copies[dest] || i_update_refused[dest] || i_update_held[dest]) begin
               ct_ingress_nxt[port][dest] = i_update_ingress_cells[dest];
             end
           end
         end
 
-        // Cut a queued copy at the cells admitted before its refusal
+        // Count the cells charged to each copy, which a refused copy keeps paying for
+        if (i_update_ct_start) begin
+          for (int dest = 0; dest < NUM_PORTS; dest++) begin
+            charged_nxt[port][dest] = CELL_COUNT_W'(i_update_copies[dest]);
+          end
+        end else if (ct_r[port]) begin
+          for (int dest = 0; dest < NUM_PORTS; dest++) begin
+            charged_nxt[port][dest] = charged_r[port][dest]
+                + CELL_COUNT_W'(i_update_copies[dest] || i_update_held[dest]);
+          end
+        end
+
+        // Cut a queued copy at the cells admitted before its refusal. A later flush
+        // cut of a refused copy stops its charges and keeps its sent length.
         if (ct_r[port] && !i_update_first) begin
           for (int dest = 0; dest < NUM_PORTS; dest++) begin
-            if (i_update_refused[dest]) begin
+            if (i_update_refused[dest] && !cut_r[port][dest]) begin
               cut_nxt[port][dest]         = 1'b1;
               cut_cells_nxt[port][dest]   = ct_cells_r[port];
               cut_ingress_nxt[port][dest] = i_update_ingress_cells[dest];
@@ -404,6 +421,7 @@ module ism_write_context
           end_out_nxt.ingress_cells = ct_ingress_r[port];
           end_out_nxt.cut           = cut_r[port];
           end_out_nxt.cut_cells     = cut_cells_r[port];
+          end_out_nxt.charged_cells = charged_r[port];
         end
       end
     end
@@ -454,6 +472,7 @@ module ism_write_context
     ct_ingress_r  <= ct_ingress_nxt;
     cut_cells_r   <= cut_cells_nxt;
     cut_ingress_r <= cut_ingress_nxt;
+    charged_r     <= charged_nxt;
     epoch_r       <= epoch_nxt;
     end_aborted_r <= end_aborted_nxt;
     end_length_r  <= end_length_nxt;
@@ -471,6 +490,58 @@ module ism_write_context
 
   port_map_t [NUM_PORTS-1:0] live_r;
   logic      [NUM_PORTS-1:0][3:0] late_r;
+
+  // Count the decided cells of each writer's frame, and how each copy was cut. A copy
+  // refused and never cut afterwards is charged for every one of them.
+  cell_count_t               frame_cells_r[NUM_PORTS];
+  port_map_t   [NUM_PORTS-1:0] refused_held_r;
+  port_map_t   [NUM_PORTS-1:0] recut_r;
+  cell_count_t end_frame_cells;
+  port_map_t   end_refused_held;
+  port_map_t   end_recut;
+  port_map_t   end_cut;
+  dest_cells_t end_charged;
+  dest_cells_t end_cut_cells;
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (update_select[port] && i_update_ct_start) begin
+        frame_cells_r[port]  <= CELL_COUNT_W'(1);
+        refused_held_r[port] <= '0;
+        recut_r[port]        <= '0;
+      end else if (update_select[port] && ct_r[port]) begin
+        frame_cells_r[port] <= frame_cells_r[port] + CELL_COUNT_W'(!i_update_bad);
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          if (!i_update_first && i_update_refused[dest]) begin
+            if (cut_r[port][dest]) begin
+              recut_r[port][dest] <= 1'b1;
+            end else begin
+              refused_held_r[port][dest] <= i_update_held[dest];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    end_frame_cells  = '0;
+    end_refused_held = '0;
+    end_recut        = '0;
+    end_cut          = '0;
+    end_charged      = '0;
+    end_cut_cells    = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (end_grant[port]) begin
+        end_frame_cells  = frame_cells_r[port];
+        end_refused_held = refused_held_r[port];
+        end_recut        = recut_r[port];
+        end_cut          = cut_r[port];
+        end_charged      = charged_r[port];
+        end_cut_cells    = cut_cells_r[port];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -515,6 +586,29 @@ module ism_write_context
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_update_ct_start |-> (update_select & (ws_active_r | end_armed_r)) == '0)
   else $error("%m: cut-through frame started over an unfinished writer");
+
+  // A refused copy is charged for the whole frame, and a copy cut while live for the
+  // cells it took, which are the cells it sends
+  for (genvar dest = 0; dest < NUM_PORTS; dest++) begin : g_dest_checks
+    a_refused_charge :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      end_load && end_cut[dest] && end_refused_held[dest] && !end_recut[dest]
+          |-> end_charged[dest] == end_frame_cells)
+    else $error("%m: refused copy to port %0d charged %0d cells of %0d", dest, end_charged[dest],
+                end_frame_cells);
+
+    a_cut_charge :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      end_load && end_cut[dest] && !end_refused_held[dest] |-> end_charged[dest] == end_cut_cells[dest])
+    else $error("%m: copy to port %0d cut while live charged %0d cells, sends %0d", dest,
+                end_charged[dest], end_cut_cells[dest]);
+
+    a_recut_charge :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      end_load && end_cut[dest] && end_recut[dest] |->
+          (end_charged[dest] > end_cut_cells[dest]) && (end_charged[dest] <= end_frame_cells))
+    else $error("%m: refused copy to port %0d cut again charged %0d cells", dest, end_charged[dest]);
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
     a_pending_no_wrap :

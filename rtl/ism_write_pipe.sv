@@ -32,6 +32,7 @@ module ism_write_pipe
     input  port_map_t                   i_decision_refused,
     input  cell_count_t [NUM_PORTS-1:0] i_decision_ingress_cells,
     input  port_map_t                   i_decision_flush_cut,
+    input  port_map_t                   i_decision_held,
 
     // Flush cuts from the queue unit, and on to admission
     input  logic       i_flush_cut_valid,
@@ -97,6 +98,7 @@ module ism_write_pipe
   port_map_t                   admit_copies;
   port_map_t                   admit_refused;
   cell_count_t [NUM_PORTS-1:0] admit_ingress_cells;
+  port_map_t                   admit_held;
   logic                        admit_speed_ok;
 
   // Frame context lookup
@@ -124,6 +126,7 @@ module ism_write_pipe
   port_map_t                   update_copies;
   port_map_t                   update_refused;
   cell_count_t [NUM_PORTS-1:0] update_ingress_cells;
+  port_map_t                   update_held;
   logic                        update_epoch;
 
   // Port status
@@ -186,6 +189,7 @@ module ism_write_pipe
       .i_decision_refused      (i_decision_refused),
       .i_decision_ingress_cells(i_decision_ingress_cells),
       .i_decision_flush_cut    (i_decision_flush_cut),
+      .i_decision_held         (i_decision_held),
       .o_valid                 (admit_valid),
       .i_ready                 (admit_ready),
       .o_port                  (admit_port),
@@ -194,6 +198,7 @@ module ism_write_pipe
       .o_copies                (admit_copies),
       .o_refused               (admit_refused),
       .o_ingress_cells         (admit_ingress_cells),
+      .o_held                  (admit_held),
       .o_speed_ok              (admit_speed_ok)
   );
 
@@ -210,6 +215,7 @@ module ism_write_pipe
       .i_admit_copies        (admit_copies),
       .i_admit_refused       (admit_refused),
       .i_admit_ingress_cells (admit_ingress_cells),
+      .i_admit_held          (admit_held),
       .i_admit_speed_ok      (admit_speed_ok),
       .i_alloc_available     (i_alloc_available),
       .i_alloc_level         (i_alloc_level),
@@ -248,6 +254,7 @@ module ism_write_pipe
       .o_update_copies       (update_copies),
       .o_update_refused      (update_refused),
       .o_update_ingress_cells(update_ingress_cells),
+      .o_update_held         (update_held),
       .o_update_epoch        (update_epoch),
       .o_end_valid           (end_valid),
       .o_end_frame           (end_frame),
@@ -283,6 +290,7 @@ module ism_write_pipe
       .i_update_copies       (update_copies),
       .i_update_refused      (update_refused),
       .i_update_ingress_cells(update_ingress_cells),
+      .i_update_held         (update_held),
       .i_update_epoch        (update_epoch),
       .i_chain_valid         (o_chain_valid),
       .i_chain_tag           (o_chain_tag),

@@ -57,6 +57,7 @@ class Frame:
     chains_done: int = 0
     outcome: str = ""
     refuse: dict = field(default_factory=dict)
+    flush_cut: set = field(default_factory=set)
 
     def survivors(self, index):
         """Copies still admitted after cell index."""
@@ -87,7 +88,13 @@ class Frame:
 
     def admitted(self, dest):
         """Cells charged to a copy, as the admission stand-in reports them."""
+        if self.held(dest):
+            return self.good_cells
         return min(self.refuse.get(dest, len(self.cells)), self.good_cells)
+
+    def held(self, dest):
+        """A cut-through copy refused after its first cell is charged for the rest of its frame."""
+        return dest in self.cut_map() and dest not in self.flush_cut
 
     def cut_map(self):
         """Cut-through copies refused after their first cell and before any bad cell."""
@@ -152,7 +159,7 @@ class Bench:
         self.speeds = [SPEED_10G] * self.ports
         self.writer = [None] * self.ports
         self.expect_enqueue = [deque() for _ in range(self.ports)]
-        self.counts = {"flush_cuts": 0, "queue_cuts": 0, "admit_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
+        self.counts = {"flush_cuts": 0, "held_cells": 0, "queue_cuts": 0, "admit_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
                        "discards": 0, "stalls": 0}
 
     # ------------------------------------------------------------------
@@ -302,12 +309,13 @@ class Bench:
         dut.i_discard_ready.value = int(discard_ready)
 
         # Admission stand-in, one cycle after the request: each copy is refused at the cell the frame names
-        decision = self.decision or (0, 0, 0, 0)
+        decision = self.decision or (0, 0, 0, 0, 0)
         dut.i_decision_valid.value = int(self.decision is not None)
         dut.i_decision_copies.value = decision[0]
         dut.i_decision_refused.value = decision[1]
         dut.i_decision_ingress_cells.value = decision[2]
         dut.i_decision_flush_cut.value = decision[3]
+        dut.i_decision_held.value = decision[4]
 
         # Queue unit: one cut a cycle of a copy whose frame is still being written
         cut = None
@@ -408,9 +416,21 @@ class Bench:
             for dest in range(self.ports):
                 if (refused >> dest) & 1 and self.rng.random() < self.flush_cut_share:
                     flush_cut |= 1 << dest
+                    frame.flush_cut.add(dest)
             if flush_cut:
                 self.counts["flush_cuts"] += 1
-        return taken, refused & ~flush_cut, ingress, flush_cut
+
+        # A refused cut-through copy is charged for its refused cell and every later one
+        held = 0
+        if frame.cut_through and not discard:
+            for dest, cell in frame.cut_map().items():
+                if cell <= index and dest not in frame.flush_cut:
+                    held |= 1 << dest
+                    ingress &= ~(((1 << self.count_w) - 1) << (dest * self.count_w))
+                    ingress |= (index + 1) << (dest * self.count_w)
+            if held:
+                self.counts["held_cells"] += 1
+        return taken, refused & ~flush_cut, ingress, flush_cut, held
 
     def page_of(self, bank, index):
         return (bank << self.index_w) | index
@@ -491,9 +511,10 @@ class Bench:
         for dest in range(self.ports):
             if (cuts["cut"] >> dest) & 1:
                 assert dest in cut, f"cycle {self.cycle}: port {port} shows copy {dest} cut"
+                want = {"cut_cells": cut[dest], "cut_ingress": cut[dest] + int(frame.held(dest))}
                 for name in ("cut_cells", "cut_ingress"):
                     value = slice_of(cuts[name], dest, self.count_w)
-                    assert value == cut[dest], f"cycle {self.cycle}: copy {dest} {name} {value}, want {cut[dest]}"
+                    assert value == want[name], f"cycle {self.cycle}: copy {dest} {name} {value}, want {want[name]}"
 
     def frame_fields(self, word):
         return unpack(word, [("head", self.page_w), ("length", 14), ("stream", 12), ("class_id", self.class_w),
@@ -546,7 +567,8 @@ class Bench:
         self.counts["enqueues"] += 1
 
     def writer_end(self, word):
-        got = unpack(word, [("head", self.page_w), ("src_port", self.port_w), ("length", 14), ("aborted", 1),
+        got = unpack(word, [("charged_cells", self.ports * self.count_w),
+                            ("head", self.page_w), ("src_port", self.port_w), ("length", 14), ("aborted", 1),
                             ("ingress_cells", self.ports * self.count_w), ("cut", self.ports),
                             ("cut_cells", self.ports * self.count_w)])
         where = f"cycle {self.cycle}"
@@ -569,6 +591,10 @@ class Bench:
                     f"{where}: frame {frame.number} copy {dest} ingress cells {value}, want {frame.admitted(dest)}"
                 if dest in cut:
                     assert slice_of(got["cut_cells"], dest, self.count_w) == cut[dest]
+                    charged = slice_of(got["charged_cells"], dest, self.count_w)
+                    want = frame.good_cells if frame.held(dest) else cut[dest]
+                    assert charged == want, \
+                        f"{where}: frame {frame.number} copy {dest} charged {charged} cells, want {want}"
         assert self.walk_ok(frame, len(frame.pages)), f"{where}: writer end before chain writes were done"
         self.writer[got["src_port"]] = None
         frame.outcome = "cut_through_ended"
@@ -637,9 +663,13 @@ async def mixed_traffic(dut):
 
 @cocotb.test()
 async def refusals(dut):
-    """Copies refused at their first cell and later, in store-and-forward and cut-through frames."""
+    """Copies refused at their first cell and later, in store-and-forward and cut-through frames. A cut-through
+    copy refused after its first cell stays charged for the rest of its frame, and its writer end carries that
+    count apart from the cells it sends."""
     bench = Bench(dut, seed_of(6), chances={"enqueue_ready": 0.6, "end_ready": 0.5})
     await run_refusals(bench)
+    dut._log.info("refusals: %d cells charged to refused copies", bench.counts["held_cells"])
+    assert bench.counts["held_cells"] > 0, "no refused copy was charged for a later cell"
 
 
 @cocotb.test()
