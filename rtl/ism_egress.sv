@@ -86,6 +86,8 @@ module ism_egress
   cell_count_t walk_commit;
   port_t       walk_src_port;
   cell_count_t walk_ingress_cells;
+  logic        walk_charge_cut;
+  cell_count_t walk_charged_cells;
   logic        walk_owed;
   logic        return_tag;
 
@@ -141,6 +143,8 @@ module ism_egress
       .o_commit            (walk_commit),
       .o_src_port          (walk_src_port),
       .o_ingress_cells     (walk_ingress_cells),
+      .o_charge_cut        (walk_charge_cut),
+      .o_charged_cells     (walk_charged_cells),
       .o_owed              (walk_owed),
       .i_return_taken      (o_return_valid && (return_tag == walk_tag)),
       .o_held_valid        (o_held_valid),
@@ -165,6 +169,8 @@ module ism_egress
       .i_walk_commit        (walk_commit),
       .i_walk_src_port      (walk_src_port),
       .i_walk_ingress_cells (walk_ingress_cells),
+      .i_walk_charge_cut    (walk_charge_cut),
+      .i_walk_charged_cells (walk_charged_cells),
       .i_walk_owed          (walk_owed),
       .i_read_valid         (o_read_valid),
       .i_read_ready         (i_read_ready),

@@ -20,6 +20,8 @@ module ism_egress_stream
     input cell_count_t i_walk_commit,
     input port_t       i_walk_src_port,
     input cell_count_t i_walk_ingress_cells,
+    input logic        i_walk_charge_cut,
+    input cell_count_t i_walk_charged_cells,
     input logic        i_walk_owed,
 
     // Data reads and their returns
@@ -139,6 +141,8 @@ module ism_egress_stream
   class_t                     prev_class_r;
   port_t                      prev_src_port_r;
   cell_count_t                prev_ingress_cells_r;
+  logic                       prev_charge_cut_r;
+  cell_count_t                prev_charged_cells_r;
   logic                       prev_owed_r;
   logic        [FRAMES_W-1:0] frames_r;
   logic        [FRAMES_W-1:0] frames_nxt;
@@ -153,6 +157,8 @@ module ism_egress_stream
       prev_class_r          <= '0;
       prev_src_port_r       <= '0;
       prev_ingress_cells_r  <= '0;
+      prev_charge_cut_r     <= 1'b0;
+      prev_charged_cells_r  <= '0;
       prev_owed_r           <= 1'b0;
     end else if (i_walk_start) begin
       prev_end_known_r      <= i_walk_end_known;
@@ -163,6 +169,8 @@ module ism_egress_stream
       prev_class_r          <= i_walk_class;
       prev_src_port_r       <= i_walk_src_port;
       prev_ingress_cells_r  <= i_walk_ingress_cells;
+      prev_charge_cut_r     <= i_walk_charge_cut;
+      prev_charged_cells_r  <= i_walk_charged_cells;
       prev_owed_r           <= i_walk_owed;
     end
   end
@@ -207,6 +215,8 @@ module ism_egress_stream
   class_t                       sel_class;
   port_t                        sel_src_port;
   cell_count_t                  sel_ingress_cells;
+  logic                         sel_charge_cut;
+  cell_count_t                  sel_charged_cells;
   logic                         sel_owed;
   logic                         at_last_beat;
   logic                         more_cells;
@@ -234,13 +244,19 @@ module ism_egress_stream
   assign sel_class = frame_current ? i_walk_class : prev_class_r;
   assign sel_src_port = frame_current ? i_walk_src_port : prev_src_port_r;
   assign sel_ingress_cells = frame_current ? i_walk_ingress_cells : prev_ingress_cells_r;
+  assign sel_charge_cut = frame_current ? i_walk_charge_cut : prev_charge_cut_r;
+  assign sel_charged_cells = frame_current ? i_walk_charged_cells : prev_charged_cells_r;
   assign sel_owed = frame_current ? i_walk_owed : prev_owed_r;
 
-  // Return every cell charged to the copy, unless its writer end returns them
+  // Return every cell charged to the copy, unless its writer end returns them. A cut
+  // copy was charged for more cells than it sends, so it returns its own count.
   always_comb begin
     beat_charge.queue_id = queue_of(port_t'(PORT), sel_class);
     beat_charge.src_port = sel_src_port;
-    beat_charge.cells = sel_end_known ? last_cell_of(sel_length_m1) + cell_count_t'(1) : '0;
+    beat_charge.cells = '0;
+    if (sel_end_known) begin
+      beat_charge.cells = sel_charge_cut ? sel_charged_cells : last_cell_of(sel_length_m1) + cell_count_t'(1);
+    end
     beat_charge.ingress_cells = sel_ingress_cells;
   end
 

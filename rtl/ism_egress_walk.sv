@@ -71,6 +71,8 @@ module ism_egress_walk
     output cell_count_t o_commit,
     output port_t       o_src_port,
     output cell_count_t o_ingress_cells,
+    output logic        o_charge_cut,
+    output cell_count_t o_charged_cells,
     output logic        o_owed,
 
     // Return of this walk's charges, and the pages still held then
@@ -144,6 +146,10 @@ module ism_egress_walk
   cell_count_t   issued_nxt;
   cell_count_t   returned_r;
   cell_count_t   returned_nxt;
+  logic          charge_cut_r;
+  logic          charge_cut_nxt;
+  cell_count_t   charged_r;
+  cell_count_t   charged_nxt;
   cell_count_t   freed_r;
   cell_count_t   freed_nxt;
   logic          link_busy_r;
@@ -387,6 +393,8 @@ module ism_egress_walk
     known_nxt          = known_r;
     issued_nxt         = issued_r;
     returned_nxt       = returned_r;
+    charge_cut_nxt     = charge_cut_r;
+    charged_nxt        = charged_r;
     freed_nxt          = freed_r;
     link_busy_nxt      = link_busy_r;
     link_page_nxt      = link_page_r;
@@ -411,6 +419,8 @@ module ism_egress_walk
           writer_live_nxt = i_walk.bound && !grant_notice;
           owed_nxt = 1'b0;
           ingress_nxt = grant_notice ? i_writer_end_notice.ingress_cells[PORT] : i_walk.copy.ingress_cells;
+          charge_cut_nxt = grant_cut || (!grant_notice && i_walk.copy.cut);
+          charged_nxt = grant_cut ? i_writer_end_notice.charged_cells[PORT] : i_walk.copy.charged_cells;
           error_nxt = 1'b0;
           lone_known_nxt = !i_walk.copy.shared || i_lone_valid;
           lone_nxt = !i_walk.copy.shared || i_lone;
@@ -467,9 +477,17 @@ module ism_egress_walk
             length_m1_nxt      = cut_length - LEN_W'(1);
             writer_aborted_nxt = 1'b1;
             ingress_nxt        = writer_r.cut_ingress_cells[PORT];
+            charge_cut_nxt     = 1'b1;
+            charged_nxt        = writer_r.cut_cells[PORT];
           end
           if (notice_match) begin
             writer_live_nxt = 1'b0;
+            // Take the final charges of a cut copy, which grow until the writer ends
+            if (i_writer_end_notice.cut[PORT]) begin
+              charge_cut_nxt = 1'b1;
+              charged_nxt    = i_writer_end_notice.charged_cells[PORT];
+              ingress_nxt    = i_writer_end_notice.ingress_cells[PORT];
+            end
             if (!end_known_r) begin
               end_known_nxt = 1'b1;
               ingress_nxt   = i_writer_end_notice.ingress_cells[PORT];
@@ -500,6 +518,11 @@ module ism_egress_walk
         // Take a writer end that comes while the finish waits
         if (writer_live_r && notice_match) begin
           writer_live_nxt = 1'b0;
+          if (i_writer_end_notice.cut[PORT]) begin
+            charge_cut_nxt = 1'b1;
+            charged_nxt    = i_writer_end_notice.charged_cells[PORT];
+            ingress_nxt    = i_writer_end_notice.ingress_cells[PORT];
+          end
           if (!end_known_r) begin
             end_known_nxt      = 1'b1;
             length_m1_nxt      = notice_length - LEN_W'(1);
@@ -554,6 +577,8 @@ module ism_egress_walk
       known_r          <= '0;
       issued_r         <= '0;
       returned_r       <= '0;
+      charge_cut_r     <= 1'b0;
+      charged_r        <= '0;
       freed_r          <= '0;
       link_busy_r      <= 1'b0;
       link_page_r      <= '0;
@@ -581,6 +606,8 @@ module ism_egress_walk
       known_r          <= known_nxt;
       issued_r         <= issued_nxt;
       returned_r       <= returned_nxt;
+      charge_cut_r     <= charge_cut_nxt;
+      charged_r        <= charged_nxt;
       freed_r          <= freed_nxt;
       link_busy_r      <= link_busy_nxt;
       link_page_r      <= link_page_nxt;
@@ -611,6 +638,8 @@ module ism_egress_walk
   assign o_commit         = (end_known_r && settling) ? last_cell + cell_count_t'(1) : commit_r;
   assign o_src_port       = src_r;
   assign o_ingress_cells  = ingress_r;
+  assign o_charge_cut     = charge_cut_r;
+  assign o_charged_cells  = charged_r;
   assign o_owed           = owed_r;
 
   // Assertions

@@ -116,6 +116,7 @@ module ism_queue
   logic                           install_aborted;
   logic                           install_bound;
   cell_count_t                    install_ingress_cells;
+  cell_count_t                    install_charged_cells;
   logic                           install_cut;
   logic                           grant_op_cut_r;
   logic                           grant_cut;
@@ -396,6 +397,7 @@ module ism_queue
       .i_install_aborted      (install_aborted),
       .i_install_bound        (install_bound),
       .i_install_ingress_cells(install_ingress_cells),
+      .i_install_charged_cells(install_charged_cells),
       .i_install_cut          (install_cut),
       .o_free_valid           (heads_free_valid),
       .o_free_entry           (heads_free_entry),
@@ -559,6 +561,7 @@ module ism_queue
       .o_install_aborted      (install_aborted),
       .o_install_bound        (install_bound),
       .o_install_ingress_cells(install_ingress_cells),
+      .o_install_charged_cells(install_charged_cells),
       .o_install_cut          (install_cut),
       .o_fix_valid            (fix_valid),
       .o_fix_entry            (fix_entry),

@@ -47,6 +47,7 @@ module ism_queue_cut_through
     output logic        o_install_aborted,
     output logic        o_install_bound,
     output cell_count_t o_install_ingress_cells,
+    output cell_count_t o_install_charged_cells,
     output logic        o_install_cut,
 
     // Length fixes of queued copies
@@ -103,6 +104,7 @@ module ism_queue_cut_through
   cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_ingress_r;
   port_map_t   [NUM_PORTS-1:0]                record_cut_r;
   cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_cut_cells_r;
+  cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_charged_r;
   port_map_t   [NUM_PORTS-1:0]                record_owed_r;
   port_map_t   [NUM_PORTS-1:0]                record_owed_nxt;
   logic        [NUM_PORTS-1:0]                record_pin_r;
@@ -124,6 +126,7 @@ module ism_queue_cut_through
   cell_count_t                                install_ingress;
   logic                                       install_dest_cut;
   cell_count_t                                install_cut_cells;
+  cell_count_t                                install_charged;
 
   // Flush lookup
   port_t                                      flush_src;
@@ -134,7 +137,7 @@ module ism_queue_cut_through
   length_t                                    flush_length;
   cell_count_t                                flush_ingress;
   logic                                       flush_dest_cut;
-  cell_count_t                                flush_cut_cells;
+  cell_count_t                                flush_charged;
   logic                                       flush_cut;
 
   // Owed charges
@@ -195,13 +198,14 @@ module ism_queue_cut_through
     install_ingress   = '0;
     install_dest_cut  = 1'b0;
     install_cut_cells = '0;
+    install_charged   = '0;
     flush_record      = 1'b0;
     flush_ended       = 1'b0;
     flush_head        = '0;
     flush_length      = '0;
     flush_ingress     = '0;
     flush_dest_cut    = 1'b0;
-    flush_cut_cells   = '0;
+    flush_charged     = '0;
     for (int src = 0; src < NUM_PORTS; src++) begin
       if (end_port == PORT_W'(src)) begin
         end_valid    = record_valid_r[src];
@@ -223,6 +227,7 @@ module ism_queue_cut_through
             install_ingress   = record_ingress_r[src][dest];
             install_dest_cut  = record_cut_r[src][dest];
             install_cut_cells = record_cut_cells_r[src][dest];
+            install_charged   = record_charged_r[src][dest];
           end
         end
       end
@@ -235,7 +240,7 @@ module ism_queue_cut_through
           if (i_flush_port == PORT_W'(dest)) begin
             flush_ingress   = record_ingress_r[src][dest];
             flush_dest_cut  = record_cut_r[src][dest];
-            flush_cut_cells = record_cut_cells_r[src][dest];
+            flush_charged   = record_charged_r[src][dest];
           end
         end
       end
@@ -263,6 +268,7 @@ module ism_queue_cut_through
     o_install_aborted = i_install_copy.aborted;
     o_install_ingress_cells = i_install_copy.ingress_cells;
     o_install_cut = i_install_copy.cut;
+    o_install_charged_cells = i_install_copy.charged_cells;
     if (install_match && install_ended) begin
       o_install_length = install_length;
       o_install_aborted = install_aborted;
@@ -272,11 +278,14 @@ module ism_queue_cut_through
       o_install_length  = length_t'(install_cut_cells) << CELL_SHIFT;
       o_install_aborted = 1'b1;
       o_install_cut     = 1'b1;
+      o_install_charged_cells = install_charged;
     end
   end
 
   // Look up the record of a copy that the flush removes. A bound copy owes its
-  // charges until the writer ends, and any other copy returns them now.
+  // charges until the writer ends, and any other copy returns them now. The flush
+  // returns the cells of the length given here, so a cut copy gets the length of
+  // the cells it was charged for rather than of those it sends.
   assign flush_match = i_flush_copy.cut_through && flush_record && (flush_head == i_flush_copy.head);
   assign flush_cut = flush_match && flush_ended && flush_dest_cut;
   assign o_flush_bound = flush_match && !flush_ended;
@@ -284,12 +293,15 @@ module ism_queue_cut_through
   always_comb begin
     o_flush_length        = i_flush_copy.length;
     o_flush_ingress_cells = i_flush_copy.ingress_cells;
+    if (i_flush_copy.cut) begin
+      o_flush_length = length_t'(i_flush_copy.charged_cells) << CELL_SHIFT;
+    end
     if (flush_match && flush_ended) begin
       o_flush_length        = flush_length;
       o_flush_ingress_cells = flush_ingress;
     end
     if (flush_cut) begin
-      o_flush_length = length_t'(flush_cut_cells) << CELL_SHIFT;
+      o_flush_length = length_t'(flush_charged) << CELL_SHIFT;
     end
   end
 
@@ -317,6 +329,7 @@ module ism_queue_cut_through
           fix_dest = PORT_W'(dest);
           fix_entry = record_entry_r[src][dest];
           fix_copy = '{
+              charged_cells: '0,
               head: record_head_r[src],
               length: record_desc_r[src].length,
               stream: record_desc_r[src].stream,
@@ -331,6 +344,7 @@ module ism_queue_cut_through
             fix_copy.length  = length_t'(record_cut_cells_r[src][dest]) << CELL_SHIFT;
             fix_copy.aborted = 1'b1;
             fix_copy.cut     = 1'b1;
+            fix_copy.charged_cells = record_charged_r[src][dest];
           end
         end
       end
@@ -391,7 +405,7 @@ module ism_queue_cut_through
           owed_dest = PORT_W'(dest);
           owed_charge.queue_id = queue_of(PORT_W'(dest), record_desc_r[src].class_id);
           owed_charge.src_port = PORT_W'(src);
-          owed_charge.cells = record_cut_r[src][dest] ? record_cut_cells_r[src][dest] :
+          owed_charge.cells = record_cut_r[src][dest] ? record_charged_r[src][dest] :
               cells_of(record_desc_r[src].length);
           owed_charge.ingress_cells = record_ingress_r[src][dest];
         end
@@ -548,6 +562,7 @@ module ism_queue_cut_through
       record_ingress_r[end_port] <= i_writer_end.ingress_cells;
       record_cut_r[end_port] <= i_writer_end.cut;
       record_cut_cells_r[end_port] <= i_writer_end.cut_cells;
+      record_charged_r[end_port] <= i_writer_end.charged_cells;
       notice_r <= i_writer_end;
     end
   end

@@ -171,6 +171,7 @@ module ism_queue_grant
           o_walk[port].copy.length  = length_t'(i_notice.cut_cells[port]) << CELL_SHIFT;
           o_walk[port].copy.aborted = 1'b1;
           o_walk[port].copy.cut     = 1'b1;
+          o_walk[port].copy.charged_cells = i_notice.charged_cells[port];
         end
       end
       o_walk[port].class_id  = i_deq_class[port];

@@ -44,6 +44,7 @@ module ism_queue_heads
     input  logic        i_install_aborted,
     input  logic        i_install_bound,
     input  cell_count_t i_install_ingress_cells,
+    input  cell_count_t i_install_charged_cells,
     input  logic        i_install_cut,
 
     // Entry of a granted copy, back to the pool
@@ -141,6 +142,7 @@ module ism_queue_heads
     installed_copy.length        = i_install_length;
     installed_copy.aborted       = i_install_aborted;
     installed_copy.ingress_cells = i_install_ingress_cells;
+    installed_copy.charged_cells = i_install_charged_cells;
     installed_copy.cut           = i_install_cut;
   end
 

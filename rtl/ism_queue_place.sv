@@ -196,6 +196,7 @@ module ism_queue_place
   assign o_linked = linked_r;
   assign o_tail = tail_r;
   assign o_copy = '{
+          charged_cells: '0,
           head: frame_r.head,
           length: frame_r.length,
           stream: frame_r.stream,

@@ -33,10 +33,10 @@ FULL_KEEP = (1 << BEAT_BYTES) - 1
 BANK_READ_LATENCY = 3
 LINK_READ_LATENCY = 2
 
-WALK_W = PAGE_W + LEN_W + STREAM_W + PORT_W + 4 + CELL_COUNT_W + CLASS_W + 2
+WALK_W = CELL_COUNT_W + PAGE_W + LEN_W + STREAM_W + PORT_W + 4 + CELL_COUNT_W + CLASS_W + 2
 CUT_W = NUM_PORTS + 2 * NUM_PORTS * CELL_COUNT_W
 WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + CUT_W
-NOTICE_W = PAGE_W + PORT_W + LEN_W + 1 + CUT_W
+NOTICE_W = NUM_PORTS * CELL_COUNT_W + PAGE_W + PORT_W + LEN_W + 1 + CUT_W
 TX_USER_W = STREAM_W + CLASS_W + 1
 
 PRIO_BEST_EFFORT = 0
@@ -96,6 +96,7 @@ class Frame:
         self.error_cell = None
         self.abort_at = None
         self.cut_at = None
+        self.charged = None
         self.ingress = rng.randrange(1 << CELL_COUNT_W)
         self.end_before_grant = False
         self.grant_at_notice = False
@@ -126,6 +127,13 @@ class Frame:
     @property
     def sent_cells(self):
         return self.ended_at if self.ended_at is not None else self.cells
+
+    @property
+    def charged_cells(self):
+        # A refused copy stays charged for later cells of its frame, up to the whole frame
+        if self.charged is None:
+            self.charged = self.cut_at + (self.number * 7) % (self.cells - self.cut_at + 1)
+        return self.charged
 
     @property
     def sent_length(self):
@@ -213,8 +221,11 @@ class Writer:
         length = frame.abort_at * CELL_BYTES if frame.abort_at is not None else frame.length
         if self.cut_cycle is None:
             self.cut_cycle = self.env.cycle
-        return pack([(frame.head, PAGE_W), (frame.src, PORT_W), (length, LEN_W), (int(frame.abort_at is not None), 1),
-                     (self.cut_word(False), CUT_W)])
+        charged = [self.env.rng.randrange(1 << CELL_COUNT_W) for _ in range(NUM_PORTS)]
+        if frame.cut_at is not None:
+            charged[0] = frame.charged_cells
+        return pack([(join(charged), NUM_PORTS * CELL_COUNT_W), (frame.head, PAGE_W), (frame.src, PORT_W),
+                     (length, LEN_W), (int(frame.abort_at is not None), 1), (self.cut_word(False), CUT_W)])
 
 
 class Env:
@@ -339,7 +350,8 @@ class Env:
         if notify:
             dut.i_writer_end_notice.value = self.writer.notice_word()
         else:
-            dut.i_writer_end_notice.value = pack([(self.random_foreign_page(), PAGE_W),
+            dut.i_writer_end_notice.value = pack([(rng.getrandbits(NUM_PORTS * CELL_COUNT_W), NUM_PORTS * CELL_COUNT_W),
+                                                  (self.random_foreign_page(), PAGE_W),
                                                   (rng.randrange(NUM_PORTS), PORT_W),
                                                   (rng.randrange(1 << LEN_W), LEN_W), (rng.randrange(2), 1),
                                                   (rng.getrandbits(CUT_W), CUT_W)])
@@ -355,7 +367,12 @@ class Env:
             length = granted.length if not granted.bound else rng.randrange(1 << LEN_W)
             if granted.cut_through and not granted.bound:
                 length = granted.sent_length
-            dut.i_walk.value = pack([(granted.head, PAGE_W), (length, LEN_W), (granted.stream, STREAM_W),
+            # A copy cut before its grant carries its charged cells, which the walker must ignore otherwise
+            charged = rng.randrange(1 << CELL_COUNT_W)
+            if granted.cut_at is not None and not granted.bound:
+                charged = granted.charged_cells
+            dut.i_walk.value = pack([(charged, CELL_COUNT_W), (granted.head, PAGE_W), (length, LEN_W),
+                                     (granted.stream, STREAM_W),
                                      (granted.src, PORT_W), (int(granted.cut_through), 1),
                                      (int(granted.shared), 1),
                                      (int(granted.ended_at is not None and not granted.bound), 1),
@@ -604,10 +621,12 @@ class Env:
         want = dict(queue=frame.class_id, src=frame.src, ingress=frame.ingress)
         if got != want:
             self.fail(f"frame {frame.number}: return {got}, want {want}")
-        # A broken chain returns the frame's cells once its length is known, and none before
-        if frame.error_cell is None and cells != frame.sent_cells:
-            self.fail(f"frame {frame.number}: {cells} cells returned, {frame.sent_cells} sent")
-        if frame.error_cell is not None and cells not in (0, frame.sent_cells):
+        # A broken chain returns the frame's cells once its length is known, and none before. A cut copy
+        # returns the cells it was charged for, which can be more than it sends.
+        want_cells = frame.charged_cells if frame.cut_at is not None else frame.sent_cells
+        if frame.error_cell is None and cells != want_cells:
+            self.fail(f"frame {frame.number}: {cells} cells returned, {want_cells} charged")
+        if frame.error_cell is not None and cells not in (0, want_cells):
             self.fail(f"frame {frame.number}: {cells} cells returned after a broken chain")
         self.returns += 1
 

@@ -239,7 +239,8 @@ class Bench:
                 head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
                 ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
                 cut=sum(1 << d for d in frame.cut),
-                cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
+                cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
+                charged_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
 
         # Scheduler requests, held until granted
         for port in range(geo.ports):
@@ -347,7 +348,8 @@ class Bench:
         want = dict(head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
                     ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
                     cut=sum(1 << d for d in frame.cut),
-                    cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
+                    cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
+                    charged_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
         assert notice == want, f"cycle {self.cycle}: notice {notice}, want {want}"
         frame.notify_cycle = self.cycle
         self.expect_notify = None
