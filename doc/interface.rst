@@ -492,7 +492,9 @@ A refused cell ends that copy only:
 * For a cut-through frame, the copy is already queued. It keeps an aborted
   flag and a final cell count of its own, is sent with the cells admitted
   before the refusal and ends with ``abort``. The writer goes on for the other
-  copies, which are sent whole.
+  copies, which are sent whole. The copy also keeps the number of cells it was
+  charged for, which is larger than the number it sends, and returns that
+  number to ``Q`` when it ends.
 
 A cut-through copy that ends while its writer is still active (flushed,
 dropped for lack of a copy entry, or ended by its walker) is cut at admission.
