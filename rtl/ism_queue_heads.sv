@@ -204,6 +204,7 @@ module ism_queue_heads
           head_copy_nxt[queue].length  = length_t'(i_notice.cut_cells[queue/NUM_CLASSES]) << CELL_SHIFT;
           head_copy_nxt[queue].aborted = 1'b1;
           head_copy_nxt[queue].cut = 1'b1;
+          head_copy_nxt[queue].charged_cells = i_notice.charged_cells[queue/NUM_CLASSES];
         end
       end
 
