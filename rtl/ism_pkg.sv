@@ -175,7 +175,6 @@ package ism_pkg;
   // Copy entry payload; the next link is kept in its own memory. A cut copy returns
   // its charged cells to Q, which can exceed the cells it sends.
   typedef struct packed {
-    cell_count_t charged_cells;
     page_t   head;
     length_t length;
     stream_t stream;
@@ -184,6 +183,7 @@ package ism_pkg;
     logic    shared;
     logic    aborted;
     logic    cut;
+    cell_count_t charged_cells;
     cell_count_t ingress_cells;
   } copy_t;
 

@@ -371,13 +371,12 @@ class Env:
             charged = rng.randrange(1 << CELL_COUNT_W)
             if granted.cut_at is not None and not granted.bound:
                 charged = granted.charged_cells
-            dut.i_walk.value = pack([(charged, CELL_COUNT_W), (granted.head, PAGE_W), (length, LEN_W),
-                                     (granted.stream, STREAM_W),
+            dut.i_walk.value = pack([(granted.head, PAGE_W), (length, LEN_W), (granted.stream, STREAM_W),
                                      (granted.src, PORT_W), (int(granted.cut_through), 1),
                                      (int(granted.shared), 1),
                                      (int(granted.ended_at is not None and not granted.bound), 1),
                                      (int(granted.cut_at is not None and not granted.bound), 1),
-                                     (granted.ingress, CELL_COUNT_W), (granted.class_id, CLASS_W),
+                                     (charged, CELL_COUNT_W), (granted.ingress, CELL_COUNT_W), (granted.class_id, CLASS_W),
                                      (int(granted.scheduled), 1), (int(granted.bound), 1)])
         else:
             dut.i_walk.value = rng.getrandbits(WALK_W)

@@ -69,9 +69,9 @@ class Geometry:
             ("ingress_cells", self.ports * self.cell_count_w),
         ])
         self.copy = Layout([
-            ("charged_cells", self.cell_count_w), ("head", self.page_w), ("length", LEN_W), ("stream", STREAM_W),
+            ("head", self.page_w), ("length", LEN_W), ("stream", STREAM_W),
             ("src_port", self.port_w), ("cut_through", 1), ("shared", 1), ("aborted", 1), ("cut", 1),
-            ("ingress_cells", self.cell_count_w),
+            ("charged_cells", self.cell_count_w), ("ingress_cells", self.cell_count_w),
         ])
         self.walk = Layout([("copy", self.copy.width), ("class_id", self.class_w), ("scheduled", 1), ("bound", 1)])
         self.writer_end = Layout([
