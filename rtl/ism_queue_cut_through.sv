@@ -88,6 +88,12 @@ module ism_queue_cut_through
 
   localparam int CELL_SHIFT = $clog2(CELL_BYTES);
 
+  function automatic length_t length_of_cells(cell_count_t cells);
+    cell_count_t before_last;
+    before_last = cells - cell_count_t'(1);
+    return (cells == '0) ? '0 : (length_t'(before_last) << CELL_SHIFT) + length_t'(1);
+  endfunction
+
   // Records, one per ingress port
   logic        [NUM_PORTS-1:0]                record_valid_r;
   logic        [NUM_PORTS-1:0]                record_valid_nxt;
@@ -284,8 +290,9 @@ module ism_queue_cut_through
 
   // Look up the record of a copy that the flush removes. A bound copy owes its
   // charges until the writer ends, and any other copy returns them now. The flush
-  // returns the cells of the length given here, so a cut copy gets the length of
-  // the cells it was charged for rather than of those it sends.
+  // returns the cells of the length given here, so a cut copy gets a length of its
+  // charged cells. It ends one byte into its last cell, because the full length of
+  // the largest frame's cells does not fit a length field.
   assign flush_match = i_flush_copy.cut_through && flush_record && (flush_head == i_flush_copy.head);
   assign flush_cut = flush_match && flush_ended && flush_dest_cut;
   assign o_flush_bound = flush_match && !flush_ended;
@@ -294,14 +301,14 @@ module ism_queue_cut_through
     o_flush_length        = i_flush_copy.length;
     o_flush_ingress_cells = i_flush_copy.ingress_cells;
     if (i_flush_copy.cut) begin
-      o_flush_length = length_t'(i_flush_copy.charged_cells) << CELL_SHIFT;
+      o_flush_length = length_of_cells(i_flush_copy.charged_cells);
     end
     if (flush_match && flush_ended) begin
       o_flush_length        = flush_length;
       o_flush_ingress_cells = flush_ingress;
     end
     if (flush_cut) begin
-      o_flush_length = length_t'(flush_charged) << CELL_SHIFT;
+      o_flush_length = length_of_cells(flush_charged);
     end
   end
 
