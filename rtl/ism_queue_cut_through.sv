@@ -47,6 +47,7 @@ module ism_queue_cut_through
     output logic        o_install_aborted,
     output logic        o_install_bound,
     output cell_count_t o_install_ingress_cells,
+    output cell_count_t o_install_charged_cells,
     output logic        o_install_cut,
 
     // Length fixes of queued copies
@@ -88,6 +89,12 @@ module ism_queue_cut_through
 
   localparam int CELL_SHIFT = $clog2(CELL_BYTES);
 
+  function automatic length_t length_of_cells(cell_count_t cells);
+    cell_count_t before_last;
+    before_last = cells - cell_count_t'(1);
+    return (cells == '0) ? '0 : (length_t'(before_last) << CELL_SHIFT) + length_t'(1);
+  endfunction
+
   // Records, one per ingress port
   logic        [NUM_PORTS-1:0]                record_valid_r;
   logic        [NUM_PORTS-1:0]                record_valid_nxt;
@@ -104,6 +111,7 @@ module ism_queue_cut_through
   cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_ingress_r;
   port_map_t   [NUM_PORTS-1:0]                record_cut_r;
   cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_cut_cells_r;
+  cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_charged_r;
   port_map_t   [NUM_PORTS-1:0]                record_owed_r;
   port_map_t   [NUM_PORTS-1:0]                record_owed_nxt;
   logic        [NUM_PORTS-1:0]                record_pin_r;
@@ -125,6 +133,7 @@ module ism_queue_cut_through
   cell_count_t                                install_ingress;
   logic                                       install_dest_cut;
   cell_count_t                                install_cut_cells;
+  cell_count_t                                install_charged;
 
   // Flush lookup
   port_t                                      flush_src;
@@ -135,7 +144,7 @@ module ism_queue_cut_through
   length_t                                    flush_length;
   cell_count_t                                flush_ingress;
   logic                                       flush_dest_cut;
-  cell_count_t                                flush_cut_cells;
+  cell_count_t                                flush_charged;
   logic                                       flush_cut;
 
   // Owed charges
@@ -181,6 +190,7 @@ module ism_queue_cut_through
   logic        [NUM_PORTS-1:0]                fix_source_cut;
   copy_t       [NUM_PORTS-1:0]                fix_source_copy;
   cell_count_t [NUM_PORTS-1:0]                fix_source_cut_cells;
+  cell_count_t [NUM_PORTS-1:0]                fix_source_charged;
   port_t                                      fix_src;
   port_t                                      fix_dest;
   page_t                                      fix_entry;
@@ -210,13 +220,14 @@ module ism_queue_cut_through
     install_ingress   = '0;
     install_dest_cut  = 1'b0;
     install_cut_cells = '0;
+    install_charged   = '0;
     flush_record      = 1'b0;
     flush_ended       = 1'b0;
     flush_head        = '0;
     flush_length      = '0;
     flush_ingress     = '0;
     flush_dest_cut    = 1'b0;
-    flush_cut_cells   = '0;
+    flush_charged     = '0;
     for (int src = 0; src < NUM_PORTS; src++) begin
       if (end_port == PORT_W'(src)) begin
         end_valid    = record_valid_r[src];
@@ -237,6 +248,7 @@ module ism_queue_cut_through
             install_ingress   = record_ingress_r[src][dest];
             install_dest_cut  = record_cut_r[src][dest];
             install_cut_cells = record_cut_cells_r[src][dest];
+            install_charged   = record_charged_r[src][dest];
           end
         end
       end
@@ -249,7 +261,7 @@ module ism_queue_cut_through
           if (i_flush_port == PORT_W'(dest)) begin
             flush_ingress   = record_ingress_r[src][dest];
             flush_dest_cut  = record_cut_r[src][dest];
-            flush_cut_cells = record_cut_cells_r[src][dest];
+            flush_charged   = record_charged_r[src][dest];
           end
         end
       end
@@ -284,6 +296,7 @@ module ism_queue_cut_through
     o_install_aborted = i_install_copy.aborted;
     o_install_ingress_cells = i_install_copy.ingress_cells;
     o_install_cut = i_install_copy.cut;
+    o_install_charged_cells = i_install_copy.charged_cells;
     if (install_match && install_ended) begin
       o_install_length = install_length;
       o_install_aborted = install_aborted;
@@ -293,11 +306,15 @@ module ism_queue_cut_through
       o_install_length  = length_t'(install_cut_cells) << CELL_SHIFT;
       o_install_aborted = 1'b1;
       o_install_cut     = 1'b1;
+      o_install_charged_cells = install_charged;
     end
   end
 
   // Look up the record of a copy that the flush removes. A bound copy owes its
-  // charges until the writer ends, and any other copy returns them now.
+  // charges until the writer ends, and any other copy returns them now. The flush
+  // returns the cells of the length given here, so a cut copy gets a length of its
+  // charged cells. It ends one byte into its last cell, because the full length of
+  // the largest frame's cells does not fit a length field.
   assign flush_match = i_flush_copy.cut_through && flush_record && (flush_head == i_flush_copy.head);
   assign flush_cut = flush_match && flush_ended && flush_dest_cut;
   assign o_flush_bound = flush_match && !flush_ended;
@@ -305,12 +322,15 @@ module ism_queue_cut_through
   always_comb begin
     o_flush_length        = i_flush_copy.length;
     o_flush_ingress_cells = i_flush_copy.ingress_cells;
+    if (i_flush_copy.cut) begin
+      o_flush_length = length_of_cells(i_flush_copy.charged_cells);
+    end
     if (flush_match && flush_ended) begin
       o_flush_length        = flush_length;
       o_flush_ingress_cells = flush_ingress;
     end
     if (flush_cut) begin
-      o_flush_length = length_t'(flush_cut_cells) << CELL_SHIFT;
+      o_flush_length = length_of_cells(flush_charged);
     end
   end
 
@@ -343,6 +363,7 @@ module ism_queue_cut_through
       fix_source_ingress[src]   = '0;
       fix_source_cut[src]       = 1'b0;
       fix_source_cut_cells[src] = '0;
+      fix_source_charged[src]   = '0;
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         if (fix_dest_pick[src][dest]) begin
           fix_source_dest[src] |= PORT_W'(dest);
@@ -350,6 +371,7 @@ module ism_queue_cut_through
           fix_source_ingress[src] |= record_ingress_r[src][dest];
           fix_source_cut[src] |= record_cut_r[src][dest];
           fix_source_cut_cells[src] |= record_cut_cells_r[src][dest];
+          fix_source_charged[src] |= record_charged_r[src][dest];
         end
       end
     end
@@ -359,6 +381,7 @@ module ism_queue_cut_through
   always_comb begin
     for (int src = 0; src < NUM_PORTS; src++) begin
       fix_source_copy[src] = '{
+          charged_cells: '0,
           head: record_head_r[src],
           length: record_desc_r[src].length,
           stream: record_desc_r[src].stream,
@@ -373,6 +396,7 @@ module ism_queue_cut_through
         fix_source_copy[src].length  = length_t'(fix_source_cut_cells[src]) << CELL_SHIFT;
         fix_source_copy[src].aborted = 1'b1;
         fix_source_copy[src].cut     = 1'b1;
+        fix_source_copy[src].charged_cells = fix_source_charged[src];
       end
     end
   end
@@ -453,7 +477,7 @@ module ism_queue_cut_through
         if (owed_dest_pick[src][dest]) begin
           owed_source_dest[src] |= PORT_W'(dest);
           owed_source_charge[src].queue_id |= queue_of(PORT_W'(dest), record_desc_r[src].class_id);
-          owed_source_charge[src].cells |= record_cut_r[src][dest] ? record_cut_cells_r[src][dest] :
+          owed_source_charge[src].cells |= record_cut_r[src][dest] ? record_charged_r[src][dest] :
               cells_of(
               record_desc_r[src].length
           );
@@ -627,6 +651,7 @@ module ism_queue_cut_through
       record_ingress_r[end_port] <= i_writer_end.ingress_cells;
       record_cut_r[end_port] <= i_writer_end.cut;
       record_cut_cells_r[end_port] <= i_writer_end.cut_cells;
+      record_charged_r[end_port] <= i_writer_end.charged_cells;
       notice_r <= i_writer_end;
     end
   end

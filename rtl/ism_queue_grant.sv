@@ -169,6 +169,7 @@ module ism_queue_grant
           final_copy[queue].length = length_t'(i_notice.cut_cells[queue/NUM_CLASSES]) << CELL_SHIFT;
           final_copy[queue].aborted = 1'b1;
           final_copy[queue].cut = 1'b1;
+          final_copy[queue].charged_cells = i_notice.charged_cells[queue/NUM_CLASSES];
         end
       end
     end

@@ -44,6 +44,7 @@ module ism_queue_heads
     input  logic        i_install_aborted,
     input  logic        i_install_bound,
     input  cell_count_t i_install_ingress_cells,
+    input  cell_count_t i_install_charged_cells,
     input  logic        i_install_cut,
 
     // Entry of a granted copy, back to the pool
@@ -145,6 +146,7 @@ module ism_queue_heads
     installed_copy.length        = i_install_length;
     installed_copy.aborted       = i_install_aborted;
     installed_copy.ingress_cells = i_install_ingress_cells;
+    installed_copy.charged_cells = i_install_charged_cells;
     installed_copy.cut           = i_install_cut;
   end
 
@@ -214,6 +216,7 @@ module ism_queue_heads
           head_copy_nxt[queue].length  = length_t'(i_notice.cut_cells[queue/NUM_CLASSES]) << CELL_SHIFT;
           head_copy_nxt[queue].aborted = 1'b1;
           head_copy_nxt[queue].cut = 1'b1;
+          head_copy_nxt[queue].charged_cells = i_notice.charged_cells[queue/NUM_CLASSES];
         end
       end
 
