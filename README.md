@@ -55,12 +55,19 @@ on ASAP7) except the APB register slave.
 - Admission of every copy of a cell in one cycle: reserved pools for scheduled classes, a shared pool
   with dynamic thresholds (alpha from 1/64 to 8, lower for yellow), red frames dropped, per-ingress
   limits on shared cells, backlog refusal of best effort, and partial-frame discard. Shared use is
-  recomputed by an adder tree five cycles behind the decision.
+  recomputed by an adder tree five cycles behind the decision. A refused cut-through copy stays
+  charged for every later cell of its frame, allocated pages that no queued copy pays for count in
+  the shared use until they are freed, and the design checks in every cycle that free plus uncharged
+  pages never fall below the unused reservations.
+- A cut-through writer whose every copy has ended (flushed, dropped or ended by its walker) stops
+  storing the frame, and charges of copies ended while their writer is active come back once, when
+  the writer ends.
 - Per-bank free lists threaded through the link memory, with prefetched free-page caches and bump
   pointers, so no initialization pass is needed after reset.
 - A bank power manager that drains the highest awake bank when the lower ones have room and wakes the
   next one on a free-page mark, write pressure or an empty allocation set. Idle awake data and link
-  banks also enter light sleep, whether or not they hold cached free pages.
+  banks also enter light sleep, whether or not they hold cached free pages, through one light-sleep
+  counter, with status registers and residency counters for both.
 - Link memory with SECDED, inline correction, error counters and capture, a background scrubber that
   writes corrected entries back, and single- and double-bit error injection for test.
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority.
@@ -69,10 +76,15 @@ on ASAP7) except the APB register slave.
   is still in use, interrupts, and 48-bit per-queue and per-bank counters kept by the statistics unit.
 - A page audit that checks every allocation, free and cache entry against a page-state memory and
   refuses double allocations and double frees, a continuous page-count audit, an epoch leak sweep that
-  recovers pages left behind an uncorrectable link while traffic runs, and a rebuild of a free list
-  cut by an uncorrectable pop.
+  recovers pages left behind an uncorrectable link while traffic runs (started by software or, when
+  enabled, by the block after a walk stops on an uncorrectable link), and a rebuild of a free list
+  cut by an uncorrectable pop. The page state and the bank counters sit in register-file macros.
 - Queue flush, one copy a cycle, with each copy's charges returned and a flushed cut-through copy no
-  longer charged. Copies dropped for lack of a copy entry are counted and return their charges.
+  longer charged, and a slot of its own in every third cycle under load, so a flush of `n` copies
+  ends within `4 × n + 32` cycles. Copies dropped for lack of a copy entry are counted and return
+  their charges.
+- An APB bridge with two request channels, so back-to-back accesses meet the wait-state limit at APB
+  clocks from a quarter of the core clock to four times it.
 
 The documents are in `doc/`: the interface specification (ports, registers, ordering rules, errors
 and budgets), the design review, the top-level test plan, and the notes on the ownership models and
