@@ -579,9 +579,19 @@ module ism_admit_charge
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (depth_credit & depth_refund) == '0)
   else $error("%m: a queue both charged and refunded by one cell");
 
+  // Check every port's context, since the cell's port number is not valid between cells
+  logic live_and_held;
+
+  always_comb begin
+    live_and_held = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      live_and_held |= (live_r[port] & held_r[port]) != '0;
+    end
+  end
+
   a_held_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      ((live_r[i_cell_port] & held_r[i_cell_port]) == '0) && ((take & hold) == '0))
+      !live_and_held && ((take & hold) == '0))
   else $error("%m: a copy both decided and held on charge");
 
   a_frame_start :
