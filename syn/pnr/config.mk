@@ -1,0 +1,39 @@
+# Insch-MMU layout on ASAP7
+
+# The design name and the synthesized netlist of the block or unit are given on the make line
+export PLATFORM = asap7
+export DESIGN_NAME ?= ism_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))ism_pnr.sdc
+
+# Memory macros
+export ADDITIONAL_LEFS = \
+	$(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = \
+	$(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners, repaired at the slow one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export HOLD_SLACK_MARGIN ?= 20
+
+# Keep the reset fan-out out of floorplan repair, and check corners and routing at the end
+export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_checks.tcl
