@@ -1,0 +1,78 @@
+# Tool recipes: layout with laypnr under the OpenROAD flow, equivalence with eqcheck
+
+LAYPNR ?= /usr/local/bin/laypnr
+EQCHECK ?= eqcheck
+PNR_BUILD ?= small
+PNR_UNIT ?= $(TOP)
+PNR_CORES ?= 4
+PNR_EQ_WALL ?= 1800
+
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_SDC := syn/pnr/ism_pnr.sdc
+PNR_DIR := $(abspath $(BUILD_DIR))/pnr/$(PNR_BUILD)/$(PNR_UNIT)
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+PNR_LOGS := $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base
+PNR_REPORTS := $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base
+PNR_EQ_DIR := $(PNR_DIR)/equivalence
+PNR_EQ_IN := $(PNR_EQ_DIR)/in
+PNR_CLOCKS = $(if $(shell grep -l -w i_pclk $(PNR_EQ_IN)/synth.v 2>/dev/null),i_clk i_pclk,i_clk)
+
+# The flow takes the netlist and constraints placed as its own synthesis results; -o keeps its
+# synthesis from running again
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	WORK_HOME=$(PNR_DIR) DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_EQ_IN)/synth.v \
+	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check eqcheck
+
+.NOTPARALLEL: pnr
+pnr: pnr-synth pnr-layout pnr-check
+
+# Synthesize the unit with the layout constraints, keeping the stages for the equivalence check
+pnr-synth: rtl/ism_$(PNR_BUILD).f $(PNR_SDC)
+	@rm -rf $(PNR_EQ_DIR) $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS) $(PNR_DIR)/objects
+	@mkdir -p $(PNR_EQ_IN) $(PNR_RESULTS)
+	@echo "pnr: gatesyn on $(PNR_UNIT), $(PNR_BUILD) build, log $(PNR_DIR)/gatesyn.log"
+	sed $(foreach swap,$(SYNTH_SWAP),-e 's|^$(word 1,$(subst =, ,$(swap)))$$|$(word 2,$(subst =, ,$(swap)))|') $< \
+		> $(PNR_EQ_IN)/sources.f
+	started=$$(date +%s); \
+	$(GATESYN) --run-record $(PNR_DIR)/gatesyn.json --top $(PNR_UNIT) \
+		$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+		$(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+		--sdc $(PNR_SDC) --same-polarity --threads $(PNR_CORES) --stages $(PNR_EQ_IN)/stages \
+		--stat $(PNR_DIR)/gatesyn_cells.txt -o $(PNR_EQ_IN)/synth.v -f $(PNR_EQ_IN)/sources.f \
+		> $(PNR_DIR)/gatesyn.log 2>&1 || { tail -20 $(PNR_DIR)/gatesyn.log; exit 1; }; \
+	echo "synthesis_seconds $$(( $$(date +%s) - started ))" > $(PNR_DIR)/times.txt
+	@if grep -E 'SDC-00[0-9]' $(PNR_DIR)/gatesyn.log; then echo "pnr: a layout constraint did not apply in synthesis"; exit 1; fi
+	cp $(PNR_EQ_IN)/synth.v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+
+# Place and route to GDS under the stock flow, then reports
+pnr-layout:
+	@echo "pnr: laypnr under the OpenROAD flow, $(PNR_CORES) cores, log $(PNR_DIR)/flow.log"
+	started=$$(date +%s); \
+	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }; \
+	echo "layout_seconds $$(( $$(date +%s) - started ))" >> $(PNR_DIR)/times.txt
+
+pnr-check:
+	$(PYTHON) tools/pnr_check.py --logs $(PNR_LOGS) --reports $(PNR_REPORTS) --flow-log $(PNR_DIR)/flow.log \
+		--synth-log $(PNR_DIR)/gatesyn.log --times $(PNR_DIR)/times.txt --corners "WC BC" \
+		--title "Layout of $(PNR_UNIT), $(PNR_BUILD) build" --summary $(PNR_DIR)/summary.txt
+
+# Prove the routed netlist equal to the RTL. eqcheck refuses inputs in its working folder and
+# paths through links, so it runs in the real folder with its inputs one level down.
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist in $(PNR_RESULTS), run make pnr first"; exit 1; }
+	@echo "eqcheck: reference of $(PNR_UNIT) from the RTL"
+	$(GATESYN) ref --top $(PNR_UNIT) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+		--findings $(PNR_EQ_IN)/findings.txt -o $(PNR_EQ_IN)/ref.v -f $(PNR_EQ_IN)/sources.f \
+		> $(PNR_EQ_DIR)/ref.log 2>&1 || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_IN)/routed.v
+	$(PYTHON) tools/eqcheck_job.py --top $(PNR_UNIT) --clocks "$(PNR_CLOCKS)" --wall $(PNR_EQ_WALL) \
+		--findings $(PNR_EQ_IN)/findings.txt --libs $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(PNR_EQ_DIR)/job.yaml
+	@echo "eqcheck: $(PNR_UNIT) routed netlist against the RTL, log $(PNR_EQ_DIR)/eqcheck.log"
+	cd $$(realpath $(PNR_EQ_DIR)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	tail -5 eqcheck.log; \
+	if [ $$status -ne 0 ]; then echo "eqcheck: failed with exit code $$status"; exit 1; fi; \
+	echo "eqcheck: $(PNR_UNIT) routed netlist equals the RTL"
