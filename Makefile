@@ -18,6 +18,7 @@ export SIM_JOBS := $(JOBS)
 
 help:
 	@echo "Targets: lint test coverage elab synth model formal mutants clean"
+	@echo "Outside CI: pnr eqcheck netlist-reset netlist-test (PNR_UNIT=unit PNR_BUILD=small|large)"
 
 # Lint with Verilator and slang, each build on its own
 lint: lint-waivers $(BUILDS:%=lint-%)
@@ -68,6 +69,9 @@ coverage:
 # Elaboration check and synthesis
 include syn/asap7.mk
 include tools/tools.mk
+
+# Layout, equivalence and netlist simulation, outside CI
+include tools/pnr.mk
 
 elab: $(BUILDS:%=elab-%)
 	@echo "elab: passed on $(BUILDS)"
