@@ -52,11 +52,12 @@ if {[llength $apb_clock_ports] > 0} {
   set_output_delay -max [expr {$share_max * $apb_period}] -clock apb_clk $apb_outputs
   set_output_delay -min [expr {-$share_min * $apb_period}] -clock apb_clk $apb_outputs
 
-  # Bound the register bridge crossings by one APB period, not by the edges of unrelated clocks.
-  # The data is held stable while the synchronized request or acknowledge travels, so only its
-  # settling time matters and hold between the domains is not checked.
+  # Bound each register bridge crossing by one period of the capturing clock, not by the edges of
+  # unrelated clocks. Address, data and response are held stable while the request or acknowledge
+  # passes a two-stage synchronizer, which takes at least that long, and hold between the domains
+  # is not checked.
   set_max_delay -ignore_clock_latency $apb_period -from [get_clocks core_clk] -to [get_clocks apb_clk]
-  set_max_delay -ignore_clock_latency $apb_period -from [get_clocks apb_clk] -to [get_clocks core_clk]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks apb_clk] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks apb_clk]
   set_false_path -hold -from [get_clocks apb_clk] -to [get_clocks core_clk]
 }
