@@ -72,7 +72,35 @@ eqcheck:
 	$(PYTHON) tools/eqcheck_job.py --top $(PNR_UNIT) --clocks "$(PNR_CLOCKS)" --wall $(PNR_EQ_WALL) \
 		--findings $(PNR_EQ_IN)/findings.txt --libs $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(PNR_EQ_DIR)/job.yaml
 	@echo "eqcheck: $(PNR_UNIT) routed netlist against the RTL, log $(PNR_EQ_DIR)/eqcheck.log"
-	cd $$(realpath $(PNR_EQ_DIR)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	cd $$(realpath $(PNR_EQ_DIR)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 && status=0 || status=$$?; \
 	tail -5 eqcheck.log; \
 	if [ $$status -ne 0 ]; then echo "eqcheck: failed with exit code $$status"; exit 1; fi; \
 	echo "eqcheck: $(PNR_UNIT) routed netlist equals the RTL"
+
+# Netlist simulations on Poppy, from unknown register values, with the platform's cell models and
+# the behavioural models of the memory macros
+POPPY ?= poppy
+NETLIST_BUILD ?= small
+NETLIST_SEED ?= 1
+NETLIST_DIR := $(abspath $(BUILD_DIR))/netlist/$(NETLIST_BUILD)
+NETLIST_FILE := $(abspath $(BUILD_DIR))/pnr/$(NETLIST_BUILD)/$(TOP)/equivalence/in/synth.v
+NETLIST_CELLS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+NETLIST_SOURCES = $(shell grep '^+define+' rtl/ism_$(NETLIST_BUILD).f) rtl/ism_pkg.sv $(NETLIST_FILE) \
+	$(MEMORY_MODELS) $(foreach cells,$(NETLIST_CELLS),-v $(cells)) dv/netlist/ism_netlist_tb.sv
+
+.PHONY: netlist-reset netlist-test
+
+$(NETLIST_FILE):
+	$(MAKE) --no-print-directory pnr-synth PNR_UNIT=$(TOP) PNR_BUILD=$(NETLIST_BUILD)
+
+netlist-reset: NETLIST_TEST := reset
+netlist-test: NETLIST_TEST := forward
+
+netlist-reset netlist-test: $(NETLIST_FILE)
+	@mkdir -p $(NETLIST_DIR)
+	@echo "netlist: $(NETLIST_TEST) test on $(NETLIST_FILE), log $(NETLIST_DIR)/$(NETLIST_TEST).log"
+	$(POPPY) sim $(NETLIST_SOURCES) --top ism_netlist_tb -nospecify --seed $(NETLIST_SEED) --threads 2 \
+		--cache $(NETLIST_DIR)/cache +ism_netlist_test=$(NETLIST_TEST) > $(NETLIST_DIR)/$(NETLIST_TEST).log 2>&1 && status=0 || status=$$?; \
+	grep '^netlist:' $(NETLIST_DIR)/$(NETLIST_TEST).log || true; \
+	if [ $$status -ne 0 ] || ! grep -q "^netlist: test $(NETLIST_TEST) PASSED" $(NETLIST_DIR)/$(NETLIST_TEST).log; then \
+		tail -20 $(NETLIST_DIR)/$(NETLIST_TEST).log; echo "netlist: $(NETLIST_TEST) test failed, exit code $$status"; exit 1; fi
