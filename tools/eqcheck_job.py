@@ -14,6 +14,7 @@ def main() -> int:
     parser.add_argument("--top", required=True)
     parser.add_argument("--clocks", required=True)
     parser.add_argument("--wall", type=int, required=True)
+    parser.add_argument("--threads", type=int, required=True)
     parser.add_argument("--findings", type=Path, required=True)
     parser.add_argument("--libs", nargs="+", required=True)
     args = parser.parse_args()
@@ -46,6 +47,7 @@ def main() -> int:
         f"clock: [{', '.join(repr(clock) for clock in clocks)}]",
         "hints: ['in/stages']",
         f"budget_wall_s: {args.wall}",
+        f"threads: {args.threads}",
         "report_json: report.json",
     ]
     # With two clocks the pulse guards cannot run, so crossings stay unchecked

@@ -6,6 +6,7 @@ PNR_BUILD ?= small
 PNR_UNIT ?= $(TOP)
 PNR_CORES ?= 4
 PNR_EQ_WALL ?= 1800
+PNR_EQ_THREADS ?= $(PNR_CORES)
 
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_SDC := syn/pnr/ism_pnr.sdc
@@ -69,7 +70,7 @@ eqcheck:
 		--findings $(PNR_EQ_IN)/findings.txt -o $(PNR_EQ_IN)/ref.v -f $(PNR_EQ_IN)/sources.f \
 		> $(PNR_EQ_DIR)/ref.log 2>&1 || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_IN)/routed.v
-	$(PYTHON) tools/eqcheck_job.py --top $(PNR_UNIT) --clocks "$(PNR_CLOCKS)" --wall $(PNR_EQ_WALL) \
+	$(PYTHON) tools/eqcheck_job.py --top $(PNR_UNIT) --clocks "$(PNR_CLOCKS)" --wall $(PNR_EQ_WALL) --threads $(PNR_EQ_THREADS) \
 		--findings $(PNR_EQ_IN)/findings.txt --libs $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(PNR_EQ_DIR)/job.yaml
 	@echo "eqcheck: $(PNR_UNIT) routed netlist against the RTL, log $(PNR_EQ_DIR)/eqcheck.log"
 	cd $$(realpath $(PNR_EQ_DIR)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 && status=0 || status=$$?; \
