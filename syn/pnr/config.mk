@@ -31,6 +31,9 @@ export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Allow a pin on every track, because a unit has far more ports for its area than the block
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN ?= 20
 
 # Keep the reset fan-out out of floorplan repair, and check corners and routing at the end
