@@ -32,8 +32,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Allow a pin on every track, because a unit has far more ports for its area than the block
+# Allow a pin on every track of two layers a side, because a unit has far more ports for its area
+# than the block
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export HOLD_SLACK_MARGIN ?= 20
 
 # Keep the reset fan-out out of floorplan repair, and check corners and routing at the end
