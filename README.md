@@ -94,8 +94,47 @@ elab, formal and mutants. `make formal` also needs SymbiYosys with Yosys and bit
 | `make model` | Murphi models of the page ownership protocol (not in CI) |
 | `make formal` | SymbiYosys proofs of the allocator on the formal build, and a random simulation of the proof harnesses |
 | `make mutants` | Planted-fault runs of the rows admitted to CI |
+| `make pnr` | Synthesis, then place and route on ASAP7 to GDS at the slow and fast corners, with a check of the reports (`PNR_UNIT`, `PNR_BUILD`; not in CI) |
+| `make eqcheck` | Equivalence of the routed netlist of the same `PNR_UNIT` and `PNR_BUILD` with the RTL (not in CI) |
+| `make netlist-reset` | The synthesized small build from unknown register values through reset, with every control output checked afterwards (not in CI) |
+| `make netlist-test` | A multicast frame, a queue flush and a frame through the flushed queue on the synthesized small build (not in CI) |
 
 The tool-specific parts of the flow are described in `tools/README.rst`.
+
+## Layout
+
+`make pnr` synthesizes one module with the layout constraints (`syn/pnr/ism_pnr.sdc`) and places
+and routes it to GDS with the stock OpenROAD-flow-scripts on ASAP7, from one configuration
+(`syn/pnr/config.mk`) for the whole block and for every unit. You choose the module with `PNR_UNIT`
+(default `ism_top`) and the build with `PNR_BUILD` (default `small`), for example
+`make pnr eqcheck PNR_BUILD=large PNR_UNIT=ism_reclaim`. Results go to `build/pnr/<build>/<unit>/`,
+with the figures of the run in `summary.txt`.
+
+Timing is repaired at the slow corner and checked at the slow and the fast corner (`CORNERS = WC BC`).
+The core clock has a period of 2,350 ps (425 MHz). The APB clock is timed at 587.5 ps, four times the
+core clock, which is the fastest ratio that the interface specification allows. Every input and
+output has a maximum delay of 30% and a minimum delay of 5% of its clock period. The SDC gives the
+reason for each timing exception: the register bridge crossings are bounded by one period of the
+capturing clock and not checked for hold, and the top-level reset inputs, whose release passes a
+synchronizer, are not timed. In a unit the reset input comes from that synchronizer and is timed.
+The run fails on any unrouted net, router DRC violation, antenna violation after routing, or
+negative setup or hold slack at either corner. `make eqcheck` then proves the routed netlist of the
+same module equal to the RTL, and only a proof passes.
+
+The release layout runs unit by unit at the large build, one unit under the top level at a time.
+The small build is 515,295 cells after synthesis (152 data-memory macros), far past the 40,000 cells
+up to which a block is laid out whole, and a whole run of it on 4 cores was stopped after 34 minutes
+in the hold repair of the clock-tree step, because it would not have finished within an hour. The
+figures of that run are in the results below.
+
+`make netlist-reset` and `make netlist-test` run the synthesized small build, the smallest build
+that keeps the memory macro mapping, in the four-state simulator from unknown register values. The
+reset test holds both resets, releases them, and from the first open edge checks that `o_rx_tready`,
+`o_tx_tvalid`, `o_deq_ready` (also with every request raised), `o_q_nonempty`, `o_irq`, `o_pready`
+and `o_pslverr` are known, and that `ID` reads back. The forwarding test sends a multicast frame to
+two ports, flushes a queue that holds one frame, and sends a frame through the flushed queue.
+
+The tool-specific recipes and their settings are described in `tools/README.rst`.
 
 ## Results
 
@@ -123,6 +162,11 @@ names the run that measured it.
 | CI on a clean clone, 8 jobs | about half an hour | 34.2 minutes: lint 39 s, test with coverage 22.6 minutes, coverage 6 s, elab 4 s, formal 7.0 minutes, mutants 3.6 minutes | `.ci/run` |
 | Page ownership models, six runs | no error, no deadlock | no error found in any run, 11.4 minutes in all | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
+| Layout of each unit at the large build (table below) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 7 of 13 units pass; `ism_csr`, `ism_link` and `ism_stats` fail; `ism_bank` and `ism_queue` were stopped and `ism_audit` was not run | `make pnr` |
+| Layout of the whole small build | as above | stopped after 34 minutes in the hold repair of the clock tree: 697,759 cells with 152 macros after placement, 50.8% of a 1.18 mm2 core, setup -1,031 ps, hold -1,056 ps | `make pnr` |
+| Routed netlist equal to the RTL | proved for every unit | proved for the 10 routed units listed below | `make eqcheck` |
+| Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
+| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | passes | `make netlist-test` |
 
 Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires):
 
@@ -142,7 +186,57 @@ Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal cloc
 | `ism_ingress` | +363 | |
 | `ism_write_pipe` | +411 | |
 
+Layout of each unit at the large build from `make pnr`, and equivalence of its routed netlist from
+`make eqcheck`. Cells count tap cells and leave out fill cells. Slack is in ps, setup / hold.
+
+| Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make eqcheck` |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ism_admit` | 84,372 | 0 | 10,482 | 59.1% | 0 | 0 | 95.2 / 51.0 | 898.7 / 28.9 | 173 s | pass | proved |
+| `ism_alloc` | 30,745 | 0 | 3,845 | 55.1% | 0 | 0 | 156.5 / 40.6 | 562.9 / 22.5 | 84 s | pass | proved |
+| `ism_csr` | 46,188 | 0 | 5,801 | 58.7% | 0 | 0 | -148.3 / 29.4 | -133.6 / 22.4 | 161 s | fail | proved |
+| `ism_egress` | 12,075 | 0 | 1,588 | 57.0% | 0 | 0 | 501.3 / 33.3 | 895.5 / 14.7 | 101 s | pass | proved |
+| `ism_ingress` | 10,040 | 0 | 1,353 | 55.3% | 0 | 0 | 554.7 / 27.5 | 901.6 / 14.4 | 45 s | pass | proved |
+| `ism_link` | 94,400 | 16 | 62,813 | 52.7% | 0 | 0 | -46.0 / 71.9 | 398.9 / 33.1 | 289 s | fail | proved |
+| `ism_power` | 3,129 | 0 | 358 | 60.2% | 0 | 0 | 742.3 / 65.9 | 1213.0 / 17.1 | 34 s | pass | proved |
+| `ism_reclaim` | 1,909 | 0 | 242 | 58.0% | 0 | 0 | 841.2 / 60.2 | 893.1 / 18.3 | 38 s | pass | proved |
+| `ism_write_pipe` | 54,003 | 0 | 6,751 | 60.8% | 0 | 0 | 338.1 / 38.9 | 648.6 / 25.7 | 87 s | pass | proved |
+| `ism_stats` | | | | | | 756 | | | | fail, stopped at extraction | proved |
+| `ism_bank` | 316,453 after the clock tree | | | | | | -4,413 / -418 after the clock tree | | stopped after 20 minutes | stopped | not run |
+| `ism_queue` | 119,561 after synthesis | | | | | | | | | stopped in the floorplan | not run |
+| `ism_audit` | | | | | | | | | | not run | not run |
+
+`ism_link` was laid out with the pins on one layer a side. The other rows are from the committed
+configuration. Run time is synthesis and layout, on 4 cores of a shared machine.
+
 ## Known issues
+
+- `make pnr` does not pass yet (per-unit table above). The whole small build was stopped in the
+  hold repair of clock-tree synthesis. Its input and output delays are given against the clock port,
+  and its clock tree (120,197 sinks, 27 levels) is about a nanosecond deep, so every input-to-register
+  path needs about that much hold delay, and at the stop the hold slack was -1,056 ps at the
+  scheduler request registers of `ism_queue`. After placement its worst setup path ran from one
+  copy-store macro of `ism_queue` through logic into another (-2,500 ps), and after the clock-tree
+  repair the APB read data was worst (-1,031 ps). `ism_bank` at the large build was stopped in the
+  repair after global routing, with -4,413 ps setup after the clock tree, on the write data of its
+  macros.
+- The APB outputs `o_prdata`, `o_pready` and `o_pslverr` depend combinationally on `i_psel`,
+  `i_penable` and `i_paddr` (the address decode that refuses an unmapped access in its first
+  cycle). At the fastest APB clock of the specification (587.5 ps) with 30% of the period outside on
+  each side, this path misses in the whole block. In `ism_csr` alone it meets with 14 ps to spare.
+- In `ism_csr` alone, `i_open` goes straight to the APB-side synchronizer. Its 30% core-clock input
+  delay (705 ps) is more than the 587.5 ps bound of the crossing, so the unit fails by 147 ps. At the
+  top level this input is a register output. `ism_link` alone misses by 46 ps at the slow corner from
+  the walker page inputs to a bank's fix request.
+- `ism_stats` at the large build ends detailed routing with 756 router DRC violations, most of them
+  spacing on M4 and M5 around its register-file macros, and the flow then stops at parasitic
+  extraction.
+- Unit-by-unit layout leaves out the logic of `ism_top` itself and the paths between units, whose
+  port delays stand in for them.
+- Equivalence is proved unit by unit only. An eqcheck run on the whole small build took more than
+  11 GB within three minutes beside a layout and was stopped.
+- The netlist tests run on the synthesized netlist, not on a routed one.
+- The synthesis SDC times the APB clock at 10 ns, while the layout SDC uses the fastest clock that
+  the specification allows.
 
 - Timing is not met at 425 MHz. After two rounds of restructuring (the dequeue port chosen a cycle
   ahead, a staged enqueue decision, registered frame-state reads, selection by comparison in place of
