@@ -551,7 +551,10 @@ Clocks and resets
 The core domain (``i_clk``, ``i_rst_n``) holds all the logic, all registers
 and all stream and scheduler ports. The APB domain (``i_pclk``,
 ``i_presetn``) holds only the APB slave and its side of the bridge into the
-core. Each reset input passes through a two-stage synchronizer that asserts at
+core. The block is timed for ``i_clk`` at 425 MHz and ``i_pclk`` at up to
+100 MHz. The bridge itself works at any ratio of the two clocks from
+``i_pclk`` at a quarter of ``i_clk`` to four times ``i_clk``, so a faster APB
+clock needs only the APB side timed again. Each reset input passes through a two-stage synchronizer that asserts at
 once and releases on the clock, so you can assert and release it at any time
 relative to its clock, and even a pulse shorter than a cycle resets the domain.
 Behind the synchronizer, reset is synchronous and active low. Internal state

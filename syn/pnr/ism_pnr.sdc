@@ -5,8 +5,8 @@ set core_period 2350
 set core_ports [get_ports i_clk]
 create_clock -name core_clk -period $core_period $core_ports
 
-# Time the APB domain at its fastest rate, four times the core clock
-set apb_period [expr {$core_period / 4.0}]
+# Time the APB domain at the specification's 100 MHz, as synthesis does
+set apb_period 10000
 set apb_clock_ports [get_ports -quiet i_pclk]
 if {[llength $apb_clock_ports] > 0} {
   create_clock -name apb_clk -period $apb_period $apb_clock_ports
