@@ -149,8 +149,9 @@ module ism_csr_apb
       .o_enable(checks_on)
   );
 
+  // Hold the check off in reset, which abandons a request
   a_request_held :
-  assert property (@(posedge i_pclk) disable iff (!checks_on) ($past(
+  assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on) ($past(
       request_r & ~acknowledge
   ) & ~request_r) == '0)
   else $error("%m: request dropped before its acknowledge");
