@@ -15,20 +15,18 @@ def pytest_report_header(config):
     return f"simulator: {sim.simulator()}, seeds: {seeds}, coverage: {coverage}, build jobs: {sim.jobs()}"
 
 
-# Tests of over two minutes in the last full runs, longest first. The eight share cases are separate
+# Tests of over two minutes in the last full run, longest first. The eight share cases are separate
 # tests of about a minute each.
 LONGEST = (
     "test_top_power.py::test_top_idle_power[large]",
-    "test_admit.py::test_admit[large-fair_share]",
     "test_top_power.py::test_top_idle_power[small]",
     "test_top_register_access.py::test_top_register_access[access_types-small]",
-    "test_csr.py::test_csr[large-address_decode]",
     "test_top_rate.py::test_top_line_rate_64[large]",
-    "test_stats.py::test_large[random_traffic-501]",
+    "test_admit.py::test_admit[large-fair_share]",
     "test_top_registers.py::test_top_register_reset_values[large]",
-    "test_stats.py::test_small[delta_burst-503]",
-    "test_stats.py::test_large[clears_racing-502]",
-    "test_write_pipe.py::test_write_pipe[large-refusals-47]",
+    "test_top_accounting.py::test_top_jumbo_discards[small]",
+    "test_top_accounting.py::test_top_flush_reserved_queue[small]",
+    "test_top_flush.py::test_top_flush_beside_reader[small]",
 )
 
 
