@@ -139,8 +139,7 @@ module ism_tb_cover
     drain_under_writer = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       writer_cut[port] = i_writer_state[port].active && (i_writer_state[port].cut != '0);
-      if (i_writer_state[port].active &&
-          drain_started[i_writer_state[port].head[PAGE_W-1-:BANK_W]]) begin
+      if (i_writer_state[port].active && (drain_started & frame_banks_r[port]) != '0) begin
         drain_under_writer = 1'b1;
       end
     end
@@ -197,7 +196,7 @@ module ism_tb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_busy && i_release_taken);
 
   c_review_core_reset_mid_frame :
-  cover property (@(posedge i_clk) $fell(i_rst_n) && (i_rx_tvalid != '0));
+  cover property (@(posedge i_clk) $fell(i_rst_n) && $past(i_rx_tvalid != '0));
 
   c_review_backlog_refusal :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decision_valid && i_enqueue_backlog && refused_for(
