@@ -841,8 +841,8 @@ figure under 90% is, and does not fail the run.
      - A flush removes a copy of a frame that another copy still reads.
    * - ``c_corner_drain_under_writer``
      - bound cover module
-     - A bank starts to drain while an active cut-through writer holds
-       its head page there.
+     - A bank starts to drain while an active cut-through writer has
+       written pages of its frame there.
    * - ``c_corner_list_uncorrectable``
      - bound cover module
      - A free-list pop returns an uncorrectable link.
@@ -862,8 +862,8 @@ figure under 90% is, and does not fail the run.
      - Reclaim takes a released frame while a sweep runs (DR-6).
    * - ``c_review_core_reset_mid_frame``
      - bound cover module
-     - The core reset is asserted while an ingress beat is offered
-       (DR-8).
+     - The core reset is asserted right after a cycle in which an ingress
+       beat was offered (DR-8).
    * - ``c_review_backlog_refusal``
      - bound cover module
      - A best-effort copy is refused for enqueue backlog (DR-10).
