@@ -957,28 +957,20 @@ figure under 90% is, and does not fail the run.
 Known issues
 ------------
 
-One test case fails on the current RTL and is marked as an expected failure:
-``test_reserved_pages_with_discarded_scheduled_frames`` of the admission unit testbench, in which
-four discarded 256-cell scheduled frames wait for reclaim while the shared
-pool is full. Their uncharged pages exceed the commit margin of 512 pages,
-so best effort holds reserved pages for a while.
+Two top-level test cases are marked as expected failures, because the ports
+did not reach their case in the current runs. Neither shows a fault of the
+design.
 
-The top-level tests below fail on the current RTL because it does not yet
-follow the specification's rules on charges and on the flush time. They are
-not marked as expected failures. The figures are from runs of these tests on
-the small build with the fixed seeds that ``make test`` uses.
-
-* ``test_top_refused_copy_charged``: ``DEPTH`` of the refused copy's queue
-  stays at the 2 cells admitted before the refusal, where every cell of the
-  frame (100) must be charged while the copy is queued.
-* ``test_top_cut_through_refusal``: for the same reason, ``DEPTH`` of the
-  short queue reads the 4 cells admitted before the refusal, where the model
-  charges the cut copy for all 10 cells of its frame.
-* ``test_top_flush_reserved_queue``: ``FLUSH_DONE`` on ``o_irq`` rises 1,138
-  cycles after the write of the flush of 38 copies, where 204 are allowed.
-  ``UNCHARGED_PAGES`` read 361 with 356 flushed pages waiting for reclaim,
-  so the late count of released pages that the specification lists as a
-  departure of the RTL did not show in this run.
+* ``test_top_page_faults_in_one_cycle``: the counts of double frees and
+  refused allocations are exact, but no two page faults fall in one cycle.
+  The free port takes one free a cycle, and a refused allocation shows at no
+  port, so neither several faults in one cycle nor a double allocation ahead
+  of a double free can be made from the ports. The register file's unit test
+  drives both cases.
+* ``test_top_list_cuts_in_two_banks``: the test arms a corrupted push into a
+  second bank's list, but the allocator chooses which bank pops next, and in
+  the current run the second bank's list was not cut, so ``LIST_CUTS``
+  counted one. The register file's unit test counts two cuts in one cycle.
 
 Limits of the model and the tests
 ---------------------------------
