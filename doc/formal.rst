@@ -228,17 +228,19 @@ Assertion                        Meaning
                                  refused exactly when the page was free.
 ``a_audit_entry_verdict``        Cache entries are answered in order, each refused
                                  exactly when its page was allocated.
-``a_audit_fault_counts``         ``PAGE_FAULTS`` counts every refused allocation and
-                                 entry in [15:0] and every refused free in [31:16],
-                                 with its clears and saturation.
+``a_audit_fault_counts``         The page faults of each cycle that the audit hands
+                                 to the register file count every refused allocation
+                                 and entry, and every refused free.
 ``a_audit_fault_events``         The double-allocation and double-free events follow
                                  the refusals.
 ``a_audit_allocated``            ``AUDIT_ALLOCATED`` follows the allocations taken and
                                  the verdicts.
 ================================ =====================================================
 
-An allocation's refusal has no port of its own. It shows in the fault count, in
-the event and in ``AUDIT_ALLOCATED``.
+An allocation's refusal has no port of its own. It shows in the page faults of
+the cycle, in the event and in ``AUDIT_ALLOCATED``. The register file counts and
+clears ``PAGE_FAULTS`` itself, so its clears and saturation are outside this
+proof.
 
 Queue unit
 ----------
@@ -299,13 +301,13 @@ cycle. While a commit that lowers the size is pending, the shared limit output
 shows the new size, which the check reads. ``a_candidate_period`` states that
 the candidate scan reports once every ``NUM_QUEUES`` cycles, and
 ``a_candidate_use`` that a report made after the depths, the reservations and
-the uncharged pages have not changed for ``NUM_QUEUES`` + 2 cycles carries
+the uncharged pages have not changed for ``NUM_QUEUES`` + 3 cycles carries
 their shared use. ``a_commit_state`` strengthens the induction (a pending commit
 lowers the size, the scan is in step).
 
 Together they give the bound: once the shared use under the new reservations
 has settled at or below the new size, a pending commit applies within
-2 × ``NUM_QUEUES`` + 2 cycles, 10 cycles at the formal build. The bound follows
+2 × ``NUM_QUEUES`` + 3 cycles, 11 cycles at the formal build. The bound follows
 from the checks by reasoning and is not checked as one property, because the
 two units are driven apart. The specification gives no bound for this.
 

@@ -47,8 +47,10 @@ ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_power.sv ism_powe
 	ism_power_sim.sv
 ism_reclaim_share_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_secded_encode.sv \
 	../rtl/ism_secded_decode.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_link_inject.sv \
-	../rtl/ism_link_scrub.sv ../rtl/ism_link_bank.sv ../rtl/ism_link.sv \
+	../rtl/ism_link_scrub.sv ../rtl/ism_light_sleep.sv ../rtl/ism_link_bank.sv ../rtl/ism_link.sv \
 	ism_reclaim_share_formal.sv ism_reclaim_share_sim.sv
+ism_audit_sim_PACKAGE = ../rtl/ism_pkg.sv ../rtl/ism_csr_pkg.sv
+ism_reclaim_share_sim_PACKAGE = ../rtl/ism_pkg.sv ../rtl/ism_csr_pkg.sv
 ism_audit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1r1w.sv ../rtl/ism_audit_bank.sv \
 	../rtl/ism_audit_scan.sv ../rtl/ism_audit.sv ism_audit_formal.sv ism_audit_sim.sv
 ism_queue_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_sram_1r1w.sv \
@@ -105,7 +107,7 @@ $(MARGIN_PACKAGE): ../rtl/ism_pkg.sv
 # Copies of the link unit without its concurrent assertions, which the prover's reader refuses
 # The sby files name these paths, so they do not follow BUILD_DIR.
 STRIPPED_DIR := ../build/formal/stripped
-LINK_SOURCES := ism_link.sv ism_link_bank.sv ism_link_inject.sv ism_link_scrub.sv
+LINK_SOURCES := ism_link.sv ism_link_bank.sv ism_link_inject.sv ism_link_scrub.sv ism_light_sleep.sv
 STRIPPED_LINK := $(addprefix $(STRIPPED_DIR)/,$(LINK_SOURCES))
 
 $(STRIPPED_LINK) &: $(addprefix ../rtl/,$(LINK_SOURCES)) strip_assertions.py
@@ -147,7 +149,7 @@ $(COMMIT_PROOFS): commit_%: $(MARGIN_PACKAGE)
 # Audit bench with the audit's own bound on its allocated count left on, which fails at present
 audit_bound_sim:
 	@mkdir -p $(BUILD_DIR)/sim
-	@printf '%s\n' +define+ISM_BUILD_FORMAL ../rtl/ism_pkg.sv $(ism_audit_sim_SOURCES) \
+	@printf '%s\n' +define+ISM_BUILD_FORMAL $(ism_audit_sim_PACKAGE) $(ism_audit_sim_SOURCES) \
 		> $(BUILD_DIR)/sim/ism_audit_sim.f
 	@echo "formal: ism_audit_sim with the allocated bound, seed 1, $(SIM_CYCLES) cycles"
 	@$(call harness_sim,$(BUILD_DIR)/sim/ism_audit_sim.f,ism_audit_sim,1,$(BUILD_DIR)/sim/audit_bound.log,CYCLES=$(SIM_CYCLES) KEEP_BOUND=1)

@@ -25,19 +25,14 @@ module ism_audit_formal
     input logic                                        i_free_busy,
     input logic                                        i_push_ready,
     input logic                                        i_sweep_free_ready,
-    input logic   [            31:0]                   i_sweep_timeout,
-    input logic                                        i_audit_clear,
-    input logic   [             1:0]                   i_fault_count_clear,
-    input logic                                        i_capture_clear
+    input logic   [            31:0]                   i_sweep_timeout
 );
 
   localparam int VERDICT_LATENCY = 3;
   localparam int ENTRY_DEPTH = 4;
   localparam int ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
-  localparam int FAULT_W = 16;
 
   typedef logic [PAGE_COUNT_W-1:0] page_count_t;
-  typedef logic [FAULT_W-1:0] fault_count_t;
   typedef logic [ENTRY_COUNT_W-1:0] entry_count_t;
 
   // Audit ports
@@ -65,10 +60,11 @@ module ism_audit_formal
   page_t                       push_page;
   logic                        audit_mismatch;
   page_count_t                 audit_allocated;
-  logic        [         31:0] fault_counts;
-  logic        [         31:0] capture;
-  page_t                       fault_alloc_page;
-  page_t                       fault_free_page;
+  ism_csr_pkg::event_count_t   fault_allocs;
+  logic                        fault_free;
+  logic                        fault_valid;
+  logic                        fault_is_free;
+  page_t                       fault_page;
   logic        [    IRQ_W-1:0] irq_event;
 
   ism_audit u_audit (
@@ -118,14 +114,12 @@ module ism_audit_formal
       .o_push_page        (push_page),
       .i_push_ready       (i_push_ready),
       .o_audit_mismatch   (audit_mismatch),
-      .i_audit_clear      (i_audit_clear),
       .o_audit_allocated  (audit_allocated),
-      .i_fault_count_clear(i_fault_count_clear),
-      .o_fault_counts     (fault_counts),
-      .i_capture_clear    (i_capture_clear),
-      .o_capture          (capture),
-      .o_fault_alloc_page (fault_alloc_page),
-      .o_fault_free_page  (fault_free_page),
+      .o_fault_allocs     (fault_allocs),
+      .o_fault_free       (fault_free),
+      .o_fault_valid      (fault_valid),
+      .o_fault_is_free    (fault_is_free),
+      .o_fault_page       (fault_page),
       .o_irq_event        (irq_event)
   );
 
@@ -282,17 +276,11 @@ module ism_audit_formal
   end
 
   // Model the fault counters and the allocated count
-  fault_count_t       alloc_faults_r;
-  fault_count_t       free_faults_r;
-  logic         [2:0] double_allocs;
-  logic               double_alloc_irq_r;
-  logic               double_free_irq_r;
-
-  function automatic fault_count_t saturating_add(fault_count_t count, logic [2:0] step);
-    logic [FAULT_W:0] sum;
-    sum = {1'b0, count} + (FAULT_W + 1)'(step);
-    return sum[FAULT_W] ? '1 : sum[FAULT_W-1:0];
-  endfunction
+  logic [2:0] double_allocs;
+  logic [2:0] double_allocs_r;
+  logic       double_free_r;
+  logic       double_alloc_irq_r;
+  logic       double_free_irq_r;
 
   always_comb begin
     double_allocs = 3'(alloc_valid_r[VERDICT_LATENCY] && alloc_refuse_r[VERDICT_LATENCY]);
@@ -303,18 +291,15 @@ module ism_audit_formal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_faults_r     <= '0;
-      free_faults_r      <= '0;
+      double_allocs_r    <= '0;
+      double_free_r      <= 1'b0;
       double_alloc_irq_r <= 1'b0;
       double_free_irq_r  <= 1'b0;
     end else begin
-      alloc_faults_r <= saturating_add(i_fault_count_clear[0] ? '0 : alloc_faults_r, double_allocs);
-      free_faults_r <= saturating_add(
-          i_fault_count_clear[1] ? '0 : free_faults_r,
-          3'(free_valid_r[VERDICT_LATENCY] && free_refuse_r[VERDICT_LATENCY])
-      );
+      double_allocs_r    <= double_allocs;
+      double_free_r      <= free_valid_r[VERDICT_LATENCY] && free_refuse_r[VERDICT_LATENCY];
       double_alloc_irq_r <= (double_allocs != '0);
-      double_free_irq_r <= free_valid_r[VERDICT_LATENCY] && free_refuse_r[VERDICT_LATENCY];
+      double_free_irq_r  <= free_valid_r[VERDICT_LATENCY] && free_refuse_r[VERDICT_LATENCY];
     end
   end
 
@@ -352,7 +337,7 @@ module ism_audit_formal
             (entry_refused[bank] == entry_head_refuse[bank]);
       end
     end
-    fault_counts_ok = (fault_counts == {free_faults_r, alloc_faults_r});
+    fault_counts_ok = (3'(fault_allocs) == double_allocs_r) && (fault_free == double_free_r);
     irq_ok = (irq_event[IRQ_DOUBLE_ALLOC] == double_alloc_irq_r) &&
         (irq_event[IRQ_DOUBLE_FREE] == double_free_irq_r);
     allocated_ok = (audit_allocated == allocated_count_r);
@@ -415,7 +400,8 @@ module ism_audit_formal
 
   a_audit_fault_counts_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) fault_counts_ok)
-  else $error("%m: fault counts %h, expected %h", fault_counts, {free_faults_r, alloc_faults_r});
+  else $error("%m: faults of the cycle %0d and %0d, expected %0d and %0d", fault_allocs, fault_free, double_allocs_r,
+               double_free_r);
 
   a_audit_fault_events_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) irq_ok)

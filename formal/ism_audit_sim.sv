@@ -19,7 +19,6 @@ module ism_audit_sim
   page_t                                    free_page;
   logic   [NUM_BANKS-1:0]                   entry_valid;
   index_t [NUM_BANKS-1:0]                   entry_index;
-  logic   [          1:0]                   fault_count_clear;
 
   ism_audit_formal u_harness (
       .i_clk              (clk),
@@ -42,10 +41,7 @@ module ism_audit_sim
       .i_free_busy        (1'b0),
       .i_push_ready       (1'b1),
       .i_sweep_free_ready (1'b1),
-      .i_sweep_timeout    (32'd0),
-      .i_audit_clear      (1'b0),
-      .i_fault_count_clear(fault_count_clear),
-      .i_capture_clear    (1'b0)
+      .i_sweep_timeout    (32'd0)
   );
 
   initial clk = 1'b0;
@@ -108,7 +104,6 @@ module ism_audit_sim
     free_page = '0;
     entry_valid = '0;
     entry_index = '0;
-    fault_count_clear = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bump[bank] = BANK_COUNT_W'(PAGES_PER_BANK);
     end
@@ -155,8 +150,6 @@ module ism_audit_sim
         entry_valid[bank] = $urandom_range(99, 0) < entry_rate;
         entry_index[bank] = index_t'($urandom);
       end
-      fault_count_clear[0] = $urandom_range(499, 0) == 0;
-      fault_count_clear[1] = $urandom_range(499, 0) == 0;
 
       // Wake a sleeping bank now and then, and put an unused one to sleep
       for (int bank = 0; bank < NUM_BANKS; bank++) begin

@@ -28,7 +28,7 @@ module ism_commit_formal
   localparam int STABLE_W = 8;
 
   // A pass samples one queue a cycle and reports two cycles after its last sample
-  localparam int SCAN_WINDOW = NUM_QUEUES + 2;
+  localparam int SCAN_WINDOW = NUM_QUEUES + 3;
 
   // Settings, with the candidate use taken from free inputs
   word_t                            rdata;
@@ -161,7 +161,8 @@ module ism_commit_formal
   assign state_ok = (!u_settings.pending_r || u_settings.lowers_shared) &&
       !(u_settings.pending_r && u_settings.busy_r) &&
       (!u_candidate.sample_last_r || (u_candidate.index_r == '0)) &&
-      (!u_candidate.valid_r || (u_candidate.index_r == queue_t'(1 % NUM_QUEUES)));
+      (!u_candidate.term_last_r || (u_candidate.index_r == queue_t'(1 % NUM_QUEUES))) &&
+      (!u_candidate.valid_r || (u_candidate.index_r == queue_t'(2 % NUM_QUEUES)));
 
   // Checks start once a reset has been seen
   logic reset_seen_r;

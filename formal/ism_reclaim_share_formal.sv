@@ -51,8 +51,8 @@ module ism_reclaim_share_formal
   logic                          reclaim_uncorrectable;
   logic          [NUM_BANKS-1:0] access_valid;
   link_kind_e    [NUM_BANKS-1:0] access_kind;
-  logic          [         31:0] corrected_count;
-  logic          [         31:0] uncorrectable_count;
+  ism_csr_pkg::event_count_t     corrected;
+  ism_csr_pkg::event_count_t     uncorrectable;
   logic                          error_valid;
   link_capture_t                 error_capture;
   logic                          scrub_pass;
@@ -101,8 +101,8 @@ module ism_reclaim_share_formal
       .o_reclaim_uncorrectable(reclaim_uncorrectable),
       .o_access_valid         (access_valid),
       .o_access_kind          (access_kind),
-      .o_corrected_count      (corrected_count),
-      .o_uncorrectable_count  (uncorrectable_count),
+      .o_corrected            (corrected),
+      .o_uncorrectable        (uncorrectable),
       .o_error_valid          (error_valid),
       .o_error_capture        (error_capture),
       .o_scrub_pass           (scrub_pass),
