@@ -175,7 +175,7 @@ names the run that measured it.
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.356 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, none waived, row 35 proved equivalent | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.2% of lines, 97.3% of branches, no exclusions; 45 of 46 cover points (`c_copy_pool_drop` is not reached at the top, see the known issues) | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | CI_RESULT | `.ci/run` |
+| CI on a clean clone, 8 jobs | about half an hour | 16.2 minutes: lint 36 s, test with coverage 12.9 minutes (277 passed, 3 skipped by size, 2 expected failures that are listed known issues), coverage 5 s, elab 3 s, formal 7.7 minutes beside the tests, mutants 2.5 minutes | `.ci/run` |
 | Page ownership models, eight runs | no error, no deadlock | no error found in any run, 14.8 minutes in all; 12 of 12 deliberate model bugs caught | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, pending commit applying once use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
