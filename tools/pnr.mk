@@ -25,7 +25,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check eqcheck
+.PHONY: pnr pnr-synth pnr-layout pnr-check equivalence
 
 .NOTPARALLEL: pnr
 pnr: pnr-synth pnr-layout pnr-check
@@ -63,7 +63,7 @@ pnr-check:
 
 # Prove the routed netlist equal to the RTL. eqcheck refuses inputs in its working folder and
 # paths through links, so it runs in the real folder with its inputs one level down.
-eqcheck:
+equivalence:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist in $(PNR_RESULTS), run make pnr first"; exit 1; }
 	@echo "eqcheck: reference of $(PNR_UNIT) from the RTL"
 	$(GATESYN) ref --top $(PNR_UNIT) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
