@@ -107,7 +107,7 @@ elab, formal and mutants. `make formal` also needs SymbiYosys with Yosys and bit
 | `make formal` | SymbiYosys proofs of the allocator, power manager, page audit, queue unit, reclaim share and pending commit on the formal build, and a random simulation of the proof harnesses |
 | `make mutants` | Planted-fault runs of the rows admitted to CI |
 | `make pnr` | Synthesis, then place and route on ASAP7 to GDS at the slow and fast corners, with a check of the reports (`PNR_UNIT`, `PNR_BUILD`; not in CI) |
-| `make eqcheck` | Equivalence of the routed netlist of the same `PNR_UNIT` and `PNR_BUILD` with the RTL (not in CI) |
+| `make equivalence` | Equivalence of the routed netlist of the same `PNR_UNIT` and `PNR_BUILD` with the RTL (not in CI) |
 | `make netlist-reset` | The synthesized small build from unknown register values through reset, with every control output checked afterwards (not in CI) |
 | `make netlist-test` | A multicast frame, a queue flush and a frame through the flushed queue on the synthesized small build (not in CI) |
 
@@ -119,7 +119,7 @@ The tool-specific parts of the flow are described in `tools/README.rst`.
 and routes it to GDS with the stock OpenROAD-flow-scripts on ASAP7, from one configuration
 (`syn/pnr/config.mk`) for the whole block and for every unit. You choose the module with `PNR_UNIT`
 (default `ism_top`) and the build with `PNR_BUILD` (default `small`), for example
-`make pnr eqcheck PNR_BUILD=large PNR_UNIT=ism_reclaim`. Results go to `build/pnr/<build>/<unit>/`,
+`make pnr equivalence PNR_BUILD=large PNR_UNIT=ism_reclaim`. Results go to `build/pnr/<build>/<unit>/`,
 with the figures of the run in `summary.txt`.
 
 Timing is repaired at the slow corner and checked at the slow and the fast corner (`CORNERS = WC BC`).
@@ -130,7 +130,7 @@ reason for each timing exception: the register bridge crossings are bounded by o
 capturing clock and not checked for hold, and the top-level reset inputs, whose release passes a
 synchronizer, are not timed. In a unit the reset input comes from that synchronizer and is timed.
 The run fails on any unrouted net, router DRC violation, antenna violation after routing, or
-negative setup or hold slack at either corner. `make eqcheck` then proves the routed netlist of the
+negative setup or hold slack at either corner. `make equivalence` then proves the routed netlist of the
 same module equal to the RTL, and only a proof passes.
 
 The release layout runs unit by unit at the large build, one unit under the top level at a time.
@@ -182,7 +182,7 @@ names the run that measured it.
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
 | Layout of each unit at the large build (table below) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 7 of 13 units pass; `ism_csr`, `ism_link` and `ism_stats` fail; `ism_bank` and `ism_queue` were stopped and `ism_audit` was not run | `make pnr` |
 | Layout of the whole small build | as above | stopped after 34 minutes in the hold repair of the clock tree: 697,759 cells with 152 macros after placement, 50.8% of a 1.18 mm2 core, setup -1,031 ps, hold -1,056 ps | `make pnr` |
-| Routed netlist equal to the RTL | proved for every unit | proved for the 10 routed units listed below | `make eqcheck` |
+| Routed netlist equal to the RTL | proved for every unit | proved for the 10 routed units listed below | `make equivalence` |
 | Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
 | Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | passes | `make netlist-test` |
 
@@ -207,9 +207,9 @@ Synthesis estimates that the layout would meet the clock with 79 ps to spare.
 | `ism_bank` | +246 | light-sleep idle count |
 
 Layout of each unit at the large build from `make pnr`, and equivalence of its routed netlist from
-`make eqcheck`. Cells count tap cells and leave out fill cells. Slack is in ps, setup / hold.
+`make equivalence`. Cells count tap cells and leave out fill cells. Slack is in ps, setup / hold.
 
-| Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make eqcheck` |
+| Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `ism_admit` | 84,372 | 0 | 10,482 | 59.1% | 0 | 0 | 95.2 / 51.0 | 898.7 / 28.9 | 173 s | pass | proved |
 | `ism_alloc` | 30,745 | 0 | 3,845 | 55.1% | 0 | 0 | 156.5 / 40.6 | 562.9 / 22.5 | 84 s | pass | proved |
