@@ -10,25 +10,13 @@ from sim import build as build_image, run as run_image
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-SOURCES = [
-    "dv/unit/alloc/package_waivers.vlt",
-    "rtl/ism_pkg.sv",
-    "rtl/ism_csr_pkg.sv",
-    "rtl/ism_check_enable.sv",
-    "rtl/ism_sram_1r1w.sv",
-    "rtl/ism_alloc_bank.sv",
-    "rtl/ism_alloc.sv",
-    "rtl/ism_audit_bank.sv",
-    "rtl/ism_audit_scan.sv",
-    "rtl/ism_audit.sv",
-    "dv/unit/alloc/ism_rebuild_unit.sv",
-]
+from test_alloc import DEFINES, SOURCES  # noqa: E402
 
 
 def run(testcase, seed):
     """Run one rebuild case on the small size through the shared runner, which fails unless it passed."""
     print(f"rebuild cases: running {testcase}, seed {seed}", flush=True)
-    image = build_image("ism_rebuild_unit", sources=SOURCES, defines={"ISM_BUILD_SMALL": 1}, build_dir="build/rebuild")
+    image = build_image("ism_alloc_unit", sources=SOURCES, defines=DEFINES["small"], build_dir="build/alloc")
     run_image(image, "rebuild_case_tests", testcase=testcase, seed=seed, extra_env={"ALLOC_SEED": seed, "REBUILD_TRACE": os.environ.get("REBUILD_TRACE", "")})
     print(f"rebuild cases: {testcase} passed", flush=True)
 
