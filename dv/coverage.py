@@ -11,9 +11,13 @@ ROOT = Path(__file__).resolve().parents[1]
 RTL = ROOT / "rtl"
 # The bound cover module holds the test plan cover points that reach into several units
 COVER_MODULE = ROOT / "dv" / "tb" / "ism_tb_cover.sv"
+TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+KNOWN_MISSES = ROOT / "dv" / "coverage_known_misses.txt"
 TARGET = 90.0
 RECORD = re.compile(r"C '(.*)' (\d+)$")
 EXCLUSION = re.compile(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.{10,})$")
+KNOWN_MISS = re.compile(r"(lines|branches|cover)\s+(\S+)\s+(\S.{10,})$")
+PLAN_COVER = re.compile(r"^\s+\* - ``(c_\w+)``\s*$")
 
 
 def fail(message):
@@ -92,13 +96,54 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_known_misses(path):
+    # Each known miss names the total line or branch figure, or a cover point, and gives its reason
+    known = {}
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = KNOWN_MISS.match(text)
+        if not match:
+            fail(f"{path}:{number}: expected lines total, branches total or cover <name>, and a reason")
+        kind, name, reason = match.groups()
+        if kind != "cover" and name != "total":
+            fail(f"{path}:{number}: the line and branch targets apply to the total, not to {name}")
+        if (kind, name) in known:
+            fail(f"{path}:{number}: {kind} {name} listed twice")
+        known[(kind, name)] = (number, reason)
+    return known
+
+
+def plan_cover_points():
+    # Take the cover point names from the first column of the test plan's cover point table
+    lines = TEST_PLAN.read_text().splitlines()
+    titles = [number for number in range(len(lines) - 1)
+              if lines[number] and set(lines[number + 1]) == {"-"} and len(lines[number + 1]) == len(lines[number])]
+    section = [number for number in titles if lines[number] == "Cover points"]
+    if not section:
+        fail(f"{TEST_PLAN.relative_to(ROOT)} has no Cover points section")
+    end = next((number for number in titles if number > section[0]), len(lines))
+    names = [match[1] for text in lines[section[0]:end] if (match := PLAN_COVER.match(text))]
+    if not names:
+        fail(f"no cover point names in the Cover points table of {TEST_PLAN.relative_to(ROOT)}")
+    return names
+
+
 def excluded(exclusions, name, line):
     return any(first <= line <= last for first, last, _ in exclusions.get(name, ()))
 
 
 def main():
+    if len(sys.argv) not in (3, 4):
+        fail("usage: coverage.py <data folder> <exclusion file> [<known-miss file>]")
     data, exclusion_file = Path(sys.argv[1]), Path(sys.argv[2])
+    known_file = Path(sys.argv[3]) if len(sys.argv) == 4 else KNOWN_MISSES
+    if not known_file.is_file():
+        fail(f"no known-miss file {known_file}")
     exclusions = read_exclusions(exclusion_file)
+    known = read_known_misses(known_file)
+    planned = plan_cover_points()
     lines, branches, covers = read_points(merge(data))
     if not lines:
         fail(f"no RTL line points in the data of {data}")
@@ -135,17 +180,48 @@ def main():
     line_percent, branch_percent = percent(line_hit, line_total), percent(branch_hit, branch_total)
     print(f"{'Total':36} {cell(line_hit, line_total)} {cell(branch_hit, branch_total)}")
 
-    # List the cover properties that no run reached
-    missed = [point for point, count in sorted(covers.items()) if count == 0]
-    for point in missed:
-        print(f"coverage: cover property not reached: {point}")
+    # Cover points by name, where a test plan point that no run counted is not reached
+    by_name = defaultdict(list)
+    for point, count in sorted(covers.items()):
+        by_name[point.split(" (", 1)[0]].append((point, count))
+    for name in planned:
+        by_name.setdefault(name, [(f"{name} (in no run's data)", 0)])
 
-    # A figure under the target is reported but does not fail the run
-    met = min(line_percent, branch_percent) >= TARGET and not missed
-    print(f"coverage: target {'met' if met else 'MISSED'}: lines {line_percent:.1f}% and branches"
-          f" {branch_percent:.1f}% against {TARGET:.0f}%, {len(covers) - len(missed)} of {len(covers)} cover"
-          f" properties reached, {sum(len(ranges) for ranges in exclusions.values())} exclusions")
+    # A miss is known when the known-miss list names it
+    misses = []
+    if line_percent < TARGET:
+        misses.append(("lines", "total", f"lines {line_percent:.1f}% under {TARGET:.0f}%"))
+    if branch_percent < TARGET:
+        misses.append(("branches", "total", f"branches {branch_percent:.1f}% under {TARGET:.0f}%"))
+    for name, points in sorted(by_name.items()):
+        if not sum(count for _, count in points):
+            misses.append(("cover", name, "cover property not reached: " + ", ".join(point for point, _ in points)))
+    unknown = []
+    for kind, name, text in misses:
+        entry = known.get((kind, name))
+        if entry:
+            print(f"coverage: known miss: {text} ({known_file}:{entry[0]}: {entry[1]})")
+        else:
+            print(f"coverage: MISSED: {text}")
+            unknown.append(text)
 
+    # A listed miss that was met is stale, so that the list cannot hide a later regression
+    missed = {(kind, name) for kind, name, _ in misses}
+    stale = []
+    for (kind, name), (number, _) in sorted(known.items(), key=lambda item: item[1][0]):
+        if kind == "cover" and name not in by_name:
+            fail(f"{known_file}:{number}: no cover point {name} in the data or the test plan")
+        if (kind, name) not in missed:
+            print(f"coverage: STALE: {known_file}:{number} lists {kind} {name}, which is met")
+            stale.append(f"{kind} {name}")
+
+    reached = sum(1 for points in by_name.values() if sum(count for _, count in points))
+    print(f"coverage: lines {line_percent:.1f}% and branches {branch_percent:.1f}% against {TARGET:.0f}%, "
+          f"{reached} of {len(by_name)} cover points reached, "
+          f"{sum(len(ranges) for ranges in exclusions.values())} exclusions, {len(misses) - len(unknown)} known misses")
+    if unknown or stale:
+        fail(f"target missed: {len(unknown)} misses not listed in {known_file}, {len(stale)} listed misses met")
+    print("coverage: target met apart from the known misses" if misses else "coverage: target met")
 
 if __name__ == "__main__":
     main()
