@@ -15,6 +15,7 @@ from tb.admission import hold_ports, register  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.errors import (  # noqa: E402
     COUNTER_DELAY,
+    ErrorsEnv,
     FaultWatch,
     LinkEntries,
     irq_names,
@@ -35,7 +36,6 @@ ALLOC_ROUNDS = 40
 SHORTEST_LIST = 24
 HELD_CELLS = 40
 BURST_LENGTH = 1500
-CUT_ROUNDS = 40
 WALKER_FRAMES = 6
 SENT_CLASS = 3
 WALKED_CLASS = 2
@@ -43,6 +43,14 @@ TOGETHER_ATTEMPTS = 3
 TOGETHER_BURST = 24
 TOGETHER_READY = 0.5
 TOGETHER_CHAIN = 12
+
+FILL_ROUNDS = 60
+CORRUPT_PORT = 5
+CORRUPT_RUNS = (48, 128, 256)
+HELD_CUT_PORTS = [0, 1, 2]
+
+# A pressure limit equal to its window never wakes a bank
+NO_PRESSURE = 0xFFFFFFFF
 
 # A bank that drains and shuts down may hold a page that an injected link still leads to, so no bank drains
 NO_DRAIN = 0xFFFFFF
@@ -473,127 +481,139 @@ async def page_faults_in_one_cycle(dut):
     findings.finish()
 
 
-async def cut_in_bank(env, banks_cut, limit=12):
-    """Arm a double-bit error on the next free-list push until it lands in a bank not cut yet; return its page.
+async def corrupt_free_page(env, bank, port):
+    """Push one page of a bank onto its free list with a double-bit error, and return the page.
 
-    The corrupted entry is found as the one entry that changed to an uncorrectable codeword, because entries above
-    the bump pointers and stale entries of cached pages can also hold uncorrectable values but do not change.
+    One-cell frames queue on the held port, and the next link write of the last of them that holds a page of the
+    bank is armed. The frames leave in order, and the frees before it fill the bank's cache, so that its free is
+    pushed. If it still went to the cache, the arming is taken back and a longer run of frames is tried.
     """
     ports = env.geometry.num_ports
-    links = LinkEntries(env)
-    index_w = links.index_w
-    for attempt in range(limit):
-        awake = await register(env, "BANK_AWAKE")
-        before = links.memory.snapshot()
-        injection = Injection("push", True)
-        await register(env, "LINK_INJECT", value=injection.word())
-        for _ in range(40):
-            env.send(env.forwarding.unicast(attempt % ports, (attempt + 1) % ports, env.rng.randint(300, 1000),
-                                            class_id=1))
-            await env.wait_for(env.sources_idle, 5_000, "trigger frame sent")
-            await env.cycles(300)
-            if not (await register(env, "LINK_INJECT")) >> 31:
-                break
-        else:
-            env.fail("no free-list push took the armed error")
-        after = links.memory.snapshot()
+    for frames in CORRUPT_RUNS:
+        hold_ports(env, range(ports))
+        mark = len(env.pages.alloc_log)
+        for number in range(frames):
+            env.send(env.forwarding.unicast(number % ports, port, env.rng.randint(1, CELL_BYTES), class_id=0))
+        await env.wait_for(env.sources_idle, 20_000, "one-cell frames sent")
+        await env.cycles(500)
+        pages = [page for _, page in env.pages.alloc_log[mark:]]
+        in_bank = [page for page in pages if env.ledger.bank_of(page) == bank]
+        if len(pages) != frames:
+            env.fail(f"{len(pages)} pages allocated for {frames} one-cell frames")
+        page = in_bank[-1] if in_bank else None
+        if page is not None:
+            injection = Injection("page", True, page=page)
+            await env.arm(injection)
+        hold_ports(env, [other for other in range(ports) if other != port])
+        await env.wait_for(lambda: env.model.stats.get("delivered", 0) >= env.delivered_mark + frames, 40_000,
+                           "one-cell frames sent")
+        env.delivered_mark = env.model.stats.get("delivered", 0)
+        await env.cycles(500)
+        armed = (await env.read("LINK_INJECT")) >> 31
+        env.log.info("%d one-cell frames, %d of them in bank %d, the last at page %s, armed after they left: %d",
+                     frames, len(in_bank), bank, hex(page) if page is not None else None, armed)
+        if page is not None and not armed:
+            env.log.info("page 0x%x of bank %d pushed on its free list with a double-bit error", page, bank)
+            return page
+        if armed:
+            await env.write("LINK_INJECT", 0)
+    env.fail(f"no free of a page of bank {bank} was pushed after runs of {CORRUPT_RUNS} one-cell frames")
 
-        # A bank that shut down or woke meanwhile lost its contents, so compare only banks awake throughout
-        awake &= await register(env, "BANK_AWAKE")
-        written = [bank << index_w | index for bank in range(len(after)) if awake >> bank & 1
-                   for index in range(len(after[bank])) if after[bank][index] != before[bank][index]]
-        broken = [page for page in written if links.read(page)[2]]
-        env.log.info("attempt %d: %d link entries written, uncorrectable among them %s", attempt, len(written),
-                     [hex(page) for page in broken])
-        if len(broken) != 1:
-            env.fail(f"{len(broken)} entries written uncorrectable by one armed push")
-        if broken[0] >> index_w not in banks_cut:
-            return broken[0]
-    env.fail(f"{limit} armed pushes landed in banks {sorted(banks_cut)} only")
+
+async def fill_until_cut(env, bank, cuts_before, held):
+    """Allocate on held queues until the bank's list is cut, and fail if the bank runs out of pages first.
+
+    A bank with no free page has given every page of its lists, so the corrupted entry cannot stay unread.
+    """
+    ports = env.geometry.num_ports
+    hold_ports(env, range(ports))
+    mark = len(env.pages.alloc_log)
+    rebuilding = 0
+    for round_number in range(FILL_ROUNDS):
+        for src in range(ports):
+            env.send(env.forwarding.unicast(src, held[(round_number + src) % len(held)], BURST_LENGTH, class_id=0))
+        await env.wait_for(env.sources_idle, 20_000, "allocation round sent")
+        rebuilding |= await env.read("BANK_REBUILD")
+        cuts = await env.read("LIST_CUTS")
+        free = await env.read("BANK_FREE", bank)
+        if cuts > cuts_before:
+            break
+        if free == 0:
+            env.fail(f"bank {bank} gave every page without a cut of its list")
+    else:
+        env.fail(f"no list cut after {FILL_ROUNDS} allocation rounds")
+    await env.cycles(200)
+    rebuilding |= await env.read("BANK_REBUILD")
+    taken = [page for _, page in env.pages.alloc_log[mark:]]
+    from_bank = sum(1 for page in taken if env.ledger.bank_of(page) == bank)
+    env.log.info("bank %d: list cut after %d rounds, %d pages allocated, %d of them from the bank, BANK_FREE %d, "
+                 "BANK_REBUILD seen 0x%x, BANK_AWAKE 0x%x", bank, round_number + 1, len(taken), from_bank, free,
+                 rebuilding, await env.read("BANK_AWAKE"))
+    return rebuilding
 
 
 @cocotb.test()
 async def list_cuts_in_two_banks(dut):
-    env = ReviewEnv(dut, watchdog=1_500_000)
+    env = ErrorsEnv(dut, watchdog=3_000_000)
     await env.start()
-    findings = Findings(env)
-    ports = env.geometry.num_ports
-    index_w = (env.geometry.pages_per_bank - 1).bit_length()
-    await commit_settings(env, SCRUB_INTERVAL=0)
+    geometry = env.geometry
+    env.delivered_mark = 0
+
+    # No drain, so that no bank shuts down with a corrupted entry on its list, no scrubber reads, and no wake on
+    # bank-slot pressure, so that the banks awake at reset take the first allocations
+    await commit_settings(env, SCRUB_INTERVAL=0, DWELL=NO_DRAIN, PRESSURE=NO_PRESSURE)
     env.scheduler.enabled = True
-    await warm_up(env, 20 * ports)
+    await warm_up(env, 8 * geometry.num_ports)
+    env.delivered_mark = env.model.stats.get("delivered", 0)
+    await env.write("LINK_CAPTURE", 0)
+    await env.clear_irqs()
+    uncorrectable = await env.read("LINK_UNCORRECTABLE")
+    cuts = await env.read("LIST_CUTS")
 
-    # Uncorrectable entries on the lists of two banks, each pushed last onto its list
-    uncorrectable = await register(env, "LINK_UNCORRECTABLE")
-    cuts = await register(env, "LIST_CUTS")
+    # Cut each bank awake at reset on purpose, bank 1 first
+    findings = Findings(env)
     corrupted = []
-    for _ in range(2):
-        corrupted.append(await cut_in_bank(env, {page >> index_w for page in corrupted}))
-    banks = [page >> index_w for page in corrupted]
-    early = await register(env, "LIST_CUTS") - cuts
-    env.log.info("uncorrectable free-list entries at pages %s in banks %s, %d lists cut before both were written",
-                 [hex(page) for page in corrupted], banks, early)
+    for bank in (1, 0):
+        before = await env.read("LIST_CUTS")
+        page = await corrupt_free_page(env, bank, CORRUPT_PORT)
+        corrupted.append(page)
+        rebuilding = await fill_until_cut(env, bank, before, HELD_CUT_PORTS)
+        if rebuilding != 1 << bank:
+            findings.fail(f"BANK_REBUILD showed 0x{rebuilding:x} during the cut of bank {bank}")
+        findings.expect(f"LIST_CUTS after the cut of bank {bank}", await env.read("LIST_CUTS") - cuts, len(corrupted))
+        waited = 0
+        while await env.read("BANK_REBUILD"):
+            await env.cycles(500)
+            waited += 500
+            if waited > 100_000:
+                env.fail(f"bank {bank} still rebuilt 100,000 cycles after its cut")
 
-    # Allocations on every port at once reach both entries. The pops of each bank are logged, and BANK_REBUILD
-    # is read between bursts to see which banks were cut.
-    pops = {bank: [] for bank in banks}
-    watching = [True]
+        # Every page comes back once the held frames have left
+        hold_ports(env, [])
+        await env.drain(limit=200_000)
+        env.delivered_mark = env.model.stats.get("delivered", 0)
+        await env.cycles(COUNTER_DELAY)
+        findings.expect(f"BANK_FREE of bank {bank} after its rebuild", await env.read("BANK_FREE", bank),
+                        geometry.pages_per_bank)
+        findings.expect(f"AUDIT_ALLOCATED after the cut of bank {bank}", await env.read("AUDIT_ALLOCATED"), 0)
+        findings.expect(f"FREE_PAGES after the cut of bank {bank}", await env.read("FREE_PAGES"), geometry.num_pages)
 
-    async def watch_pops():
-        top = env.top
-        while watching[0]:
-            await env.edge
-            valid = top.link_access_valid.value
-            if not valid.is_resolvable:
-                continue
-            kinds = int(top.link_access_kind.value)
-            for bank in banks:
-                if int(valid) >> bank & 1 and (kinds >> (3 * bank) & 7) == KIND_LIST_POP:
-                    pops[bank].append(env.cycle())
-
-    cocotb.start_soon(watch_pops())
-    held = [0, 1, 2]
-    hold_ports(env, held)
-    start = env.cycle()
-    rebuilt = {}
-    for _ in range(CUT_ROUNDS):
-        for src in range(ports):
-            env.send(env.forwarding.unicast(src, env.rng.choice(held), BURST_LENGTH, class_id=0))
-        for _ in range(4):
-            await env.cycles(100)
-            mask = await register(env, "BANK_REBUILD")
-            for bank in range(env.geometry.num_banks):
-                if mask >> bank & 1:
-                    rebuilt.setdefault(bank, env.cycle())
-        if await register(env, "LIST_CUTS") - cuts >= 2:
-            break
-    waited = 0
-    while await register(env, "BANK_REBUILD"):
-        await env.cycles(500)
-        waited += 500
-        if waited > 200_000:
-            env.fail("a bank is still rebuilt 200,000 cycles after the cuts")
-    watching[0] = False
-    first_pops = {bank: cycles[0] if cycles else None for bank, cycles in pops.items()}
-    env.log.info("pops after the corruption: %s first at %s (allocation started at cycle %d); banks seen in "
-                 "BANK_REBUILD first at %s", {bank: len(cycles) for bank, cycles in pops.items()}, first_pops, start,
-                 rebuilt)
-    if all(first_pops.values()):
-        env.log.info("first pops of the two banks %d cycles apart", abs(first_pops[banks[0]] - first_pops[banks[1]]))
-    missing = [bank for bank in banks if bank not in rebuilt]
-    if missing:
-        findings.fail(f"banks {missing} never showed in BANK_REBUILD, so their lists were not seen cut")
-
-    # Both cuts count, and every page comes back
-    hold_ports(env, [])
-    await env.drain(limit=200_000)
+    # Both cuts count, once each, and the capture cleared at the second arming holds the second
     await env.cycles(COUNTER_DELAY)
-    findings.expect("LIST_CUTS after cuts in two banks", await register(env, "LIST_CUTS") - cuts, 2)
-    grown = await register(env, "LINK_UNCORRECTABLE") - uncorrectable
-    if grown < 2:
-        findings.fail(f"LINK_UNCORRECTABLE grew by {grown} for two uncorrectable pops")
-    capture = await fields(env, "LINK_CAPTURE")
-    env.log.info("LINK_UNCORRECTABLE grew by %d, LINK_CAPTURE %s", grown, capture)
+    findings.expect("LIST_CUTS after cuts in two banks", await env.read("LIST_CUTS") - cuts, 2)
+    findings.expect("LINK_UNCORRECTABLE after two uncorrectable pops", await env.read("LINK_UNCORRECTABLE")
+                    - uncorrectable, 2)
+    capture = await env.fields("LINK_CAPTURE")
+    wanted = {"PAGE": corrupted[1], "KIND": KIND_LIST_POP, "UNCORRECTABLE": 1, "VALID": 1}
+    if capture != wanted:
+        findings.fail(f"LINK_CAPTURE {capture}, expected {wanted}")
+    seen = await env.irqs()
+    if not {"LIST_UNCORRECTABLE", "REBUILD_DONE"} <= seen or seen & {"WALK_UNCORRECTABLE", "RECLAIM_UNCORRECTABLE",
+                                                                       "SCRUB_UNCORRECTABLE", "DOUBLE_ALLOC",
+                                                                       "DOUBLE_FREE", "AUDIT_MISMATCH"}:
+        findings.fail(f"IRQ_STATUS {sorted(seen)} after two list cuts")
+    env.log.info("cuts of banks 1 and 0 at pages %s, LINK_CAPTURE %s", [hex(page) for page in corrupted], capture)
+    await env.check_pages("after both cuts", 0)
     findings.finish()
 
 
@@ -609,8 +629,6 @@ def test_top_page_faults_in_one_cycle(which):
     run_top(which, __file__, "page_faults_in_one_cycle")
 
 
-@pytest.mark.xfail(reason="known issue: the stimulus arms a push into bank 1, but the allocator chooses which "
-                          "bank pops next, and bank 1's list was not cut in this run", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_list_cuts_in_two_banks(which):
     run_top(which, __file__, "list_cuts_in_two_banks")
