@@ -532,9 +532,12 @@ async def fill_until_cut(env, bank, cuts_before, held):
     for round_number in range(FILL_ROUNDS):
         for src in range(ports):
             env.send(env.forwarding.unicast(src, held[(round_number + src) % len(held)], BURST_LENGTH, class_id=0))
-        await env.wait_for(env.sources_idle, 20_000, "allocation round sent")
-        rebuilding |= await env.read("BANK_REBUILD")
-        cuts = await env.read("LIST_CUTS")
+        while True:
+            await env.cycles(100)
+            rebuilding |= await env.read("BANK_REBUILD")
+            cuts = await env.read("LIST_CUTS")
+            if cuts > cuts_before or env.sources_idle():
+                break
         free = await env.read("BANK_FREE", bank)
         if cuts > cuts_before:
             break
@@ -575,11 +578,16 @@ async def list_cuts_in_two_banks(dut):
     corrupted = []
     for bank in (1, 0):
         before = await env.read("LIST_CUTS")
+        await env.clear_irqs()
         page = await corrupt_free_page(env, bank, CORRUPT_PORT)
         corrupted.append(page)
         rebuilding = await fill_until_cut(env, bank, before, HELD_CUT_PORTS)
-        if rebuilding != 1 << bank:
+
+        # BANK_REBUILD is read between allocations, so a short rebuild can pass unseen, but never another bank
+        if rebuilding & ~(1 << bank):
             findings.fail(f"BANK_REBUILD showed 0x{rebuilding:x} during the cut of bank {bank}")
+        elif not rebuilding:
+            env.log.info("bank %d: the rebuild started and ended between two reads of BANK_REBUILD", bank)
         findings.expect(f"LIST_CUTS after the cut of bank {bank}", await env.read("LIST_CUTS") - cuts, len(corrupted))
         waited = 0
         while await env.read("BANK_REBUILD"):
@@ -597,6 +605,13 @@ async def list_cuts_in_two_banks(dut):
                         geometry.pages_per_bank)
         findings.expect(f"AUDIT_ALLOCATED after the cut of bank {bank}", await env.read("AUDIT_ALLOCATED"), 0)
         findings.expect(f"FREE_PAGES after the cut of bank {bank}", await env.read("FREE_PAGES"), geometry.num_pages)
+        capture = await env.fields("LINK_CAPTURE")
+        wanted = {"PAGE": page, "KIND": KIND_LIST_POP, "UNCORRECTABLE": 1, "VALID": 1}
+        if capture != wanted:
+            findings.fail(f"LINK_CAPTURE {capture} after the cut of bank {bank}, expected {wanted}")
+        seen = await env.irqs()
+        if not {"LIST_UNCORRECTABLE", "REBUILD_DONE"} <= seen:
+            findings.fail(f"IRQ_STATUS {sorted(seen)} after the cut and rebuild of bank {bank}")
 
     # Both cuts count, once each, and the capture cleared at the second arming holds the second
     await env.cycles(COUNTER_DELAY)
