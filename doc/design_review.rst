@@ -164,7 +164,7 @@ that test is in the suite and passes.
      - Loss, wrong count
      - Each copy records its ingress port and the number of cells it charged to that port's shared account, and returns exactly that number when it ends.
      - Interleaved frames from two ingress ports on one scheduled queue with overflow, checking that ``INGRESS_SHARED`` returns to 0
-     - Partly: ``test_top_charges_returned`` checks that every account, ``INGRESS_SHARED`` included, returns to zero after mixed multicast traffic of every class. The directed two-port case is planned
+     - ``test_top_review_overflow_two_ports`` (small build): a 12-cell reservation filled from one port and overflowed from another, then interleaved frames from both ports, with ``INGRESS_SHARED`` of both ports at 0 after every round
 
    * - R3-1
      - A 256-cell cut-through frame goes to scheduled queue X and best-effort queue Y. Y is refused at cell 1 and stays queued charged for one cell. X ends and returns 256, so 255 pages are held by a copy that pays for one and are not in the shared use, and best effort can take pages that the reservations need.

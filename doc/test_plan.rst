@@ -635,11 +635,49 @@ Tests
      - small
      - fixed per test
    * - ``test_top_list_cuts_in_two_banks``
-     - Double-bit errors on free-list pushes in two banks, then
-       allocations on every port. ``LIST_CUTS`` must count two and
-       ``LINK_UNCORRECTABLE`` at least two. The pushes are made one after
-       the other, so the pops that cut the lists are not forced into one
-       cycle, and the log gives the cycles of the first pop in each bank.
+     - The free list of bank 1, then of bank 0, is cut on purpose. One-cell
+       frames queue on held ports, and the last one that lands in the target
+       bank has its page armed with a double-bit error through
+       ``LINK_INJECT``, so that its free is pushed onto the bank's list.
+       Frames are then allocated until ``LIST_CUTS`` moves, with drains and
+       pressure wakes kept off. The test fails if the bank runs out of free
+       pages first. After each cut ``LINK_CAPTURE`` must show the corrupted
+       page as an uncorrectable pop, ``LIST_UNCORRECTABLE`` and
+       ``REBUILD_DONE`` must be raised, and no other bank may show in
+       ``BANK_REBUILD``. At the end ``LIST_CUTS`` and ``LINK_UNCORRECTABLE``
+       count exactly two, every page of both banks is free again and no page
+       fault was counted.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_review_overflow_two_ports``
+     - A scheduled queue with overflow and a reservation of 12 cells takes a
+       12-cell frame from port 0 and a 6-cell frame from port 1, then twelve
+       rounds of interleaved frames of 1 to 10 cells from both ports, held or
+       granted. The accounts must match the model while the queue is held,
+       and ``INGRESS_SHARED`` of both ports must read 0 after every round.
+       Best-effort frames from port 1 are then still admitted under an
+       ingress limit of 40.
+     - R2-6
+     - small
+     - fixed per test
+   * - ``test_top_copy_pool_drained``
+     - A commit that the check accepts drains the copy pool. Classes 0 and 1
+       are scheduled without overflow, 1,280 one-cell broadcast frames fill
+       the class-0 reservations, and a second commit moves the reservations
+       to class 1 without lowering ``SHARED_SIZE``. A second fill then needs
+       more copies than the pool holds. Delivered and dropped copies must add
+       up to those sent, ``DROP_COPY_POOL`` must count the dropped ones and
+       ``COPY_POOL_EMPTY`` must be raised, and every account must return to
+       zero.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_reservation_moved``
+     - A commit moves a reservation of 6,000 cells off a full scheduled queue
+       to an empty one and keeps ``SHARED_SIZE``. The queued cells then count
+       as shared use far above the pool, so the commit must wait pending
+       until they leave, and the third invariant must hold throughout.
      - none
      - small
      - fixed per test
@@ -653,8 +691,7 @@ Tests
        ``o_irq`` must be within ``4 × n + 32`` cycles plus the 16 cycles the
        flush may take to take effect and the 4 of the interrupt, with ``n``
        the copies removed, and the log gives the cycles per copy. A flush
-       removal that meets a copy-pool drop is not tested, because a copy-pool
-       drop cannot be made with settings that a commit accepts.
+       removal that meets a copy-pool drop is not tested.
      - none
      - small
      - fixed per test
@@ -792,8 +829,10 @@ The cover properties in the RTL and in the bound cover module of the
 top-level testbench (``dv/tb/ism_tb_cover.sv``) are the cover points of this
 plan. Under ``make test COVERAGE=1`` every Verilator run counts them, and
 ``make coverage`` lists each one that no unit or top-level test reached. A cover
-point that is not reached is a missed coverage target, as a line or branch
-figure under 90% is, and does not fail the run.
+point that is not reached, or a line or branch figure under 90%, fails the
+report unless ``dv/coverage_known_misses.txt`` names it with its reason. A
+listed miss that the data shows met also fails the report, so that the list
+cannot hide a later regression of the same point.
 
 .. list-table::
    :header-rows: 1
@@ -957,20 +996,15 @@ figure under 90% is, and does not fail the run.
 Known issues
 ------------
 
-Two top-level test cases are marked as expected failures, because the ports
-did not reach their case in the current runs. Neither shows a fault of the
-design.
+One top-level test case is marked as an expected failure, because the ports
+do not reach its case. It shows no fault of the design.
 
 * ``test_top_page_faults_in_one_cycle``: the counts of double frees and
   refused allocations are exact, but no two page faults fall in one cycle.
-  The free port takes one free a cycle, and a refused allocation shows at no
-  port, so neither several faults in one cycle nor a double allocation ahead
-  of a double free can be made from the ports. The register file's unit test
-  drives both cases.
-* ``test_top_list_cuts_in_two_banks``: the test arms a corrupted push into a
-  second bank's list, but the allocator chooses which bank pops next, and in
-  the current run the second bank's list was not cut, so ``LIST_CUTS``
-  counted one. The register file's unit test counts two cuts in one cycle.
+  The design takes one free a cycle, which the specification does not
+  require, and a refused allocation shows at no port, so neither several
+  faults in one cycle nor a double allocation ahead of a double free can be
+  made from the ports. The register file's unit test drives both cases.
 
 Limits of the model and the tests
 ---------------------------------
@@ -1061,7 +1095,3 @@ These cases are not written yet. Every part they need is now in the RTL.
        shared threshold and one with room, the second copy arriving whole
        (the reservation variant is ``test_top_cut_through_refusal``)
      - Admission, register file
-   * - R2-6
-     - Interleaved frames from two ingress ports on one scheduled queue with
-       overflow, checking that ``INGRESS_SHARED`` returns to 0
-     - Register file, admission

@@ -637,8 +637,9 @@ def test_top_page_fault_capture(which):
     run_top(which, __file__, "page_fault_capture")
 
 
-@pytest.mark.xfail(reason="known issue: the ports cannot make two page faults in one cycle, since the free port "
-                          "takes one free a cycle and a refused allocation shows at no port", strict=False)
+@pytest.mark.xfail(reason="known issue: the ports cannot make two page faults in one cycle, since the design takes "
+                          "one free a cycle, which the specification does not require, and a refused allocation "
+                          "shows at no port", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_page_faults_in_one_cycle(which):
     run_top(which, __file__, "page_faults_in_one_cycle")
