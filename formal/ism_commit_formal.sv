@@ -82,14 +82,51 @@ module ism_commit_formal
       .o_candidate_valid      (candidate_valid)
   );
 
-  // A pending commit applies when a reported use fits the new size, which the shared limit shows
-  // while a commit that lowers it is pending
-  logic pending;
-  logic apply_ok;
+  // Settings copies and the rule a pending commit admits under
+  setting_t                  old_size;
+  setting_t                  new_size;
+  logic     [NUM_QUEUES-1:0] lowered;
+  logic                      pending;
+  logic                      limit_ok;
+  logic                      held_ok;
 
-  assign pending = commit_status[1];
-  assign apply_ok = !(pending && !i_cancel && i_candidate_valid &&
-      (i_candidate_use <= shared_limit)) || applied;
+  assign old_size = u_settings.active_r.admit.shared_size;
+  assign new_size = u_settings.shadow_r.admit.shared_size;
+  assign pending  = commit_status[1];
+
+  always_comb begin
+    held_ok = 1'b1;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      lowered[queue] = u_settings.shadow_r.admit.reservation[queue] <
+          u_settings.active_r.admit.reservation[queue];
+      if (admit_settings.reservation[queue] != ((pending && lowered[queue]) ?
+          u_settings.shadow_r.admit.reservation[queue] : u_settings.active_r.admit.reservation[queue])) begin
+        held_ok = 1'b0;
+      end
+    end
+  end
+
+  assign limit_ok = shared_limit == ((pending && new_size < old_size) ? new_size : old_size);
+
+  // Note the reports seen while pending, since the first may come from a pass begun before the APPLY
+  logic report_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !pending) begin
+      report_seen_r <= 1'b0;
+    end else if (i_candidate_valid) begin
+      report_seen_r <= 1'b1;
+    end
+  end
+
+  // A pending commit applies on a later report whose use fits the new size, and on no other
+  logic fits;
+  logic apply_ok;
+  logic fit_ok;
+
+  assign fits = report_seen_r && i_candidate_valid && (i_candidate_use <= new_size);
+  assign apply_ok = !(pending && !i_cancel && fits) || applied;
+  assign fit_ok = !(pending && applied) || fits;
 
   // Shared use of this cycle's depths
   logic     [USE_W-1:0] use_sum;
@@ -157,8 +194,11 @@ module ism_commit_formal
   assign use_ok = !candidate_valid || !held || (stable_r < STABLE_W'(SCAN_WINDOW - 1)) ||
       (candidate_use == use_now);
 
-  // Strengthen the induction: a pending commit lowers the size, and the scan is in step
-  assign state_ok = (!u_settings.pending_r || u_settings.lowers_shared) &&
+  // Strengthen the induction: a pending commit lowers the size or a reservation, its marks of the
+  // lowered reservations are current, and the scan is in step
+  assign state_ok = (!u_settings.pending_r || u_settings.lowers_shared || (lowered != '0)) &&
+      (!u_settings.pending_r || (u_settings.lowered_r == lowered)) &&
+      (u_settings.scan_seen_r == report_seen_r) &&
       !(u_settings.pending_r && u_settings.busy_r) &&
       (!u_candidate.sample_last_r || (u_candidate.index_r == '0)) &&
       (!u_candidate.term_last_r || (u_candidate.index_r == queue_t'(1 % NUM_QUEUES))) &&
@@ -193,6 +233,8 @@ module ism_commit_formal
     if (checks_on) begin
       c_pending : cover (pending);
       c_applied_pending : cover (applied && pending);
+      c_pending_move : cover (pending && (new_size >= old_size));
+      c_applied_move : cover (applied && pending && (new_size >= old_size));
       c_use_held : cover (candidate_valid && held && (stable_r == STABLE_W'(SCAN_WINDOW - 1)));
     end
   end
@@ -200,6 +242,9 @@ module ism_commit_formal
   always_comb begin
     if (checks_on) begin
       a_commit_applies : assert (apply_ok);
+      a_commit_fits : assert (fit_ok);
+      a_held_reservation : assert (held_ok);
+      a_held_limit : assert (limit_ok);
       a_commit_state : assert (state_ok);
       a_candidate_use : assert (use_ok);
       a_candidate_period : assert (period_ok);
@@ -209,7 +254,19 @@ module ism_commit_formal
   // Same checks as concurrent assertions for the simulator
   a_commit_applies_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) apply_ok)
-  else $error("%m: pending commit not applied at use %0d under %0d", i_candidate_use, shared_limit);
+  else $error("%m: pending commit not applied at use %0d under %0d", i_candidate_use, new_size);
+
+  a_commit_fits_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) fit_ok)
+  else $error("%m: pending commit applied at use %0d over %0d", i_candidate_use, new_size);
+
+  a_held_reservation_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) held_ok)
+  else $error("%m: reservation to admission is not the smaller one while pending");
+
+  a_held_limit_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) limit_ok)
+  else $error("%m: shared limit %0d with sizes %0d and %0d", shared_limit, old_size, new_size);
 
   a_commit_state_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) state_ok)

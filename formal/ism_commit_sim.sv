@@ -43,6 +43,7 @@ module ism_commit_sim
 
   // Count what the environment made happen
   int unsigned pendings;
+  int unsigned moves;
   int unsigned applied;
   int unsigned held_reports;
   int unsigned resets;
@@ -50,6 +51,8 @@ module ism_commit_sim
   always @(posedge clk) begin
     if (rst_n) begin
       pendings += (u_harness.pending && !$past(u_harness.pending)) ? 1 : 0;
+      moves += (u_harness.pending && !$past(u_harness.pending) &&
+                u_harness.new_size >= u_harness.old_size) ? 1 : 0;
       applied += u_harness.applied ? 1 : 0;
       held_reports += (u_harness.candidate_valid && u_harness.held &&
                        u_harness.stable_r >= 8'(u_harness.SCAN_WINDOW - 1)) ? 1 : 0;
@@ -68,6 +71,7 @@ module ism_commit_sim
     int unsigned hold_rate;
 
     pendings = 0;
+    moves = 0;
     applied = 0;
     held_reports = 0;
     resets = 0;
@@ -103,12 +107,17 @@ module ism_commit_sim
         rst_n = 1'b1;
       end
 
-      // Lower or raise the shared size and commit, while no commit is checked or pending. Raise
-      // the drain mark above the wake mark after each reset, because the formal build's reset
-      // drain mark of half a bank is below it and the commit check refuses that.
+      // Lower or raise the shared size or a reservation and commit, while no commit is checked or
+      // pending. Raise the drain mark above the wake mark after each reset, because the formal
+      // build's reset drain mark of half a bank is below it and the commit check refuses that.
       write = !u_harness.locked && ($urandom_range(99, 0) < 5);
-      word  = 8'(SETTING_SHARED_SIZE);
-      wdata = 32'($urandom_range(NUM_PAGES, 0));
+      if ($urandom_range(1, 0) == 0) begin
+        word  = 8'(SETTING_SHARED_SIZE);
+        wdata = 32'($urandom_range(NUM_PAGES, 0));
+      end else begin
+        word  = 8'h80 | 8'($urandom_range(NUM_QUEUES - 1, 0));
+        wdata = 32'($urandom_range(NUM_PAGES / 4, 0));
+      end
       if (!rst_n || since_reset < 2) begin
         write = rst_n && !u_harness.locked;
         word  = 8'(SETTING_DRAIN_MARK);
@@ -129,18 +138,18 @@ module ism_commit_sim
       end
 
       if ((cycle + 1) % REPORT_EVERY == 0) begin
-        $display("ism_commit_sim: cycle %0d, %0d commits pending, %0d applied", cycle + 1,
-                 pendings, applied);
+        $display("ism_commit_sim: cycle %0d, %0d commits pending (%0d reservation moves), %0d applied",
+                 cycle + 1, pendings, moves, applied);
       end
     end
 
-    if (pendings == 0 || applied == 0 || held_reports == 0) begin
-      $error("ism_commit_sim: too little traffic (%0d pending, %0d applied, %0d held reports)",
-             pendings, applied, held_reports);
+    if (pendings == 0 || moves == 0 || applied == 0 || held_reports == 0) begin
+      $error("ism_commit_sim: too little traffic (%0d pending, %0d moves, %0d applied, %0d held reports)",
+             pendings, moves, applied, held_reports);
     end
     $display(
-        "ism_commit_sim: done, %0d commits pending, %0d applied, %0d reports after held inputs, %0d resets",
-        pendings, applied, held_reports, resets);
+        "ism_commit_sim: done, %0d commits pending, %0d reservation moves, %0d applied, %0d reports after held inputs, %0d resets",
+        pendings, moves, applied, held_reports, resets);
     $finish;
   end
 

@@ -239,6 +239,15 @@ module ism_csr_settings
     power_bad_r   <= power_bad;
   end
 
+  // Mark the queues whose reservation the shadow copy lowers
+  logic [NUM_QUEUES-1:0] lowered_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      lowered_r[queue] <= shadow_r.admit.reservation[queue] < active_r.admit.reservation[queue];
+    end
+  end
+
   // Commit state
   logic                     busy_r;
   logic                     busy_nxt;
@@ -253,11 +262,21 @@ module ism_csr_settings
   logic                     check_done;
   logic [     REASON_W-1:0] check_reasons;
   logic                     lowers_shared;
+  logic                     lowers_reservation;
+  logic                     scan_seen_r;
+  logic                     scan_seen_nxt;
+  logic                     use_fits;
   logic                     apply;
   logic                     refuse;
 
   assign check_done = busy_r && check_count_r == '0;
   assign lowers_shared = shadow_r.admit.shared_size < active_r.admit.shared_size;
+  assign lowers_reservation = lowered_r != '0;
+
+  // The first report while pending can come from a pass that read the reservations before the APPLY
+  // write, so only a later report may apply the commit
+  assign scan_seen_nxt = pending_r && (scan_seen_r || i_candidate_valid);
+  assign use_fits = scan_seen_r && i_candidate_valid && i_candidate_use <= shadow_r.admit.shared_size;
 
   always_comb begin
     check_reasons = '0;
@@ -304,7 +323,7 @@ module ism_csr_settings
         refused_nxt = 1'b1;
         reasons_nxt = reasons_nxt | check_reasons;
         refuse = 1'b1;
-      end else if (lowers_shared) begin
+      end else if (lowers_shared || lowers_reservation) begin
         pending_nxt = 1'b1;
       end else begin
         apply = 1'b1;
@@ -315,7 +334,7 @@ module ism_csr_settings
     if (pending_r) begin
       if (i_cancel) begin
         pending_nxt = 1'b0;
-      end else if (i_candidate_valid && i_candidate_use <= shadow_r.admit.shared_size) begin
+      end else if (use_fits) begin
         pending_nxt = 1'b0;
         apply = 1'b1;
       end
@@ -343,6 +362,7 @@ module ism_csr_settings
       reasons_r       <= '0;
       applied_count_r <= '0;
       check_count_r   <= '0;
+      scan_seen_r     <= 1'b0;
     end else begin
       shadow_r        <= shadow_nxt;
       active_r        <= active_nxt;
@@ -352,6 +372,7 @@ module ism_csr_settings
       reasons_r       <= reasons_nxt;
       applied_count_r <= applied_count_nxt;
       check_count_r   <= check_count_nxt;
+      scan_seen_r     <= scan_seen_nxt;
     end
   end
 
@@ -376,14 +397,33 @@ module ism_csr_settings
 
   // Admit shared cells under the smaller size while a commit that lowers it is pending
   assign o_shared_limit = pending_r && lowers_shared ? shadow_r.admit.shared_size : active_r.admit.shared_size;
-  assign o_admit_settings = active_r.admit;
+
+  // Hold each queue to the smaller of its two reservations while a commit is pending. A queue that
+  // kept its old, larger reservation would go on taking cells that are shared use under the new one,
+  // so the recomputed use might never fall, or rise between its report and the apply.
+  always_comb begin
+    o_admit_settings = active_r.admit;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (pending_r && lowered_r[queue]) begin
+        o_admit_settings.reservation[queue] = shadow_r.admit.reservation[queue];
+      end
+    end
+  end
+
   assign o_power_settings = active_r.power;
   assign o_scrub_interval = active_r.scrub_interval;
   assign o_candidate_reservation = shadow_r.admit.reservation;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic checks_on;
+  logic                  checks_on;
+  logic [NUM_QUEUES-1:0] lowered_now;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      lowered_now[queue] = shadow_r.admit.reservation[queue] < active_r.admit.reservation[queue];
+    end
+  end
 
   ism_check_enable u_check_enable (
       .i_clk   (i_clk),
@@ -396,8 +436,19 @@ module ism_csr_settings
   else $error("%m: commit both checking and pending");
 
   a_pending_lowers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) pending_r |-> lowers_shared)
-  else $error("%m: pending commit that does not lower the shared size");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      pending_r |-> lowers_shared || lowers_reservation)
+  else $error("%m: pending commit that lowers neither the shared size nor a reservation");
+
+  a_pending_applies_fitting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      pending_r && apply |-> i_candidate_use <= shadow_r.admit.shared_size)
+  else $error("%m: pending commit applied with the recomputed use above the new size");
+
+  a_held_reservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      pending_r |-> lowered_r == lowered_now)
+  else $error("%m: lowered reservations out of step with the pending commit");
 
   a_shadow_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_locked |-> !i_write)
