@@ -21,7 +21,7 @@ DECISION_LAG = 32
 # Enqueue backlog estimate, in copies
 BACKLOG_SLACK = 16
 
-# A commit that does not lower the shared size applies within this many cycles
+# A commit that lowers neither the shared size nor a reservation applies within this many cycles
 COMMIT_APPLY_CYCLES = 256
 
 
@@ -338,8 +338,10 @@ class SettingsTimeline:
                 return [self.active]
             return [commit.old, commit.new]
 
-        # A pending commit admits shared cells under the smaller pool until it applies
-        held = commit.old.copy(shared_size=min(commit.old.shared_size, commit.new.shared_size))
+        # A pending commit admits under the smaller pool and each queue's smaller reservation until it applies
+        held = commit.old.copy(shared_size=min(commit.old.shared_size, commit.new.shared_size),
+                               reservation=[min(old, new) for old, new in zip(commit.old.reservation,
+                                                                              commit.new.reservation)])
         if pending_over is not None and pending_over(commit.new):
             return [commit.old, held] if cycle <= commit.cycle + DECISION_LAG else [held]
         return [commit.old, held, commit.new]
@@ -347,7 +349,8 @@ class SettingsTimeline:
     def start(self, settings, cycle):
         if self.commit is not None:
             raise AssertionError("commit while another is busy or pending")
-        lowers = settings.shared_size < self.active.shared_size
+        lowers = settings.shared_size < self.active.shared_size or any(
+            new < old for new, old in zip(settings.reservation, self.active.reservation))
         self.commit = Commit(self.active, settings, cycle, lowers)
 
     def applied(self, cycle):

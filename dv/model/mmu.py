@@ -240,7 +240,8 @@ class MmuModel:
         self.version += 1
 
     def commit_held(self, cycle):
-        """Whether a commit that lowers the shared size must still be pending, its shared use above the new size."""
+        """Whether a commit that lowers the shared size or a reservation must still be pending, its shared use above
+        the new size."""
         commit = self.timeline.commit
         if commit is None or not commit.lowers:
             return False

@@ -282,3 +282,9 @@ class CsrModel:
 
     def lowers_shared(self):
         return self.values[SHARED_SIZE] < self.values[SHARED_SIZE + ACTIVE_OFFSET]
+
+    def lowers(self):
+        """Whether a commit of the shadow copy lowers the shared size or a reservation, and so waits pending."""
+        reservations = [RESERVATION + 4 * queue for queue in range(self.queues)]
+        return self.lowers_shared() or any(self.values[offset] < self.values[offset + ACTIVE_OFFSET]
+                                           for offset in reservations)

@@ -603,6 +603,82 @@ async def pending_commit(dut):
     bench.check_waits()
 
 
+def admit_reservation(dut, queue):
+    """Reservation of a queue that admission is given, from the low end of o_admit_settings."""
+    return read_int(dut.o_admit_settings) >> (16 * queue) & 0xFFFF
+
+
+@cocotb.test()
+async def pending_reservation_move(dut):
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    moved_from = model.classes - 1
+    moved_to = 2 * model.classes - 1
+    reserved = 100
+    size = model.values[m.SHARED_SIZE] - reserved
+
+    bench.log.info("reservation move: reserve %d on queue %d, which lowers SHARED_SIZE and fits", reserved, moved_from)
+    dut.i_candidate_use.value = 0
+    dut.i_candidate_valid.value = 1
+    await bench.model_write(m.RESERVATION + 4 * moved_from, reserved)
+    await bench.model_write(m.SHARED_SIZE, size)
+    await bench.write(m.COMMIT, 1)
+    for _ in range(64):
+        if not await bench.read(m.COMMIT_STATUS) & (m.BUSY | m.PENDING):
+            break
+    model.apply_commit()
+    model.status = 0
+    model.values[m.IRQ_STATUS] |= 1 << m.IRQ_COMMIT_APPLIED
+    await bench.check_read(m.COMMIT_STATUS)
+    assert admit_reservation(dut, moved_from) == reserved
+
+    for ending in ("cancel", "use falls"):
+        bench.log.info("reservation move: queue %d to queue %d with SHARED_SIZE kept, then %s", moved_from, moved_to,
+                       ending)
+        dut.i_candidate_use.value = size
+        dut.i_candidate_valid.value = 0
+        await bench.model_write(m.RESERVATION + 4 * moved_from, 0)
+        await bench.model_write(m.RESERVATION + 4 * moved_to, reserved)
+        await bench.write(m.COMMIT, 1)
+        status = await bench.wait_commit_idle()
+        model.status = m.PENDING
+        assert status == model.commit_status(), f"COMMIT_STATUS 0x{status:08x}"
+        assert admit_reservation(dut, moved_from) == 0, "queue losing its reservation still admits under it"
+        assert admit_reservation(dut, moved_to) == 0, "queue gaining a reservation admits under it while pending"
+        assert read_int(dut.o_shared_limit) == size, "shared limit moved by a commit that keeps SHARED_SIZE"
+        await bench.check_read(m.RESERVATION + 4 * moved_from + m.ACTIVE_OFFSET)
+        await bench.check_read(m.RESERVATION + 4 * moved_to + m.ACTIVE_OFFSET)
+
+        if ending == "cancel":
+            await bench.write(m.COMMIT, 2)
+            model.status = 0
+            await bench.check_read(m.COMMIT_STATUS)
+            assert admit_reservation(dut, moved_from) == reserved, "cancel did not restore the reservation"
+            await bench.model_write(m.RESERVATION + 4 * moved_from, reserved)
+            await bench.model_write(m.RESERVATION + 4 * moved_to, 0)
+            continue
+
+        # The first report after the check may come from a pass begun before the APPLY, so it applies nothing
+        await FallingEdge(dut.i_clk)
+        dut.i_candidate_valid.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_candidate_valid.value = 0
+        await ClockCycles(dut.i_clk, 20)
+        await bench.check_read(m.COMMIT_STATUS)
+        await FallingEdge(dut.i_clk)
+        dut.i_candidate_valid.value = 1
+        await ClockCycles(dut.i_clk, 4)
+        model.apply_commit()
+        model.status = 0
+        model.values[m.IRQ_STATUS] |= 1 << m.IRQ_COMMIT_APPLIED
+        await bench.check_read(m.COMMIT_STATUS)
+        await bench.check_read(m.RESERVATION + 4 * moved_to + m.ACTIVE_OFFSET)
+        assert admit_reservation(dut, moved_from) == 0
+        assert admit_reservation(dut, moved_to) == reserved
+    bench.check_waits()
+
+
 @cocotb.test()
 async def interrupts(dut):
     bench = Bench(dut)
