@@ -640,6 +640,7 @@ async def pending_reservation_move(dut):
         dut.i_candidate_valid.value = 0
         await bench.model_write(m.RESERVATION + 4 * moved_from, 0)
         await bench.model_write(m.RESERVATION + 4 * moved_to, reserved)
+        assert model.lowers() and not model.lowers_shared()
         await bench.write(m.COMMIT, 1)
         status = await bench.wait_commit_idle()
         model.status = m.PENDING
