@@ -9,7 +9,9 @@ DR-14 come from the first pass, rows R2-1 to R2-6 from a second reading of the
 plan against the requirements, and rows R3-1 to R3-5 from a review of the rule
 that returns a copy's charges when it ends, made when the third invariant was
 seen to fail with more than the commit margin of released scheduled pages
-waiting for reclaim. Nothing was simulated to find them.
+waiting for reclaim. Nothing was simulated to find them, except row R4-1,
+which a top-level test written from the specification found and which was
+then worked through in the same way.
 
 The rules behind the fixes are stated in the interface specification. The last
 column names the test that shows the case, and reads "not yet covered" until
@@ -200,3 +202,10 @@ that test is in the suite and passes.
      - The stranded pages count in the shared use until they are freed, and with ``SWEEP_AUTO`` set a sweep starts by itself after a walk stops on an uncorrectable link.
      - Uncorrectable link under a lone walker with the shared pool full, sweep started by the block
      - ``test_top_automatic_sweep`` and ``test_top_broken_before_length`` (small build)
+
+   * - R4-1
+     - A commit moves a reservation of 6,000 cells off a full scheduled queue to an empty one and keeps ``SHARED_SIZE``. It lowers no pool size, so it applies at once, the 6,000 queued cells become shared use far above the pool, and free plus uncharged pages (2,192) fall below the unused reservations (6,000). The same move lets settings that a commit accepts run the copy pool dry.
+     - Invariant broken, scheduled loss
+     - A commit that lowers ``SHARED_SIZE`` or any reservation is held pending until the shared use, recomputed with the new reservations, fits in the new pool. Meanwhile each queue takes reserved cells only below the smaller of its old and new reservation.
+     - Reservation moved off a full queue with the pool size kept, third invariant checked, then the moved queue filled
+     - ``test_top_reservation_moved`` and ``test_top_copy_pool_kept`` (small build)

@@ -1069,7 +1069,9 @@ each cycle of each test, and the third in each test that sets reservations.
    cycle. A testbench that knows ``Q`` and the stored cells of every frame
    from its model can check the weaker consequence that ``NUM_PAGES`` minus
    the stored cells of all frames with a queued copy is at least the reserved
-   pages not yet used.
+   pages not yet used. While a commit is pending, the reservations in effect
+   are the smaller ones given under Settings and commit, and the design's own
+   check uses them.
 
 The first two are also proved on the formal build (4 banks of 8 pages) by the
 formal target.
@@ -1236,13 +1238,19 @@ The commit margin keeps pages free for frames of scheduled queues that are
 charged to no queue while they wait for reclaim or the sweep, and for the few
 cells of shared overshoot that the delayed shared use allows.
 
-A valid commit that does not lower ``SHARED_SIZE`` applies within 256 core
-cycles of the ``APPLY`` write. A valid commit that lowers ``SHARED_SIZE`` is
-held pending (``COMMIT_STATUS.PENDING``) until the shared use, recomputed with
-the new reservations, is no more than the new ``SHARED_SIZE``. While it is
-pending, the old settings stay active, except that shared cells are admitted
-under the smaller of the old and new ``SHARED_SIZE``. ``COMMIT.CANCEL`` drops
-a pending commit and returns to the old ``SHARED_SIZE``. When a commit
+A valid commit that lowers neither ``SHARED_SIZE`` nor the reservation of any
+queue applies within 256 core cycles of the ``APPLY`` write. A valid commit that
+lowers either is held pending (``COMMIT_STATUS.PENDING``) until the shared use,
+recomputed with the new reservations, is no more than the new ``SHARED_SIZE``.
+The use is recomputed in passes over the queues, one queue a core cycle, and
+only a pass that starts after the check can apply the commit, so a commit whose
+recomputed use fits from the ``APPLY`` write on also applies within 256 core
+cycles. While a commit is pending, the old settings stay active, except that
+shared cells are admitted under the smaller of the old and new
+``SHARED_SIZE``, and each queue takes reserved cells only below the smaller of
+its old and new reservation, so its cells above that count as shared use.
+``COMMIT.CANCEL`` drops a pending commit and returns to the old
+``SHARED_SIZE`` and reservations. When a commit
 applies, ``COMMIT_STATUS.APPLIED`` counts up and the interrupt
 ``COMMIT_APPLIED`` is set. While a commit is busy or pending, a write to a
 shadow setting ends with ``PSLVERR`` and has no effect, and a new ``APPLY`` is

@@ -661,23 +661,26 @@ Tests
      - R2-6
      - small
      - fixed per test
-   * - ``test_top_copy_pool_drained``
-     - A commit that the check accepts drains the copy pool. Classes 0 and 1
-       are scheduled without overflow, 1,280 one-cell broadcast frames fill
-       the class-0 reservations, and a second commit moves the reservations
-       to class 1 without lowering ``SHARED_SIZE``. A second fill then needs
-       more copies than the pool holds. Delivered and dropped copies must add
-       up to those sent, ``DROP_COPY_POOL`` must count the dropped ones and
-       ``COPY_POOL_EMPTY`` must be raised, and every account must return to
-       zero.
+   * - ``test_top_copy_pool_kept``
+     - Classes 0 and 1 are scheduled without overflow, 1,280 one-cell
+       broadcast frames fill the class-0 reservations, and a second commit
+       moves the reservations to class 1 without lowering ``SHARED_SIZE``.
+       The commit must wait pending while the class-0 cells would count as
+       shared use above the pool, and class-1 cells offered meanwhile are
+       refused at admission. After it applies, class 1 fills, and no copy may
+       be dropped for lack of a copy entry (``DROP_COPY_POOL`` 0, no
+       ``COPY_POOL_EMPTY``), every copy is delivered and every account returns
+       to zero.
      - none
      - small
      - fixed per test
    * - ``test_top_reservation_moved``
      - A commit moves a reservation of 6,000 cells off a full scheduled queue
-       to an empty one and keeps ``SHARED_SIZE``. The queued cells then count
-       as shared use far above the pool, so the commit must wait pending
-       until they leave, and the third invariant must hold throughout.
+       to an empty one and keeps ``SHARED_SIZE``. The queued cells would then
+       count as shared use far above the pool, so the commit must wait
+       pending with ``ACTIVE_RESERVATION`` unchanged until the queue has
+       drained far enough, then apply, after which 600 frames to the new
+       queue are all delivered. The third invariant is checked throughout.
      - none
      - small
      - fixed per test
@@ -956,8 +959,12 @@ cannot hide a later regression of the same point.
      - bound cover module
      - A flush removes a copy whose cut-through writer is still active.
    * - ``c_copy_pool_drop``
-     - bound cover module
-     - A copy is dropped for lack of a copy entry.
+     - ``ism_queue``
+     - A copy is dropped for lack of a copy entry. Settings that a commit
+       accepts never run the copy pool dry, because every queued copy holds a
+       cell of its queue's count and the counts stay within the reservations
+       plus ``SHARED_SIZE``, 512 pages below the pool's ``NUM_PAGES``
+       entries. The queue unit's ``pool_exhaustion`` case reaches it.
    * - ``c_sweep_frees``
      - bound cover module
      - A sweep ends having freed pages.

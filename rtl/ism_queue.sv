@@ -858,6 +858,10 @@ module ism_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_release_valid && i_release_ready |-> live_r[o_release.head])
   else $error("%m: frame %0d released without a live state", o_release.head);
+
+  // Copy pool run dry, which settings that a commit accepts never cause at the top
+  c_copy_pool_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) drop_valid_r);
 `endif
 
 endmodule

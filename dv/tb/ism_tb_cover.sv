@@ -47,7 +47,6 @@ module ism_tb_cover
     input logic   i_flush_remove,
     input logic   i_flush_remove_bound,
     input logic   i_flush_remove_shared,
-    input logic   i_copy_pool_drop,
     input logic   i_release_taken,
     input logic   i_release_head_only,
     input logic   i_finish_forward,
@@ -258,9 +257,6 @@ module ism_tb_cover
   c_flush_meets_writer :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_remove && i_flush_remove_bound);
 
-  c_copy_pool_drop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_copy_pool_drop);
-
   // Sweep, list cut and rebuild, scrubber
   c_sweep_frees :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_done && i_sweep_freed != '0);
@@ -336,7 +332,6 @@ bind ism_top ism_tb_cover u_cover (
   .i_flush_remove      (u_queue.flush_remove),
   .i_flush_remove_bound(u_queue.flush_lookup_bound),
   .i_flush_remove_shared(u_queue.flush_lookup_copy.shared),
-  .i_copy_pool_drop    (copy_pool_drop_valid),
   .i_release_taken     (reclaim_release_taken),
   .i_release_head_only (release_frame.head_only),
   .i_finish_forward    (u_queue.u_frame_state.s1_near_r),
