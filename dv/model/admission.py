@@ -15,6 +15,9 @@ ALPHA_SHIFT_MAX = 3
 # Shared use in the compare is at most this many cycles old
 SHARED_USE_DELAY = 8
 
+# A page that no copy pays for counts in U at most this many cycles after its last paying copy ended
+UNCHARGED_DELAY = 16
+
 # Cycles from a cell's last beat at the ingress port to its decision, which no port shows
 DECISION_LAG = 32
 
@@ -184,6 +187,7 @@ class Accounts:
         self.recent_refusals = Recent(DECISION_LAG)
         self.recent_queue_refusals = [Recent(DECISION_LAG) for _ in range(queues)]
         self.history = deque()
+        self.unpaid_log = deque()
         self.allocated = None
         self.returns = 0
 
@@ -249,7 +253,10 @@ class Accounts:
             self.recent_queue_refusals[charge.queue].add(cycle, charge.cells)
 
     # Pages charged to at least one queue, per frame the longest charge of its live copies
-    def set_frame_pages(self, frame, low, high):
+    def set_frame_pages(self, frame, low, high, ended=None):
+        # Pages that lose their last paying copy may stay out of U for a while
+        if ended is not None and high < frame.pages_high:
+            self.unpaid_log.append((ended, frame.pages_high - high))
         self.pages_low += low - frame.pages_low
         self.pages_high += high - frame.pages_high
         frame.pages_low = low
@@ -257,6 +264,20 @@ class Accounts:
 
     def idle(self):
         return not any(self.queue_high) and not any(self.ingress_high) and not self.pages_high
+
+    def unpaid(self, cycle, window=UNCHARGED_DELAY):
+        """Pages whose last paying copy ended within the window before a cycle, which U need not count yet."""
+        log = self.unpaid_log
+        while log and log[0][0] < cycle - UNCHARGED_DELAY - DECISION_LAG - SHARED_USE_DELAY:
+            log.popleft()
+        return sum(pages for ended, pages in log if ended >= cycle - window)
+
+    def uncharged(self, cycle, sending=0):
+        """UNCHARGED_PAGES at a cycle. Lone walkers may have freed up to the sending cells of their copies."""
+        allocated = self.allocated()
+        late = self.recent_all.sum(cycle)
+        return Band(max(0, allocated - self.pages_high - self.unpaid(cycle)),
+                    max(0, allocated - self.pages_low + late + sending))
 
     # Shared use
     def shared_use(self, reservation, cycle):
@@ -271,10 +292,12 @@ class Accounts:
             return Band(shared_low, shared_high)
         allocated = self.allocated()
         late = self.recent_all.sum(cycle)
-        uncharged = Band(max(0, allocated - self.pages_high), max(0, allocated - self.pages_low + late))
+        unpaid = self.unpaid(cycle)
+        uncharged = Band(max(0, allocated - self.pages_high - unpaid), max(0, allocated - self.pages_low + late))
 
-        # Every allocated page not in a reserved part counts in U, whatever the open decisions were
-        low = max(shared_low + uncharged.low, allocated - reserved_high)
+        # Every allocated page not in a reserved part counts in U, whatever the open decisions were, once it is paid
+        # for or its last paying copy ended long enough ago
+        low = max(shared_low + uncharged.low, allocated - reserved_high - unpaid)
         return Band(low, max(low, shared_high + uncharged.high))
 
     def record(self, cycle, reservation):
@@ -296,7 +319,10 @@ class Accounts:
         spread = DECISION_LAG + SHARED_USE_DELAY
         uncharged = self.uncharged_high(cycle)
         frees = senders * (spread // BEATS_PER_CELL + 2) + min(spread, uncharged)
-        return Band(max(0, low - in_flight - frees), high + growth + self.recent_refusals.sum(cycle))
+
+        # Pages unpaid since the oldest value that the compare can see may have been outside U at that time
+        earlier = self.unpaid(cycle, UNCHARGED_DELAY + spread) - self.unpaid(cycle)
+        return Band(max(0, low - in_flight - frees - earlier), high + growth + self.recent_refusals.sum(cycle))
 
     def uncharged_high(self, cycle):
         if self.allocated is None:

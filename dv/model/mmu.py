@@ -393,11 +393,14 @@ class MmuModel:
         self.version += 1
         return True
 
-    def _update_pages(self, frame):
+    def _update_pages(self, frame, ended=None):
+        """Set the pages that the live copies of a frame pay for. Copies that end at the ingress end when the design
+        decides their cell, at most the decision lag after the model saw it."""
         live = [charge for charge in frame.charges if charge.live]
         high = max((charge.cells for charge in live), default=0)
         low = max((charge.cells if charge.sure else charge.floor for charge in live), default=0)
-        self.accounts.set_frame_pages(frame, low, high)
+        ended = self.now + DECISION_LAG if ended is None else ended
+        self.accounts.set_frame_pages(frame, low, high, ended)
 
     def _bad_frame(self, frame, cycle):
         if frame.cut_through:
@@ -695,6 +698,13 @@ class MmuModel:
             least = unused if least is None else min(least, unused)
         return least
 
+    def sending_cells(self):
+        """Cells charged to the copies being sent, which lone walkers free as they read them."""
+        return self._in_flight()
+
+    def uncharged(self, cycle):
+        return self.accounts.uncharged(cycle, self.sending_cells())
+
     def reservations_set(self):
         return any(any(settings.reservation) for settings in self.timeline.all())
 
@@ -920,8 +930,9 @@ class MmuModel:
     def _release(self, copy, cycle=None):
         # A copy returns its charges once, when its last beat is taken or when it is known to be dropped
         if copy.charge is not None and copy.charge.live:
-            self.accounts.give_back(copy.charge, cycle if cycle is not None else self.now)
-            self._update_pages(copy.frame)
+            ended = cycle if cycle is not None else self.now
+            self.accounts.give_back(copy.charge, ended)
+            self._update_pages(copy.frame, ended)
             self.version += 1
 
     def frame_story(self, stream):
