@@ -188,6 +188,7 @@ class Accounts:
         self.recent_queue_refusals = [Recent(DECISION_LAG) for _ in range(queues)]
         self.history = deque()
         self.unpaid_log = deque()
+        self.unpaid_open = {}
         self.allocated = None
         self.returns = 0
 
@@ -267,10 +268,18 @@ class Accounts:
 
     def unpaid(self, cycle, window=UNCHARGED_DELAY):
         """Pages whose last paying copy ended within the window before a cycle, which U need not count yet."""
+        oldest = cycle - UNCHARGED_DELAY - DECISION_LAG - SHARED_USE_DELAY
         log = self.unpaid_log
-        while log and log[0][0] < cycle - UNCHARGED_DELAY - DECISION_LAG - SHARED_USE_DELAY:
+        while log and log[0][0] < oldest:
             log.popleft()
-        return sum(pages for ended, pages in log if ended >= cycle - window)
+        for key in [key for key, (ended, _) in self.unpaid_open.items() if ended < oldest]:
+            del self.unpaid_open[key]
+        entries = list(log) + list(self.unpaid_open.values())
+        return sum(pages for ended, pages in entries if ended >= cycle - window)
+
+    def may_end_unpaid(self, key, ended, pages):
+        """Pages that an open decision may leave unpaid, the latest such decision of a frame replacing the earlier."""
+        self.unpaid_open[key] = (ended, pages)
 
     def uncharged(self, cycle, sending=0):
         """UNCHARGED_PAGES at a cycle. Lone walkers may have freed up to the sending cells of their copies."""

@@ -385,6 +385,7 @@ class MmuModel:
             if copy.open_cell is None:
                 copy.open_cell = cell
             copy.verdict = Verdict.EITHER
+            self._may_end_unpaid(frame, copy, cycle)
         if copy.charge is None:
             copy.charge = Charge(copy.queue, frame.src)
             frame.charges.append(copy.charge)
@@ -392,6 +393,16 @@ class MmuModel:
         self.cell_copies += shared_high
         self.version += 1
         return True
+
+    def _may_end_unpaid(self, frame, copy, cycle):
+        """A store-and-forward copy that an open decision may refuse can leave the pages of its frame unpaid, when no
+        other copy surely pays for them."""
+        if frame.cut_through or copy.charge is None:
+            return
+        others = [charge for charge in frame.charges if charge.live and charge is not copy.charge]
+        if any(charge.sure and charge.cells >= copy.charge.cells for charge in others):
+            return
+        self.accounts.may_end_unpaid(id(frame), cycle + DECISION_LAG, copy.charge.cells)
 
     def _update_pages(self, frame, ended=None):
         """Set the pages that the live copies of a frame pay for. Copies that end at the ingress end when the design
@@ -749,6 +760,10 @@ class MmuModel:
             # that shows it done. Cells that the design has decided before the write stay charged.
             if copy.frame.cut_through and not copy.frame.ended_copies and copy.charge is not None:
                 self.accounts.unsure(copy.charge, copy.charge.cells_by(start - DECISION_LAG))
+            elif copy.charge is not None:
+                # Any other copy may be removed, and its charges returned, before the status shows the flush done
+                self.accounts.unsure(copy.charge)
+            self._update_pages(copy.frame, start)
         self.flushing[queue] = flush
         self.flushes.append(flush)
         self.version += 1
