@@ -68,6 +68,26 @@ class Sample:
                 f"{self.unpaid} pages unpaid within the bound")
 
 
+def allocated_outside(env, reservation, cycle):
+    """Least U from the allocated pages: every allocated page outside the reserved parts counts in U once its last
+    paying copy has ended long enough ago, and a page that several queued copies pay for in unreserved queues counts
+    once more for each further copy."""
+    model = env.model
+    accounts = model.accounts
+    reserved = sum(min(high, limit) for high, limit in zip(accounts.queue_high, reservation))
+    paid = {}
+    for queue, copies_by_port in enumerate(model.queues):
+        if reservation[queue]:
+            continue
+        for copies in copies_by_port.values():
+            for copy in copies:
+                charge = copy.charge
+                if charge is not None and charge.live and charge.sure:
+                    paid.setdefault(id(copy.frame), []).append(charge.cells)
+    extra = sum(sum(cells) - max(cells) for cells in paid.values())
+    return env.allocated_pages() - reserved - accounts.unpaid(cycle) + extra
+
+
 class AccountTrace:
     """The model's bands of UNCHARGED_PAGES and SHARED_USE and the free count, sampled at every edge.
 
@@ -92,10 +112,11 @@ class AccountTrace:
             sending = model.sending_cells()
             accounts = model.accounts
             reservation = model.settings.reservation
+            shared_least = max(shared.low, allocated_outside(env, reservation, cycle))
             parts = (env.allocated_pages(), accounts.pages_low, accounts.pages_high,
                      sum(max(0, low - reserved) for low, reserved in zip(accounts.queue_low, reservation)),
                      sum(min(high, reserved) for high, reserved in zip(accounts.queue_high, reservation)))
-            self.samples.append(Sample(cycle, env.free_count(), uncharged.low, uncharged.high, shared.low,
+            self.samples.append(Sample(cycle, env.free_count(), uncharged.low, uncharged.high, shared_least,
                                        shared.high + sending, model.reserved_unused(), accounts.unpaid(cycle),
                                        parts))
 
@@ -331,6 +352,15 @@ def scheduled_losses(env, queue, specs):
 
 @cocotb.test()
 async def released_under_reclaim_backlog(dut):
+    """Multicast frames released whole on three port pairs while flushes of long frames keep reclaim busy, with the
+    shared pool full and best effort and scheduled frames arriving.
+
+    Reads of UNCHARGED_PAGES and SHARED_USE alternate and are compared with the model over their access. While a
+    flush runs, the model does not know which flushed copies are already removed, so the low bound of
+    UNCHARGED_PAGES leaves the flushed pages out and is weak; the low bound of SHARED_USE counts every allocated page
+    outside the reservations and the further copies of multicast frames, and it is the check that sees a release
+    held back from U.
+    """
     env = ErrorsEnv(dut, watchdog=3_000_000)
     await env.start()
     geometry = env.geometry
@@ -339,8 +369,8 @@ async def released_under_reclaim_backlog(dut):
     reserved_queue, shared_size = await set_up(env)
     hold_ports(env, range(ports))
 
-    # Multicast frames on port pairs, short frames for flushes that keep reclaim busy, then best effort in the rest
-    # of the shared pool
+    # Multicast frames on port pairs, long unicast frames for flushes that keep reclaim busy, then best effort in the
+    # rest of the shared pool
     pairs = [(port, port + 1) for port in range(0, ports - 1, 2)]
     specs = multicast_frames(env, pairs, MULTICAST_FRAMES, MULTICAST_CELLS)
     env.log.info("queueing %d multicast frames of %d cells on port pairs %s", len(specs), MULTICAST_CELLS, pairs)
@@ -428,7 +458,7 @@ async def timed_read(env, trace, frame_end, label):
 
 
 async def release_bound(env, flushed_frames):
-    """Release one multicast frame on a port pair, optionally while a flush of short frames keeps reclaim's input
+    """Release one multicast frame on a port pair, optionally while a flush of long frames keeps reclaim's input
     full, and read the accounts just past the bound after its later copy ends."""
     geometry = env.geometry
     ports = geometry.num_ports
@@ -490,7 +520,7 @@ async def release_bound_single(dut):
 
 @cocotb.test()
 async def release_bound_during_flush(dut):
-    """The read of the single case, with the frame's later copy ending while a flush of short frames keeps reclaim
+    """The read of the single case, with the frame's later copy ending while a flush of long frames keeps reclaim
     busy, so that more than eight releases can wait for it. The same precision applies."""
     env = ErrorsEnv(dut, watchdog=1_000_000)
     await env.start()
