@@ -357,7 +357,7 @@ async def released_under_reclaim_backlog(dut):
 
     Reads of UNCHARGED_PAGES and SHARED_USE alternate and are compared with the model over their access. While a
     flush runs, the model does not know which flushed copies are already removed, so the low bound of
-    UNCHARGED_PAGES leaves the flushed pages out and is weak; the low bound of SHARED_USE counts every allocated page
+    UNCHARGED_PAGES leaves the flushed pages out and is weak. The low bound of SHARED_USE counts every allocated page
     outside the reservations and the further copies of multicast frames, and it is the check that sees a release
     held back from U.
     """
