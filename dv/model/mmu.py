@@ -386,6 +386,7 @@ class MmuModel:
             if copy.open_cell is None:
                 copy.open_cell = cell
             copy.verdict = Verdict.EITHER
+            self._may_end_unpaid(frame, copy, cycle)
         if copy.charge is None:
             copy.charge = Charge(copy.queue, frame.src)
             frame.charges.append(copy.charge)
@@ -394,11 +395,24 @@ class MmuModel:
         self.version += 1
         return True
 
-    def _update_pages(self, frame):
+    def _may_end_unpaid(self, frame, copy, cycle):
+        """A store-and-forward copy that an open decision may refuse can leave the pages of its frame unpaid, when no
+        other copy surely pays for them."""
+        if frame.cut_through or copy.charge is None:
+            return
+        others = [charge for charge in frame.charges if charge.live and charge is not copy.charge]
+        if any(charge.sure and charge.cells >= copy.charge.cells for charge in others):
+            return
+        self.accounts.may_end_unpaid(id(frame), cycle + DECISION_LAG, copy.charge.cells)
+
+    def _update_pages(self, frame, ended=None):
+        """Set the pages that the live copies of a frame pay for. Copies that end at the ingress end when the design
+        decides their cell, at most the decision lag after the model saw it."""
         live = [charge for charge in frame.charges if charge.live]
         high = max((charge.cells for charge in live), default=0)
         low = max((charge.cells if charge.sure else charge.floor for charge in live), default=0)
-        self.accounts.set_frame_pages(frame, low, high)
+        ended = self.now + DECISION_LAG if ended is None else ended
+        self.accounts.set_frame_pages(frame, low, high, ended)
 
     def _bad_frame(self, frame, cycle):
         if frame.cut_through:
@@ -696,6 +710,13 @@ class MmuModel:
             least = unused if least is None else min(least, unused)
         return least
 
+    def sending_cells(self):
+        """Cells charged to the copies being sent, which lone walkers free as they read them."""
+        return self._in_flight()
+
+    def uncharged(self, cycle):
+        return self.accounts.uncharged(cycle, self.sending_cells())
+
     def reservations_set(self):
         return any(any(settings.reservation) for settings in self.timeline.all())
 
@@ -740,6 +761,10 @@ class MmuModel:
             # that shows it done. Cells that the design has decided before the write stay charged.
             if copy.frame.cut_through and not copy.frame.ended_copies and copy.charge is not None:
                 self.accounts.unsure(copy.charge, copy.charge.cells_by(start - DECISION_LAG))
+            elif copy.charge is not None:
+                # Any other copy may be removed, and its charges returned, before the status shows the flush done
+                self.accounts.unsure(copy.charge)
+            self._update_pages(copy.frame, start)
         self.flushing[queue] = flush
         self.flushes.append(flush)
         self.version += 1
@@ -921,8 +946,9 @@ class MmuModel:
     def _release(self, copy, cycle=None):
         # A copy returns its charges once, when its last beat is taken or when it is known to be dropped
         if copy.charge is not None and copy.charge.live:
-            self.accounts.give_back(copy.charge, cycle if cycle is not None else self.now)
-            self._update_pages(copy.frame)
+            ended = cycle if cycle is not None else self.now
+            self.accounts.give_back(copy.charge, ended)
+            self._update_pages(copy.frame, ended)
             self.version += 1
 
     def frame_story(self, stream):
