@@ -684,6 +684,35 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_release_bound_single``
+     - On an idle block, a 64-cell multicast frame to two ports.
+       ``UNCHARGED_PAGES`` and ``SHARED_USE`` are read from 25 cycles after
+       the later copy's last beat and compared with the model, which lets a
+       frame's pages stay out of the shared use for 16 cycles after its last
+       paying copy ends. A register read takes 18 to 21 core cycles, so a
+       count up to about 45 cycles late can pass.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_release_bound_during_flush``
+     - The same reads, with the later copy ending while a flush of 40 frames
+       of 32 cells keeps reclaim busy, at ``RECLAIM_SHARE`` 255.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_released_under_reclaim_backlog``
+     - ``RECLAIM_SHARE`` 255, 600 reserved cells on one queue and the rest of
+       the pool shared. 32-cell multicast frames on three port pairs are
+       released while flushes of 32-cell frames keep reclaim busy, the pool
+       is full and best-effort and scheduled frames keep arriving.
+       Alternating ``UNCHARGED_PAGES`` and ``SHARED_USE`` reads are compared
+       with the model, and free plus ``UNCHARGED_PAGES`` is checked against
+       the unused reservations at each read. No scheduled copy may be lost,
+       the accounts must read zero at the end, and every frame must match the
+       model.
+     - none
+     - small
+     - fixed per test
    * - ``test_top_flush_rate``
      - A queue of 64, then 160, one-cell copies is flushed while every
        ingress port sends at line rate and every egress port is granted on
