@@ -192,16 +192,19 @@ module ism_link_bank
   index_t fix_index_r;
   page_t  fix_next_r;
   logic   fix_load;
+  logic   fix_stale;
+  logic   fix_ready;
+  logic   write_r;
 
   // Read tracking, declared here for the scrubber and light-sleep rules
   logic   read_valid_r;
   logic   read_scrub_r;
-  index_t read_index_r;
+  index_t access_index_r;
   logic   read_corrected;
   logic   scrub_eligible;
 
   // Take one scrubber read at a time, so that its write-back always finds the slot free
-  assign scrub_eligible = i_scrub_request && !fix_valid_r && !read_scrub_r;
+  assign scrub_eligible = i_scrub_request && !fix_ready && !read_scrub_r;
 
   // Count idle cycles toward light sleep, by the data banks' rule
   logic sleep;
@@ -241,7 +244,7 @@ module ism_link_bank
       grant = GRANT_LIST;
     end else if (reclaim_eligible) begin
       grant = GRANT_RECLAIM;
-    end else if (fix_valid_r) begin
+    end else if (fix_ready) begin
       grant = GRANT_FIX;
     end else if (scrub_eligible) begin
       grant = GRANT_SCRUB;
@@ -361,8 +364,19 @@ module ism_link_bank
       .i_shutdown   (!i_bank_on)
   );
 
-  assign o_inject_written = (chain_pop && queue_inject_r[queue_head_r]) ||
-      ((grant == GRANT_LIST) && i_list_write && (i_list_flip != '0));
+  // Report a corrupted write one cycle after it, as the grant decides it late
+  logic inject_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_written_r <= 1'b0;
+    end else begin
+      inject_written_r <= (chain_pop && queue_inject_r[queue_head_r]) ||
+          ((grant == GRANT_LIST) && i_list_write && (i_list_flip != '0));
+    end
+  end
+
+  assign o_inject_written = inject_written_r;
 
   // Track the requester of each read
   logic                       read_valid_nxt;
@@ -416,10 +430,9 @@ module ism_link_bank
     end
   end
 
+  // Keep the index of every access, for the read response and the write-back slot
   always_ff @(posedge i_clk) begin
-    if (read_valid_nxt) begin
-      read_index_r <= memory_index;
-    end
+    access_index_r <= memory_index;
   end
 
   assign o_access_valid = access_valid_r;
@@ -447,21 +460,31 @@ module ism_link_bank
   assign o_response_list = read_list_r;
   assign o_response_reclaim = read_reclaim_r;
   assign o_response_scrub = read_scrub_r;
-  assign o_response_index = read_index_r;
+  assign o_response_index = access_index_r;
   assign o_response_next = read_next;
   assign o_response_corrected = read_valid_r && read_corrected;
   assign o_response_uncorrectable = read_valid_r && read_uncorrectable;
 
-  // Keep a corrected scrubber read for write-back, unless the entry is written in the same cycle;
-  // drop it at any later write of the entry, as that write is newer
-  assign fix_load = read_scrub_r && read_corrected &&
-      !(memory_write && (memory_index == read_index_r));
+  // Register each write of the memory for the write-back slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+    end else begin
+      write_r <= memory_enable && memory_write;
+    end
+  end
+
+  // Drop a write-back one cycle after any write of its entry, as that write is newer, and hold
+  // it off in that cycle. The registered compare keeps the walker pages, which decide the access
+  // of this cycle, off the slot.
+  assign fix_stale = write_r && (access_index_r == fix_index_r);
+  assign fix_ready = fix_valid_r && !fix_stale;
+
+  // Keep a corrected scrubber read for write-back
+  assign fix_load = read_scrub_r && read_corrected;
 
   always_comb begin
-    fix_valid_nxt = fix_valid_r;
-    if (memory_write && (memory_index == fix_index_r)) begin
-      fix_valid_nxt = 1'b0;
-    end
+    fix_valid_nxt = fix_ready;
     if (fix_load) begin
       fix_valid_nxt = 1'b1;
     end
@@ -479,8 +502,8 @@ module ism_link_bank
   end
 
   always_ff @(posedge i_clk) begin
-    if (fix_load) begin
-      fix_index_r <= read_index_r;
+    if (read_scrub_r) begin
+      fix_index_r <= access_index_r;
       fix_next_r  <= read_next;
     end
   end

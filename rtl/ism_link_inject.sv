@@ -24,7 +24,7 @@ module ism_link_inject
     input  logic       [NUM_BANKS-1:0] i_list_ready,
     output link_flip_t [NUM_BANKS-1:0] o_list_flip,
 
-    // A corrupted codeword reached the memory
+    // A corrupted codeword reached the memory in the cycle before
     input  logic [NUM_BANKS-1:0] i_written,
     output logic                 o_done
 );
@@ -84,19 +84,15 @@ module ism_link_inject
     end
   end
 
-  logic done_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       taken_r <= 1'b0;
-      done_r  <= 1'b0;
     end else begin
       taken_r <= taken_nxt;
-      done_r  <= (i_written != '0);
     end
   end
 
-  assign o_done = done_r;
+  assign o_done = (i_written != '0);
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;

@@ -76,12 +76,17 @@ module ism_link_scrub
     end
   end
 
-  // Request one cycle ahead, so that reads of a free bank are exactly one interval apart
-  logic in_range_next;
+  // Request one cycle ahead, so that reads of a free bank are exactly one interval apart. Both
+  // outcomes are resolved before the grant, which comes late from the bank arbiters.
+  logic     next_granted;
+  logic     next_held;
+  setting_t elapsed_step;
 
-  assign in_range_next = granted ? (i_bank_on[bank_r] && ((index_r + BANK_COUNT_W'(1)) < bound)) :
-      in_range;
-  assign request_nxt = enabled && !skip && in_range_next && (elapsed_nxt >= i_interval);
+  assign elapsed_step = (elapsed_r != '1) ? elapsed_r + SETTING_W'(1) : elapsed_r;
+  assign next_granted = i_bank_on[bank_r] && ((index_r + BANK_COUNT_W'(1)) < bound) &&
+      (SETTING_W'(1) >= i_interval);
+  assign next_held = in_range && (elapsed_step >= i_interval);
+  assign request_nxt = enabled && !skip && (granted ? next_granted : next_held);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
