@@ -15,7 +15,7 @@ BANK_PROOFS := alloc_bank_lists_prove alloc_bank_prove alloc_bank_lists_cover
 
 # Tasks of the other units
 POWER_PROOFS := power_prove power_cover
-RECLAIM_PROOFS := reclaim_share_prove reclaim_share_cover
+RECLAIM_PROOFS := reclaim_share_prove reclaim_share_sleep_prove reclaim_share_cover
 AUDIT_PROOFS := audit_bmc audit_cover
 QUEUE_PROOFS := queue_bmc queue_cover
 COMMIT_PROOFS := commit_prove commit_cover
@@ -23,11 +23,11 @@ COMMIT_PROOFS := commit_prove commit_cover
 # Every CI task, the longest first so that the two job slots stay full
 PROOFS := alloc_prove alloc_bank_lists_prove audit_bmc queue_bmc queue_cover alloc_bank_prove \
 	alloc_bank_lists_cover alloc_lists_cover commit_prove alloc_cover reclaim_share_prove \
-	audit_cover power_prove reclaim_share_cover power_cover commit_cover
+	reclaim_share_sleep_prove audit_cover power_prove reclaim_share_cover power_cover commit_cover
 OPEN := alloc_lists_prove audit_deep_bmc
 
 # Properties that fail on the RTL as it stands, kept out of all
-FAULTS := reclaim_share_sleep_prove audit_bound_sim
+FAULTS := audit_bound_sim
 
 # Package copy with a 4-entry free cache, so that frees reach the lists at 8 pages a bank
 # The sby files name this path, so it does not follow BUILD_DIR.
@@ -134,7 +134,7 @@ $(BANK_PROOFS): alloc_bank_%:
 $(POWER_PROOFS): power_%:
 	$(call run_task,ism_power.sby,$*)
 
-$(RECLAIM_PROOFS) reclaim_share_sleep_prove: reclaim_share_%: $(STRIPPED_LINK)
+$(RECLAIM_PROOFS): reclaim_share_%: $(STRIPPED_LINK)
 	$(call run_task,ism_reclaim_share.sby,$*)
 
 $(AUDIT_PROOFS) audit_deep_bmc: audit_%:

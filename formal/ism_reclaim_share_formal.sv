@@ -3,7 +3,7 @@
 module ism_reclaim_share_formal
   import ism_pkg::*;
 #(
-    // Allow a share of 1 with light sleep on, where the exit cycle is not counted
+    // Pin the share to 1 with light sleep on, the case that leaves no cycle for a light-sleep exit
     parameter bit SHARE_ONE_SLEEP = 1'b0
 ) (
     input logic i_clk,
@@ -30,7 +30,8 @@ module ism_reclaim_share_formal
     input index_t       [NUM_BANKS-1:0]                   i_list_index,
     input page_t        [NUM_BANKS-1:0]                   i_list_wdata,
     input logic                                           i_reclaim_valid,
-    input page_t                                          i_reclaim_page
+    input page_t                                          i_reclaim_page,
+    input logic                                           i_reclaim_busy
 );
 
   // Link ports
@@ -95,6 +96,7 @@ module ism_reclaim_share_formal
       .o_list_uncorrectable   (list_uncorrectable),
       .i_reclaim_valid        (i_reclaim_valid),
       .i_reclaim_page         (i_reclaim_page),
+      .i_reclaim_busy         (i_reclaim_busy),
       .o_reclaim_ready        (reclaim_ready),
       .o_reclaim_rvalid       (reclaim_rvalid),
       .o_reclaim_next         (reclaim_next),
@@ -121,6 +123,7 @@ module ism_reclaim_share_formal
   logic  [ 7:0] share;
   logic  [15:0] sleep_idle_r;
   page_t        watched_page_r;
+  logic         reclaim_busy_r;
 
   assign watched = i_reclaim_valid && (i_reclaim_page == i_watched_page);
   assign share   = (i_reclaim_share == '0) ? 8'd1 : i_reclaim_share;
@@ -130,6 +133,7 @@ module ism_reclaim_share_formal
     share_r        <= i_reclaim_share;
     sleep_idle_r   <= i_light_sleep_idle;
     watched_page_r <= i_watched_page;
+    reclaim_busy_r <= i_reclaim_busy;
     if (!i_rst_n) begin
       wait_r         <= '0;
       reclaim_held_r <= 1'b0;
@@ -191,6 +195,7 @@ module ism_reclaim_share_formal
   logic share_held;
   logic watched_clear;
   logic bank_on_held;
+  logic busy_ahead;
   logic share_case;
 
   assign request_held = !reclaim_held_r || (i_reclaim_valid && (i_reclaim_page == reclaim_page_r));
@@ -198,7 +203,8 @@ module ism_reclaim_share_formal
       ((i_reclaim_share == share_r) && (i_light_sleep_idle == sleep_idle_r));
   assign watched_clear = !i_chain_valid || (i_chain_page != i_watched_page);
   assign bank_on_held = !watched || i_bank_on[page_bank(i_watched_page)];
-  assign share_case = SHARE_ONE_SLEEP || (i_reclaim_share > 8'd1) || (i_light_sleep_idle == '0);
+  assign busy_ahead = !i_reclaim_valid || reclaim_busy_r;
+  assign share_case = !SHARE_ONE_SLEEP || ((i_reclaim_share == 8'd1) && (i_light_sleep_idle != '0));
 
   // Assertions
 `ifdef FORMAL
@@ -214,6 +220,7 @@ module ism_reclaim_share_formal
     assume (i_reclaim_share != '0);
     assume (watched_clear);
     assume (bank_on_held);
+    assume (busy_ahead);
     assume (share_case);
   end
 

@@ -30,6 +30,7 @@ module ism_reclaim_share_sim
   page_t        [NUM_BANKS-1:0]                   list_wdata;
   logic                                           reclaim_valid;
   page_t                                          reclaim_page;
+  logic                                           reclaim_busy;
 
   ism_reclaim_share_formal u_harness (
       .i_clk             (clk),
@@ -54,7 +55,8 @@ module ism_reclaim_share_sim
       .i_list_index      (list_index),
       .i_list_wdata      (list_wdata),
       .i_reclaim_valid   (reclaim_valid),
-      .i_reclaim_page    (reclaim_page)
+      .i_reclaim_page    (reclaim_page),
+      .i_reclaim_busy    (reclaim_busy)
   );
 
   initial clk = 1'b0;
@@ -83,13 +85,10 @@ module ism_reclaim_share_sim
     held <= rst_n && reclaim_valid && !u_harness.reclaim_ready;
   end
 
-  // Draw the settings of one run, with a share of 1 only while light sleep is off
+  // Draw the settings of one run, a share of 1 often
   task automatic draw_settings();
-    reclaim_share = 8'($urandom_range(12, 1));
+    reclaim_share = ($urandom_range(3, 0) == 0) ? 8'd1 : 8'($urandom_range(12, 1));
     light_sleep_idle = 16'($urandom_range(4, 0));
-    if (reclaim_share == 8'd1) begin
-      light_sleep_idle = '0;
-    end
     scrub_interval = 16'($urandom_range(8, 0));
     watched_page   = page_t'($urandom);
   endtask
@@ -98,6 +97,7 @@ module ism_reclaim_share_sim
   initial begin
     int unsigned walk_rate;
     int unsigned reclaim_rate;
+    int unsigned busy_rate;
 
     watched_reads = 0;
     longest_wait = 0;
@@ -124,8 +124,10 @@ module ism_reclaim_share_sim
     list_wdata = '0;
     reclaim_valid = 1'b0;
     reclaim_page = '0;
+    reclaim_busy = 1'b0;
     walk_rate = 50;
     reclaim_rate = 50;
+    busy_rate = 50;
 
     $display("ism_reclaim_share_sim: %0d cycles, %0d banks", CYCLES, NUM_BANKS);
 
@@ -136,6 +138,7 @@ module ism_reclaim_share_sim
       if (cycle % 250 == 0) begin
         walk_rate    = $urandom_range(100, 0);
         reclaim_rate = $urandom_range(90, 10);
+        busy_rate    = $urandom_range(100, 0);
       end
       if (cycle < 3) begin
         rst_n = 1'b0;
@@ -171,11 +174,13 @@ module ism_reclaim_share_sim
       chain_next = page_t'($urandom);
       chain_tag  = port_t'($urandom_range(NUM_PORTS - 1, 0));
 
-      // Read the watched page often, and keep its bank on while it waits
+      // Read the watched page often, only with reclaim busy in the cycle before, and keep its bank
+      // on while it waits. Reclaim goes idle now and then, so that banks enter light sleep.
       if (!held) begin
-        reclaim_valid = $urandom_range(99, 0) < reclaim_rate;
+        reclaim_valid = u_harness.reclaim_busy_r && ($urandom_range(99, 0) < reclaim_rate);
         reclaim_page  = ($urandom_range(1, 0) == 0) ? watched_page : page_t'($urandom);
       end
+      reclaim_busy = reclaim_valid || ($urandom_range(99, 0) < busy_rate);
       if (reclaim_valid && reclaim_page == watched_page) begin
         bank_on[page_bank(watched_page)] = 1'b1;
       end

@@ -50,6 +50,7 @@ module ism_link
     // Reclaim reads
     input  logic  i_reclaim_valid,
     input  page_t i_reclaim_page,
+    input  logic  i_reclaim_busy,
     output logic  o_reclaim_ready,
     output logic  o_reclaim_rvalid,
     output page_t o_reclaim_next,
@@ -139,6 +140,12 @@ module ism_link
 
   // A share of 0 acts as 1
   assign reclaim_boost = ({1'b0, reclaim_wait_r} + (SHARE_W + 1)'(1)) >= {1'b0, i_reclaim_share};
+
+  // Keep every bank out of light sleep while reclaim is busy at a share of 1. Its read must then
+  // be taken in its first cycle, which leaves no cycle for a light-sleep exit.
+  logic reclaim_wake;
+
+  assign reclaim_wake = i_reclaim_busy && (i_reclaim_share <= SHARE_W'(1));
 
   // Encode the chain write once for every bank
   logic [ ECC_W-1:0] chain_check;
@@ -239,6 +246,7 @@ module ism_link
         .i_reclaim_request       (reclaim_request[bank]),
         .i_reclaim_index         (page_index(i_reclaim_page)),
         .i_reclaim_boost         (reclaim_boost),
+        .i_reclaim_wake          (reclaim_wake),
         .o_reclaim_grant         (reclaim_grant[bank]),
         .i_scrub_request         (scrub_request[bank]),
         .i_scrub_index           (scrub_index),
@@ -608,6 +616,12 @@ module ism_link
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_reclaim_rvalid |-> $past(reclaim_accept, LINK_READ_LATENCY))
   else $error("%m: reclaim response without a request");
+
+  // Reclaim shows itself busy from the cycle before each read
+  a_reclaim_busy_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_reclaim_valid |-> $past(i_reclaim_busy))
+  else $error("%m: reclaim read without busy in the cycle before");
   // verilog_format: on
 
 endmodule

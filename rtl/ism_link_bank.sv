@@ -36,6 +36,7 @@ module ism_link_bank
     input  logic   i_reclaim_request,
     input  index_t i_reclaim_index,
     input  logic   i_reclaim_boost,
+    input  logic   i_reclaim_wake,
     output logic   o_reclaim_grant,
 
     // Scrubber reads
@@ -213,7 +214,7 @@ module ism_link_bank
 
   assign activity = (i_walk_request != '0) || i_list_valid || i_reclaim_request || i_chain_push ||
       (queue_valid_r != '0) || i_scrub_request || fix_valid_r || read_valid_r;
-  assign stay_awake = activity || !i_bank_on;
+  assign stay_awake = activity || !i_bank_on || i_reclaim_wake;
 
   ism_light_sleep u_light_sleep (
       .i_clk         (i_clk),

@@ -694,6 +694,7 @@ module ism_top
       .o_list_uncorrectable   (list_uncorrectable),
       .i_reclaim_valid        (reclaim_link_valid),
       .i_reclaim_page         (reclaim_link_page),
+      .i_reclaim_busy         (reclaim_busy || release_valid || discard_valid),
       .o_reclaim_ready        (reclaim_link_ready),
       .o_reclaim_rvalid       (reclaim_link_rvalid),
       .o_reclaim_next         (reclaim_link_next),

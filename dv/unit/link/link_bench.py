@@ -125,6 +125,7 @@ class LinkBench:
         self.walk = [None] * self.ports
         self.list_req = [None] * self.banks
         self.reclaim = None
+        self.reclaim_busy = True
         self.chain = None
         self.bank_on = [True] * self.banks
         self.share = 8
@@ -216,6 +217,7 @@ class LinkBench:
         dut.i_list_wdata.value = self.pack([request[3] if request else 0 for request in self.list_req], self.page_w)
         dut.i_reclaim_valid.value = 1 if self.reclaim is not None else 0
         dut.i_reclaim_page.value = self.reclaim if self.reclaim is not None else 0
+        dut.i_reclaim_busy.value = int(self.reclaim_busy)
 
     async def step(self, policy=None):
         """Run one cycle: let the policy set requests, drive them and check the outputs."""
@@ -610,7 +612,9 @@ class LinkBench:
             if bool(asleep[bank]) != self.sleep[bank]:
                 raise CheckError(f"cycle {cycle} bank {bank}: light sleep {asleep[bank]}, expected {int(self.sleep[bank])}")
             self.sleep_cycles[bank] += asleep[bank]
-            stay = busy[bank] or not self.bank_on[bank] or self.sleep_idle == 0
+            # Reclaim busy at a share of 1 keeps every bank awake
+            reclaim_wake = self.reclaim_busy and self.share <= 1
+            stay = busy[bank] or not self.bank_on[bank] or self.sleep_idle == 0 or reclaim_wake
             if stay:
                 self.idle_count[bank] = 0
                 self.sleep[bank] = False

@@ -218,6 +218,45 @@ async def reclaim_share(dut):
 
 
 @cocotb.test()
+async def reclaim_share_one_sleep(dut):
+    """With a share of 1, a reclaim read of a bank that was in light sleep is taken in its first cycle."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 12)
+    await bench.start()
+    used = {bank: [0, 1] for bank in range(bench.banks)}
+    await fill(bench, used)
+
+    # Share 1, light sleep after one idle cycle, reclaim idle
+    bench.share = 1
+    bench.sleep_idle = 1
+    bench.reclaim_busy = False
+    await bench.idle(1)
+    dut._log.info("bank 2 idle one cycle: light sleep %s", bench.bits("o_light_sleep", bench.banks))
+
+    # Reclaim takes a frame and shows itself busy, then reads a page of bank 2 with no other traffic
+    bench.reclaim_busy = True
+    await bench.step()
+    if not bench.previous.asleep[2]:
+        raise CheckError("bank 2 was not in light sleep when reclaim became busy")
+    bench.reclaim = bench.page(2, 1)
+    await bench.step()
+    record = bench.previous
+    dut._log.info("reclaim read of bank 2: light sleep %d, taken %d", record.asleep[2], record.reclaim_ready)
+    if not record.reclaim_ready:
+        raise CheckError("reclaim read of a bank that was in light sleep waited with a share of 1")
+
+    # Reclaim idle again lets the bank sleep
+    bench.reclaim_busy = False
+    await bench.idle(8)
+    if not bench.bits("o_light_sleep", bench.banks)[2]:
+        raise CheckError("bank 2 stayed awake after reclaim went idle")
+    bench.reclaim_busy = True
+    bench.sleep_idle = 0
+    bench.share = 8
+    await bench.idle(4)
+    bench.check_quiet()
+
+
+@cocotb.test()
 async def ecc_errors(dut):
     """Single-bit errors are corrected and counted, double-bit errors flagged."""
     bench = LinkBench(dut, cocotb.RANDOM_SEED + 5)
