@@ -161,6 +161,13 @@ module ism_egress_walk
 
   logic          walk_start;
   logic          grant_notice;
+  logic          start_notice;
+  logic          start_notice_r;
+  page_t         start_notice_head_r;
+  logic          start_notice_cut_r;
+  cell_count_t   start_notice_charged_r;
+  cell_count_t   start_notice_ingress_r;
+  logic          start_notice_hit;
   logic          grant_cut;
   length_t       start_length;
   logic          writer_cut;
@@ -215,6 +222,30 @@ module ism_egress_walk
   assign grant_notice = i_writer_end_notify && i_walk.copy.cut_through
                       && (i_writer_end_notice.head == i_walk.copy.head);
   assign grant_cut = grant_notice && i_writer_end_notice.cut[PORT];
+
+  // Keep a writer end of the grant cycle for the charges, which take it one cycle later. Their
+  // head compare then uses the walk's registered head instead of the late granted one. Nothing
+  // reads the charges before the last beat of the frame.
+  assign start_notice = walk_start && i_writer_end_notify && i_walk.copy.cut_through;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_notice_r <= 1'b0;
+    end else begin
+      start_notice_r <= start_notice;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_notice) begin
+      start_notice_head_r    <= i_writer_end_notice.head;
+      start_notice_cut_r     <= i_writer_end_notice.cut[PORT];
+      start_notice_charged_r <= i_writer_end_notice.charged_cells[PORT];
+      start_notice_ingress_r <= i_writer_end_notice.ingress_cells[PORT];
+    end
+  end
+
+  assign start_notice_hit = start_notice_r && (start_notice_head_r == head_r);
 
   always_comb begin
     if (grant_cut) begin
@@ -424,9 +455,9 @@ module ism_egress_walk
                              || grant_cut;
           writer_live_nxt = i_walk.bound && !grant_notice;
           owed_nxt = 1'b0;
-          ingress_nxt = grant_notice ? i_writer_end_notice.ingress_cells[PORT] : i_walk.copy.ingress_cells;
-          charge_cut_nxt = grant_cut || (!grant_notice && i_walk.copy.cut);
-          charged_nxt = grant_cut ? i_writer_end_notice.charged_cells[PORT] : i_walk.copy.charged_cells;
+          ingress_nxt = i_walk.copy.ingress_cells;
+          charge_cut_nxt = i_walk.copy.cut;
+          charged_nxt = i_walk.copy.charged_cells;
           error_nxt = 1'b0;
           lone_known_nxt = !i_walk.copy.shared || i_lone_valid;
           lone_nxt = !i_walk.copy.shared || i_lone;
@@ -441,6 +472,15 @@ module ism_egress_walk
       end
 
       WALK_RUN: begin
+        // Take the charges of a writer end from the grant cycle
+        if (start_notice_hit) begin
+          ingress_nxt    = start_notice_ingress_r;
+          charge_cut_nxt = start_notice_cut_r;
+          if (start_notice_cut_r) begin
+            charged_nxt = start_notice_charged_r;
+          end
+        end
+
         // Count reads, returns and frees
         if (read_accept) begin
           issued_nxt = issued_r + cell_count_t'(1);
@@ -671,6 +711,12 @@ module ism_egress_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_walk_valid && i_walk.bound |-> i_walk.copy.cut_through && i_walk.copy.shared)
   else $error("%m: bound frame that is not a shared cut-through frame");
+
+  // A writer end of the grant cycle reaches the charges in the first cycle of the walk
+  a_start_notice_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    start_notice_r |-> (walk_state_r == WALK_RUN))
+  else $error("%m: grant-cycle writer end outside the walk");
 
   a_lone_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
