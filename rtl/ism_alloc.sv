@@ -122,6 +122,17 @@ module ism_alloc
   logic         [  BANK_SUM_W-1:0] unchecked_r;
   logic         [  BANK_SUM_W-1:0] unchecked_nxt;
 
+  // Decode the bank of every source's page ahead of the grant
+  logic [NUM_BANKS-1:0][NUM_FREE_REQUESTERS-1:0] source_bank;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+        source_bank[bank][source] = (page_bank(i_free_page[source]) == bank_t'(bank));
+      end
+    end
+  end
+
   // Take a free only when its bank keeps a push slot for it
   always_comb begin
     for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
@@ -176,7 +187,7 @@ module ism_alloc
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_pop[bank] = i_alloc_valid && (i_alloc_bank == bank_t'(bank));
-      bank_free_taken[bank] = free_take && (page_bank(grant_page) == bank_t'(bank));
+      bank_free_taken[bank] = (grant & source_bank[bank]) != '0;
       bank_verdict[bank] = i_verdict_valid && (page_bank(i_verdict_page) == bank_t'(bank));
       bank_rebuild_push[bank] = i_rebuild_push_valid &&
           (page_bank(i_rebuild_push_page) == bank_t'(bank));
@@ -269,9 +280,14 @@ module ism_alloc
   assign unchecked_nxt = dropped_sum + entry_refused_sum;
   assign uncount_nxt   = (BANK_SUM_W + 1)'(unchecked_nxt) + (BANK_SUM_W + 1)'(verdict_refused);
 
+  // Select the total with the free taken now last, as the take arrives late
+  logic [PAGE_COUNT_W-1:0] free_count_held;
+
+  assign free_count_held = free_count_r - PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) -
+      PAGE_COUNT_W'(uncount_r) + PAGE_COUNT_W'(rebuild_take);
+
   always_comb begin
-    free_count_nxt = free_count_r + PAGE_COUNT_W'(free_take) - PAGE_COUNT_W'(i_alloc_valid) -
-        PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(uncount_r) + PAGE_COUNT_W'(rebuild_take);
+    free_count_nxt = free_take ? free_count_held + PAGE_COUNT_W'(1) : free_count_held;
     checked_count_nxt = checked_count_r + PAGE_COUNT_W'(verdict_kept) -
         PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(unchecked_r) +
         PAGE_COUNT_W'(rebuild_take);

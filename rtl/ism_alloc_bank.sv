@@ -179,6 +179,8 @@ module ism_alloc_bank
   bank_count_t                         lost_nxt;
   bank_count_t                         free_less_pending;
   bank_count_t                         lost_at_cut;
+  bank_count_t                         free_count_held;
+  bank_count_t                         free_count_freed;
 
   // Decisions
   logic        [      OCCUPANCY_W-1:0] occupancy;
@@ -447,12 +449,17 @@ module ism_alloc_bank
       bank_count_t'(i_verdict_valid && i_verdict_refused) - bank_count_t'(verdict_drop) -
       bank_count_t'(entry_refused) + bank_count_t'(rebuild_put) + bank_count_t'(i_verdict_valid);
 
+  // Sum the free count without the free taken now, and select the count with it last, as the
+  // take arrives late from the free arbiter
+  assign free_count_held = free_count_r - bank_count_t'(i_pop) - (i_lost_ack ? lost_r : '0) -
+      bank_count_t'(i_verdict_valid && i_verdict_refused) - bank_count_t'(verdict_drop) -
+      bank_count_t'(entry_refused) + bank_count_t'(rebuild_put);
+  assign free_count_freed = free_count_held + bank_count_t'(1);
+
   // Free and lost counts: a cut loses every held page, and the scan finds them again
   always_comb begin
     lost_nxt = i_lost_ack ? '0 : lost_r;
-    free_count_nxt = free_count_r + bank_count_t'(i_free_taken) - bank_count_t'(i_pop) -
-        (i_lost_ack ? lost_r : '0) - bank_count_t'(i_verdict_valid && i_verdict_refused) -
-        bank_count_t'(verdict_drop) - bank_count_t'(entry_refused) + bank_count_t'(rebuild_put);
+    free_count_nxt = i_free_taken ? free_count_freed : free_count_held;
     if (cut) begin
       lost_nxt = lost_at_cut;
     end
