@@ -1,11 +1,13 @@
 // Reset synchronizer
 
 module ism_reset_sync #(
-    parameter int STAGES = 2
+    parameter int STAGES = 2,
+    parameter int INIT_CYCLES = 0
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
-    output logic o_rst_n
+    output logic o_rst_n,
+    output logic o_open
 );
 
   logic [STAGES-1:0] stage_r;
@@ -20,6 +22,39 @@ module ism_reset_sync #(
   end
 
   assign o_rst_n = stage_r[STAGES-1];
+
+  // Count the initialization cycles after the synchronized release
+  if (INIT_CYCLES > 0) begin : g_init
+    localparam int INIT_COUNT_W = $clog2(INIT_CYCLES + 1);
+
+    logic [INIT_COUNT_W-1:0] init_count_r;
+    logic [INIT_COUNT_W-1:0] init_count_nxt;
+    logic                    init_done_r;
+    logic                    init_done_nxt;
+
+    always_comb begin
+      init_count_nxt = init_count_r;
+      init_done_nxt  = init_done_r;
+      if (!init_done_r) begin
+        init_count_nxt = init_count_r + INIT_COUNT_W'(1);
+        init_done_nxt  = (init_count_r == INIT_COUNT_W'(INIT_CYCLES - 1));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!o_rst_n) begin
+        init_count_r <= '0;
+        init_done_r  <= 1'b0;
+      end else begin
+        init_count_r <= init_count_nxt;
+        init_done_r  <= init_done_nxt;
+      end
+    end
+
+    assign o_open = init_done_r && o_rst_n;
+  end else begin : g_no_init
+    assign o_open = o_rst_n;
+  end
 
 `ifndef SYNTHESIS
   initial begin

@@ -47,56 +47,32 @@ module ism_top
     output logic o_irq
 );
 
-  // Reset synchronizers
+  // Reset synchronizers, the core one with the post-reset initialization
   logic core_rst_n;
+  logic core_open;
   logic apb_rst_n;
 
   ism_reset_sync #(
-      .STAGES(2)
+      .STAGES     (2),
+      .INIT_CYCLES(INIT_CYCLES)
   ) u_core_reset_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .o_rst_n(core_rst_n)
+      .o_rst_n(core_rst_n),
+      .o_open (core_open)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The APB domain has no initialization
   ism_reset_sync #(
       .STAGES(2)
   ) u_apb_reset_sync (
       .i_clk  (i_pclk),
       .i_rst_n(i_presetn),
-      .o_rst_n(apb_rst_n)
+      .o_rst_n(apb_rst_n),
+      .o_open ()
   );
-
-  // Post-reset initialization
-  localparam int INIT_COUNT_W = $clog2(INIT_CYCLES + 1);
-
-  logic [INIT_COUNT_W-1:0] init_count_r;
-  logic [INIT_COUNT_W-1:0] init_count_nxt;
-  logic                    init_done_r;
-  logic                    init_done_nxt;
-  logic                    core_open;
-
-  always_comb begin
-    init_count_nxt = init_count_r;
-    init_done_nxt  = init_done_r;
-    if (!init_done_r) begin
-      init_count_nxt = init_count_r + INIT_COUNT_W'(1);
-      init_done_nxt  = (init_count_r == INIT_COUNT_W'(INIT_CYCLES - 1));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      init_count_r <= '0;
-      init_done_r  <= 1'b0;
-    end else begin
-      init_count_r <= init_count_nxt;
-      init_done_r  <= init_done_nxt;
-    end
-  end
-
-  // Open the units once the synchronized reset and the initialization are done
-  assign core_open = init_done_r && core_rst_n;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Active settings from the register file
   settings_t                          settings;
@@ -913,18 +889,18 @@ module ism_top
   end
 
   // Count a discarded chain once, as soon as the write pipeline hands it on
-  logic                    discard_seen_r;
-  logic                    discard_new;
+  logic discard_seen_r;
+  logic discard_new;
 
   assign discard_new = discard_valid && !discard_seen_r;
 
   // Sum the pages that lone walkers hold past their copies' returns, and their frees
-  logic [PAGE_COUNT_W-1:0] held_add_sum;
-  logic [PAGE_COUNT_W-1:0] held_free_sum;
-  logic [PAGE_COUNT_W-1:0] held_pending_r;
-  logic [PAGE_COUNT_W-1:0] held_pending_nxt;
-  logic                    held_apply;
-  cell_count_t             held_apply_pages;
+  logic        [PAGE_COUNT_W-1:0] held_add_sum;
+  logic        [PAGE_COUNT_W-1:0] held_free_sum;
+  logic        [PAGE_COUNT_W-1:0] held_pending_r;
+  logic        [PAGE_COUNT_W-1:0] held_pending_nxt;
+  logic                           held_apply;
+  cell_count_t                    held_apply_pages;
 
   always_comb begin
     held_add_sum  = '0;
@@ -991,19 +967,19 @@ module ism_top
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
-      left_uncharged_r  <= '0;
-      left_pending_r    <= '0;
-      walker_left_r     <= '0;
-      discard_seen_r    <= 1'b0;
-      held_pending_r    <= '0;
-      free_owed_r       <= '0;
+      left_uncharged_r <= '0;
+      left_pending_r   <= '0;
+      walker_left_r    <= '0;
+      discard_seen_r   <= 1'b0;
+      held_pending_r   <= '0;
+      free_owed_r      <= '0;
     end else begin
-      left_uncharged_r  <= left_uncharged_nxt;
-      left_pending_r    <= left_pending_nxt;
-      walker_left_r     <= walker_left_nxt;
-      discard_seen_r    <= discard_valid && !reclaim_discard_taken;
-      held_pending_r    <= held_pending_nxt;
-      free_owed_r       <= free_owed_nxt;
+      left_uncharged_r <= left_uncharged_nxt;
+      left_pending_r   <= left_pending_nxt;
+      walker_left_r    <= walker_left_nxt;
+      discard_seen_r   <= discard_valid && !reclaim_discard_taken;
+      held_pending_r   <= held_pending_nxt;
+      free_owed_r      <= free_owed_nxt;
     end
   end
 
@@ -1310,7 +1286,10 @@ module ism_top
   a_page_wait_bound :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
       page_wait_r <= (16'(settings.reclaim_share) << 2) + 16'd64)
-  else $error("%m: a cell waited %0d cycles for a page while reclaim had uncharged pages", page_wait_r);
+  else
+    $error(
+        "%m: a cell waited %0d cycles for a page while reclaim had uncharged pages", page_wait_r
+    );
 
   // Discarded chains and the held pages of lone walkers reach the shared use within 16 cycles
   logic [4:0] add_wait_r;

@@ -83,40 +83,30 @@ module ism_csr_tb
 );
 
   // Reset synchronizers and initialization, as at the top level
-  localparam int INIT_COUNT_W = $clog2(INIT_CYCLES + 1);
-
-  logic                    core_rst_n;
-  logic                    apb_rst_n;
-  logic [INIT_COUNT_W-1:0] init_count_r;
-  logic                    init_done_r;
+  logic core_rst_n;
+  logic apb_rst_n;
 
   ism_reset_sync #(
-      .STAGES(2)
+      .STAGES     (2),
+      .INIT_CYCLES(INIT_CYCLES)
   ) u_core_reset_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .o_rst_n(core_rst_n)
+      .o_rst_n(core_rst_n),
+      .o_open (o_open)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The APB domain has no initialization
   ism_reset_sync #(
       .STAGES(2)
   ) u_apb_reset_sync (
       .i_clk  (i_pclk),
       .i_rst_n(i_presetn),
-      .o_rst_n(apb_rst_n)
+      .o_rst_n(apb_rst_n),
+      .o_open ()
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      init_count_r <= '0;
-      init_done_r  <= 1'b0;
-    end else if (!init_done_r) begin
-      init_count_r <= init_count_r + INIT_COUNT_W'(1);
-      init_done_r  <= init_count_r == INIT_COUNT_W'(INIT_CYCLES - 1);
-    end
-  end
-
-  assign o_open = init_done_r && core_rst_n;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   ism_csr u_csr (
       .i_pclk                 (i_pclk),
