@@ -6,11 +6,14 @@ module ism_stats
     input logic i_clk,
     input logic i_rst_n,
 
-    // Admission decision with its cell
-    input logic                         i_cell_valid,
-    input port_map_t                    i_cell_port_map,
-    input class_t                       i_cell_class,
-    input logic                         i_cell_last,
+    // Admission request, decided one cycle later
+    input logic      i_request_discard,
+    input port_map_t i_request_port_map,
+    input class_t    i_request_class,
+    input logic      i_request_last,
+
+    // Admission decision
+    input logic                         i_decision_valid,
     input port_map_t                    i_cell_copies,
     input port_map_t                    i_cell_refused,
     input drop_reason_e [NUM_PORTS-1:0] i_cell_refused_reason,
@@ -99,6 +102,23 @@ module ism_stats
     SOURCE_LINK
   } source_e;
 
+  // Keep the requested cell until its decision
+  logic      requested_discard_r;
+  port_map_t requested_port_map_r;
+  class_t    requested_class_r;
+  logic      requested_last_r;
+  logic      cell_valid;
+
+  always_ff @(posedge i_clk) begin
+    requested_discard_r  <= i_request_discard;
+    requested_port_map_r <= i_request_port_map;
+    requested_class_r    <= i_request_class;
+    requested_last_r     <= i_request_last;
+  end
+
+  // Count a discarded frame's bad cell neither as admitted nor as dropped
+  assign cell_valid = i_decision_valid && !requested_discard_r;
+
   // Register the events at the unit boundary
   logic                              cell_valid_r;
   port_map_t                         cell_port_map_r;
@@ -126,7 +146,7 @@ module ism_stats
       link_light_r      <= '0;
       bank_sampled_r    <= 1'b0;
     end else begin
-      cell_valid_r      <= i_cell_valid;
+      cell_valid_r      <= cell_valid;
       copy_pool_valid_r <= i_copy_pool_drop_valid;
       flush_valid_r     <= i_flush_valid;
       bank_state_r      <= i_bank_state;
@@ -137,10 +157,10 @@ module ism_stats
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_cell_valid) begin
-      cell_port_map_r <= i_cell_port_map;
-      cell_class_r    <= i_cell_class;
-      cell_last_r     <= i_cell_last;
+    if (cell_valid) begin
+      cell_port_map_r <= requested_port_map_r;
+      cell_class_r    <= requested_class_r;
+      cell_last_r     <= requested_last_r;
       cell_copies_r   <= i_cell_copies;
       cell_refused_r  <= i_cell_refused;
       cell_reason_r   <= i_cell_refused_reason;
@@ -562,8 +582,8 @@ module ism_stats
 
   a_copy_taken_or_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_cell_valid |-> (i_cell_copies & i_cell_refused) == '0
-      && ((i_cell_copies | i_cell_refused) & ~i_cell_port_map) == '0)
+      cell_valid |-> (i_cell_copies & i_cell_refused) == '0
+      && ((i_cell_copies | i_cell_refused) & ~requested_port_map_r) == '0)
   else $error("%m: a decision for a copy outside the frame or both taken and refused");
 
   a_reason_known :

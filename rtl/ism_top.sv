@@ -131,10 +131,6 @@ module ism_top
   port_map_t                          decision_refused;
   drop_reason_e    [   NUM_PORTS-1:0] decision_reason;
   cell_count_t     [   NUM_PORTS-1:0] decision_ingress_cells;
-  logic                               decided_discard_r;
-  port_map_t                          decided_port_map_r;
-  class_t                             decided_class_r;
-  logic                               decided_last_r;
 
   // Charge returns of the walkers
   logic            [   NUM_PORTS-1:0] return_valid;
@@ -1027,14 +1023,6 @@ module ism_top
       .o_ingress_shared       (ingress_shared)
   );
 
-  // Keep the requested cell for the statistics, which count it with its decision
-  always_ff @(posedge i_clk) begin
-    decided_discard_r  <= admit_discard;
-    decided_port_map_r <= admit_port_map;
-    decided_class_r    <= admit_class;
-    decided_last_r     <= admit_last;
-  end
-
   // Register the status events for the register file
   logic                      page_stall_r;
   logic [    IRQ_W-1:0]      irq_event_r;
@@ -1207,11 +1195,11 @@ module ism_top
   ism_stats u_stats (
       .i_clk                 (i_clk),
       .i_rst_n               (core_rst_n),
-      // A discarded frame's bad cell counts neither as admitted nor as dropped
-      .i_cell_valid          (decision_valid && !decided_discard_r),
-      .i_cell_port_map       (decided_port_map_r),
-      .i_cell_class          (decided_class_r),
-      .i_cell_last           (decided_last_r),
+      .i_request_discard     (admit_discard),
+      .i_request_port_map    (admit_port_map),
+      .i_request_class       (admit_class),
+      .i_request_last        (admit_last),
+      .i_decision_valid      (decision_valid),
       .i_cell_copies         (decision_copies),
       .i_cell_refused        (decision_refused),
       .i_cell_refused_reason (decision_reason),

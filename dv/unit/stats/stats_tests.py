@@ -46,7 +46,7 @@ class Bench:
     def __init__(self, dut, max_cycles=400_000):
         self.dut = dut
         self.rng = random.Random(int(os.environ.get("STATS_SEED", "1")))
-        self.ports = len(dut.i_cell_port_map)
+        self.ports = len(dut.i_request_port_map)
         self.queues = len(dut.i_queue_depth) // DEPTH_W
         self.classes = self.queues // self.ports
         self.banks = len(dut.i_bank_light_sleep)
@@ -55,6 +55,7 @@ class Bench:
         self.cycle = 0
         self.in_reset = True
         self.request = None
+        self.requested = None
         self.pending = deque()
         self.failures = []
         self.reads = 0
@@ -96,10 +97,11 @@ class Bench:
 
     def drive_idle(self):
         dut = self.dut
-        dut.i_cell_valid.value = 0
-        dut.i_cell_port_map.value = 0
-        dut.i_cell_class.value = 0
-        dut.i_cell_last.value = 0
+        dut.i_request_discard.value = 0
+        dut.i_request_port_map.value = 0
+        dut.i_request_class.value = 0
+        dut.i_request_last.value = 0
+        dut.i_decision_valid.value = 0
         dut.i_cell_copies.value = 0
         dut.i_cell_refused.value = 0
         dut.i_cell_refused_reason.value = 0
@@ -137,6 +139,7 @@ class Bench:
             self.service_request()
             if self.in_reset:
                 self.drive_idle()
+                self.requested = None
                 continue
             self.drive_cycle()
 
@@ -302,19 +305,22 @@ class Bench:
             inputs = self.traffic(self)
         else:
             inputs = self.random_cycle()
-        cell = inputs.get("cell")
+        # Present a cell's request one cycle ahead of its decision, as admission does
+        cell = self.requested
+        self.requested = inputs.get("cell")
+        if self.requested is not None:
+            dut.i_request_port_map.value = self.requested["port_map"]
+            dut.i_request_class.value = self.requested["class_id"]
+            dut.i_request_last.value = int(self.requested["last"])
         if cell is not None:
-            dut.i_cell_valid.value = 1
-            dut.i_cell_port_map.value = cell["port_map"]
-            dut.i_cell_class.value = cell["class_id"]
-            dut.i_cell_last.value = int(cell["last"])
+            dut.i_decision_valid.value = 1
             dut.i_cell_copies.value = cell["copies"]
             dut.i_cell_refused.value = cell["refused"]
             dut.i_cell_refused_reason.value = pack(cell["reasons"], REASON_W)
             self.model.cell(self.cycle, cell["port_map"], cell["class_id"], cell["last"], cell["copies"],
                             cell["refused"], cell["reasons"])
         else:
-            dut.i_cell_valid.value = 0
+            dut.i_decision_valid.value = 0
         if "pool" in inputs:
             dut.i_copy_pool_drop_valid.value = 1
             dut.i_copy_pool_drop_queue.value = inputs["pool"]
