@@ -11,8 +11,8 @@ module ism_power_formal
     input logic            [NUM_BANKS-1:0] i_alloc_want,
     input logic            [NUM_BANKS-1:0] i_free_want,
     input logic            [NUM_BANKS-1:0] i_busy,
-    input logic                            i_write_wait,
-    input logic                            i_wake_request
+    input logic                            i_alloc_stall,
+    input logic            [NUM_BANKS-1:0] i_alloc_available
 );
 
   localparam int STATE_W = 2;
@@ -23,30 +23,32 @@ module ism_power_formal
   typedef logic [AWAKE_COUNT_W-1:0] awake_count_t;
 
   // Power manager ports
-  logic         [NUM_BANKS-1:0]              awake;
-  logic         [NUM_BANKS-1:0]              draining;
-  logic         [NUM_BANKS-1:0]              waking;
-  logic         [NUM_BANKS-1:0]              shutdown;
-  logic         [NUM_BANKS-1:0]              restart;
-  logic         [NUM_BANKS-1:0][STATE_W-1:0] state;
-  awake_count_t                              awake_count;
-  bank_count_t  [NUM_BANKS-1:0]              free_count_r;
+  logic        [NUM_BANKS-1:0]              awake;
+  logic        [NUM_BANKS-1:0]              draining;
+  logic        [NUM_BANKS-1:0]              waking;
+  logic        [NUM_BANKS-1:0]              shutdown;
+  logic        [NUM_BANKS-1:0]              restart;
+  logic        [NUM_BANKS-1:0][STATE_W-1:0] state;
+  logic        [NUM_BANKS-1:0]              write_wait;
+  bank_count_t [NUM_BANKS-1:0]              free_count_r;
 
   ism_power u_power (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_settings       (i_settings),
       .i_bank_free_count(free_count_r),
-      .i_bank_busy      (i_busy),
-      .i_write_wait     (i_write_wait),
-      .i_wake_request   (i_wake_request),
+      .i_data_busy      (i_busy),
+      .i_link_busy      ('0),
+      .i_list_busy      ('0),
+      .i_alloc_stall    (i_alloc_stall),
+      .i_alloc_available(i_alloc_available),
       .o_bank_awake     (awake),
       .o_bank_draining  (draining),
       .o_bank_waking    (waking),
       .o_bank_shutdown  (shutdown),
       .o_bank_restart   (restart),
       .o_bank_state     (state),
-      .o_awake_count    (awake_count)
+      .o_bank_write_wait(write_wait)
   );
 
   // Allocation set, as the allocator takes it
@@ -196,6 +198,7 @@ module ism_power_formal
       a_power_set_kept : assert (set_kept);
       a_power_shutdown_empty : assert (shutdown_empty);
       a_power_off_free : assert (off_free);
+      a_power_write_wait_set : assert ((write_wait & ~alloc_set) == '0);
     end
   end
 `else

@@ -13,18 +13,18 @@ module ism_power_sim
   logic            [NUM_BANKS-1:0] alloc_want;
   logic            [NUM_BANKS-1:0] free_want;
   logic            [NUM_BANKS-1:0] busy;
-  logic                            write_wait;
-  logic                            wake_request;
+  logic                            alloc_stall;
+  logic            [NUM_BANKS-1:0] alloc_available;
 
   ism_power_formal u_harness (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_settings    (settings),
-      .i_alloc_want  (alloc_want),
-      .i_free_want   (free_want),
-      .i_busy        (busy),
-      .i_write_wait  (write_wait),
-      .i_wake_request(wake_request)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_settings       (settings),
+      .i_alloc_want     (alloc_want),
+      .i_free_want      (free_want),
+      .i_busy           (busy),
+      .i_alloc_stall    (alloc_stall),
+      .i_alloc_available(alloc_available)
   );
 
   initial clk = 1'b0;
@@ -72,8 +72,8 @@ module ism_power_sim
     alloc_want = '0;
     free_want = '0;
     busy = '0;
-    write_wait = 1'b0;
-    wake_request = 1'b0;
+    alloc_stall = 1'b0;
+    alloc_available = '0;
     alloc_rate = 50;
     free_rate = 50;
     busy_rate = 20;
@@ -113,8 +113,12 @@ module ism_power_sim
         free_want[bank]  = $urandom_range(99, 0) < free_rate;
         busy[bank]       = ($urandom_range(99, 0) < busy_rate) && !u_harness.shutdown[bank];
       end
-      write_wait   = $urandom_range(99, 0) < 10;
-      wake_request = $urandom_range(99, 0) < 2;
+      // Wait for a bank slot in about 10 % of the cycles and for a wake in about 2 %
+      alloc_stall = $urandom_range(99, 0) < 12;
+      alloc_available = '0;
+      if (alloc_stall && $urandom_range(11, 0) >= 2) begin
+        alloc_available = NUM_BANKS'($urandom_range((1 << NUM_BANKS) - 1, 1));
+      end
 
       if ((cycle + 1) % REPORT_EVERY == 0) begin
         $display("ism_power_sim: cycle %0d, %0d drains, %0d shutdowns, %0d wakes", cycle + 1,

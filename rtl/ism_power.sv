@@ -12,9 +12,13 @@ module ism_power
 
     // Allocator and bank status
     input logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bank_free_count,
-    input logic [NUM_BANKS-1:0] i_bank_busy,
-    input logic i_write_wait,
-    input logic i_wake_request,
+    input logic [NUM_BANKS-1:0] i_data_busy,
+    input logic [NUM_BANKS-1:0] i_link_busy,
+    input logic [NUM_BANKS-1:0] i_list_busy,
+
+    // Page waits of the write pipeline
+    input logic i_alloc_stall,
+    input logic [NUM_BANKS-1:0] i_alloc_available,
 
     // Power state
     output logic [NUM_BANKS-1:0] o_bank_awake,
@@ -23,7 +27,9 @@ module ism_power
     output logic [NUM_BANKS-1:0] o_bank_shutdown,
     output logic [NUM_BANKS-1:0] o_bank_restart,
     output logic [NUM_BANKS-1:0][STATE_W-1:0] o_bank_state,
-    output logic [AWAKE_COUNT_W-1:0] o_awake_count
+
+    // Write waits of the data banks
+    output logic [NUM_BANKS-1:0] o_bank_write_wait
 );
 
   localparam int MIN_AWAKE_FLOOR = 2;
@@ -87,7 +93,10 @@ module ism_power
   setting_t                      pressure_count_nxt;
   logic                          pressure_pending_r;
   logic                          pressure_pending_nxt;
+  logic                          write_wait_r;
+  logic                          page_wake_r;
   logic                          wake_request_r;
+  bank_mask_t                    bank_busy;
 
   // Dwell
   logic         [   DWELL_W-1:0] dwell_count_r;
@@ -192,18 +201,33 @@ module ism_power
     end
   end
 
+  // Split the page waits: a wait with no page in the allocation set asks for a wake, and a wait
+  // for a free bank slot counts as pressure
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_wait_r <= 1'b0;
+      page_wake_r  <= 1'b0;
+    end else begin
+      write_wait_r <= i_alloc_stall && (i_alloc_available != '0);
+      page_wake_r  <= i_alloc_stall && (i_alloc_available == '0);
+    end
+  end
+
+  // Merge the pending accesses of the data, link and free-list memories
+  assign bank_busy = i_data_busy | i_link_busy | i_list_busy;
+
   // Count waits over the pressure window; compare without the add to keep the path short
   assign pressure_quarter = i_settings.pressure_limit >> 2;
   assign window_end = ({1'b0, window_position_r} + WINDOW_W'(1)) >=
       {1'b0, i_settings.pressure_window};
   assign pressure_hit = (pressure_count_r > i_settings.pressure_limit) ||
-      ((pressure_count_r == i_settings.pressure_limit) && i_write_wait);
+      ((pressure_count_r == i_settings.pressure_limit) && write_wait_r);
   assign pressure_quiet = (pressure_count_r < pressure_quarter) ||
-      ((pressure_count_r == pressure_quarter) && !i_write_wait);
+      ((pressure_count_r == pressure_quarter) && !write_wait_r);
 
   always_comb begin
     window_position_nxt  = window_position_r + setting_t'(1);
-    pressure_count_nxt   = pressure_count_r + setting_t'(i_write_wait);
+    pressure_count_nxt   = pressure_count_r + setting_t'(write_wait_r);
     pressure_pending_nxt = pressure_hit || (pressure_pending_r && !window_end);
     if (window_end) begin
       window_position_nxt = '0;
@@ -247,7 +271,7 @@ module ism_power
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_empty[bank] = (i_bank_free_count[bank] == BANK_COUNT_W'(PAGES_PER_BANK)) &&
-          !i_bank_busy[bank];
+          !bank_busy[bank];
     end
   end
 
@@ -327,7 +351,7 @@ module ism_power
       window_position_r <= window_position_nxt;
       pressure_count_r <= pressure_count_nxt;
       pressure_pending_r <= pressure_pending_nxt;
-      wake_request_r <= i_wake_request;
+      wake_request_r <= page_wake_r;
       dwell_count_r <= dwell_count_nxt;
     end
   end
@@ -338,7 +362,9 @@ module ism_power
   assign o_bank_waking   = waking_r;
   assign o_bank_shutdown = shutdown_r;
   assign o_bank_restart  = restart_r;
-  assign o_awake_count   = awake_count_r;
+
+  // Hold the data writes of the allocation set while a cell waits for a bank slot
+  assign o_bank_write_wait = i_alloc_available & awake_r & ~draining_r & {NUM_BANKS{write_wait_r}};
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -440,8 +466,8 @@ module ism_power
   else $error("%m: bank shut down with pages allocated or an access pending");
 
   a_off_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (shutdown_r & i_bank_busy) == '0)
-  else $error("%m: access pending to a shut-down bank %b", shutdown_r & i_bank_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (shutdown_r & bank_busy) == '0)
+  else $error("%m: access pending to a shut-down bank %b", shutdown_r & bank_busy);
 
   a_restart_at_shutdown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -155,7 +155,6 @@ module ism_top
 
   // Power state
   localparam int STATE_W = 2;
-  localparam int AWAKE_COUNT_W = 5;
 
   logic          [          NUM_BANKS-1:0]                    bank_awake;
   logic          [          NUM_BANKS-1:0]                    bank_waking;
@@ -163,14 +162,11 @@ module ism_top
   logic          [          NUM_BANKS-1:0]                    bank_shutdown;
   logic          [          NUM_BANKS-1:0]                    bank_restart;
   logic          [          NUM_BANKS-1:0]                    bank_powered_up;
-  logic          [          NUM_BANKS-1:0]                    bank_alloc_set;
   logic          [          NUM_BANKS-1:0][      STATE_W-1:0] bank_state;
-  logic          [          NUM_BANKS-1:0]                    bank_busy;
+  logic          [          NUM_BANKS-1:0]                    bank_write_wait;
   logic          [          NUM_BANKS-1:0]                    data_busy;
   logic          [          NUM_BANKS-1:0]                    link_busy;
   logic          [          NUM_BANKS-1:0]                    list_busy;
-  logic                                                       write_wait_r;
-  logic                                                       wake_request_r;
   logic                                                       current_epoch;
 
   // Status nets
@@ -551,45 +547,27 @@ module ism_top
   assign free_head[FREE_SOURCE_SWEEP] = 1'b0;
 
   // Bank power manager
-  // Split the page waits: no page in the allocation set asks for a wake, and a page without a
-  // free bank slot counts as pressure
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      write_wait_r   <= 1'b0;
-      wake_request_r <= 1'b0;
-    end else begin
-      write_wait_r   <= alloc_stall && (alloc_available != '0);
-      wake_request_r <= alloc_stall && (alloc_available == '0);
-    end
-  end
-
-  assign bank_busy = data_busy | link_busy | list_busy;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The awake count is kept for debug only
-  logic [AWAKE_COUNT_W-1:0] awake_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   ism_power u_power (
       .i_clk            (i_clk),
       .i_rst_n          (core_rst_n),
       .i_settings       (power_settings),
       .i_bank_free_count(bank_free_count),
-      .i_bank_busy      (bank_busy),
-      .i_write_wait     (write_wait_r),
-      .i_wake_request   (wake_request_r),
+      .i_data_busy      (data_busy),
+      .i_link_busy      (link_busy),
+      .i_list_busy      (list_busy),
+      .i_alloc_stall    (alloc_stall),
+      .i_alloc_available(alloc_available),
       .o_bank_awake     (bank_powered_up),
       .o_bank_draining  (bank_draining),
       .o_bank_waking    (bank_waking),
       .o_bank_shutdown  (bank_shutdown),
       .o_bank_restart   (bank_restart),
       .o_bank_state     (bank_state),
-      .o_awake_count    (awake_count)
+      .o_bank_write_wait(bank_write_wait)
   );
 
   // Show waking banks as awake, as they are powered
-  assign bank_awake     = ~bank_shutdown;
-  assign bank_alloc_set = bank_powered_up & ~bank_draining;
+  assign bank_awake = ~bank_shutdown;
 
   // Allocate only from the allocation set, and access no waking or shut-down bank
 `ifndef SYNTHESIS
@@ -603,15 +581,16 @@ module ism_top
 
   a_alloc_in_set :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !power_checks_on)
-      alloc_valid |-> bank_alloc_set[alloc_bank])
+      alloc_valid |-> bank_powered_up[alloc_bank] && !bank_draining[alloc_bank])
   else $error("%m: page allocated from bank %0d outside the allocation set", alloc_bank);
 
   a_no_access_waking :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !power_checks_on)
-      (bank_busy & (bank_waking | bank_shutdown)) == '0)
+      ((data_busy | link_busy | list_busy) & (bank_waking | bank_shutdown)) == '0)
   else
     $error(
-        "%m: access to a waking or shut-down bank %b", bank_busy & (bank_waking | bank_shutdown)
+        "%m: access to a waking or shut-down bank %b",
+        (data_busy | link_busy | list_busy) & (bank_waking | bank_shutdown)
     );
 
   a_link_access_powered :
@@ -688,7 +667,7 @@ module ism_top
       .i_clk             (i_clk),
       .i_rst_n           (core_rst_n),
       .i_shutdown        (bank_shutdown),
-      .i_write_wait      (alloc_available & bank_alloc_set & {NUM_BANKS{write_wait_r}}),
+      .i_write_wait      (bank_write_wait),
       .i_light_sleep_idle(settings.light_sleep_idle),
       .o_write_ready     (bank_write_ready),
       .i_write_valid     (bank_write_valid),

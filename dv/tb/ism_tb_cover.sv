@@ -312,7 +312,7 @@ bind ism_top ism_tb_cover u_cover (
   .i_bank_shutdown     (bank_shutdown),
   .i_bank_light_sleep  (bank_light_sleep),
   .i_link_light_sleep  (link_light_sleep),
-  .i_write_wait        (write_wait_r),
+  .i_write_wait        (u_power.write_wait_r),
   .i_wake_start        (u_power.wake_start),
   .i_cause_low         (u_power.cause_low),
   .i_cause_pressure    (u_power.pressure_pending_r),

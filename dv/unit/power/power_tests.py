@@ -69,6 +69,7 @@ class Bench:
         self.previous = None
         self.previous_inputs = None
         self.wake_started = {}
+        self.page_wait = (0, 0, 0)
 
     def log(self, message):
         self.dut._log.info(f"cycle {self.cycle}: {message}")
@@ -86,9 +87,11 @@ class Bench:
         dut = self.dut
         dut.i_settings.value = self.settings.pack()
         dut.i_bank_free_count.value = pack(self.free, self.count_w)
-        dut.i_bank_busy.value = 0
-        dut.i_write_wait.value = 0
-        dut.i_wake_request.value = 0
+        dut.i_data_busy.value = 0
+        dut.i_link_busy.value = 0
+        dut.i_list_busy.value = 0
+        dut.i_alloc_stall.value = 0
+        dut.i_alloc_available.value = 0
 
     async def reset(self, settings=None, cycles=4):
         """Core reset: the allocator frees every page, and the model restarts."""
@@ -102,6 +105,7 @@ class Bench:
         self.previous = None
         self.previous_inputs = None
         self.wake_started = {}
+        self.page_wait = (0, 0, 0)
         # The next step releases the reset and checks the reset state
         for _ in range(cycles):
             await FallingEdge(self.dut.i_clk)
@@ -121,13 +125,14 @@ class Bench:
     def read(self):
         dut = self.dut
         states_word = dut.o_bank_state.value.to_unsigned()
+        awake = dut.o_bank_awake.value.to_unsigned()
         return {
-            "awake": dut.o_bank_awake.value.to_unsigned(),
+            "awake": awake,
             "draining": dut.o_bank_draining.value.to_unsigned(),
             "waking": dut.o_bank_waking.value.to_unsigned(),
             "shutdown": dut.o_bank_shutdown.value.to_unsigned(),
             "restart": dut.o_bank_restart.value.to_unsigned(),
-            "count": dut.o_awake_count.value.to_unsigned(),
+            "count": bin(awake).count("1"),
             "states": [field(states_word, b, STATE_W) for b in range(self.banks)],
         }
 
@@ -184,6 +189,14 @@ class Bench:
             start, latency = self.wake_started.pop(bank)
             assert self.cycle - start == latency, f"bank {bank} woke in {self.cycle - start} cycles, not {latency}"
 
+    def check_write_wait(self, seen):
+        """Bank write waits: the waited-on cycle's available banks in the allocation set."""
+        available, wait, _ = self.page_wait
+        allocation = seen["awake"] & ~seen["draining"]
+        expected = available & allocation if wait else 0
+        got = self.dut.o_bank_write_wait.value.to_unsigned()
+        assert got == expected, f"cycle {self.cycle}: bank write wait {got:#x}, expected {expected:#x}"
+
     def allocation_banks(self, seen):
         return [b for b in range(self.banks) if (seen["awake"] >> b) & 1 and not (seen["draining"] >> b) & 1]
 
@@ -195,6 +208,7 @@ class Bench:
         seen = self.read()
         self.compare(seen)
         self.check_invariants(seen)
+        self.check_write_wait(seen)
 
         # Cells arrive at the offered load and wait in a short backlog
         if self.rng.random() < self.load:
@@ -241,10 +255,21 @@ class Bench:
         dut.i_rst_n.value = 1
         dut.i_settings.value = self.settings.pack()
         dut.i_bank_free_count.value = pack(free, self.count_w)
-        dut.i_bank_busy.value = pack(busy, 1)
-        dut.i_write_wait.value = wait
-        dut.i_wake_request.value = request
-        self.model.step(free, busy, wait, request, self.settings)
+        # A cell waits either for a bank slot or, with no page in the allocation set, for a wake.
+        # The power manager registers the split, so the model takes the previous cycle's waits.
+        if request:
+            wait = 0
+        available = 0
+        if not request:
+            available = sum(1 << b for b in allocation if self.free[b] > 0)
+        dut.i_data_busy.value = pack(busy, 1)
+        dut.i_link_busy.value = 0
+        dut.i_list_busy.value = 0
+        dut.i_alloc_stall.value = int(bool(wait or request))
+        dut.i_alloc_available.value = available
+        _, last_wait, last_request = self.page_wait
+        self.model.step(free, busy, last_wait, last_request, self.settings)
+        self.page_wait = (available, wait, request)
 
         # Counts seen from the next cycle on
         if choice is not None:
@@ -440,8 +465,9 @@ async def wake_request(dut):
     await bench.run(20)
     # Empty caches while pages are counted free: the request alone wakes a bank
     bench.forced_request = True
-    # The request is registered at the first edge and the wake taken at the second
-    await bench.run_until(lambda s: s["waking"] != 0, 3, "wake on request")
+    # The split of the page wait is registered at the first edge, the request at the second, and
+    # the wake taken at the third: the same edges as behind the registered split of the top level
+    await bench.run_until(lambda s: s["waking"] != 0, 4, "wake on request")
     bench.forced_request = False
     await bench.run(2)
     assert bench.events("wake")[-1][3] == ["request"]
