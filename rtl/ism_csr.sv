@@ -51,7 +51,6 @@ module ism_csr
     input setting_t                                          i_shared_use,
     input setting_t                                          i_uncharged,
     input setting_t                                          i_reserved_use,
-    input logic                                              i_stall,
     input logic                                              i_reclaim_busy,
     input logic                                              i_backlog,
     input logic                                              i_epoch,
@@ -62,13 +61,12 @@ module ism_csr
     input logic         [   NUM_BANKS-1:0]                   i_bank_rebuild,
     input logic         [   NUM_BANKS-1:0]                   i_link_light_sleep,
     input logic         [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bank_free_count,
-    input logic         [       IRQ_W-1:0]                   i_irq_event,
+    input logic         [       IRQ_W-1:0]                   i_audit_irq_event,
     input event_count_t                                      i_link_corrected,
     input event_count_t                                      i_link_uncorrectable,
     input logic                                              i_link_capture_valid,
     input logic         [            31:0]                   i_link_capture,
     input logic                                              i_scrub_pass,
-    input event_count_t                                      i_list_cuts,
     input event_count_t                                      i_page_fault_allocs,
     input logic                                              i_page_fault_frees,
     input logic                                              i_page_fault_valid,
@@ -76,12 +74,33 @@ module ism_csr
     input page_t                                             i_page_fault_page,
     input logic                                              i_audit_mismatch,
     input logic         [            15:0]                   i_audit_allocated,
-    input logic         [            31:0]                   i_sweep_status,
     input logic         [            31:0]                   i_flush_status,
-    input logic         [   NUM_PORTS-1:0][             3:0] i_rx_error,
-    input logic         [   NUM_PORTS-1:0]                   i_tx_aborted,
     input setting_t     [   NUM_PORTS-1:0]                   i_ingress_shared,
     input setting_t     [  NUM_QUEUES-1:0]                   i_queue_depth,
+
+    // Raw status events, registered here
+    input logic                                      i_alloc_stall,
+    input logic       [NUM_BANKS-1:0]                i_alloc_available,
+    input logic       [NUM_PORTS-1:0]                i_walk_link_rvalid,
+    input logic       [NUM_PORTS-1:0]                i_walk_link_uncorrectable,
+    input logic       [NUM_BANKS-1:0]                i_list_rvalid,
+    input logic       [NUM_BANKS-1:0]                i_list_uncorrectable,
+    input logic                                      i_reclaim_uncorrectable,
+    input logic                                      i_scrub_uncorrectable,
+    input logic                                      i_flush_done,
+    input logic                                      i_copy_pool_drop_valid,
+    input logic       [NUM_PORTS-1:0]                i_cell_valid,
+    input logic       [NUM_PORTS-1:0]                i_cell_ready,
+    input cell_info_t [NUM_PORTS-1:0]                i_cell_info,
+    input logic       [NUM_PORTS-1:0][          2:0] i_ingress_error,
+    input logic       [NUM_PORTS-1:0]                i_tx_tvalid,
+    input logic       [NUM_PORTS-1:0]                i_tx_tready,
+    input logic       [NUM_PORTS-1:0]                i_tx_tlast,
+    input logic       [NUM_PORTS-1:0][TX_USER_W-1:0] i_tx_tuser,
+    input logic                                      i_sweep_busy,
+    input logic                                      i_sweep_done,
+    input logic                                      i_sweep_blocked,
+    input logic       [         15:0]                i_sweep_freed,
 
     // 48-bit counters of the statistics unit
     output logic                  o_counter_valid,
@@ -146,6 +165,49 @@ module ism_csr
       .i_rdata      (access_rdata)
   );
 
+  // Status events
+  logic                              stall;
+  logic         [    IRQ_W-1:0]      irq_event;
+  event_count_t                      list_cuts;
+  logic         [         31:0]      sweep_status;
+  logic         [NUM_PORTS-1:0][3:0] rx_error;
+  logic         [NUM_PORTS-1:0]      tx_aborted;
+
+  ism_csr_events u_events (
+      .i_clk                    (i_clk),
+      .i_rst_n                  (i_rst_n),
+      .i_alloc_stall            (i_alloc_stall),
+      .i_alloc_available        (i_alloc_available),
+      .i_walk_link_rvalid       (i_walk_link_rvalid),
+      .i_walk_link_uncorrectable(i_walk_link_uncorrectable),
+      .i_list_rvalid            (i_list_rvalid),
+      .i_list_uncorrectable     (i_list_uncorrectable),
+      .i_reclaim_uncorrectable  (i_reclaim_uncorrectable),
+      .i_scrub_uncorrectable    (i_scrub_uncorrectable),
+      .i_link_corrected         (i_link_corrected),
+      .i_flush_done             (i_flush_done),
+      .i_copy_pool_drop_valid   (i_copy_pool_drop_valid),
+      .i_cell_valid             (i_cell_valid),
+      .i_cell_ready             (i_cell_ready),
+      .i_cell_info              (i_cell_info),
+      .i_ingress_error          (i_ingress_error),
+      .i_tx_tvalid              (i_tx_tvalid),
+      .i_tx_tready              (i_tx_tready),
+      .i_tx_tlast               (i_tx_tlast),
+      .i_tx_tuser               (i_tx_tuser),
+      .i_sweep_busy             (i_sweep_busy),
+      .i_sweep_done             (i_sweep_done),
+      .i_sweep_blocked          (i_sweep_blocked),
+      .i_epoch                  (i_epoch),
+      .i_sweep_freed            (i_sweep_freed),
+      .o_stall                  (stall),
+      .o_irq_event              (irq_event),
+      .o_list_cuts              (list_cuts),
+      .o_sweep_status           (sweep_status),
+      .o_rx_error               (rx_error),
+      .o_tx_aborted             (tx_aborted)
+  );
+
   // Registers
   logic        setting_write;
   logic  [7:0] setting_word;
@@ -190,7 +252,7 @@ module ism_csr
       .i_shared_use        (i_shared_use),
       .i_uncharged         (i_uncharged),
       .i_reserved_use      (i_reserved_use),
-      .i_stall             (i_stall),
+      .i_stall             (stall),
       .i_reclaim_busy      (i_reclaim_busy),
       .i_backlog           (i_backlog),
       .i_epoch             (i_epoch),
@@ -201,13 +263,13 @@ module ism_csr
       .i_bank_rebuild      (i_bank_rebuild),
       .i_link_light_sleep  (i_link_light_sleep),
       .i_bank_free_count   (i_bank_free_count),
-      .i_irq_event         (i_irq_event),
+      .i_irq_event         (irq_event | i_audit_irq_event),
       .i_link_corrected    (i_link_corrected),
       .i_link_uncorrectable(i_link_uncorrectable),
       .i_link_capture_valid(i_link_capture_valid),
       .i_link_capture      (i_link_capture),
       .i_scrub_pass        (i_scrub_pass),
-      .i_list_cuts         (i_list_cuts),
+      .i_list_cuts         (list_cuts),
       .i_page_fault_allocs (i_page_fault_allocs),
       .i_page_fault_frees  (i_page_fault_frees),
       .i_page_fault_valid  (i_page_fault_valid),
@@ -215,10 +277,10 @@ module ism_csr
       .i_page_fault_page   (i_page_fault_page),
       .i_audit_mismatch    (i_audit_mismatch),
       .i_audit_allocated   (i_audit_allocated),
-      .i_sweep_status      (i_sweep_status),
+      .i_sweep_status      (sweep_status),
       .i_flush_status      (i_flush_status),
-      .i_rx_error          (i_rx_error),
-      .i_tx_aborted        (i_tx_aborted),
+      .i_rx_error          (rx_error),
+      .i_tx_aborted        (tx_aborted),
       .i_ingress_shared    (i_ingress_shared),
       .i_queue_depth       (i_queue_depth),
       .o_counter_valid     (o_counter_valid),

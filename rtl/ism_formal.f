@@ -19,6 +19,7 @@ rtl/ism_clock_gate.sv
 rtl/ism_csr.sv
 rtl/ism_csr_apb.sv
 rtl/ism_csr_bridge.sv
+rtl/ism_csr_events.sv
 rtl/ism_csr_regs.sv
 rtl/ism_csr_settings.sv
 rtl/ism_csr_sum.sv

@@ -1002,84 +1002,6 @@ module ism_top
       .o_ingress_shared       (ingress_shared)
   );
 
-  // Register the status events for the register file
-  logic                      page_stall_r;
-  logic [    IRQ_W-1:0]      irq_event_r;
-  logic [    IRQ_W-1:0]      irq_event_nxt;
-  logic [NUM_PORTS-1:0]      tx_aborted_r;
-  logic [NUM_PORTS-1:0]      no_destination_r;
-  logic [NUM_PORTS-1:0][3:0] rx_error;
-
-  logic [NUM_PORTS-1:0]      tx_abort;
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx_abort
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the abort flag is counted
-    tx_user_t tx_user;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign tx_user        = o_tx_tuser[port];
-    assign tx_abort[port] = tx_user.abort;
-  end
-
-  always_comb begin
-    irq_event_nxt = '0;
-    irq_event_nxt[IRQ_WALK_UNCORRECTABLE] = (walk_link_rvalid & walk_link_uncorrectable) != '0;
-    irq_event_nxt[IRQ_LIST_UNCORRECTABLE] = (list_rvalid & list_uncorrectable) != '0;
-    irq_event_nxt[IRQ_RECLAIM_UNCORRECTABLE] = reclaim_uncorrectable;
-    irq_event_nxt[IRQ_SCRUB_UNCORRECTABLE] = scrub_uncorrectable;
-    irq_event_nxt[IRQ_LINK_CORRECTED] = (link_corrected != '0);
-    irq_event_nxt[IRQ_FLUSH_DONE] = flush_done;
-    irq_event_nxt[IRQ_COPY_POOL_EMPTY] = copy_pool_drop_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      page_stall_r     <= 1'b0;
-      irq_event_r      <= '0;
-      tx_aborted_r     <= '0;
-      no_destination_r <= '0;
-    end else begin
-      page_stall_r <= alloc_stall && (alloc_available == '0);
-      irq_event_r  <= irq_event_nxt;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        tx_aborted_r[port] <= o_tx_tvalid[port] && i_tx_tready[port] && o_tx_tlast[port] &&
-            tx_abort[port];
-        no_destination_r[port] <= cell_valid[port] && cell_ready[port] &&
-            cell_info[port].first && (cell_info[port].user.port_map == '0);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      rx_error[port] = {no_destination_r[port], ingress_error[port]};
-    end
-  end
-
-  // Count the free lists cut in one cycle, one for each bank
-  ism_csr_pkg::event_count_t list_cuts_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      list_cuts_r <= '0;
-    end else begin
-      list_cuts_r <= ism_csr_pkg::event_count_t'($countones(list_rvalid & list_uncorrectable));
-    end
-  end
-
-  // Sweep status word
-  logic [31:0] sweep_status;
-
-  always_comb begin
-    sweep_status        = '0;
-    sweep_status[0]     = sweep_busy;
-    sweep_status[1]     = sweep_done;
-    sweep_status[2]     = sweep_blocked;
-    sweep_status[3]     = current_epoch;
-    sweep_status[31:16] = sweep_freed;
-  end
-
   // Register file
   logic                  counter_valid;
   logic [APB_ADDR_W-1:0] counter_addr;
@@ -1092,76 +1014,93 @@ module ism_top
   logic                  irq;
 
   ism_csr u_csr (
-      .i_pclk                 (i_pclk),
-      .i_prst_n               (apb_rst_n),
-      .i_psel                 (i_psel),
-      .i_penable              (i_penable),
-      .i_pwrite               (i_pwrite),
-      .i_paddr                (i_paddr),
-      .i_pwdata               (i_pwdata),
-      .i_pstrb                (i_pstrb),
-      .i_pprot                (i_pprot),
-      .o_prdata               (prdata),
-      .o_pready               (pready),
-      .o_pslverr              (pslverr),
-      .i_clk                  (i_clk),
-      .i_rst_n                (core_rst_n),
-      .i_open                 (core_open),
-      .o_settings             (settings),
-      .o_admit_settings       (admit_settings),
-      .o_shared_limit         (shared_limit),
-      .o_power_settings       (power_settings),
-      .o_scrub_interval       (scrub_interval),
-      .o_sweep_timeout        (sweep_timeout),
-      .o_candidate_reservation(candidate_reservation),
-      .i_candidate_use        (candidate_use),
-      .i_candidate_valid      (candidate_valid),
-      .o_sweep_start          (sweep_start),
-      .o_flush_start          (flush_start),
-      .o_flush_queue          (flush_queue),
-      .o_link_inject          (link_inject),
-      .i_link_inject_done     (link_inject_done),
-      .i_free_count           (free_count),
-      .i_shared_use           (shared_use),
-      .i_uncharged            (uncharged_pages),
-      .i_reserved_use         (reserved_use),
-      .i_stall                (page_stall_r),
-      .i_reclaim_busy         (reclaim_busy),
-      .i_backlog              (enqueue_backlog),
-      .i_epoch                (current_epoch),
-      .i_rebuild              (audit_rebuilding != '0),
-      .i_bank_awake           (bank_awake),
-      .i_bank_draining        (bank_draining),
-      .i_bank_light_sleep     (bank_light_sleep),
-      .i_bank_rebuild         (audit_rebuilding),
-      .i_link_light_sleep     (link_light_sleep),
-      .i_bank_free_count      (bank_free_count),
-      .i_irq_event            (irq_event_r | audit_irq_event),
-      .i_link_corrected       (link_corrected),
-      .i_link_uncorrectable   (link_uncorrectable),
-      .i_link_capture_valid   (link_error_valid),
-      .i_link_capture         (link_error_capture),
-      .i_scrub_pass           (scrub_pass),
-      .i_list_cuts            (list_cuts_r),
-      .i_page_fault_allocs    (fault_allocs),
-      .i_page_fault_frees     (fault_free),
-      .i_page_fault_valid     (fault_valid),
-      .i_page_fault_free      (fault_is_free),
-      .i_page_fault_page      (fault_page),
-      .i_audit_mismatch       (audit_mismatch),
-      .i_audit_allocated      (16'(audit_allocated)),
-      .i_sweep_status         (sweep_status),
-      .i_flush_status         (flush_status),
-      .i_rx_error             (rx_error),
-      .i_tx_aborted           (tx_aborted_r),
-      .i_ingress_shared       (ingress_shared),
-      .i_queue_depth          (queue_depth),
-      .o_counter_valid        (counter_valid),
-      .o_counter_addr         (counter_addr),
-      .o_counter_clear        (counter_clear),
-      .i_counter_ready        (counter_ready),
-      .i_counter_data         (counter_data),
-      .o_irq                  (irq)
+      .i_pclk                   (i_pclk),
+      .i_prst_n                 (apb_rst_n),
+      .i_psel                   (i_psel),
+      .i_penable                (i_penable),
+      .i_pwrite                 (i_pwrite),
+      .i_paddr                  (i_paddr),
+      .i_pwdata                 (i_pwdata),
+      .i_pstrb                  (i_pstrb),
+      .i_pprot                  (i_pprot),
+      .o_prdata                 (prdata),
+      .o_pready                 (pready),
+      .o_pslverr                (pslverr),
+      .i_clk                    (i_clk),
+      .i_rst_n                  (core_rst_n),
+      .i_open                   (core_open),
+      .o_settings               (settings),
+      .o_admit_settings         (admit_settings),
+      .o_shared_limit           (shared_limit),
+      .o_power_settings         (power_settings),
+      .o_scrub_interval         (scrub_interval),
+      .o_sweep_timeout          (sweep_timeout),
+      .o_candidate_reservation  (candidate_reservation),
+      .i_candidate_use          (candidate_use),
+      .i_candidate_valid        (candidate_valid),
+      .o_sweep_start            (sweep_start),
+      .o_flush_start            (flush_start),
+      .o_flush_queue            (flush_queue),
+      .o_link_inject            (link_inject),
+      .i_link_inject_done       (link_inject_done),
+      .i_free_count             (free_count),
+      .i_shared_use             (shared_use),
+      .i_uncharged              (uncharged_pages),
+      .i_reserved_use           (reserved_use),
+      .i_reclaim_busy           (reclaim_busy),
+      .i_backlog                (enqueue_backlog),
+      .i_epoch                  (current_epoch),
+      .i_rebuild                (audit_rebuilding != '0),
+      .i_bank_awake             (bank_awake),
+      .i_bank_draining          (bank_draining),
+      .i_bank_light_sleep       (bank_light_sleep),
+      .i_bank_rebuild           (audit_rebuilding),
+      .i_link_light_sleep       (link_light_sleep),
+      .i_bank_free_count        (bank_free_count),
+      .i_audit_irq_event        (audit_irq_event),
+      .i_link_corrected         (link_corrected),
+      .i_link_uncorrectable     (link_uncorrectable),
+      .i_link_capture_valid     (link_error_valid),
+      .i_link_capture           (link_error_capture),
+      .i_scrub_pass             (scrub_pass),
+      .i_page_fault_allocs      (fault_allocs),
+      .i_page_fault_frees       (fault_free),
+      .i_page_fault_valid       (fault_valid),
+      .i_page_fault_free        (fault_is_free),
+      .i_page_fault_page        (fault_page),
+      .i_audit_mismatch         (audit_mismatch),
+      .i_audit_allocated        (16'(audit_allocated)),
+      .i_flush_status           (flush_status),
+      .i_ingress_shared         (ingress_shared),
+      .i_queue_depth            (queue_depth),
+      .i_alloc_stall            (alloc_stall),
+      .i_alloc_available        (alloc_available),
+      .i_walk_link_rvalid       (walk_link_rvalid),
+      .i_walk_link_uncorrectable(walk_link_uncorrectable),
+      .i_list_rvalid            (list_rvalid),
+      .i_list_uncorrectable     (list_uncorrectable),
+      .i_reclaim_uncorrectable  (reclaim_uncorrectable),
+      .i_scrub_uncorrectable    (scrub_uncorrectable),
+      .i_flush_done             (flush_done),
+      .i_copy_pool_drop_valid   (copy_pool_drop_valid),
+      .i_cell_valid             (cell_valid),
+      .i_cell_ready             (cell_ready),
+      .i_cell_info              (cell_info),
+      .i_ingress_error          (ingress_error),
+      .i_tx_tvalid              (o_tx_tvalid),
+      .i_tx_tready              (i_tx_tready),
+      .i_tx_tlast               (o_tx_tlast),
+      .i_tx_tuser               (o_tx_tuser),
+      .i_sweep_busy             (sweep_busy),
+      .i_sweep_done             (sweep_done),
+      .i_sweep_blocked          (sweep_blocked),
+      .i_sweep_freed            (sweep_freed),
+      .o_counter_valid          (counter_valid),
+      .o_counter_addr           (counter_addr),
+      .o_counter_clear          (counter_clear),
+      .i_counter_ready          (counter_ready),
+      .i_counter_data           (counter_data),
+      .o_irq                    (irq)
   );
 
   // Close the register port on the APB reset input itself

@@ -345,7 +345,7 @@ bind ism_top ism_tb_cover u_cover (
   .i_list_uncorrectable(list_uncorrectable),
   .i_list_rvalid       (list_rvalid),
   .i_rebuild_done      (rebuild_done),
-  .i_walk_uncorrectable(irq_event_nxt[IRQ_WALK_UNCORRECTABLE]),
+  .i_walk_uncorrectable((walk_link_rvalid & walk_link_uncorrectable) != '0),
   .i_sweep_busy        (sweep_busy),
   .i_sweep_done        (sweep_done),
   .i_sweep_blocked     (sweep_blocked),

@@ -16,6 +16,9 @@ WAIT_LIMIT_PCLK = 6
 WAIT_LIMIT_CLK = 8
 APPLY_LIMIT_CLK = 256
 IRQ_LIMIT_CLK = 4
+# Interrupt bits that the register file raises from its event inputs
+IRQ_LIST_UNCORRECTABLE = 1
+IRQ_LINK_CORRECTED = 4
 EDGE_TOLERANCE_PCLK = 4
 
 
@@ -91,8 +94,11 @@ class Bench:
 
     def set_inputs(self, values):
         dut = self.dut
-        self.inputs = values
         status = values["status"]
+        # SWEEP_STATUS shows the epoch of STATUS
+        epoch = status >> 2 & 1
+        values = dict(values, sweep_status=values["sweep_status"] & ~(1 << 3) | epoch << 3)
+        self.inputs = values
         dut.i_reclaim_busy.value = status & 1
         dut.i_backlog.value = status >> 1 & 1
         dut.i_epoch.value = status >> 2 & 1
@@ -400,6 +406,11 @@ async def access_types(dut):
         events = rng.randrange(1, most + 1)
         await bench.pulse(signal, cycles=count, value=events)
         model.values[address] = count * events
+        # Corrected links, cut lists and stalls also raise their interrupts
+        raised = {m.LINK_CORRECTED: IRQ_LINK_CORRECTED, m.LIST_CUTS: IRQ_LIST_UNCORRECTABLE,
+                  m.STALL_CYCLES: m.IRQ_PAGE_STALL}
+        if address in raised:
+            model.values[m.IRQ_STATUS] |= 1 << raised[address]
         await bench.check_read(address)
         await bench.model_write(address, 0, strobe=0x1)
         await bench.check_read(address)
