@@ -44,10 +44,31 @@ module ism_admit
     input logic                    i_flush_return_valid,
     input charge_t                 i_flush_return,
 
-    // Uncharged pages
-    input logic        i_uncharged_add_valid,
-    input cell_count_t i_uncharged_add,
-    input logic        i_uncharged_free,
+    // Pages that no copy pays for
+    input logic                        i_release_count_valid,
+    input cell_count_t                 i_release_count_pages,
+    input logic                        i_discard_valid,
+    input logic                        i_discard_ready,
+    input cell_count_t                 i_discard_pages,
+    input logic        [NUM_PORTS-1:0] i_held_valid,
+    input cell_count_t [NUM_PORTS-1:0] i_held_pages,
+    input logic        [NUM_PORTS-1:0] i_held_free,
+    input logic        [NUM_PORTS-1:0] i_walker_left_valid,
+    input cell_count_t [NUM_PORTS-1:0] i_walker_left_pages,
+    input logic                        i_reclaim_free_valid,
+    input logic                        i_reclaim_free_ready,
+    input logic                        i_reclaim_left_valid,
+    input cell_count_t                 i_reclaim_left_pages,
+    input logic                        i_sweep_free_valid,
+    input logic                        i_sweep_free_ready,
+
+    // Checks of the uncharged pages only
+    input logic                 i_reclaim_busy,
+    input logic                 i_release_valid,
+    input logic [NUM_PORTS-1:0] i_walker_idle,
+    input logic                 i_alloc_stall,
+    input logic [NUM_BANKS-1:0] i_bank_awake,
+    input logic [          7:0] i_reclaim_share,
 
     // Pending commit
     input  setting_t [NUM_QUEUES-1:0] i_candidate_reservation,
@@ -85,8 +106,7 @@ module ism_admit
   logic            [   NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0]                  queue_release;
   logic            [    NUM_PORTS-1:0][ PORT_RELEASE_W-1:0]                  port_release;
   logic            [  NUM_CLASSES-1:0][                1:0][THRESHOLD_W-1:0] threshold;
-  page_count_t                                                               uncharged_r;
-  page_count_t                                                               uncharged_nxt;
+  page_count_t                                                               uncharged;
 
   // Sums
   setting_t        [SHARED_LEAVES-1:0]                                       shared_leaf;
@@ -161,23 +181,33 @@ module ism_admit
   );
 
   // Count pages charged to no queue
-  always_comb begin
-    uncharged_nxt = uncharged_r;
-    if (i_uncharged_add_valid) begin
-      uncharged_nxt = uncharged_nxt + page_count_t'(i_uncharged_add);
-    end
-    if (i_uncharged_free) begin
-      uncharged_nxt = uncharged_nxt - page_count_t'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      uncharged_r <= '0;
-    end else begin
-      uncharged_r <= uncharged_nxt;
-    end
-  end
+  ism_admit_uncharged u_uncharged (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_release_count_valid(i_release_count_valid),
+      .i_release_count_pages(i_release_count_pages),
+      .i_discard_valid      (i_discard_valid),
+      .i_discard_ready      (i_discard_ready),
+      .i_discard_pages      (i_discard_pages),
+      .i_held_valid         (i_held_valid),
+      .i_held_pages         (i_held_pages),
+      .i_held_free          (i_held_free),
+      .i_walker_left_valid  (i_walker_left_valid),
+      .i_walker_left_pages  (i_walker_left_pages),
+      .i_reclaim_free_valid (i_reclaim_free_valid),
+      .i_reclaim_free_ready (i_reclaim_free_ready),
+      .i_reclaim_left_valid (i_reclaim_left_valid),
+      .i_reclaim_left_pages (i_reclaim_left_pages),
+      .i_sweep_free_valid   (i_sweep_free_valid),
+      .i_sweep_free_ready   (i_sweep_free_ready),
+      .i_reclaim_busy       (i_reclaim_busy),
+      .i_release_valid      (i_release_valid),
+      .i_walker_idle        (i_walker_idle),
+      .i_alloc_stall        (i_alloc_stall),
+      .i_bank_awake         (i_bank_awake),
+      .i_reclaim_share      (i_reclaim_share),
+      .o_uncharged          (uncharged)
+  );
 
   // Split every queue into its reserved and shared parts
   always_comb begin
@@ -189,7 +219,7 @@ module ism_admit
       shared_leaf[queue] = (depth > reservation) ? depth - reservation : '0;
       reserved_leaf[queue] = (depth > reservation) ? reservation : depth;
     end
-    shared_leaf[NUM_QUEUES] = setting_t'(uncharged_r);
+    shared_leaf[NUM_QUEUES] = setting_t'(uncharged);
   end
 
   ism_admit_sum_tree #(
@@ -233,7 +263,7 @@ module ism_admit
       .i_rst_n                (i_rst_n),
       .i_queue_depth          (queue_depth),
       .i_candidate_reservation(i_candidate_reservation),
-      .i_uncharged            (uncharged_r),
+      .i_uncharged            (uncharged),
       .o_candidate_use        (o_candidate_use),
       .o_candidate_valid      (o_candidate_valid)
   );
@@ -247,22 +277,19 @@ module ism_admit
 
   assign o_shared_use   = saturate(shared_use);
   assign o_reserved_use = saturate(reserved_use);
-  assign o_uncharged    = setting_t'(uncharged_r);
+  assign o_uncharged    = setting_t'(uncharged);
   assign o_queue_depth  = queue_depth;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic                  checks_on;
-  logic [PAGE_COUNT_W:0] uncharged_wide;
-  sum_t                  unused_reserved;
+  logic checks_on;
+  sum_t unused_reserved;
 
   ism_check_enable u_check_enable (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .o_enable(checks_on)
   );
-
-  assign uncharged_wide = {1'b0, uncharged_r} + (PAGE_COUNT_W + 1)'(i_uncharged_add_valid ? i_uncharged_add : '0);
 
   // Sum the reserved pages not yet used in the same cycle, which only simulation builds
   always_comb begin
@@ -275,19 +302,9 @@ module ism_admit
     end
   end
 
-  a_uncharged_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_uncharged_free |-> uncharged_wide != '0)
-  else $error("%m: uncharged page freed with none counted");
-
-  a_uncharged_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      uncharged_wide <= (PAGE_COUNT_W + 1)'(NUM_PAGES))
-  else $error("%m: more uncharged pages than the buffer holds");
-
   a_reserved_pages_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      sum_t'(i_free_count) + sum_t'(uncharged_r) >= unused_reserved)
+      sum_t'(i_free_count) + sum_t'(uncharged) >= unused_reserved)
   else $error("%m: free and uncharged pages below the reserved pages not yet used");
 
   a_copy_taken_or_refused :

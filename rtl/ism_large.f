@@ -1,6 +1,7 @@
 rtl/ism_pkg.sv
 rtl/ism_csr_pkg.sv
 rtl/ism_admit.sv
+rtl/ism_admit_uncharged.sv
 rtl/ism_admit_candidate.sv
 rtl/ism_admit_charge.sv
 rtl/ism_admit_return.sv

@@ -75,83 +75,76 @@ module ism_top
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Active settings from the register file
-  settings_t                          settings;
-  power_settings_t                    power_settings;
-  admit_settings_t                    admit_settings;
-  setting_t                           shared_limit;
-  setting_t        [  NUM_QUEUES-1:0] candidate_reservation;
-  setting_t                           scrub_interval;
-  logic            [            31:0] link_inject;
-  logic            [            31:0] sweep_timeout;
-  logic                               sweep_start;
+  settings_t                        settings;
+  power_settings_t                  power_settings;
+  admit_settings_t                  admit_settings;
+  setting_t                         shared_limit;
+  setting_t        [NUM_QUEUES-1:0] candidate_reservation;
+  setting_t                         scrub_interval;
+  logic            [          31:0] link_inject;
+  logic            [          31:0] sweep_timeout;
+  logic                             sweep_start;
 
   // Queue flush and copy-pool drops
-  logic                               flush_start;
-  queue_t                             flush_queue;
-  logic            [            31:0] flush_status;
-  logic                               flush_done;
-  logic                               flushed_valid;
-  queue_t                             flushed_queue;
-  logic                               copy_pool_drop_valid;
-  queue_t                             copy_pool_drop_queue;
-  logic                               queue_return_valid;
-  charge_t                            queue_return;
-  logic                               flush_cut_valid;
-  port_t                              flush_cut_src;
-  port_t                              flush_cut_dest;
-  page_t                              flush_cut_head;
-  logic                               admit_flush_cut_valid;
-  port_t                              admit_flush_cut_src;
-  port_t                              admit_flush_cut_dest;
-  frame_tag_t                         admit_flush_cut_tag;
-  port_map_t                          decision_flush_cut;
-  port_map_t                          decision_held;
+  logic                             flush_start;
+  queue_t                           flush_queue;
+  logic            [          31:0] flush_status;
+  logic                             flush_done;
+  logic                             flushed_valid;
+  queue_t                           flushed_queue;
+  logic                             copy_pool_drop_valid;
+  queue_t                           copy_pool_drop_queue;
+  logic                             queue_return_valid;
+  charge_t                          queue_return;
+  logic                             flush_cut_valid;
+  port_t                            flush_cut_src;
+  port_t                            flush_cut_dest;
+  page_t                            flush_cut_head;
+  logic                             admit_flush_cut_valid;
+  port_t                            admit_flush_cut_src;
+  port_t                            admit_flush_cut_dest;
+  frame_tag_t                       admit_flush_cut_tag;
+  port_map_t                        decision_flush_cut;
+  port_map_t                        decision_held;
 
   // Admission nets
-  setting_t                           candidate_use;
-  logic                               candidate_valid;
-  setting_t                           shared_use;
-  setting_t                           uncharged_pages;
-  setting_t                           reserved_use;
-  setting_t        [  NUM_QUEUES-1:0] queue_depth;
-  setting_t        [   NUM_PORTS-1:0] ingress_shared;
+  setting_t                         candidate_use;
+  logic                             candidate_valid;
+  setting_t                         shared_use;
+  setting_t                         uncharged_pages;
+  setting_t                         reserved_use;
+  setting_t        [NUM_QUEUES-1:0] queue_depth;
+  setting_t        [ NUM_PORTS-1:0] ingress_shared;
 
   // Admission request and decision
-  logic                               admit_valid;
-  port_t                              admit_port;
-  logic                               admit_first;
-  logic                               admit_last;
-  logic                               admit_discard;
-  logic                               admit_cut_through;
-  port_map_t                          admit_port_map;
-  class_t                             admit_class;
-  color_e                             admit_color;
-  logic                               decision_valid;
-  port_map_t                          decision_copies;
-  port_map_t                          decision_refused;
-  drop_reason_e    [   NUM_PORTS-1:0] decision_reason;
-  cell_count_t     [   NUM_PORTS-1:0] decision_ingress_cells;
+  logic                             admit_valid;
+  port_t                            admit_port;
+  logic                             admit_first;
+  logic                             admit_last;
+  logic                             admit_discard;
+  logic                             admit_cut_through;
+  port_map_t                        admit_port_map;
+  class_t                           admit_class;
+  color_e                           admit_color;
+  logic                             decision_valid;
+  port_map_t                        decision_copies;
+  port_map_t                        decision_refused;
+  drop_reason_e    [ NUM_PORTS-1:0] decision_reason;
+  cell_count_t     [ NUM_PORTS-1:0] decision_ingress_cells;
 
   // Charge returns of the walkers
-  logic            [   NUM_PORTS-1:0] return_valid;
-  charge_t         [   NUM_PORTS-1:0] return_charge;
+  logic            [ NUM_PORTS-1:0] return_valid;
+  charge_t         [ NUM_PORTS-1:0] return_charge;
 
   // Pages that no copy pays for, counted in shared use until they are freed
-  logic                               reclaim_discard_taken;
-  logic                               release_count_valid;
-  cell_count_t                        release_count_pages;
-  logic            [   NUM_PORTS-1:0] held_valid;
-  cell_count_t     [   NUM_PORTS-1:0] held_pages;
-  logic            [   NUM_PORTS-1:0] held_free;
-  logic                               uncharged_add_valid;
-  cell_count_t                        uncharged_add;
-  logic                               uncharged_free;
-  cell_count_t                        reclaim_left_pages;
-  logic            [   NUM_PORTS-1:0] walker_left_valid;
-  cell_count_t     [   NUM_PORTS-1:0] walker_left_pages;
-  logic            [PAGE_COUNT_W-1:0] left_uncharged_r;
-  logic            [PAGE_COUNT_W-1:0] left_uncharged_nxt;
-  logic                               sweep_free_taken;
+  logic                             release_count_valid;
+  cell_count_t                      release_count_pages;
+  logic            [ NUM_PORTS-1:0] held_valid;
+  cell_count_t     [ NUM_PORTS-1:0] held_pages;
+  logic            [ NUM_PORTS-1:0] held_free;
+  cell_count_t                      reclaim_left_pages;
+  logic            [ NUM_PORTS-1:0] walker_left_valid;
+  cell_count_t     [ NUM_PORTS-1:0] walker_left_pages;
 
   // Power state
   localparam int STATE_W = 2;
@@ -830,134 +823,6 @@ module ism_top
   );
 
   // Admission
-  assign reclaim_discard_taken = discard_valid && discard_ready;
-  assign sweep_free_taken = free_valid[FREE_SOURCE_SWEEP] && free_ready[FREE_SOURCE_SWEEP];
-
-  // Collect pages that lone walkers leave behind an uncorrectable link, one port a cycle
-  logic        [   NUM_PORTS-1:0][PAGE_COUNT_W-1:0] walker_left_r;
-  logic        [   NUM_PORTS-1:0][PAGE_COUNT_W-1:0] walker_left_nxt;
-  logic        [   NUM_PORTS-1:0]                   walker_left_held;
-  logic        [   NUM_PORTS-1:0]                   walker_left_pick;
-  logic        [PAGE_COUNT_W-1:0]                   walker_left_moved;
-  logic        [PAGE_COUNT_W-1:0]                   left_pending_r;
-  logic        [PAGE_COUNT_W-1:0]                   left_pending_nxt;
-  logic                                             left_add;
-  cell_count_t                                      left_add_pages;
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      walker_left_held[port] = (walker_left_r[port] != '0);
-    end
-  end
-
-  assign walker_left_pick = walker_left_held & (~walker_left_held + NUM_PORTS'(1));
-
-  always_comb begin
-    walker_left_moved = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      walker_left_moved |= walker_left_pick[port] ? walker_left_r[port] : '0;
-      walker_left_nxt[port] = walker_left_pick[port] ? '0 : walker_left_r[port];
-      if (walker_left_valid[port]) begin
-        walker_left_nxt[port] = walker_left_nxt[port] + PAGE_COUNT_W'(walker_left_pages[port]);
-      end
-    end
-  end
-
-  // Count a discarded chain once, as soon as the write pipeline hands it on
-  logic discard_seen_r;
-  logic discard_new;
-
-  assign discard_new = discard_valid && !discard_seen_r;
-
-  // Sum the pages that lone walkers hold past their copies' returns, and their frees
-  logic        [PAGE_COUNT_W-1:0] held_add_sum;
-  logic        [PAGE_COUNT_W-1:0] held_free_sum;
-  logic        [PAGE_COUNT_W-1:0] held_pending_r;
-  logic        [PAGE_COUNT_W-1:0] held_pending_nxt;
-  logic                           held_apply;
-  cell_count_t                    held_apply_pages;
-
-  always_comb begin
-    held_add_sum  = '0;
-    held_free_sum = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      held_add_sum  = held_add_sum + (held_valid[port] ? PAGE_COUNT_W'(held_pages[port]) : '0);
-      held_free_sum = held_free_sum + PAGE_COUNT_W'(held_free[port]);
-    end
-  end
-
-  // Add one amount a cycle: a release as its length is read, else discarded and held pages,
-  // else pages left behind a broken chain
-  assign held_apply = !release_count_valid && (held_pending_r != '0);
-  assign held_apply_pages = (held_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
-      cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(held_pending_r);
-  assign held_pending_nxt = held_pending_r + held_add_sum + (discard_new ? PAGE_COUNT_W'(discard.cells) : '0) -
-      (held_apply ? PAGE_COUNT_W'(held_apply_pages) : '0);
-
-  assign left_add = !release_count_valid && !held_apply && (left_pending_r != '0);
-  assign left_add_pages = (left_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
-      cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(left_pending_r);
-  assign left_pending_nxt = left_pending_r + walker_left_moved -
-      (left_add ? PAGE_COUNT_W'(left_add_pages) : '0);
-
-  assign uncharged_add_valid = release_count_valid || held_apply || left_add;
-
-  always_comb begin
-    uncharged_add = left_add_pages;
-    if (release_count_valid) begin
-      uncharged_add = release_count_pages;
-    end else if (held_apply) begin
-      uncharged_add = held_apply_pages;
-    end
-  end
-
-  // Take one free a cycle out of the shared use, and owe the rest. Pages left behind an
-  // uncorrectable link stay until the sweep frees them, and the sweep can also free such pages
-  // before they are added, so only as many sweep frees as were added are taken out. Frees wait
-  // until every held or discarded page seen so far is added, so that the count never drops below
-  // the pages in it.
-  logic                    sweep_left_free;
-  logic [PAGE_COUNT_W-1:0] free_events;
-  logic [PAGE_COUNT_W-1:0] free_owed_r;
-  logic [PAGE_COUNT_W-1:0] free_owed_nxt;
-
-  assign sweep_left_free = sweep_free_taken && (left_uncharged_r != '0);
-  assign free_events = PAGE_COUNT_W'(free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM]) +
-      PAGE_COUNT_W'(sweep_left_free) + held_free_sum;
-  assign uncharged_free = ((free_owed_r + free_events) != '0) && (held_pending_nxt == '0);
-  assign free_owed_nxt = free_owed_r + free_events - PAGE_COUNT_W'(uncharged_free);
-
-  always_comb begin
-    left_uncharged_nxt = left_uncharged_r;
-    if (sweep_left_free) begin
-      left_uncharged_nxt = left_uncharged_nxt - PAGE_COUNT_W'(1);
-    end
-    if (reclaim_uncorrectable) begin
-      left_uncharged_nxt = left_uncharged_nxt + PAGE_COUNT_W'(reclaim_left_pages);
-    end
-    if (left_add) begin
-      left_uncharged_nxt = left_uncharged_nxt + PAGE_COUNT_W'(left_add_pages);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      left_uncharged_r <= '0;
-      left_pending_r   <= '0;
-      walker_left_r    <= '0;
-      discard_seen_r   <= 1'b0;
-      held_pending_r   <= '0;
-      free_owed_r      <= '0;
-    end else begin
-      left_uncharged_r <= left_uncharged_nxt;
-      left_pending_r   <= left_pending_nxt;
-      walker_left_r    <= walker_left_nxt;
-      discard_seen_r   <= discard_valid && !reclaim_discard_taken;
-      held_pending_r   <= held_pending_nxt;
-      free_owed_r      <= free_owed_nxt;
-    end
-  end
-
   ism_admit u_admit (
       .i_clk                  (i_clk),
       .i_rst_n                (core_rst_n),
@@ -989,9 +854,28 @@ module ism_top
       .i_return               (return_charge),
       .i_flush_return_valid   (queue_return_valid),
       .i_flush_return         (queue_return),
-      .i_uncharged_add_valid  (uncharged_add_valid),
-      .i_uncharged_add        (uncharged_add),
-      .i_uncharged_free       (uncharged_free),
+      .i_release_count_valid  (release_count_valid),
+      .i_release_count_pages  (release_count_pages),
+      .i_discard_valid        (discard_valid),
+      .i_discard_ready        (discard_ready),
+      .i_discard_pages        (discard.cells),
+      .i_held_valid           (held_valid),
+      .i_held_pages           (held_pages),
+      .i_held_free            (held_free),
+      .i_walker_left_valid    (walker_left_valid),
+      .i_walker_left_pages    (walker_left_pages),
+      .i_reclaim_free_valid   (free_valid[FREE_SOURCE_RECLAIM]),
+      .i_reclaim_free_ready   (free_ready[FREE_SOURCE_RECLAIM]),
+      .i_reclaim_left_valid   (reclaim_uncorrectable),
+      .i_reclaim_left_pages   (reclaim_left_pages),
+      .i_sweep_free_valid     (free_valid[FREE_SOURCE_SWEEP]),
+      .i_sweep_free_ready     (free_ready[FREE_SOURCE_SWEEP]),
+      .i_reclaim_busy         (reclaim_busy),
+      .i_release_valid        (release_valid),
+      .i_walker_idle          (walker_idle),
+      .i_alloc_stall          (alloc_stall),
+      .i_bank_awake           (bank_powered_up),
+      .i_reclaim_share        (settings.reclaim_share),
       .i_candidate_reservation(candidate_reservation),
       .o_candidate_use        (candidate_use),
       .o_candidate_valid      (candidate_valid),
@@ -1145,72 +1029,6 @@ module ism_top
       .i_rst_n (core_rst_n),
       .o_enable(checks_on)
   );
-
-  // Track held pages that lone walkers have yet to free
-  logic [PAGE_COUNT_W-1:0] held_unfreed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      held_unfreed_r <= '0;
-    end else begin
-      held_unfreed_r <= held_unfreed_r + held_add_sum - held_free_sum;
-    end
-  end
-
-  // Pages that reclaim leaves to the sweep stay counted until the sweep frees them. A held page
-  // stays counted while its walker waits for the free port, which can take several cycles when
-  // every walker frees at once.
-  a_uncharged_idle :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || reclaim_uncorrectable)
-      !reclaim_busy && !release_valid && !discard_valid && (left_uncharged_r == '0) &&
-      (left_pending_r == '0) && (walker_left_r == '0) && (held_pending_r == '0) && (free_owed_r == '0) &&
-      (held_unfreed_r == '0)
-      |-> uncharged_pages == '0)
-  else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
-
-  a_held_freed_idle :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
-      (walker_idle == '1) |-> held_unfreed_r == '0)
-  else $error("%m: %0d held pages not freed with every walker idle", held_unfreed_r);
-
-  // A cell that waits for a free page while reclaim has uncharged pages to free gets one within
-  // the wait bound. Waits for a bank to wake and for the sweep are left out.
-  logic [15:0] page_wait_r;
-  logic        page_wait_counted;
-
-  assign page_wait_counted = alloc_stall && (bank_powered_up == '1) &&
-      (PAGE_COUNT_W'(uncharged_pages) > left_uncharged_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n || !page_wait_counted) begin
-      page_wait_r <= '0;
-    end else if (page_wait_r != '1) begin
-      page_wait_r <= page_wait_r + 16'd1;
-    end
-  end
-
-  a_page_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
-      page_wait_r <= (16'(settings.reclaim_share) << 2) + 16'd64)
-  else
-    $error(
-        "%m: a cell waited %0d cycles for a page while reclaim had uncharged pages", page_wait_r
-    );
-
-  // Discarded chains and the held pages of lone walkers reach the shared use within 16 cycles
-  logic [4:0] add_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n || (held_pending_r == '0)) begin
-      add_wait_r <= '0;
-    end else if (add_wait_r != '1) begin
-      add_wait_r <= add_wait_r + 5'd1;
-    end
-  end
-
-  a_uncharged_add_wait :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on) add_wait_r <= 5'd16)
-  else $error("%m: uncharged pages waited %0d cycles to be counted", add_wait_r);
 
   // Free plus allocated pages equal the total, unless a list is rebuilt or a fault was refused
   logic fault_seen_r;

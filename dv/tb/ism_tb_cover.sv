@@ -326,7 +326,7 @@ bind ism_top ism_tb_cover u_cover (
   .i_chain_tag         (chain_tag),
   .i_enqueue_fire      (enqueue_valid && enqueue_ready),
   .i_enqueue_src       (enqueue_frame.src_port),
-  .i_discard_taken     (reclaim_discard_taken),
+  .i_discard_taken     (discard_valid && discard_ready),
   .i_discard_cells     (discard.cells),
   .i_enqueue_backlog   (enqueue_backlog),
   .i_commit_pending    (u_csr.u_settings.pending_r),

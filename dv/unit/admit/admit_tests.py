@@ -28,6 +28,8 @@ CELL_COUNT_W = 9
 REASON_W = 3
 PROFILE_W = 10
 STATUS_LATENCY = 4
+# Edges from an uncharged add or free at the ports to the count
+UNCHARGED_LATENCY = 2
 SETTLE_CYCLES = 24
 PAGES = {12: 32768, 6: 8192, 2: 32}
 
@@ -120,6 +122,7 @@ class Bench:
         self.next_frame = 0
         self.uncharged_adds = deque()
         self.driven_uncharged = 0
+        self.uncharged_line = deque([(None, False)] * UNCHARGED_LATENCY)
         self.allocated = 0
         self.check_reserve = True
 
@@ -175,9 +178,16 @@ class Bench:
         dut.i_flush_cut_src.value = 0
         dut.i_flush_cut_dest.value = 0
         dut.i_flush_cut_tag.value = 0
-        dut.i_uncharged_add_valid.value = 0
-        dut.i_uncharged_add.value = 0
-        dut.i_uncharged_free.value = 0
+        for name in ("i_release_count_valid", "i_release_count_pages", "i_discard_valid", "i_discard_ready",
+                     "i_discard_pages", "i_held_valid", "i_held_pages", "i_held_free", "i_walker_left_valid",
+                     "i_walker_left_pages", "i_reclaim_free_valid", "i_reclaim_free_ready", "i_reclaim_left_valid",
+                     "i_reclaim_left_pages", "i_sweep_free_valid", "i_sweep_free_ready", "i_reclaim_busy",
+                     "i_release_valid", "i_alloc_stall"):
+            getattr(dut, name).value = 0
+        # Every walker idle and every bank awake, with the reset reclaim share
+        dut.i_walker_idle.value = (1 << self.ports) - 1
+        dut.i_bank_awake.value = (1 << len(dut.i_bank_awake)) - 1
+        dut.i_reclaim_share.value = 8
         dut.i_backlog.value = 0
         dut.i_settings.value = self.settings_word(self.settings)
         dut.i_shared_limit.value = self.shared_limit
@@ -194,6 +204,7 @@ class Bench:
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
         self.model.reset()
+        self.uncharged_line = deque([(None, False)] * UNCHARGED_LATENCY)
         self.active = self.settings.copy()
         self.active_limit = self.shared_limit
         # The ports of the block stay closed for initialization after reset
@@ -257,17 +268,22 @@ class Bench:
         cuts = [cut] if cut is not None else []
         self.cuts_sent += len(cuts)
 
-        # Uncharged pages, one add a cycle, and frees by reclaim
+        # Uncharged pages as release counts, one a cycle, and frees by reclaim, which the model
+        # counts UNCHARGED_LATENCY edges later as the unit does
         add = self.uncharged_adds.popleft() if self.uncharged_adds else None
-        dut.i_uncharged_add_valid.value = int(add is not None)
-        dut.i_uncharged_add.value = add or 0
+        dut.i_release_count_valid.value = int(add is not None)
+        dut.i_release_count_pages.value = add or 0
         if add:
             self.driven_uncharged += add
+        dut.i_reclaim_busy.value = int(self.driven_uncharged > 0)
         free = self.driven_uncharged > 0 and self.rng.random() < self.reclaim_chance
-        dut.i_uncharged_free.value = int(free)
+        dut.i_reclaim_free_valid.value = int(free)
+        dut.i_reclaim_free_ready.value = int(free)
         if free:
             self.driven_uncharged -= 1
             self.allocated -= 1
+        self.uncharged_line.append((add, free))
+        add, free = self.uncharged_line.popleft()
         free_count = self.pages - self.allocated
         dut.i_free_count.value = free_count
         latest = self.settings.copy()

@@ -21,6 +21,7 @@ SOURCES = [
     "rtl/ism_admit_return.sv",
     "rtl/ism_admit_charge.sv",
     "rtl/ism_admit_candidate.sv",
+    "rtl/ism_admit_uncharged.sv",
     "rtl/ism_admit.sv",
 ]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}}
