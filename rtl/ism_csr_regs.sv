@@ -509,18 +509,20 @@ module ism_csr_regs
     end
   end
 
-  // Access pipeline: decode and first read stage, then the response
+  // Access pipeline: decode and first read stage, then the response. Each group keeps its own
+  // staged word, so the choice between the groups falls into the response.
   group_e group_r;
   logic respond_r;
   logic error_r;
-  word_t stage_rdata_r;
+  word_t global_rdata_r;
+  word_t port_rdata_r;
+  word_t depth_rdata_r;
   logic counter_valid_r;
   logic counter_clear_r;
   address_t counter_addr_r;
   word_t counter_data_r;
   logic [15:0] counter_high_r;
   group_e group_nxt;
-  word_t stage_rdata_nxt;
   logic counter_start;
   logic counter_taken;
 
@@ -530,19 +532,15 @@ module ism_csr_regs
 
   always_comb begin
     group_nxt = GROUP_NONE;
-    stage_rdata_nxt = '0;
     if (!i_write) begin
       if (global_block) begin
         group_nxt = GROUP_GLOBAL;
-        stage_rdata_nxt = global_rdata;
       end else if (setting_block) begin
         group_nxt = GROUP_SETTING;
       end else if (port_block) begin
         group_nxt = GROUP_PORT;
-        stage_rdata_nxt = port_rdata;
       end else if (depth_word) begin
         group_nxt = GROUP_DEPTH;
-        stage_rdata_nxt = depth_rdata;
       end else if (counter_low) begin
         group_nxt = GROUP_COUNTER;
       end else if (counter_high) begin
@@ -580,7 +578,9 @@ module ism_csr_regs
   // Data stages need no reset
   always_ff @(posedge i_clk) begin
     if (i_access) begin
-      stage_rdata_r  <= stage_rdata_nxt;
+      global_rdata_r <= global_rdata;
+      port_rdata_r   <= port_rdata;
+      depth_rdata_r  <= depth_rdata;
       counter_addr_r <= {i_address[15:3], 3'b000};
     end
     if (counter_taken) begin
@@ -595,7 +595,9 @@ module ism_csr_regs
   // Respond with the second read stage
   always_comb begin
     case (group_r)
-      GROUP_GLOBAL, GROUP_PORT, GROUP_DEPTH: o_rdata = stage_rdata_r;
+      GROUP_GLOBAL: o_rdata = global_rdata_r;
+      GROUP_PORT: o_rdata = port_rdata_r;
+      GROUP_DEPTH: o_rdata = depth_rdata_r;
       GROUP_SETTING: o_rdata = i_setting_rdata;
       GROUP_COUNTER: o_rdata = counter_data_r;
       GROUP_HOLD: o_rdata = 32'(counter_high_r);
