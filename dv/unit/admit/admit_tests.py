@@ -1037,3 +1037,170 @@ async def cuts_back_to_back(dut):
     assert charged == {refused: 6, first: 7, second: cells}, f"charges {charged}"
     bench.report("cuts_back_to_back")
     await bench.drain()
+
+
+class UnchargedSources:
+    """Every source of uncharged pages at once, with the count the unit must keep."""
+
+    def __init__(self, bench, rng):
+        self.bench = bench
+        self.rng = rng
+        self.ports = bench.ports
+        self.line = deque([None] * UNCHARGED_LATENCY)
+        self.uncharged = 0
+        self.owed = 0
+        self.left = 0
+        self.discard = None
+        self.discard_seen = False
+        self.held = [0] * self.ports
+        self.to_free = 0
+        self.to_sweep = 0
+        self.adds = {"release": 0, "discard": 0, "held": 0, "walker left": 0}
+        # Keep the pages in flight to a quarter of the buffer
+        self.cap = PAGES[self.ports] // 4
+
+    def outstanding(self):
+        return max(self.to_free, 0) + self.to_sweep + sum(self.held) + (self.discard or 0)
+
+    def drive(self, adding):
+        """Drive one cycle of events and return what the unit counts of them."""
+        dut = self.bench.dut
+        rng = self.rng
+        event = {"add": 0, "frees": 0, "sweep": False, "reclaim_left": 0, "walker_left": 0}
+        room = adding and self.outstanding() < self.cap
+
+        # A released frame nearly every cycle, mostly short ones
+        release = 0
+        if room and rng.random() < 0.9:
+            release = rng.randint(1, 256) if rng.random() < 0.05 else rng.randint(1, 3)
+        dut.i_release_count_valid.value = int(release > 0)
+        dut.i_release_count_pages.value = release
+        event["add"] += release
+        self.to_free += release
+        self.adds["release"] += release
+
+        # A discarded chain offered until reclaim takes it, counted once
+        if self.discard is None and room and rng.random() < 0.05:
+            self.discard = rng.randint(1, 256)
+        ready = self.discard is not None and rng.random() < 0.3
+        dut.i_discard_valid.value = int(self.discard is not None)
+        dut.i_discard_ready.value = int(ready)
+        dut.i_discard_pages.value = self.discard or 0
+        if self.discard is not None and not self.discard_seen:
+            event["add"] += self.discard
+            self.to_free += self.discard
+            self.adds["discard"] += self.discard
+        self.discard_seen = self.discard is not None and not ready
+        if ready:
+            self.discard = None
+
+        # Held pages, their frees and pages left behind a broken chain, on any walker
+        held_valid = held_pages = held_free = left_valid = left_pages = 0
+        for port in range(self.ports):
+            if self.held[port] and rng.random() < 0.5:
+                held_free |= 1 << port
+                self.held[port] -= 1
+                event["frees"] += 1
+            if room and rng.random() < 0.1:
+                pages = rng.randint(1, 16)
+                held_valid |= 1 << port
+                held_pages |= pages << (port * CELL_COUNT_W)
+                self.held[port] += pages
+                event["add"] += pages
+                self.adds["held"] += pages
+            if room and rng.random() < 0.02:
+                pages = rng.randint(1, 4)
+                left_valid |= 1 << port
+                left_pages |= pages << (port * CELL_COUNT_W)
+                event["add"] += pages
+                event["walker_left"] += pages
+                self.to_sweep += pages
+                self.adds["walker left"] += pages
+        dut.i_held_valid.value = held_valid
+        dut.i_held_pages.value = held_pages
+        dut.i_held_free.value = held_free
+        dut.i_walker_left_valid.value = left_valid
+        dut.i_walker_left_pages.value = left_pages
+
+        # Reclaim frees one page a cycle, now and then a few ahead of their release count, and
+        # leaves a few pages behind an uncorrectable link
+        free = self.to_free > -4 and rng.random() < 0.7 and (adding or self.to_free > 0)
+        dut.i_reclaim_free_valid.value = int(free)
+        dut.i_reclaim_free_ready.value = int(free)
+        if free:
+            self.to_free -= 1
+            event["frees"] += 1
+        left = min(self.to_free, rng.randint(1, 3)) if adding and rng.random() < 0.01 else 0
+        left = max(left, 0)
+        dut.i_reclaim_left_valid.value = int(left > 0)
+        dut.i_reclaim_left_pages.value = left
+        self.to_free -= left
+        self.to_sweep += left
+        event["reclaim_left"] = left
+
+        # The sweep frees left pages, and now and then a leaked page that was never counted
+        sweep = self.to_sweep > 0 and rng.random() < 0.3
+        if sweep:
+            self.to_sweep -= 1
+        sweep = sweep or (adding and rng.random() < 0.01)
+        dut.i_sweep_free_valid.value = int(sweep)
+        dut.i_sweep_free_ready.value = int(sweep)
+        event["sweep"] = sweep
+        return event
+
+    def apply(self, event):
+        """Count one cycle's events as the unit does, UNCHARGED_LATENCY edges after they arrive."""
+        if event is None:
+            return
+        sweep_free = event["sweep"] and self.left > 0
+        balance = self.uncharged + event["add"] - self.owed - event["frees"] - int(sweep_free)
+        self.uncharged, self.owed = max(balance, 0), max(-balance, 0)
+        self.left += event["reclaim_left"] + event["walker_left"] - int(sweep_free)
+
+    async def cycle(self, adding):
+        dut = self.bench.dut
+        self.line.append(self.drive(adding))
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        self.apply(self.line.popleft())
+        got = int(dut.o_uncharged.value)
+        assert got == min(self.uncharged, SETTING_MAX), (
+            f"uncharged {got}, expected {self.uncharged} with {self.owed} frees owed"
+        )
+
+    def pending(self):
+        return self.to_free > 0 or self.to_sweep > 0 or any(self.held) or self.discard is not None
+
+
+@cocotb.test()
+async def uncharged_sources(dut):
+    """Release counts every cycle beside discards, held and left pages of every walker, reclaim and
+    sweep frees: every page is counted two edges after its event, and the count drains to zero."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(int(os.environ.get("ADMIT_SEED", "1")))
+    sources = UnchargedSources(bench, rng)
+    dut.i_walker_idle.value = 0
+    dut.i_reclaim_busy.value = 1
+    cycles = int(os.environ.get("ADMIT_CYCLES", "3000"))
+    dut._log.info("uncharged sources: %d cycles of events on every source", cycles)
+    most = 0
+    for _ in range(cycles):
+        await sources.cycle(adding=True)
+        most = max(most, sources.uncharged)
+    dut._log.info("uncharged sources: draining, %d pages counted at most", most)
+    spins = 0
+    while sources.pending():
+        await sources.cycle(adding=False)
+        spins += 1
+        assert spins < 200_000, "uncharged pages never drained"
+    for _ in range(UNCHARGED_LATENCY + 2):
+        await sources.cycle(adding=False)
+    dut.i_walker_idle.value = (1 << bench.ports) - 1
+    dut.i_reclaim_busy.value = 0
+    for _ in range(4):
+        await sources.cycle(adding=False)
+    assert sources.uncharged == 0 and sources.owed == 0 and sources.left == 0, "model not drained"
+    assert int(dut.o_uncharged.value) == 0, "uncharged pages left after the drain"
+    assert all(total > 0 for total in sources.adds.values()), f"a source never added pages: {sources.adds}"
+    dut._log.info("uncharged sources: pages added %s, all counted and drained", sources.adds)

@@ -38,6 +38,7 @@ CASES = [
     "flush_cuts",
     "refused_cut_through_charged",
     "cuts_back_to_back",
+    "uncharged_sources",
 ]
 SEEDS = {"large": 41, "small": 43}
 
