@@ -1,6 +1,7 @@
 rtl/ism_pkg.sv
 rtl/ism_csr_pkg.sv
 rtl/ism_admit.sv
+rtl/ism_admit_uncharged.sv
 rtl/ism_admit_candidate.sv
 rtl/ism_admit_charge.sv
 rtl/ism_admit_return.sv
@@ -18,6 +19,7 @@ rtl/ism_clock_gate.sv
 rtl/ism_csr.sv
 rtl/ism_csr_apb.sv
 rtl/ism_csr_bridge.sv
+rtl/ism_csr_events.sv
 rtl/ism_csr_regs.sv
 rtl/ism_csr_settings.sv
 rtl/ism_csr_sum.sv

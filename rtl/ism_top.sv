@@ -47,143 +47,107 @@ module ism_top
     output logic o_irq
 );
 
-  // Reset synchronizers
+  // Reset synchronizers, the core one with the post-reset initialization
   logic core_rst_n;
+  logic core_open;
   logic apb_rst_n;
 
   ism_reset_sync #(
-      .STAGES(2)
+      .STAGES     (2),
+      .INIT_CYCLES(INIT_CYCLES)
   ) u_core_reset_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .o_rst_n(core_rst_n)
+      .o_rst_n(core_rst_n),
+      .o_open (core_open)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The APB domain has no initialization
   ism_reset_sync #(
       .STAGES(2)
   ) u_apb_reset_sync (
       .i_clk  (i_pclk),
       .i_rst_n(i_presetn),
-      .o_rst_n(apb_rst_n)
+      .o_rst_n(apb_rst_n),
+      .o_open ()
   );
-
-  // Post-reset initialization
-  localparam int INIT_COUNT_W = $clog2(INIT_CYCLES + 1);
-
-  logic [INIT_COUNT_W-1:0] init_count_r;
-  logic [INIT_COUNT_W-1:0] init_count_nxt;
-  logic                    init_done_r;
-  logic                    init_done_nxt;
-  logic                    core_open;
-
-  always_comb begin
-    init_count_nxt = init_count_r;
-    init_done_nxt  = init_done_r;
-    if (!init_done_r) begin
-      init_count_nxt = init_count_r + INIT_COUNT_W'(1);
-      init_done_nxt  = (init_count_r == INIT_COUNT_W'(INIT_CYCLES - 1));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      init_count_r <= '0;
-      init_done_r  <= 1'b0;
-    end else begin
-      init_count_r <= init_count_nxt;
-      init_done_r  <= init_done_nxt;
-    end
-  end
-
-  // Open the units once the synchronized reset and the initialization are done
-  assign core_open = init_done_r && core_rst_n;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Active settings from the register file
-  settings_t                          settings;
-  power_settings_t                    power_settings;
-  admit_settings_t                    admit_settings;
-  setting_t                           shared_limit;
-  setting_t        [  NUM_QUEUES-1:0] candidate_reservation;
-  setting_t                           scrub_interval;
-  logic            [            31:0] link_inject;
-  logic            [            31:0] sweep_timeout;
-  logic                               sweep_start;
+  settings_t                        settings;
+  power_settings_t                  power_settings;
+  admit_settings_t                  admit_settings;
+  setting_t                         shared_limit;
+  setting_t        [NUM_QUEUES-1:0] candidate_reservation;
+  setting_t                         scrub_interval;
+  logic            [          31:0] link_inject;
+  logic            [          31:0] sweep_timeout;
+  logic                             sweep_start;
 
   // Queue flush and copy-pool drops
-  logic                               flush_start;
-  queue_t                             flush_queue;
-  logic            [            31:0] flush_status;
-  logic                               flush_done;
-  logic                               flushed_valid;
-  queue_t                             flushed_queue;
-  logic                               copy_pool_drop_valid;
-  queue_t                             copy_pool_drop_queue;
-  logic                               queue_return_valid;
-  charge_t                            queue_return;
-  logic                               flush_cut_valid;
-  port_t                              flush_cut_src;
-  port_t                              flush_cut_dest;
-  page_t                              flush_cut_head;
-  logic                               admit_flush_cut_valid;
-  port_t                              admit_flush_cut_src;
-  port_t                              admit_flush_cut_dest;
-  frame_tag_t                         admit_flush_cut_tag;
-  port_map_t                          decision_flush_cut;
-  port_map_t                          decision_held;
+  logic                             flush_start;
+  queue_t                           flush_queue;
+  logic            [          31:0] flush_status;
+  logic                             flush_done;
+  logic                             flushed_valid;
+  queue_t                           flushed_queue;
+  logic                             copy_pool_drop_valid;
+  queue_t                           copy_pool_drop_queue;
+  logic                             queue_return_valid;
+  charge_t                          queue_return;
+  logic                             flush_cut_valid;
+  port_t                            flush_cut_src;
+  port_t                            flush_cut_dest;
+  page_t                            flush_cut_head;
+  logic                             admit_flush_cut_valid;
+  port_t                            admit_flush_cut_src;
+  port_t                            admit_flush_cut_dest;
+  frame_tag_t                       admit_flush_cut_tag;
+  port_map_t                        decision_flush_cut;
+  port_map_t                        decision_held;
 
   // Admission nets
-  setting_t                           candidate_use;
-  logic                               candidate_valid;
-  setting_t                           shared_use;
-  setting_t                           uncharged_pages;
-  setting_t                           reserved_use;
-  setting_t        [  NUM_QUEUES-1:0] queue_depth;
-  setting_t        [   NUM_PORTS-1:0] ingress_shared;
+  setting_t                         candidate_use;
+  logic                             candidate_valid;
+  setting_t                         shared_use;
+  setting_t                         uncharged_pages;
+  setting_t                         reserved_use;
+  setting_t        [NUM_QUEUES-1:0] queue_depth;
+  setting_t        [ NUM_PORTS-1:0] ingress_shared;
 
   // Admission request and decision
-  logic                               admit_valid;
-  port_t                              admit_port;
-  logic                               admit_first;
-  logic                               admit_last;
-  logic                               admit_discard;
-  logic                               admit_cut_through;
-  port_map_t                          admit_port_map;
-  class_t                             admit_class;
-  color_e                             admit_color;
-  logic                               decision_valid;
-  port_map_t                          decision_copies;
-  port_map_t                          decision_refused;
-  drop_reason_e    [   NUM_PORTS-1:0] decision_reason;
-  cell_count_t     [   NUM_PORTS-1:0] decision_ingress_cells;
-  logic                               decided_discard_r;
-  port_map_t                          decided_port_map_r;
-  class_t                             decided_class_r;
-  logic                               decided_last_r;
+  logic                             admit_valid;
+  port_t                            admit_port;
+  logic                             admit_first;
+  logic                             admit_last;
+  logic                             admit_discard;
+  logic                             admit_cut_through;
+  port_map_t                        admit_port_map;
+  class_t                           admit_class;
+  color_e                           admit_color;
+  logic                             decision_valid;
+  port_map_t                        decision_copies;
+  port_map_t                        decision_refused;
+  drop_reason_e    [ NUM_PORTS-1:0] decision_reason;
+  cell_count_t     [ NUM_PORTS-1:0] decision_ingress_cells;
 
   // Charge returns of the walkers
-  logic            [   NUM_PORTS-1:0] return_valid;
-  charge_t         [   NUM_PORTS-1:0] return_charge;
+  logic            [ NUM_PORTS-1:0] return_valid;
+  charge_t         [ NUM_PORTS-1:0] return_charge;
 
   // Pages that no copy pays for, counted in shared use until they are freed
-  logic                               reclaim_discard_taken;
-  logic                               release_count_valid;
-  cell_count_t                        release_count_pages;
-  logic            [   NUM_PORTS-1:0] held_valid;
-  cell_count_t     [   NUM_PORTS-1:0] held_pages;
-  logic            [   NUM_PORTS-1:0] held_free;
-  logic                               uncharged_add_valid;
-  cell_count_t                        uncharged_add;
-  logic                               uncharged_free;
-  cell_count_t                        reclaim_left_pages;
-  logic            [   NUM_PORTS-1:0] walker_left_valid;
-  cell_count_t     [   NUM_PORTS-1:0] walker_left_pages;
-  logic            [PAGE_COUNT_W-1:0] left_uncharged_r;
-  logic            [PAGE_COUNT_W-1:0] left_uncharged_nxt;
-  logic                               sweep_free_taken;
+  logic                             release_count_valid;
+  cell_count_t                      release_count_pages;
+  logic            [ NUM_PORTS-1:0] held_valid;
+  cell_count_t     [ NUM_PORTS-1:0] held_pages;
+  logic            [ NUM_PORTS-1:0] held_free;
+  cell_count_t                      reclaim_left_pages;
+  logic            [ NUM_PORTS-1:0] walker_left_valid;
+  cell_count_t     [ NUM_PORTS-1:0] walker_left_pages;
 
   // Power state
   localparam int STATE_W = 2;
-  localparam int AWAKE_COUNT_W = 5;
 
   logic          [          NUM_BANKS-1:0]                    bank_awake;
   logic          [          NUM_BANKS-1:0]                    bank_waking;
@@ -191,14 +155,11 @@ module ism_top
   logic          [          NUM_BANKS-1:0]                    bank_shutdown;
   logic          [          NUM_BANKS-1:0]                    bank_restart;
   logic          [          NUM_BANKS-1:0]                    bank_powered_up;
-  logic          [          NUM_BANKS-1:0]                    bank_alloc_set;
   logic          [          NUM_BANKS-1:0][      STATE_W-1:0] bank_state;
-  logic          [          NUM_BANKS-1:0]                    bank_busy;
+  logic          [          NUM_BANKS-1:0]                    bank_write_wait;
   logic          [          NUM_BANKS-1:0]                    data_busy;
   logic          [          NUM_BANKS-1:0]                    link_busy;
   logic          [          NUM_BANKS-1:0]                    list_busy;
-  logic                                                       write_wait_r;
-  logic                                                       wake_request_r;
   logic                                                       current_epoch;
 
   // Status nets
@@ -579,45 +540,27 @@ module ism_top
   assign free_head[FREE_SOURCE_SWEEP] = 1'b0;
 
   // Bank power manager
-  // Split the page waits: no page in the allocation set asks for a wake, and a page without a
-  // free bank slot counts as pressure
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      write_wait_r   <= 1'b0;
-      wake_request_r <= 1'b0;
-    end else begin
-      write_wait_r   <= alloc_stall && (alloc_available != '0);
-      wake_request_r <= alloc_stall && (alloc_available == '0);
-    end
-  end
-
-  assign bank_busy = data_busy | link_busy | list_busy;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The awake count is kept for debug only
-  logic [AWAKE_COUNT_W-1:0] awake_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   ism_power u_power (
       .i_clk            (i_clk),
       .i_rst_n          (core_rst_n),
       .i_settings       (power_settings),
       .i_bank_free_count(bank_free_count),
-      .i_bank_busy      (bank_busy),
-      .i_write_wait     (write_wait_r),
-      .i_wake_request   (wake_request_r),
+      .i_data_busy      (data_busy),
+      .i_link_busy      (link_busy),
+      .i_list_busy      (list_busy),
+      .i_alloc_stall    (alloc_stall),
+      .i_alloc_available(alloc_available),
       .o_bank_awake     (bank_powered_up),
       .o_bank_draining  (bank_draining),
       .o_bank_waking    (bank_waking),
       .o_bank_shutdown  (bank_shutdown),
       .o_bank_restart   (bank_restart),
       .o_bank_state     (bank_state),
-      .o_awake_count    (awake_count)
+      .o_bank_write_wait(bank_write_wait)
   );
 
   // Show waking banks as awake, as they are powered
-  assign bank_awake     = ~bank_shutdown;
-  assign bank_alloc_set = bank_powered_up & ~bank_draining;
+  assign bank_awake = ~bank_shutdown;
 
   // Allocate only from the allocation set, and access no waking or shut-down bank
 `ifndef SYNTHESIS
@@ -631,15 +574,16 @@ module ism_top
 
   a_alloc_in_set :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !power_checks_on)
-      alloc_valid |-> bank_alloc_set[alloc_bank])
+      alloc_valid |-> bank_powered_up[alloc_bank] && !bank_draining[alloc_bank])
   else $error("%m: page allocated from bank %0d outside the allocation set", alloc_bank);
 
   a_no_access_waking :
   assert property (@(posedge i_clk) disable iff (!core_rst_n || !power_checks_on)
-      (bank_busy & (bank_waking | bank_shutdown)) == '0)
+      ((data_busy | link_busy | list_busy) & (bank_waking | bank_shutdown)) == '0)
   else
     $error(
-        "%m: access to a waking or shut-down bank %b", bank_busy & (bank_waking | bank_shutdown)
+        "%m: access to a waking or shut-down bank %b",
+        (data_busy | link_busy | list_busy) & (bank_waking | bank_shutdown)
     );
 
   a_link_access_powered :
@@ -717,7 +661,7 @@ module ism_top
       .i_clk             (i_clk),
       .i_rst_n           (core_rst_n),
       .i_shutdown        (bank_shutdown),
-      .i_write_wait      (alloc_available & bank_alloc_set & {NUM_BANKS{write_wait_r}}),
+      .i_write_wait      (bank_write_wait),
       .i_light_sleep_idle(settings.light_sleep_idle),
       .o_write_ready     (bank_write_ready),
       .i_write_valid     (bank_write_valid),
@@ -880,134 +824,6 @@ module ism_top
   );
 
   // Admission
-  assign reclaim_discard_taken = discard_valid && discard_ready;
-  assign sweep_free_taken = free_valid[FREE_SOURCE_SWEEP] && free_ready[FREE_SOURCE_SWEEP];
-
-  // Collect pages that lone walkers leave behind an uncorrectable link, one port a cycle
-  logic        [   NUM_PORTS-1:0][PAGE_COUNT_W-1:0] walker_left_r;
-  logic        [   NUM_PORTS-1:0][PAGE_COUNT_W-1:0] walker_left_nxt;
-  logic        [   NUM_PORTS-1:0]                   walker_left_held;
-  logic        [   NUM_PORTS-1:0]                   walker_left_pick;
-  logic        [PAGE_COUNT_W-1:0]                   walker_left_moved;
-  logic        [PAGE_COUNT_W-1:0]                   left_pending_r;
-  logic        [PAGE_COUNT_W-1:0]                   left_pending_nxt;
-  logic                                             left_add;
-  cell_count_t                                      left_add_pages;
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      walker_left_held[port] = (walker_left_r[port] != '0);
-    end
-  end
-
-  assign walker_left_pick = walker_left_held & (~walker_left_held + NUM_PORTS'(1));
-
-  always_comb begin
-    walker_left_moved = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      walker_left_moved |= walker_left_pick[port] ? walker_left_r[port] : '0;
-      walker_left_nxt[port] = walker_left_pick[port] ? '0 : walker_left_r[port];
-      if (walker_left_valid[port]) begin
-        walker_left_nxt[port] = walker_left_nxt[port] + PAGE_COUNT_W'(walker_left_pages[port]);
-      end
-    end
-  end
-
-  // Count a discarded chain once, as soon as the write pipeline hands it on
-  logic                    discard_seen_r;
-  logic                    discard_new;
-
-  assign discard_new = discard_valid && !discard_seen_r;
-
-  // Sum the pages that lone walkers hold past their copies' returns, and their frees
-  logic [PAGE_COUNT_W-1:0] held_add_sum;
-  logic [PAGE_COUNT_W-1:0] held_free_sum;
-  logic [PAGE_COUNT_W-1:0] held_pending_r;
-  logic [PAGE_COUNT_W-1:0] held_pending_nxt;
-  logic                    held_apply;
-  cell_count_t             held_apply_pages;
-
-  always_comb begin
-    held_add_sum  = '0;
-    held_free_sum = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      held_add_sum  = held_add_sum + (held_valid[port] ? PAGE_COUNT_W'(held_pages[port]) : '0);
-      held_free_sum = held_free_sum + PAGE_COUNT_W'(held_free[port]);
-    end
-  end
-
-  // Add one amount a cycle: a release as its length is read, else discarded and held pages,
-  // else pages left behind a broken chain
-  assign held_apply = !release_count_valid && (held_pending_r != '0);
-  assign held_apply_pages = (held_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
-      cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(held_pending_r);
-  assign held_pending_nxt = held_pending_r + held_add_sum + (discard_new ? PAGE_COUNT_W'(discard.cells) : '0) -
-      (held_apply ? PAGE_COUNT_W'(held_apply_pages) : '0);
-
-  assign left_add = !release_count_valid && !held_apply && (left_pending_r != '0);
-  assign left_add_pages = (left_pending_r > PAGE_COUNT_W'(MAX_FRAME_CELLS)) ?
-      cell_count_t'(MAX_FRAME_CELLS) : cell_count_t'(left_pending_r);
-  assign left_pending_nxt = left_pending_r + walker_left_moved -
-      (left_add ? PAGE_COUNT_W'(left_add_pages) : '0);
-
-  assign uncharged_add_valid = release_count_valid || held_apply || left_add;
-
-  always_comb begin
-    uncharged_add = left_add_pages;
-    if (release_count_valid) begin
-      uncharged_add = release_count_pages;
-    end else if (held_apply) begin
-      uncharged_add = held_apply_pages;
-    end
-  end
-
-  // Take one free a cycle out of the shared use, and owe the rest. Pages left behind an
-  // uncorrectable link stay until the sweep frees them, and the sweep can also free such pages
-  // before they are added, so only as many sweep frees as were added are taken out. Frees wait
-  // until every held or discarded page seen so far is added, so that the count never drops below
-  // the pages in it.
-  logic                    sweep_left_free;
-  logic [PAGE_COUNT_W-1:0] free_events;
-  logic [PAGE_COUNT_W-1:0] free_owed_r;
-  logic [PAGE_COUNT_W-1:0] free_owed_nxt;
-
-  assign sweep_left_free = sweep_free_taken && (left_uncharged_r != '0);
-  assign free_events = PAGE_COUNT_W'(free_valid[FREE_SOURCE_RECLAIM] && free_ready[FREE_SOURCE_RECLAIM]) +
-      PAGE_COUNT_W'(sweep_left_free) + held_free_sum;
-  assign uncharged_free = ((free_owed_r + free_events) != '0) && (held_pending_nxt == '0);
-  assign free_owed_nxt = free_owed_r + free_events - PAGE_COUNT_W'(uncharged_free);
-
-  always_comb begin
-    left_uncharged_nxt = left_uncharged_r;
-    if (sweep_left_free) begin
-      left_uncharged_nxt = left_uncharged_nxt - PAGE_COUNT_W'(1);
-    end
-    if (reclaim_uncorrectable) begin
-      left_uncharged_nxt = left_uncharged_nxt + PAGE_COUNT_W'(reclaim_left_pages);
-    end
-    if (left_add) begin
-      left_uncharged_nxt = left_uncharged_nxt + PAGE_COUNT_W'(left_add_pages);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      left_uncharged_r  <= '0;
-      left_pending_r    <= '0;
-      walker_left_r     <= '0;
-      discard_seen_r    <= 1'b0;
-      held_pending_r    <= '0;
-      free_owed_r       <= '0;
-    end else begin
-      left_uncharged_r  <= left_uncharged_nxt;
-      left_pending_r    <= left_pending_nxt;
-      walker_left_r     <= walker_left_nxt;
-      discard_seen_r    <= discard_valid && !reclaim_discard_taken;
-      held_pending_r    <= held_pending_nxt;
-      free_owed_r       <= free_owed_nxt;
-    end
-  end
-
   ism_admit u_admit (
       .i_clk                  (i_clk),
       .i_rst_n                (core_rst_n),
@@ -1039,9 +855,28 @@ module ism_top
       .i_return               (return_charge),
       .i_flush_return_valid   (queue_return_valid),
       .i_flush_return         (queue_return),
-      .i_uncharged_add_valid  (uncharged_add_valid),
-      .i_uncharged_add        (uncharged_add),
-      .i_uncharged_free       (uncharged_free),
+      .i_release_count_valid  (release_count_valid),
+      .i_release_count_pages  (release_count_pages),
+      .i_discard_valid        (discard_valid),
+      .i_discard_ready        (discard_ready),
+      .i_discard_pages        (discard.cells),
+      .i_held_valid           (held_valid),
+      .i_held_pages           (held_pages),
+      .i_held_free            (held_free),
+      .i_walker_left_valid    (walker_left_valid),
+      .i_walker_left_pages    (walker_left_pages),
+      .i_reclaim_free_valid   (free_valid[FREE_SOURCE_RECLAIM]),
+      .i_reclaim_free_ready   (free_ready[FREE_SOURCE_RECLAIM]),
+      .i_reclaim_left_valid   (reclaim_uncorrectable),
+      .i_reclaim_left_pages   (reclaim_left_pages),
+      .i_sweep_free_valid     (free_valid[FREE_SOURCE_SWEEP]),
+      .i_sweep_free_ready     (free_ready[FREE_SOURCE_SWEEP]),
+      .i_reclaim_busy         (reclaim_busy),
+      .i_release_valid        (release_valid),
+      .i_walker_idle          (walker_idle),
+      .i_alloc_stall          (alloc_stall),
+      .i_bank_awake           (bank_powered_up),
+      .i_reclaim_share        (settings.reclaim_share),
       .i_candidate_reservation(candidate_reservation),
       .o_candidate_use        (candidate_use),
       .o_candidate_valid      (candidate_valid),
@@ -1051,92 +886,6 @@ module ism_top
       .o_queue_depth          (queue_depth),
       .o_ingress_shared       (ingress_shared)
   );
-
-  // Keep the requested cell for the statistics, which count it with its decision
-  always_ff @(posedge i_clk) begin
-    decided_discard_r  <= admit_discard;
-    decided_port_map_r <= admit_port_map;
-    decided_class_r    <= admit_class;
-    decided_last_r     <= admit_last;
-  end
-
-  // Register the status events for the register file
-  logic                      page_stall_r;
-  logic [    IRQ_W-1:0]      irq_event_r;
-  logic [    IRQ_W-1:0]      irq_event_nxt;
-  logic [NUM_PORTS-1:0]      tx_aborted_r;
-  logic [NUM_PORTS-1:0]      no_destination_r;
-  logic [NUM_PORTS-1:0][3:0] rx_error;
-
-  logic [NUM_PORTS-1:0]      tx_abort;
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx_abort
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the abort flag is counted
-    tx_user_t tx_user;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign tx_user        = o_tx_tuser[port];
-    assign tx_abort[port] = tx_user.abort;
-  end
-
-  always_comb begin
-    irq_event_nxt = '0;
-    irq_event_nxt[IRQ_WALK_UNCORRECTABLE] = (walk_link_rvalid & walk_link_uncorrectable) != '0;
-    irq_event_nxt[IRQ_LIST_UNCORRECTABLE] = (list_rvalid & list_uncorrectable) != '0;
-    irq_event_nxt[IRQ_RECLAIM_UNCORRECTABLE] = reclaim_uncorrectable;
-    irq_event_nxt[IRQ_SCRUB_UNCORRECTABLE] = scrub_uncorrectable;
-    irq_event_nxt[IRQ_LINK_CORRECTED] = (link_corrected != '0);
-    irq_event_nxt[IRQ_FLUSH_DONE] = flush_done;
-    irq_event_nxt[IRQ_COPY_POOL_EMPTY] = copy_pool_drop_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      page_stall_r     <= 1'b0;
-      irq_event_r      <= '0;
-      tx_aborted_r     <= '0;
-      no_destination_r <= '0;
-    end else begin
-      page_stall_r <= alloc_stall && (alloc_available == '0);
-      irq_event_r  <= irq_event_nxt;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        tx_aborted_r[port] <= o_tx_tvalid[port] && i_tx_tready[port] && o_tx_tlast[port] &&
-            tx_abort[port];
-        no_destination_r[port] <= cell_valid[port] && cell_ready[port] &&
-            cell_info[port].first && (cell_info[port].user.port_map == '0);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      rx_error[port] = {no_destination_r[port], ingress_error[port]};
-    end
-  end
-
-  // Count the free lists cut in one cycle, one for each bank
-  ism_csr_pkg::event_count_t list_cuts_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      list_cuts_r <= '0;
-    end else begin
-      list_cuts_r <= ism_csr_pkg::event_count_t'($countones(list_rvalid & list_uncorrectable));
-    end
-  end
-
-  // Sweep status word
-  logic [31:0] sweep_status;
-
-  always_comb begin
-    sweep_status        = '0;
-    sweep_status[0]     = sweep_busy;
-    sweep_status[1]     = sweep_done;
-    sweep_status[2]     = sweep_blocked;
-    sweep_status[3]     = current_epoch;
-    sweep_status[31:16] = sweep_freed;
-  end
 
   // Register file
   logic                  counter_valid;
@@ -1150,76 +899,93 @@ module ism_top
   logic                  irq;
 
   ism_csr u_csr (
-      .i_pclk                 (i_pclk),
-      .i_prst_n               (apb_rst_n),
-      .i_psel                 (i_psel),
-      .i_penable              (i_penable),
-      .i_pwrite               (i_pwrite),
-      .i_paddr                (i_paddr),
-      .i_pwdata               (i_pwdata),
-      .i_pstrb                (i_pstrb),
-      .i_pprot                (i_pprot),
-      .o_prdata               (prdata),
-      .o_pready               (pready),
-      .o_pslverr              (pslverr),
-      .i_clk                  (i_clk),
-      .i_rst_n                (core_rst_n),
-      .i_open                 (core_open),
-      .o_settings             (settings),
-      .o_admit_settings       (admit_settings),
-      .o_shared_limit         (shared_limit),
-      .o_power_settings       (power_settings),
-      .o_scrub_interval       (scrub_interval),
-      .o_sweep_timeout        (sweep_timeout),
-      .o_candidate_reservation(candidate_reservation),
-      .i_candidate_use        (candidate_use),
-      .i_candidate_valid      (candidate_valid),
-      .o_sweep_start          (sweep_start),
-      .o_flush_start          (flush_start),
-      .o_flush_queue          (flush_queue),
-      .o_link_inject          (link_inject),
-      .i_link_inject_done     (link_inject_done),
-      .i_free_count           (free_count),
-      .i_shared_use           (shared_use),
-      .i_uncharged            (uncharged_pages),
-      .i_reserved_use         (reserved_use),
-      .i_stall                (page_stall_r),
-      .i_reclaim_busy         (reclaim_busy),
-      .i_backlog              (enqueue_backlog),
-      .i_epoch                (current_epoch),
-      .i_rebuild              (audit_rebuilding != '0),
-      .i_bank_awake           (bank_awake),
-      .i_bank_draining        (bank_draining),
-      .i_bank_light_sleep     (bank_light_sleep),
-      .i_bank_rebuild         (audit_rebuilding),
-      .i_link_light_sleep     (link_light_sleep),
-      .i_bank_free_count      (bank_free_count),
-      .i_irq_event            (irq_event_r | audit_irq_event),
-      .i_link_corrected       (link_corrected),
-      .i_link_uncorrectable   (link_uncorrectable),
-      .i_link_capture_valid   (link_error_valid),
-      .i_link_capture         (link_error_capture),
-      .i_scrub_pass           (scrub_pass),
-      .i_list_cuts            (list_cuts_r),
-      .i_page_fault_allocs    (fault_allocs),
-      .i_page_fault_frees     (fault_free),
-      .i_page_fault_valid     (fault_valid),
-      .i_page_fault_free      (fault_is_free),
-      .i_page_fault_page      (fault_page),
-      .i_audit_mismatch       (audit_mismatch),
-      .i_audit_allocated      (16'(audit_allocated)),
-      .i_sweep_status         (sweep_status),
-      .i_flush_status         (flush_status),
-      .i_rx_error             (rx_error),
-      .i_tx_aborted           (tx_aborted_r),
-      .i_ingress_shared       (ingress_shared),
-      .i_queue_depth          (queue_depth),
-      .o_counter_valid        (counter_valid),
-      .o_counter_addr         (counter_addr),
-      .o_counter_clear        (counter_clear),
-      .i_counter_ready        (counter_ready),
-      .i_counter_data         (counter_data),
-      .o_irq                  (irq)
+      .i_pclk                   (i_pclk),
+      .i_prst_n                 (apb_rst_n),
+      .i_psel                   (i_psel),
+      .i_penable                (i_penable),
+      .i_pwrite                 (i_pwrite),
+      .i_paddr                  (i_paddr),
+      .i_pwdata                 (i_pwdata),
+      .i_pstrb                  (i_pstrb),
+      .i_pprot                  (i_pprot),
+      .o_prdata                 (prdata),
+      .o_pready                 (pready),
+      .o_pslverr                (pslverr),
+      .i_clk                    (i_clk),
+      .i_rst_n                  (core_rst_n),
+      .i_open                   (core_open),
+      .o_settings               (settings),
+      .o_admit_settings         (admit_settings),
+      .o_shared_limit           (shared_limit),
+      .o_power_settings         (power_settings),
+      .o_scrub_interval         (scrub_interval),
+      .o_sweep_timeout          (sweep_timeout),
+      .o_candidate_reservation  (candidate_reservation),
+      .i_candidate_use          (candidate_use),
+      .i_candidate_valid        (candidate_valid),
+      .o_sweep_start            (sweep_start),
+      .o_flush_start            (flush_start),
+      .o_flush_queue            (flush_queue),
+      .o_link_inject            (link_inject),
+      .i_link_inject_done       (link_inject_done),
+      .i_free_count             (free_count),
+      .i_shared_use             (shared_use),
+      .i_uncharged              (uncharged_pages),
+      .i_reserved_use           (reserved_use),
+      .i_reclaim_busy           (reclaim_busy),
+      .i_backlog                (enqueue_backlog),
+      .i_epoch                  (current_epoch),
+      .i_rebuild                (audit_rebuilding != '0),
+      .i_bank_awake             (bank_awake),
+      .i_bank_draining          (bank_draining),
+      .i_bank_light_sleep       (bank_light_sleep),
+      .i_bank_rebuild           (audit_rebuilding),
+      .i_link_light_sleep       (link_light_sleep),
+      .i_bank_free_count        (bank_free_count),
+      .i_audit_irq_event        (audit_irq_event),
+      .i_link_corrected         (link_corrected),
+      .i_link_uncorrectable     (link_uncorrectable),
+      .i_link_capture_valid     (link_error_valid),
+      .i_link_capture           (link_error_capture),
+      .i_scrub_pass             (scrub_pass),
+      .i_page_fault_allocs      (fault_allocs),
+      .i_page_fault_frees       (fault_free),
+      .i_page_fault_valid       (fault_valid),
+      .i_page_fault_free        (fault_is_free),
+      .i_page_fault_page        (fault_page),
+      .i_audit_mismatch         (audit_mismatch),
+      .i_audit_allocated        (16'(audit_allocated)),
+      .i_flush_status           (flush_status),
+      .i_ingress_shared         (ingress_shared),
+      .i_queue_depth            (queue_depth),
+      .i_alloc_stall            (alloc_stall),
+      .i_alloc_available        (alloc_available),
+      .i_walk_link_rvalid       (walk_link_rvalid),
+      .i_walk_link_uncorrectable(walk_link_uncorrectable),
+      .i_list_rvalid            (list_rvalid),
+      .i_list_uncorrectable     (list_uncorrectable),
+      .i_reclaim_uncorrectable  (reclaim_uncorrectable),
+      .i_scrub_uncorrectable    (scrub_uncorrectable),
+      .i_flush_done             (flush_done),
+      .i_copy_pool_drop_valid   (copy_pool_drop_valid),
+      .i_cell_valid             (cell_valid),
+      .i_cell_ready             (cell_ready),
+      .i_cell_info              (cell_info),
+      .i_ingress_error          (ingress_error),
+      .i_tx_tvalid              (o_tx_tvalid),
+      .i_tx_tready              (i_tx_tready),
+      .i_tx_tlast               (o_tx_tlast),
+      .i_tx_tuser               (o_tx_tuser),
+      .i_sweep_busy             (sweep_busy),
+      .i_sweep_done             (sweep_done),
+      .i_sweep_blocked          (sweep_blocked),
+      .i_sweep_freed            (sweep_freed),
+      .o_counter_valid          (counter_valid),
+      .o_counter_addr           (counter_addr),
+      .o_counter_clear          (counter_clear),
+      .i_counter_ready          (counter_ready),
+      .i_counter_data           (counter_data),
+      .o_irq                    (irq)
   );
 
   // Close the register port on the APB reset input itself
@@ -1232,11 +998,11 @@ module ism_top
   ism_stats u_stats (
       .i_clk                 (i_clk),
       .i_rst_n               (core_rst_n),
-      // A discarded frame's bad cell counts neither as admitted nor as dropped
-      .i_cell_valid          (decision_valid && !decided_discard_r),
-      .i_cell_port_map       (decided_port_map_r),
-      .i_cell_class          (decided_class_r),
-      .i_cell_last           (decided_last_r),
+      .i_request_discard     (admit_discard),
+      .i_request_port_map    (admit_port_map),
+      .i_request_class       (admit_class),
+      .i_request_last        (admit_last),
+      .i_decision_valid      (decision_valid),
       .i_cell_copies         (decision_copies),
       .i_cell_refused        (decision_refused),
       .i_cell_refused_reason (decision_reason),
@@ -1264,69 +1030,6 @@ module ism_top
       .i_rst_n (core_rst_n),
       .o_enable(checks_on)
   );
-
-  // Track held pages that lone walkers have yet to free
-  logic [PAGE_COUNT_W-1:0] held_unfreed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n) begin
-      held_unfreed_r <= '0;
-    end else begin
-      held_unfreed_r <= held_unfreed_r + held_add_sum - held_free_sum;
-    end
-  end
-
-  // Pages that reclaim leaves to the sweep stay counted until the sweep frees them. A held page
-  // stays counted while its walker waits for the free port, which can take several cycles when
-  // every walker frees at once.
-  a_uncharged_idle :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || reclaim_uncorrectable)
-      !reclaim_busy && !release_valid && !discard_valid && (left_uncharged_r == '0) &&
-      (left_pending_r == '0) && (walker_left_r == '0) && (held_pending_r == '0) && (free_owed_r == '0) &&
-      (held_unfreed_r == '0)
-      |-> uncharged_pages == '0)
-  else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_pages);
-
-  a_held_freed_idle :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
-      (walker_idle == '1) |-> held_unfreed_r == '0)
-  else $error("%m: %0d held pages not freed with every walker idle", held_unfreed_r);
-
-  // A cell that waits for a free page while reclaim has uncharged pages to free gets one within
-  // the wait bound. Waits for a bank to wake and for the sweep are left out.
-  logic [15:0] page_wait_r;
-  logic        page_wait_counted;
-
-  assign page_wait_counted = alloc_stall && (bank_powered_up == '1) &&
-      (PAGE_COUNT_W'(uncharged_pages) > left_uncharged_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n || !page_wait_counted) begin
-      page_wait_r <= '0;
-    end else if (page_wait_r != '1) begin
-      page_wait_r <= page_wait_r + 16'd1;
-    end
-  end
-
-  a_page_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
-      page_wait_r <= (16'(settings.reclaim_share) << 2) + 16'd64)
-  else $error("%m: a cell waited %0d cycles for a page while reclaim had uncharged pages", page_wait_r);
-
-  // Discarded chains and the held pages of lone walkers reach the shared use within 16 cycles
-  logic [4:0] add_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!core_rst_n || (held_pending_r == '0)) begin
-      add_wait_r <= '0;
-    end else if (add_wait_r != '1) begin
-      add_wait_r <= add_wait_r + 5'd1;
-    end
-  end
-
-  a_uncharged_add_wait :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on) add_wait_r <= 5'd16)
-  else $error("%m: uncharged pages waited %0d cycles to be counted", add_wait_r);
 
   // Free plus allocated pages equal the total, unless a list is rebuilt or a fault was refused
   logic fault_seen_r;

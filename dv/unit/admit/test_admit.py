@@ -21,6 +21,7 @@ SOURCES = [
     "rtl/ism_admit_return.sv",
     "rtl/ism_admit_charge.sv",
     "rtl/ism_admit_candidate.sv",
+    "rtl/ism_admit_uncharged.sv",
     "rtl/ism_admit.sv",
 ]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}}
@@ -37,6 +38,7 @@ CASES = [
     "flush_cuts",
     "refused_cut_through_charged",
     "cuts_back_to_back",
+    "uncharged_sources",
 ]
 SEEDS = {"large": 41, "small": 43}
 
