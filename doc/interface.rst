@@ -1462,6 +1462,13 @@ banks are in light sleep. With ``LIGHT_SLEEP_IDLE`` at 0 neither data nor link
 banks ever enter light sleep, and a bank that is in light sleep when the
 setting becomes 0 leaves it on the next edge.
 
+While ``RECLAIM_SHARE`` is 1 (0 acts as 1), every link bank also stays out of
+light sleep while reclaim is busy (``STATUS.RECLAIM_BUSY``) or a released or
+discarded frame waits for it. Reclaim's first read of a chain comes at least
+one cycle after it takes the frame, so each of its reads is taken in its first
+cycle, as the share requires. With a share of 2 or more the rule above applies
+unchanged.
+
 Leak sweep, audit and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -332,7 +332,7 @@ bind ism_top ism_tb_cover u_cover (
   .i_flush_remove      (u_queue.flush_remove),
   .i_flush_remove_bound(u_queue.flush_lookup_bound),
   .i_flush_remove_shared(u_queue.flush_lookup_copy.shared),
-  .i_release_taken     (reclaim_release_taken),
+  .i_release_taken     (release_valid && release_ready),
   .i_release_head_only (release_frame.head_only),
   .i_finish_forward    (u_queue.u_frame_state.s1_near_r),
   .i_link_access_valid (link_access_valid),
