@@ -39,7 +39,9 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export HOLD_SLACK_MARGIN ?= 20
 
-# Keep the reset fan-out out of floorplan repair, and check corners and routing at the end
+# Keep the reset fan-out out of floorplan repair, time the ports at the registers from the clock
+# tree on, and check corners and routing at the end
 export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))reset_timed.tcl
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_delays_at_registers.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_checks.tcl
