@@ -4,7 +4,8 @@ LAYPNR ?= /usr/local/bin/laypnr
 EQCHECK ?= eqcheck
 PNR_BUILD ?= small
 PNR_UNIT ?= $(TOP)
-PNR_CORES ?= 4
+# A unit laid out alone takes every core; give PNR_CORES=4 when two layouts share the machine
+PNR_CORES ?= $(shell nproc)
 PNR_EQ_WALL ?= 1800
 PNR_EQ_THREADS ?= $(PNR_CORES)
 
