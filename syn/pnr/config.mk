@@ -18,7 +18,10 @@ export ADDITIONAL_LIBS = \
 	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Leave a channel on the pin side of each macro for the wires that leave its pins on M4. The
+# register files have 210 pins on one 34 um edge.
+export MACRO_PLACE_HALO = 10 10
 
 # Slow and fast corners, repaired at the slow one
 export CORNER = WC
@@ -40,8 +43,9 @@ export IO_PLACER_V = M5 M7
 export HOLD_SLACK_MARGIN ?= 20
 
 # Keep the reset fan-out out of floorplan repair, time the ports at the registers from the clock
-# tree on, and check corners and routing at the end
+# tree on, reach the macro pins on M4 alone, and check corners and routing at the end
 export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))reset_timed.tcl
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_delays_at_registers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_checks.tcl
