@@ -16,6 +16,7 @@ if {[llength $apb_clock_ports] > 0} {
 # is clocked by a tree of the same depth. They are given against virtual clocks whose source
 # latency is the expected insertion delay, and the real clocks carry the same ideal latency until
 # the tree is built. The layout then moves them to a register's clock pin (port_delays_at_registers.tcl).
+# The expected insertion delay is that of the whole block's tree, about a nanosecond.
 set clock_insertion 1000
 set_clock_latency $clock_insertion [get_clocks core_clk]
 create_clock -name core_clk_ports -period $core_period
