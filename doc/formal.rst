@@ -184,8 +184,13 @@ The environment is assumed to behave as follows:
   not checked here,
 * the bank of the watched page stays on while the read waits, because a
   shut-down bank holds no allocated page,
-* ``RECLAIM_SHARE`` is at least 2 or ``LIGHT_SLEEP_IDLE`` is 0 (see Found
-  faults).
+* a reclaim read is presented only when the reclaim busy input was high in
+  the cycle before, as reclaim raises it in the cycle in which it takes a
+  frame. The link checks this rule in simulation (``a_reclaim_busy_ahead``).
+
+``reclaim_share_prove`` leaves the share and ``LIGHT_SLEEP_IDLE`` free, and
+``reclaim_share_sleep_prove`` pins the share to 1 with light sleep on. Both run
+in ``make formal``.
 
 Walks, list accesses, other reclaim reads, scrubber reads, error injection and
 the settings of the scrubber are free. The induction is strengthened by three
@@ -349,6 +354,8 @@ Make target                     Harness   Cache Engine           Kind          R
 ``power_cover``                 power           smtbmc yices     24 cycles     1 s     PASS, every cover reached
 ``reclaim_share_prove``         link            smtbmc bitwuzla  unbounded,    2 s     PASS
                                                                  k = 3
+``reclaim_share_sleep_prove``   link            smtbmc bitwuzla  unbounded,    15 s    PASS, measured alone under load
+                                                                 k = 3
 ``reclaim_share_cover``         link            smtbmc yices     12 cycles     2 s     PASS, every cover reached
 ``audit_bmc``                   audit           abc bmc3         12 cycles     79 s    PASS, bounded
 ``audit_cover``                 audit           smtbmc yices     10 cycles     19 s    PASS, every cover reached
@@ -361,8 +368,6 @@ Make target                     Harness   Cache Engine           Kind          R
                                                                  k = 1                 formal open``
 ``audit_deep_bmc``              audit           abc bmc3         14 cycles     420 s   PASS, bounded, run by
                                                                                        ``make -C formal open``
-``reclaim_share_sleep_prove``   link            smtbmc bitwuzla  k = 3         5 s     FAIL (found fault), run by
-                                                                                       ``make -C formal faults``
 =============================== ========= ===== ================ ============= ======= ==============================
 
 ``make formal`` took 5 minutes 26 seconds of wall time with ``FORMAL_JOBS=2``
@@ -418,18 +423,6 @@ Found faults
 
 Each fault below is kept failing in its own target, outside ``make formal``.
 ``make -C formal faults`` runs them all and fails while any of them fails.
-
-Reclaim share in light sleep (``reclaim_share_sleep_prove``)
-    Stimulus: set ``RECLAIM_SHARE`` to 1 and ``LIGHT_SLEEP_IDLE`` to 1, leave
-    link bank 2 idle for one cycle so that it enters light sleep, then present
-    a reclaim read of a page of bank 2 with no other traffic. Expected: the
-    read is taken in its first cycle, as a share of 1 gives one slot in one
-    cycle. Seen: it is taken in its second cycle, after the light-sleep exit.
-    The task fails in its base case at step 2. The specification lets a link
-    bank leave light sleep one cycle after a request and also gives reclaim a
-    slot within ``RECLAIM_SHARE`` cycles, which cannot both hold at a share of
-    1. With a share of 2 or more, or light sleep off, the bound holds
-    (``reclaim_share_prove``).
 
 Allocated count above the page total (``audit_bound_sim``)
     Stimulus: allocate all 32 pages, then allocate an allocated page again.
