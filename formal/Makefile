@@ -27,7 +27,7 @@ PROOFS := alloc_prove alloc_bank_lists_prove audit_bmc queue_bmc queue_cover all
 OPEN := alloc_lists_prove audit_deep_bmc
 
 # Properties that fail on the RTL as it stands, kept out of all
-FAULTS := reclaim_share_sleep_prove audit_bound_sim
+FAULTS := reclaim_share_sleep_prove
 
 # Package copy with a 4-entry free cache, so that frees reach the lists at 8 pages a bank
 # The sby files name this path, so it does not follow BUILD_DIR.
@@ -145,14 +145,6 @@ $(QUEUE_PROOFS): queue_%:
 
 $(COMMIT_PROOFS): commit_%: $(MARGIN_PACKAGE)
 	$(call run_task,ism_commit.sby,$*)
-
-# Audit bench with the audit's own bound on its allocated count left on, which fails at present
-audit_bound_sim:
-	@mkdir -p $(BUILD_DIR)/sim
-	@printf '%s\n' +define+ISM_BUILD_FORMAL $(ism_audit_sim_PACKAGE) $(ism_audit_sim_SOURCES) \
-		> $(BUILD_DIR)/sim/ism_audit_sim.f
-	@echo "formal: ism_audit_sim with the allocated bound, seed 1, $(SIM_CYCLES) cycles"
-	@$(call harness_sim,$(BUILD_DIR)/sim/ism_audit_sim.f,ism_audit_sim,1,$(BUILD_DIR)/sim/audit_bound.log,CYCLES=$(SIM_CYCLES) KEEP_BOUND=1)
 
 # Run each harness testbench on both cache depths, one run a seed
 sim: $(LISTS_PACKAGE) $(MARGIN_PACKAGE)

@@ -303,8 +303,13 @@ module ism_audit_formal
     end
   end
 
-  // Allocated count: an allocation counts when taken, its refusal and a taken free at the verdict
+  // Allocated count: an allocation counts when taken, its refusal and a taken free at the verdict,
+  // and the audit reports it no higher than the page total
   page_count_t allocated_count_r;
+  page_count_t allocated_expected;
+
+  assign allocated_expected = (allocated_count_r > page_count_t'(NUM_PAGES)) ? page_count_t'(NUM_PAGES) :
+      allocated_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,7 +345,7 @@ module ism_audit_formal
     fault_counts_ok = (3'(fault_allocs) == double_allocs_r) && (fault_free == double_free_r);
     irq_ok = (irq_event[IRQ_DOUBLE_ALLOC] == double_alloc_irq_r) &&
         (irq_event[IRQ_DOUBLE_FREE] == double_free_irq_r);
-    allocated_ok = (audit_allocated == allocated_count_r);
+    allocated_ok = (audit_allocated == allocated_expected);
   end
 
   // Checks start once a reset has been seen
@@ -409,7 +414,7 @@ module ism_audit_formal
 
   a_audit_allocated_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) allocated_ok)
-  else $error("%m: %0d pages marked allocated, expected %0d", audit_allocated, allocated_count_r);
+  else $error("%m: %0d pages marked allocated, expected %0d", audit_allocated, allocated_expected);
 `endif
 
 endmodule

@@ -4,9 +4,7 @@ module ism_audit_sim
   import ism_pkg::*;
 #(
     parameter int CYCLES = 20000,
-    parameter int REPORT_EVERY = 10000,
-    // Keep the audit's own bound on its allocated count, which fails at present
-    parameter bit KEEP_BOUND = 1'b0
+    parameter int REPORT_EVERY = 10000
 );
 
   logic                                     clk;
@@ -56,6 +54,7 @@ module ism_audit_sim
   int unsigned refused_entries;
   int unsigned sleeps;
   int unsigned resets;
+  int unsigned over_total;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -65,6 +64,7 @@ module ism_audit_sim
       double_frees += u_harness.double_free_irq_r ? 1 : 0;
       entries += $countones(u_harness.entry_done);
       refused_entries += $countones(u_harness.entry_done & u_harness.entry_refused);
+      over_total += (u_harness.allocated_count_r > PAGE_COUNT_W'(NUM_PAGES)) ? 1 : 0;
     end
   end
 
@@ -96,6 +96,7 @@ module ism_audit_sim
     refused_entries = 0;
     sleeps = 0;
     resets = 0;
+    over_total = 0;
     rst_n = 1'b0;
     bank_awake = '1;
     alloc_valid = 1'b0;
@@ -111,12 +112,6 @@ module ism_audit_sim
     free_rate  = 50;
     entry_rate = 30;
     fault_rate = 10;
-
-    // Turn off the audit's own bound on its allocated count, which a refused allocation passes
-    // while every page is allocated (a found fault, kept failing by its own proof task)
-    if (!KEEP_BOUND) begin
-      $assertoff(0, u_harness.u_audit.a_allocated_bound);
-    end
 
     $display("ism_audit_sim: %0d cycles, %0d pages", CYCLES, NUM_PAGES);
 
@@ -191,15 +186,17 @@ module ism_audit_sim
       end
     end
 
-    // Fail a run that never refused an allocation, a free or an entry
-    if (double_allocs == 0 || double_frees == 0 || refused_entries == 0) begin
+    // Fail a run that never refused an allocation, a free or an entry, or never refused an
+    // allocation with every page allocated
+    if (double_allocs == 0 || double_frees == 0 || refused_entries == 0 || over_total == 0) begin
       $error(
-          "ism_audit_sim: too few faults (%0d double allocations, %0d double frees, %0d refused entries)",
-          double_allocs, double_frees, refused_entries);
+          "ism_audit_sim: too few faults (%0d double allocations, %0d double frees, %0d refused entries, %0d cycles over the page total)",
+          double_allocs, double_frees, refused_entries, over_total);
     end
     $display(
-        "ism_audit_sim: done, %0d allocations, %0d frees, %0d entries, %0d double-allocation events, %0d double-free events, %0d refused entries, %0d sleeps, %0d resets",
-        allocs, frees, entries, double_allocs, double_frees, refused_entries, sleeps, resets);
+        "ism_audit_sim: done, %0d allocations, %0d frees, %0d entries, %0d double-allocation events, %0d double-free events, %0d refused entries, %0d sleeps, %0d resets, %0d cycles with more allocations taken than pages",
+        allocs, frees, entries, double_allocs, double_frees, refused_entries, sleeps, resets,
+        over_total);
     $finish;
   end
 

@@ -107,6 +107,8 @@ module ism_audit
 
   // Registered requests, the read stage of every bank
   logic                          alloc_read_r;
+  logic                          alloc_load_r;
+  logic                          alloc_update_r;
   page_t                         alloc_page_r;
   logic                          alloc_epoch_r;
   page_t                         alloc_load_page_r;
@@ -191,6 +193,11 @@ module ism_audit
   page_count_t  [           1:0] live_nxt;
 
   // Counts and faults
+  page_count_t                   marked_r;
+  page_count_t                   marked_nxt;
+  logic         [           1:0] alloc_flight;
+  logic         [           1:0] alloc_flight_nxt;
+  logic         [PAGE_COUNT_W:0] allocated_sum;
   page_count_t                   allocated_r;
   page_count_t                   allocated_nxt;
   logic         [    HOLD_W-1:0] hold_r;
@@ -216,14 +223,18 @@ module ism_audit
   // Register requests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_read_r  <= 1'b0;
-      free_read_r   <= 1'b0;
-      free_load_r   <= 1'b0;
+      alloc_read_r <= 1'b0;
+      alloc_load_r <= 1'b0;
+      alloc_update_r <= 1'b0;
+      free_read_r <= 1'b0;
+      free_load_r <= 1'b0;
       free_update_r <= 1'b0;
     end else begin
-      alloc_read_r  <= i_alloc_valid;
-      free_read_r   <= i_free_valid;
-      free_load_r   <= free_read_r;
+      alloc_read_r <= i_alloc_valid;
+      alloc_load_r <= alloc_read_r;
+      alloc_update_r <= alloc_load_r;
+      free_read_r <= i_free_valid;
+      free_load_r <= free_read_r;
       free_update_r <= free_load_r;
     end
   end
@@ -495,14 +506,23 @@ module ism_audit
   assign o_sweep_freed = sweep_freed_r;
   assign o_epoch = epoch_r;
 
-  // Pages marked allocated: allocations count when taken, frees at their verdict
+  // Count pages marked allocated at the verdicts of allocations and frees
   always_comb begin
-    allocated_nxt = allocated_r + page_count_t'(i_alloc_valid) - page_count_t'(alloc_refused) -
+    marked_nxt = marked_r + page_count_t'(alloc_update_r && !alloc_refused) -
         page_count_t'(free_update_r && !free_refused);
   end
 
+  // Report allocations from the cycle after they are taken, as the allocator counts them. A
+  // refused allocation in flight with every page allocated would pass the page total, so the
+  // reported count stops at the total.
+  assign alloc_flight = 2'(alloc_read_r) + 2'(alloc_load_r) + 2'(alloc_update_r);
+  assign alloc_flight_nxt = 2'(i_alloc_valid) + 2'(alloc_read_r) + 2'(alloc_load_r);
+  assign allocated_sum = (PAGE_COUNT_W + 1)'(marked_nxt) + (PAGE_COUNT_W + 1)'(alloc_flight_nxt);
+  assign allocated_nxt = (allocated_sum > (PAGE_COUNT_W + 1)'(NUM_PAGES)) ? page_count_t'(NUM_PAGES) :
+      page_count_t'(allocated_sum);
+
   // Audit: report a difference while it outlasts the hold, except while a list is rebuilt
-  assign counts_differ = (i_free_count + allocated_r != page_count_t'(NUM_PAGES));
+  assign counts_differ = (i_free_count + marked_r + page_count_t'(alloc_flight) != page_count_t'(NUM_PAGES));
 
   always_comb begin
     hold_nxt = hold_r;
@@ -556,6 +576,7 @@ module ism_audit
       sweep_blocked_r <= 1'b0;
       sweep_freed_r <= '0;
       live_r <= '0;
+      marked_r <= '0;
       allocated_r <= '0;
       hold_r <= '0;
       mismatch_r <= 1'b0;
@@ -569,6 +590,7 @@ module ism_audit
       sweep_blocked_r <= sweep_blocked_nxt;
       sweep_freed_r <= sweep_freed_nxt;
       live_r <= live_nxt;
+      marked_r <= marked_nxt;
       allocated_r <= allocated_nxt;
       hold_r <= hold_nxt;
       mismatch_r <= mismatch_raise;
@@ -645,6 +667,15 @@ module ism_audit
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       allocated_r <= page_count_t'(NUM_PAGES))
   else $error("%m: more pages marked allocated than exist");
+
+  a_marked_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      marked_r <= page_count_t'(NUM_PAGES))
+  else $error("%m: more pages marked allocated at their verdicts than exist");
+
+  a_alloc_verdict_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) alloc_refused |-> alloc_update_r)
+  else $error("%m: allocation verdict out of step with its request");
 
   a_one_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(

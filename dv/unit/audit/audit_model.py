@@ -67,6 +67,11 @@ class AuditModel:
         self.allocated[page] = epoch
         return False
 
+    def reported_allocated(self, refusals_in_flight, frees_in_flight):
+        """Allocated count as the unit reports it: an allocation from the cycle after it is taken, a refused one
+        until its verdict, a free from its verdict, and never more than the page total."""
+        return min(self.geometry.pages, len(self.allocated) + refusals_in_flight + frees_in_flight)
+
     def free(self, page):
         """Return True when the free is refused as a double free."""
         if page not in self.allocated:

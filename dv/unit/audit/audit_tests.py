@@ -69,6 +69,9 @@ class Bench:
         self.entries = [deque() for _ in range(banks)]
         self.entry_waiting = [None] * banks
         self.free_verdicts = deque()
+        self.count_flight = deque()
+        self.count_checks = 0
+        self.full_refusal_checks = 0
         self.alloc_times = {}
         self.free_count_offset = 0
         self.allocator_used = 0
@@ -153,6 +156,7 @@ class Bench:
         self.entries = [deque() for _ in range(self.geometry.banks)]
         self.entry_waiting = [None] * self.geometry.banks
         self.free_verdicts.clear()
+        self.count_flight.clear()
         self.alloc_times.clear()
         self.frames = []
         self.open_frame = None
@@ -192,6 +196,8 @@ class Bench:
             self.log(f"audit mismatch raised: free count {int(dut.i_free_count.value)}, "
                      f"allocated {int(dut.o_audit_allocated.value)}, model {len(self.model.allocated)}")
 
+        self.check_allocated()
+
         # Free verdicts, exactly three cycles after the request
         if self.free_verdicts and self.free_verdicts[0][0] == self.cycle:
             _, page, refused = self.free_verdicts.popleft()
@@ -229,6 +235,21 @@ class Bench:
             self.rebuild_done(int(dut.o_rebuild_done.value))
 
         # Sweep frees taken in this cycle were presented as frees by drive_cycle
+
+    def check_allocated(self):
+        """Compare the allocated count with the model in every cycle."""
+        while self.count_flight and self.count_flight[0][0] < self.cycle:
+            self.count_flight.popleft()
+        refusals = sum(1 for _, kind in self.count_flight if kind == "refusal")
+        frees = len(self.count_flight) - refusals
+        expected = self.model.reported_allocated(refusals, frees)
+        allocated = int(self.dut.o_audit_allocated.value)
+        self.count_checks += 1
+        if refusals and len(self.model.allocated) + refusals + frees > self.geometry.pages:
+            self.full_refusal_checks += 1
+        if allocated != expected:
+            self.fail(f"{allocated} pages marked allocated, model {expected} ({len(self.model.allocated)} allocated, "
+                      f"{refusals} refused allocations and {frees} frees before their verdict)")
 
     def free_done(self, page, refused, push):
         bank = self.geometry.bank(page)
@@ -319,7 +340,9 @@ class Bench:
             page, page_epoch = alloc
             refused = model.allocate(page, page_epoch)
             self.checked_allocs += 1
-            if not refused:
+            if refused:
+                self.count_flight.append((self.cycle + VERDICT_CYCLES, "refusal"))
+            else:
                 self.alloc_times[page] = self.cycle
             self.allocator_used += 1
             dut.i_alloc_valid.value = 1
@@ -339,6 +362,8 @@ class Bench:
         if free is not None:
             refused = model.free(free)
             self.free_verdicts.append((self.cycle + VERDICT_CYCLES, free, refused))
+            if not refused:
+                self.count_flight.append((self.cycle + VERDICT_CYCLES, "free"))
             dut.i_free_valid.value = 1
             dut.i_free_page.value = free
 
@@ -481,7 +506,8 @@ class Bench:
                       f"expected {int(self.expect_mismatch)}")
         self.log(f"{label}: {allocated} pages allocated, faults {counts[0]} and {counts[1]}, "
                  f"{self.checked_allocs} allocations, {self.checked_frees} frees and "
-                 f"{self.checked_entries} cache entries checked")
+                 f"{self.checked_entries} cache entries checked, allocated count checked in "
+                 f"{self.count_checks} cycles")
 
     async def sweep(self, timeout=0x100000):
         """Start a sweep and wait for its end; returns the status word fields."""
@@ -723,6 +749,44 @@ async def sweep_after_reset(dut):
     bench.check_counts("after the sweep past a reset")
     if bench.model.allocated:
         bench.fail(f"{len(bench.model.allocated)} pages still allocated after the sweep")
+    bench.finish_test()
+
+
+@cocotb.test()
+async def full_double_alloc(dut):
+    """Every page allocated, then allocated pages again: the count stays at the page total in every cycle."""
+    bench = await new_bench(dut)
+    geometry = bench.geometry
+    bench.pool_target = 0
+    bench.bump = [geometry.pages_per_bank] * geometry.banks
+    order = list(range(geometry.pages))
+    bench.rng.shuffle(order)
+    bench.log(f"allocate all {geometry.pages} pages, one a cycle")
+    bench.inject.extend(("alloc", page) for page in order)
+    while bench.inject:
+        await bench.cycles(1)
+    await bench.quiet()
+    bench.check_counts("after every page was allocated")
+
+    # The allocator stand-in hands out each page it holds twice as one more free page, so that its
+    # free count stays at zero after the refused allocation
+    for count, label in ((1, "one allocated page"), (2, "two allocated pages back to back")):
+        pages = bench.rng.sample(order, count)
+        bench.log(f"allocate {label} again: {[hex(page) for page in pages]}")
+        bench.free_count_offset += count
+        bench.inject.extend(("alloc", page) for page in pages)
+        await bench.quiet()
+        bench.check_counts(f"after allocating {label} again")
+
+    bench.log("free a page and allocate another allocated page in the same cycle")
+    freed = order.pop()
+    bench.free_count_offset += 1
+    bench.inject.extend((("alloc", order[0]), ("free", freed)))
+    await bench.quiet()
+    bench.check_counts("after a free beside a refused allocation")
+    if bench.full_refusal_checks < 3 * VERDICT_CYCLES:
+        bench.fail(f"the count was checked over the page total in {bench.full_refusal_checks} cycles only")
+    bench.log(f"{bench.full_refusal_checks} cycles checked with a refused allocation over the page total")
     bench.finish_test()
 
 

@@ -20,6 +20,7 @@ CASES = [
     ("sweep_traffic", 604),
     ("sweep_after_reset", 605),
     ("rebuild", 606),
+    ("full_double_alloc", 607),
 ]
 
 
