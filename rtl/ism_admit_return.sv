@@ -20,17 +20,21 @@ module ism_admit_return
     output logic [ NUM_PORTS-1:0][ PORT_RELEASE_W-1:0] o_port_release
 );
 
+  localparam int NUM_TERMS = NUM_PORTS + 1;
+  localparam int TREE_LEVELS = $clog2(NUM_TERMS);
+
   typedef logic [QUEUE_RELEASE_W-1:0] queue_release_t;
   typedef logic [PORT_RELEASE_W-1:0] port_release_t;
 
-  logic           [ NUM_PORTS-1:0] return_valid_r;
-  charge_t        [ NUM_PORTS-1:0] return_r;
-  logic                            flush_return_valid_r;
-  charge_t                         flush_return_r;
-  queue_release_t [NUM_QUEUES-1:0] queue_release_r;
-  queue_release_t [NUM_QUEUES-1:0] queue_release_nxt;
-  port_release_t  [ NUM_PORTS-1:0] port_release_r;
-  port_release_t  [ NUM_PORTS-1:0] port_release_nxt;
+  logic           [ NUM_PORTS-1:0]                return_valid_r;
+  charge_t        [ NUM_PORTS-1:0]                return_r;
+  logic                                           flush_return_valid_r;
+  charge_t                                        flush_return_r;
+  queue_release_t [NUM_QUEUES-1:0]                queue_release_r;
+  queue_release_t [NUM_QUEUES-1:0]                queue_release_nxt;
+  port_release_t  [ NUM_PORTS-1:0][NUM_TERMS-1:0] port_term;
+  port_release_t  [ NUM_PORTS-1:0]                port_release_r;
+  port_release_t  [ NUM_PORTS-1:0]                port_release_nxt;
 
   // Register the returns before any sum, since they arrive late from the egress handshake
   always_ff @(posedge i_clk) begin
@@ -61,18 +65,29 @@ module ism_admit_return
     end
   end
 
-  // Sum ingress cells per source port
+  // Pick the ingress cells of every walker and the flush for each source port
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      port_release_nxt[port] = '0;
       for (int walker = 0; walker < NUM_PORTS; walker++) begin
-        if (return_valid_r[walker] && (return_r[walker].src_port == port_t'(port))) begin
-          port_release_nxt[port] = port_release_nxt[port] + port_release_t'(return_r[walker].ingress_cells);
+        port_term[port][walker] = (return_valid_r[walker] && (return_r[walker].src_port == port_t'(port))) ?
+            port_release_t'(return_r[walker].ingress_cells) : '0;
+      end
+      port_term[port][NUM_PORTS] = (flush_return_valid_r && (flush_return_r.src_port == port_t'(port))) ?
+          port_release_t'(flush_return_r.ingress_cells) : '0;
+    end
+  end
+
+  // Sum the terms of each port in a balanced tree, since a chain of adds misses the clock
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_release_t [NUM_TERMS-1:0] partial;
+      partial = port_term[port];
+      for (int level = 0; level < TREE_LEVELS; level++) begin
+        for (int term = 0; term + (1 << level) < NUM_TERMS; term += 2 << level) begin
+          partial[term] = partial[term] + partial[term+(1<<level)];
         end
       end
-      if (flush_return_valid_r && (flush_return_r.src_port == port_t'(port))) begin
-        port_release_nxt[port] = port_release_nxt[port] + port_release_t'(flush_return_r.ingress_cells);
-      end
+      port_release_nxt[port] = partial[0];
     end
   end
 
@@ -110,6 +125,22 @@ module ism_admit_return
           && (int'(i_return[walker].src_port) >= NUM_PORTS);
     end
   end
+
+  // Check the tree against a plain sum of the same terms
+  port_release_t [NUM_PORTS-1:0] port_release_sum;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_release_sum[port] = '0;
+      for (int term = 0; term < NUM_TERMS; term++) begin
+        port_release_sum[port] += port_term[port][term];
+      end
+    end
+  end
+
+  a_port_release_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) port_release_nxt == port_release_sum)
+  else $error("%m: per-port release tree differs from the sum of its terms");
 
   a_walker_own_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) walker_foreign == '0)
