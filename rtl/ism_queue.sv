@@ -112,6 +112,7 @@ module ism_queue
   copy_t                          fetched_copy;
   logic                           install_valid;
   port_t                          install_port;
+  copy_t                          install_copy;
   length_t                        install_length;
   logic                           install_aborted;
   logic                           install_bound;
@@ -395,8 +396,12 @@ module ism_queue
       .o_fetch_copy_valid     (heads_copy_valid),
       .o_fetch_copy_entry     (heads_copy_entry),
       .i_fetched_copy         (fetched_copy),
+      .i_fix_write            (fix_grant),
+      .i_fix_entry            (fix_entry),
+      .i_fix_copy             (fix_copy),
       .o_install_valid        (install_valid),
       .o_install_port         (install_port),
+      .o_install_copy         (install_copy),
       .i_install_length       (install_length),
       .i_install_aborted      (install_aborted),
       .i_install_bound        (install_bound),
@@ -563,7 +568,7 @@ module ism_queue
       .o_desc_page            (end_desc_page),
       .o_desc                 (end_desc),
       .i_install_valid        (install_valid),
-      .i_install_copy         (fetched_copy),
+      .i_install_copy         (install_copy),
       .i_install_port         (install_port),
       .o_install_length       (install_length),
       .o_install_aborted      (install_aborted),

@@ -37,9 +37,15 @@ module ism_queue_heads
     output page_t o_fetch_copy_entry,
     input  copy_t i_fetched_copy,
 
+    // Copy fixes written to the store, which a payload read just before them misses
+    input logic  i_fix_write,
+    input page_t i_fix_entry,
+    input copy_t i_fix_copy,
+
     // Install lookup in the cut-through records
     output logic        o_install_valid,
     output port_t       o_install_port,
+    output copy_t       o_install_copy,
     input  length_t     i_install_length,
     input  logic        i_install_aborted,
     input  logic        i_install_bound,
@@ -125,24 +131,31 @@ module ism_queue_heads
   page_t                   f2_entry_r;
   logic                    f3_valid_r;
   queue_t                  f3_queue_r;
-  logic   [NUM_QUEUES-1:0] f3_queues_r;
   port_t                   f3_port_r;
   page_t                   f3_entry_r;
+  logic                    f4_valid_r;
+  queue_t                  f4_queue_r;
+  logic   [NUM_QUEUES-1:0] f4_queues_r;
+  port_t                   f4_port_r;
+  page_t                   f4_entry_r;
+  copy_t                   f4_copy_r;
   copy_t                   installed_copy;
 
-  // Fetch the granted head's successor, then its payload
+  // Fetch the granted head's successor, then its payload, and register the payload before the
+  // install, because the copy store's read leaves no time for the lookup and the head select
   assign o_fetch_next_valid = f0_valid_r && f0_fetch_r;
   assign o_fetch_next_entry = f0_entry_r;
   assign o_fetch_copy_valid = f2_valid_r;
   assign o_fetch_copy_entry = f2_entry_r;
-  assign o_install_valid    = f3_valid_r;
-  assign o_install_port     = f3_port_r;
+  assign o_install_valid    = f4_valid_r;
+  assign o_install_port     = f4_port_r;
+  assign o_install_copy     = f4_copy_r;
   assign o_free_valid       = f1_valid_r;
   assign o_free_entry       = f1_entry_r;
 
   // Install a fetched head with its current length
   always_comb begin
-    installed_copy               = i_fetched_copy;
+    installed_copy               = f4_copy_r;
     installed_copy.length        = i_install_length;
     installed_copy.aborted       = i_install_aborted;
     installed_copy.ingress_cells = i_install_ingress_cells;
@@ -150,7 +163,7 @@ module ism_queue_heads
     installed_copy.cut           = i_install_cut;
   end
 
-  assign installing = f3_valid_r ? f3_queues_r : '0;
+  assign installing = f4_valid_r ? f4_queues_r : '0;
 
   // Decode the detached queue
   always_comb begin
@@ -176,7 +189,7 @@ module ism_queue_heads
   // A head fetch of the flushed queue must land before the detach
   assign o_flush_fetching = (f0_valid_r && (f0_queue_r == i_flush_queue)) ||
       (f1_valid_r && (f1_queue_r == i_flush_queue)) || (f2_valid_r && (f2_queue_r == i_flush_queue)) ||
-      (f3_valid_r && (f3_queue_r == i_flush_queue));
+      (f3_valid_r && (f3_queue_r == i_flush_queue)) || (f4_valid_r && (f4_queue_r == i_flush_queue));
 
   // Apply the grants and placements of the last cycle to the count a cycle late, because
   // both decisions arrive too late for a count adder behind them
@@ -286,6 +299,7 @@ module ism_queue_heads
       f1_valid_r   <= 1'b0;
       f2_valid_r   <= 1'b0;
       f3_valid_r   <= 1'b0;
+      f4_valid_r   <= 1'b0;
     end else begin
       count_base_r <= count_base_nxt;
       placed_r     <= i_place_valid ? i_place_queues : '0;
@@ -298,6 +312,7 @@ module ism_queue_heads
       f1_valid_r   <= f0_valid_r;
       f2_valid_r   <= f1_valid_r && f1_fetch_r;
       f3_valid_r   <= f2_valid_r;
+      f4_valid_r   <= f3_valid_r;
     end
   end
 
@@ -316,11 +331,18 @@ module ism_queue_heads
     f2_port_r   <= f1_port_r;
     f2_entry_r  <= i_fetched_next;
     f3_queue_r  <= f2_queue_r;
+    f3_port_r   <= f2_port_r;
+    f3_entry_r  <= f2_entry_r;
+    f4_queue_r  <= f3_queue_r;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      f3_queues_r[queue] <= (f2_queue_r == QUEUE_W'(queue));
+      f4_queues_r[queue] <= (f3_queue_r == QUEUE_W'(queue));
     end
-    f3_port_r  <= f2_port_r;
-    f3_entry_r <= f2_entry_r;
+    f4_port_r  <= f3_port_r;
+    f4_entry_r <= f3_entry_r;
+    // Take a fix written to the entry after its read, which the install lookup no longer sees
+    if (f3_valid_r) begin
+      f4_copy_r <= (i_fix_write && (i_fix_entry == f3_entry_r)) ? i_fix_copy : i_fetched_copy;
+    end
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (i_place_valid && i_place_queues[queue]) begin
         tail_r[queue] <= i_place_entry;
@@ -329,8 +351,8 @@ module ism_queue_heads
         end
       end
     end
-    if (f3_valid_r) begin
-      head_r[f3_queue_r] <= f3_entry_r;
+    if (f4_valid_r) begin
+      head_r[f4_queue_r] <= f4_entry_r;
     end
   end
 
@@ -380,7 +402,7 @@ module ism_queue_heads
 
   a_install_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    f3_valid_r |-> !head_ready_r[f3_queue_r] && (count[f3_queue_r] != '0))
+    f4_valid_r |-> !head_ready_r[f4_queue_r] && (count[f4_queue_r] != '0))
   else $error("%m: head installed twice");
 
   a_place_into_empty :

@@ -500,7 +500,7 @@ class Bench:
         # Lone when no other copy is left unfinished
         frame.granted += 1
         if frame.shared:
-            remaining = frame.placed - frame.finished
+            remaining = frame.placed - frame.finished - int(self.removed_now(frame))
             # A copy cut by admission is never lone, since the frame holds cells past its cut
             cut = not bound and frame.cut_through and port in frame.cut
             frame.lone = int(remaining == 1 and not cut)
@@ -520,6 +520,14 @@ class Bench:
         queue = self.geo.queue_of(dest, frame.class_id)
         charge = (queue, frame.src, cells_of(frame.final_length(dest)), frame.final_ingress(dest))
         self.expected_returns[charge] += 1
+
+    def removed_now(self, frame):
+        """A flush removal uses the frame state in its own cycle and a grant one cycle later, so a copy
+        of the frame removed in the grant's cycle no longer counts for the grant's lone flag."""
+        if not int(self.dut.o_flushed_valid.value):
+            return False
+        queue = self.queues[int(self.dut.o_flushed_queue.value)]
+        return bool(queue) and queue[0] is frame
 
     def check_flush(self):
         dut = self.dut
