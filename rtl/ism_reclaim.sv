@@ -74,6 +74,8 @@ module ism_reclaim
   // Walk contexts
   walk_state_e [        NUM_WALKS-1:0] state_r;
   walk_state_e [        NUM_WALKS-1:0] state_nxt;
+  walk_state_e [        NUM_WALKS-1:0] state_step;
+  walk_state_e [        NUM_WALKS-1:0] state_read;
   page_t       [        NUM_WALKS-1:0] head_r;
   page_t       [        NUM_WALKS-1:0] head_nxt;
   page_t       [        NUM_WALKS-1:0] current_r;
@@ -187,8 +189,9 @@ module ism_reclaim
 
   always_comb begin
     flight_valid_nxt = {flight_valid_r[LINK_READ_LATENCY-2:0], read_accept};
-    flight_walk_nxt  = {flight_walk_r[LINK_READ_LATENCY-2:0], read_id};
-    flight_count_nxt = flight_count_r + FLIGHT_W'(read_accept) - FLIGHT_W'(response);
+    flight_walk_nxt = {flight_walk_r[LINK_READ_LATENCY-2:0], read_id};
+    flight_count_nxt = read_accept ? flight_count_r - FLIGHT_W'(response) + FLIGHT_W'(1) :
+        flight_count_r - FLIGHT_W'(response);
   end
 
   // Last page and head, one walk per cycle
@@ -200,7 +203,7 @@ module ism_reclaim
 
   // Walk state
   always_comb begin
-    state_nxt = state_r;
+    state_step = state_r;
     head_nxt = head_r;
     current_nxt = current_r;
     left_nxt = left_r;
@@ -213,14 +216,10 @@ module ism_reclaim
       left_nxt[walk_id(new_slot)] = intake_frame.cells - cell_count_t'(1);
       at_head_nxt[walk_id(new_slot)] = 1'b1;
       if (intake_frame.head_only || intake_frame.cells <= cell_count_t'(1)) begin
-        state_nxt[walk_id(new_slot)] = WALK_HEAD;
+        state_step[walk_id(new_slot)] = WALK_HEAD;
       end else begin
-        state_nxt[walk_id(new_slot)] = WALK_READ;
+        state_step[walk_id(new_slot)] = WALK_READ;
       end
-    end
-
-    if (read_accept) begin
-      state_nxt[read_id] = WALK_WAIT;
     end
 
     // Step along the chain; an uncorrectable pointer ends the walk at the head
@@ -229,16 +228,25 @@ module ism_reclaim
       current_nxt[response_id] = i_link_next;
       left_nxt[response_id] = left_r[response_id] - cell_count_t'(1);
       if (i_link_uncorrectable) begin
-        state_nxt[response_id] = WALK_HEAD;
+        state_step[response_id] = WALK_HEAD;
       end else if (left_r[response_id] == cell_count_t'(1)) begin
-        state_nxt[response_id] = WALK_LAST;
+        state_step[response_id] = WALK_LAST;
       end else begin
-        state_nxt[response_id] = WALK_READ;
+        state_step[response_id] = WALK_READ;
       end
     end
 
     if (end_put) begin
-      state_nxt[end_id] = (state_r[end_id] == WALK_LAST) ? WALK_HEAD : WALK_IDLE;
+      state_step[end_id] = (state_r[end_id] == WALK_LAST) ? WALK_HEAD : WALK_IDLE;
+    end
+  end
+
+  // Take the read with a last select on the link's ready, which arrives late from the bank
+  // arbiters. The read walk waits to read, so no other step changes its state.
+  always_comb begin
+    for (int walk = 0; walk < NUM_WALKS; walk++) begin
+      state_read[walk] = (read_grant[walk] && o_link_valid) ? WALK_WAIT : state_step[walk];
+      state_nxt[walk]  = i_link_ready ? state_read[walk] : state_step[walk];
     end
   end
 
