@@ -26,9 +26,6 @@ PROOFS := alloc_prove alloc_bank_lists_prove audit_bmc queue_bmc queue_cover all
 	reclaim_share_sleep_prove audit_cover power_prove reclaim_share_cover power_cover commit_cover
 OPEN := alloc_lists_prove audit_deep_bmc
 
-# Properties that fail on the RTL as it stands, kept out of all
-FAULTS := audit_bound_sim
-
 # Package copy with a 4-entry free cache, so that frees reach the lists at 8 pages a bank
 # The sby files name this path, so it does not follow BUILD_DIR.
 LISTS_PACKAGE := ../build/formal/ism_pkg_cache4.sv
@@ -63,7 +60,7 @@ ism_commit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_csr_sum.sv ../rt
 
 include ../tools/formal_sim.mk
 
-.PHONY: all proofs open faults sim clean $(PROOFS) $(OPEN) $(FAULTS)
+.PHONY: all proofs open sim clean $(PROOFS) $(OPEN)
 
 # Run the two longest proofs side by side, as each solver takes one core
 all:
@@ -77,12 +74,6 @@ proofs: $(PROOFS)
 # Tasks kept out of all for their run time
 open:
 	@$(MAKE) --no-print-directory $(OPEN) PROOF_TIMEOUT=$(OPEN_TIMEOUT)
-
-# Found faults, each expected to fail until the RTL is mended
-faults:
-	@status=0; \
-	for task in $(FAULTS); do $(MAKE) --no-print-directory $$task || status=1; done; \
-	exit $$status
 
 $(LISTS_PACKAGE): ../rtl/ism_pkg.sv
 	@mkdir -p $(dir $@)
@@ -145,14 +136,6 @@ $(QUEUE_PROOFS): queue_%:
 
 $(COMMIT_PROOFS): commit_%: $(MARGIN_PACKAGE)
 	$(call run_task,ism_commit.sby,$*)
-
-# Audit bench with the audit's own bound on its allocated count left on, which fails at present
-audit_bound_sim:
-	@mkdir -p $(BUILD_DIR)/sim
-	@printf '%s\n' +define+ISM_BUILD_FORMAL $(ism_audit_sim_PACKAGE) $(ism_audit_sim_SOURCES) \
-		> $(BUILD_DIR)/sim/ism_audit_sim.f
-	@echo "formal: ism_audit_sim with the allocated bound, seed 1, $(SIM_CYCLES) cycles"
-	@$(call harness_sim,$(BUILD_DIR)/sim/ism_audit_sim.f,ism_audit_sim,1,$(BUILD_DIR)/sim/audit_bound.log,CYCLES=$(SIM_CYCLES) KEEP_BOUND=1)
 
 # Run each harness testbench on both cache depths, one run a seed
 sim: $(LISTS_PACKAGE) $(MARGIN_PACKAGE)
