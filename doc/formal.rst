@@ -239,7 +239,7 @@ Assertion                        Meaning
 ``a_audit_fault_events``         The double-allocation and double-free events follow
                                  the refusals.
 ``a_audit_allocated``            ``AUDIT_ALLOCATED`` follows the allocations taken and
-                                 the verdicts.
+                                 the verdicts, and never exceeds ``NUM_PAGES``.
 ================================ =====================================================
 
 An allocation's refusal has no port of its own. It shows in the page faults of
@@ -418,23 +418,6 @@ entry off                                       seed 1                   and RTL
 out of the use
 =============================================== ======================== ==========================================
 
-Found faults
-------------
-
-Each fault below is kept failing in its own target, outside ``make formal``.
-``make -C formal faults`` runs them all and fails while any of them fails.
-
-Allocated count above the page total (``audit_bound_sim``)
-    Stimulus: allocate all 32 pages, then allocate an allocated page again.
-    Expected: the allocation is refused and ``AUDIT_ALLOCATED`` (pages marked
-    allocated) stays at or below 32. Seen: the allocation is counted when it is
-    taken and its refusal three cycles later, so ``AUDIT_ALLOCATED`` reads 33
-    for three cycles, and the audit's own assertion ``a_allocated_bound``
-    fails. The target runs the audit bench with that assertion on, and it
-    fails at about cycle 1,740 with seed 1. The proof cannot reach it, because
-    it needs more than 33 cycles. ``make formal`` runs the bench with that one
-    assertion turned off.
-
 Harness simulation
 ------------------
 
@@ -450,12 +433,12 @@ A run fails on any failed assertion or error line, if the simulator is missing,
 if the run does not reach its end, or if it made too little of the traffic its
 checks are about (pops and frees; list pushes and pops at 4 entries; drains,
 shutdowns and wakes; reads of the watched page; double allocations, double
-frees and refused entries; grants, flush removals and releases; pending and
+frees, refused entries, and allocations refused while every page is allocated;
+grants, flush removals and releases; pending and
 applied commits). The simulator commands are in ``tools/formal_sim.mk``.
 
-Two RTL assertions are turned off in one bench each. The power bench turns off
-the wake mark rule, which at 32 pages leaves no room for a drain. The audit
-bench turns off ``a_allocated_bound`` (see Found faults).
+One RTL assertion is turned off in one bench. The power bench turns off the
+wake mark rule, which at 32 pages leaves no room for a drain.
 
 In the ``make formal`` run above all 60 runs passed. Each allocator run made
 about 11,000 to 13,000 pops and as many frees, and with a 4-entry cache each
