@@ -13,6 +13,8 @@ rtl/ism_audit_scan.sv
 rtl/ism_alloc_bank.sv
 rtl/ism_bank.sv
 rtl/ism_bank_arbiter.sv
+rtl/ism_bank_return.sv
+rtl/ism_bank_slice.sv
 rtl/ism_check_enable.sv
 rtl/ism_clock_gate.sv
 rtl/ism_csr.sv
