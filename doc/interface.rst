@@ -60,7 +60,7 @@ Maximum frame length        16,383 B Largest value of a port's maximum length
 Maximum cells per frame     256      Cells of a 16,383-byte frame
 Stream ID width             12       Carried through, not interpreted
 ``INIT_CYCLES``             16       Post-reset initialization, core cycles
-``BANK_READ_LATENCY``       3        Data bank read, cycles from grant to data
+``BANK_READ_LATENCY``       4        Data bank read, cycles from grant to data
 ``LINK_READ_LATENCY``       2        Link memory read, cycles from grant to data
 Commit margin               512      Pages kept free of pools by the commit check
 =========================== ======== =========================================
@@ -818,13 +818,15 @@ Port choice, in the cycle before the grant                  0
 Grant register (the walker takes the copy)                  1
 Head-cell read issue, with first-cell priority in its bank  1
 Light-sleep exit of the bank, if it is asleep               1
-Bank read (``BANK_READ_LATENCY``)                           3
+Bank read (``BANK_READ_LATENCY``)                           4
 Cell buffer write                                           1
 Beat register (``o_tx_tdata``)                              1
-Total                                                       8
+Total                                                       9
 =========================================================== ======
 
-The remaining 12 cycles cover waiting for earlier first-cell reads in the same
+The bank read takes the macro address register, the macro read, a register at
+the bank and a register at the port after the routing from every bank to every
+port. The remaining 11 cycles cover waiting for earlier first-cell reads in the same
 bank. Because only one grant happens per cycle and first-cell reads have top
 priority, at most one such read is ahead in normal operation. The head-cell
 read is issued from the copy's cached head page and does not wait for any
