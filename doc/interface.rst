@@ -561,6 +561,29 @@ Behind the synchronizer, reset is synchronous and active low. Internal state
 is cleared at the first rising edge at which the reset input is low. Memories are never cleared, and your tests
 should start from random memory contents.
 
+Port timing
+~~~~~~~~~~~
+
+No path runs through logic from an input port to an output port within one
+cycle, except the paths in the table below. The block is timed with 30% of the
+clock period left to the logic outside it on each side of a port, so each of
+these paths must fit in the 40% left between its two ports.
+
+============================================== =============================================
+Output                                         Combinational from
+============================================== =============================================
+``o_deq_ready``                                ``i_deq_valid`` and ``i_deq_class``, because
+                                               a grant answers the class requested in the
+                                               same cycle
+``o_prdata``, ``o_pready``, ``o_pslverr``      ``i_psel``, ``i_penable`` and ``i_paddr``,
+                                               because an access to an unmapped address ends
+                                               with ``PSLVERR`` in its first cycle
+``o_rx_tready``, ``o_tx_tvalid``,              ``i_rst_n``, which closes these ports at once
+``o_deq_ready``, ``o_q_nonempty``, ``o_irq``
+``o_prdata``, ``o_pready``, ``o_pslverr``      ``i_presetn``, which closes the APB port at
+                                               once
+============================================== =============================================
+
 Core reset
 ~~~~~~~~~~
 
