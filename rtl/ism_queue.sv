@@ -268,9 +268,12 @@ module ism_queue
   // Frame state and release
   logic                           state_enqueue_ready;
   logic                           request_valid;
+  logic                           request_counted;
+  logic                           count_request_valid;
   page_t                          request_head;
   logic                           request_head_only;
   logic                           request_room;
+  logic                           count_room;
 
   // Enqueue FIFO
   ism_queue_enqueue u_enqueue (
@@ -646,6 +649,7 @@ module ism_queue
       .i_finish_valid     (finish_valid),
       .i_finish_head      (i_finish_head),
       .i_finish_aborted   (i_finish_aborted),
+      .i_finish_uncut     (~i_finish_cut),
       .o_finish_ready     (finish_ready),
       .i_flush_valid      (flush_state_valid),
       .i_flush_head       (flush_state_head),
@@ -654,7 +658,10 @@ module ism_queue
       .i_flush_first      (flush_state_first),
       .i_enqueue_hold     (flush_enqueue_hold),
       .i_release_room     (request_room),
+      .i_count_room       (count_room),
       .o_release_valid    (request_valid),
+      .o_release_counted  (request_counted),
+      .o_count_valid      (count_request_valid),
       .o_release_head     (request_head),
       .o_release_head_only(request_head_only)
   );
@@ -782,9 +789,12 @@ module ism_queue
       }
       ),
       .i_request_valid(request_valid),
+      .i_request_counted(request_counted),
+      .i_count_request_valid(count_request_valid),
       .i_request_head(request_head),
       .i_request_head_only(request_head_only),
       .o_request_room(request_room),
+      .o_count_room(count_room),
       .o_count_valid(o_release_count_valid),
       .o_count_pages(o_release_count_pages),
       .o_release_valid(o_release_valid),
@@ -858,6 +868,41 @@ module ism_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_release_valid && i_release_ready |-> live_r[o_release.head])
   else $error("%m: frame %0d released without a live state", o_release.head);
+
+  // Each released frame is counted exactly once, before or at its release decision
+  logic [NUM_PAGES-1:0] counted_r;
+
+  // The simulation-only map of counted frames is wider than the replication limit
+  /* verilator lint_off WIDTHCONCAT */
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counted_r <= '0;
+    end else begin
+      if (count_request_valid) begin
+        counted_r[request_head] <= 1'b1;
+      end
+      if (request_valid) begin
+        counted_r[request_head] <= 1'b0;
+      end
+    end
+  end
+  /* verilator lint_on WIDTHCONCAT */
+
+  a_count_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    count_request_valid |-> !counted_r[request_head])
+  else $error("%m: frame %0d counted twice before its release", request_head);
+
+  a_count_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    request_valid |-> (request_counted == counted_r[request_head]))
+  else
+    $error(
+        "%m: release of frame %0d marked counted %0d after %0d counts",
+        request_head,
+        request_counted,
+        counted_r[request_head]
+    );
 `endif
 
 endmodule

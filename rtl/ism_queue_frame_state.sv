@@ -34,6 +34,7 @@ module ism_queue_frame_state
     input  logic  [NUM_PORTS-1:0] i_finish_valid,
     input  page_t [NUM_PORTS-1:0] i_finish_head,
     input  logic  [NUM_PORTS-1:0] i_finish_aborted,
+    input  logic  [NUM_PORTS-1:0] i_finish_uncut,
     output logic  [NUM_PORTS-1:0] o_finish_ready,
 
     // Flush of one copy, or the release of an unshared frame
@@ -44,9 +45,12 @@ module ism_queue_frame_state
     input  logic  i_flush_first,
     input  logic  i_enqueue_hold,
 
-    // Release requests
+    // Release requests, and counts of held finishes that will release
     input  logic  i_release_room,
+    input  logic  i_count_room,
     output logic  o_release_valid,
+    output logic  o_release_counted,
+    output logic  o_count_valid,
     output page_t o_release_head,
     output logic  o_release_head_only
 );
@@ -59,17 +63,23 @@ module ism_queue_frame_state
   localparam int WORD_ADDR_W = PAGE_W - LANE_W;
   localparam int WORD_W = LANES * STATE_W;
 
+  // Cycles a finish may wait before it takes the slot of a writer end or an enqueue
+  localparam int FINISH_PATIENCE = 3;
+  localparam int FINISH_WAIT_W = $clog2(FINISH_PATIENCE + 1);
+
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef frame_state_t [LANES-1:0] word_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OP_GRANT,
     OP_FINISH,
     OP_WRITER_END,
     OP_INIT,
     OP_DROP,
     OP_RELEASE,
-    OP_FLUSH
+    OP_FLUSH,
+    OP_PEEK,
+    OP_WRITER_PEEK
   } op_e;
 
   // Operation chosen this cycle
@@ -81,9 +91,31 @@ module ism_queue_frame_state
   logic                         op_access;
   logic                         finish_slot;
   logic         [NUM_PORTS-1:0] finish_pick;
+  logic         [NUM_PORTS-1:0] finish_want;
+  logic         [NUM_PORTS-1:0] finish_fresh;
+  logic         [NUM_PORTS-1:0] finish_choice;
   port_t                        finish_port;
   logic                         finish_any;
   port_t                        finish_last_r;
+  logic         [FINISH_WAIT_W-1:0] finish_wait_r;
+  logic                         finish_urgent;
+
+  // Peeks at walker finishes held for release room
+  logic                         peek_slot;
+  logic         [NUM_PORTS-1:0] peek_want;
+  logic         [NUM_PORTS-1:0] peek_busy;
+  port_t                        peek_port;
+  logic                         peek_any;
+  logic         [NUM_PORTS-1:0] counted_r;
+  logic         [NUM_PORTS-1:0] counted_nxt;
+  logic         [NUM_PORTS-1:0] late_ack_r;
+  logic         [NUM_PORTS-1:0] late_ack_nxt;
+  logic         [NUM_PORTS-1:0] late_ack_emit;
+  logic                         s1_counted;
+  logic                         writer_peek_want;
+  logic                         writer_peek_busy;
+  logic                         writer_peeked_r;
+  logic                         writer_counted_r;
 
   // Read stage
   logic                         s0_valid_r;
@@ -111,6 +143,7 @@ module ism_queue_frame_state
   frame_state_t                 current;
   frame_state_t                 updated;
   logic                         release_now;
+  logic                         count_now;
   logic                         lone_now;
   logic                         underflow;
 
@@ -122,6 +155,8 @@ module ism_queue_frame_state
 
   // Outputs
   logic                         release_valid_r;
+  logic                         release_counted_r;
+  logic                         count_valid_r;
   page_t                        release_head_r;
   logic                         release_head_only_r;
   logic         [NUM_PORTS-1:0] lone_valid_r;
@@ -135,7 +170,7 @@ module ism_queue_frame_state
     logic [2*NUM_PORTS-1:0] doubled;
     logic [2*NUM_PORTS-1:0] masked;
     logic                   found;
-    doubled     = {i_finish_valid, i_finish_valid};
+    doubled     = {finish_choice, finish_choice};
     masked      = '0;
     finish_port = '0;
     found       = 1'b0;
@@ -152,14 +187,23 @@ module ism_queue_frame_state
 
   // Test for any finish request rather than the round robin's pick, to keep the pick off the
   // flush handshake
-  assign finish_any = (i_finish_valid != '0);
+  assign finish_want = i_finish_valid & ~peek_busy;
+  assign finish_any = (finish_want != '0);
+
+  // Take finishes whose frames are not counted yet before those already counted
+  assign finish_fresh  = finish_want & ~counted_r;
+  assign finish_choice = (finish_fresh != '0) ? finish_fresh : finish_want;
 
   // Arbitrate: grant, writer end, enqueue, then walkers. The flush slot comes first, and
   // the flush unit holds grants off it.
-  assign o_writer_ready = !i_grant_valid && i_release_room && !i_flush_first;
-  assign o_enqueue_ready = !i_grant_valid && !i_writer_valid && i_release_room && !i_enqueue_hold;
-  assign finish_slot = !i_grant_valid && !i_writer_valid && i_release_room && !i_enqueue_pending &&
-      !i_flush_first;
+  // A finish that has waited too long goes ahead of the writer end and the enqueue, so that its
+  // frame is counted soon after the copy's charges come back.
+  assign finish_urgent = (finish_wait_r == FINISH_WAIT_W'(FINISH_PATIENCE));
+  assign o_writer_ready = !i_grant_valid && i_release_room && !i_flush_first && !finish_urgent;
+  assign o_enqueue_ready = !i_grant_valid && !i_writer_valid && i_release_room && !i_enqueue_hold &&
+      !finish_urgent;
+  assign finish_slot = !i_grant_valid && (finish_urgent || (!i_writer_valid && !i_enqueue_pending)) &&
+      i_release_room && !i_flush_first && (late_ack_r == '0);
 
   always_comb begin
     finish_pick = '0;
@@ -168,7 +212,57 @@ module ism_queue_frame_state
     end
   end
 
-  assign o_finish_ready = finish_pick;
+  // Mark the ports whose finish a peek still holds
+  always_comb begin
+    peek_busy = late_ack_r;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if ((s0_valid_r && (s0_kind_r == OP_PEEK) && (s0_port_r == PORT_W'(port))) ||
+          (s1_valid_r && (s1_kind_r == OP_PEEK) && (s1_port_r == PORT_W'(port)))) begin
+        peek_busy[port] = 1'b1;
+      end
+    end
+  end
+
+  // While release room is short, peek at each held finish that is not cut. A peek that finds
+  // other references left takes the finish, and its walker is answered once the flush slot is
+  // clear. A peek that finds the last reference counts the frame now and leaves the finish
+  // waiting for room, because the frame's pages must reach the shared use while reclaim is busy.
+  assign peek_slot = !i_grant_valid && !i_release_room && i_count_room;
+  assign peek_want = i_finish_valid & i_finish_uncut & ~peek_busy & ~counted_r;
+  assign peek_any  = (peek_want != '0);
+
+  // Peek at a held writer end the same way, first. It is never taken by a peek: it is looked at
+  // again only after a peek has taken a finish, which may have left the writer the last reference.
+  assign writer_peek_busy = (s0_valid_r && (s0_kind_r == OP_WRITER_PEEK)) ||
+      (s1_valid_r && (s1_kind_r == OP_WRITER_PEEK));
+  assign writer_peek_want = i_writer_valid && !writer_peeked_r && !writer_counted_r && !writer_peek_busy;
+
+  always_comb begin
+    logic found;
+    peek_port = '0;
+    found     = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (peek_want[port] && !found) begin
+        found     = 1'b1;
+        peek_port = PORT_W'(port);
+      end
+    end
+  end
+
+  // Answer one peeked finish a cycle, never in the flush slot
+  always_comb begin
+    logic found;
+    late_ack_emit = '0;
+    found         = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (late_ack_r[port] && !found && !i_flush_first) begin
+        found               = 1'b1;
+        late_ack_emit[port] = 1'b1;
+      end
+    end
+  end
+
+  assign o_finish_ready = finish_pick | late_ack_emit;
 
   // Flushes take their own slot, and otherwise the slots that no walker wants
   assign o_flush_ready  = i_flush_first ? i_release_room : (finish_slot && !finish_any);
@@ -207,6 +301,18 @@ module ism_queue_frame_state
     end else if (i_flush_valid && o_flush_ready) begin
       op_head = i_flush_head;
       op_kind = i_flush_direct ? OP_RELEASE : OP_FLUSH;
+    end else if (peek_slot && writer_peek_want) begin
+      op_kind = OP_WRITER_PEEK;
+      op_head = i_writer_head;
+    end else if (peek_slot && peek_any) begin
+      op_kind = OP_PEEK;
+      op_port = peek_port;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (peek_port == PORT_W'(port)) begin
+          op_head    = i_finish_head[port];
+          op_aborted = i_finish_aborted[port];
+        end
+      end
     end else begin
       op_valid = 1'b0;
     end
@@ -222,12 +328,18 @@ module ism_queue_frame_state
       s1_valid_r    <= 1'b0;
       s2_write_r    <= 1'b0;
       finish_last_r <= PORT_W'(NUM_PORTS - 1);
+      finish_wait_r <= '0;
     end else begin
       s0_valid_r <= op_valid;
       s1_valid_r <= s0_valid_r;
       s2_write_r <= s1_valid_r && s1_access_r;
       if (finish_pick != '0) begin
         finish_last_r <= finish_port;
+      end
+      if ((finish_pick != '0) || !finish_any || !i_release_room) begin
+        finish_wait_r <= '0;
+      end else if (!finish_urgent) begin
+        finish_wait_r <= finish_wait_r + FINISH_WAIT_W'(1);
       end
     end
   end
@@ -273,6 +385,7 @@ module ism_queue_frame_state
   always_comb begin
     updated     = current;
     release_now = 1'b0;
+    count_now   = 1'b0;
     lone_now    = (current.refcount - REFCOUNT_W'(current.writing)) == REFCOUNT_W'(1);
     underflow   = 1'b0;
     unique case (s1_kind_r)
@@ -303,6 +416,19 @@ module ism_queue_frame_state
         updated.lone = 1'b0;
         release_now  = 1'b1;
       end
+      OP_WRITER_PEEK: begin
+        count_now = (current.refcount == REFCOUNT_W'(1)) && current.writing;
+        underflow = (current.refcount == '0) || !current.writing;
+      end
+      // Take the finish unless it holds the last reference
+      OP_PEEK: begin
+        count_now = (current.refcount == REFCOUNT_W'(1)) && !current.writing;
+        underflow = (current.refcount == '0);
+        if (!count_now) begin
+          updated.refcount = current.refcount - REFCOUNT_W'(1);
+          updated.aborted  = current.aborted || s1_aborted_r;
+        end
+      end
       default: ;
     endcase
   end
@@ -332,13 +458,62 @@ module ism_queue_frame_state
       .i_write_data  (s2_word_r)
   );
 
+  // Track counted and peeked finishes and writer ends
+  always_comb begin
+    s1_counted = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (s1_port_r == PORT_W'(port)) begin
+        s1_counted = counted_r[port];
+      end
+    end
+    if (s1_kind_r == OP_WRITER_END) begin
+      s1_counted = writer_counted_r;
+    end
+  end
+
+  always_comb begin
+    counted_nxt  = counted_r;
+    late_ack_nxt = late_ack_r & ~late_ack_emit;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (s1_valid_r && (s1_port_r == PORT_W'(port))) begin
+        if (s1_kind_r == OP_FINISH) begin
+          counted_nxt[port] = 1'b0;
+        end
+        if ((s1_kind_r == OP_PEEK) && count_now) begin
+          counted_nxt[port] = 1'b1;
+        end
+        if ((s1_kind_r == OP_PEEK) && !count_now) begin
+          late_ack_nxt[port] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Register the results
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       release_valid_r <= 1'b0;
+      count_valid_r   <= 1'b0;
+      counted_r       <= '0;
+      late_ack_r      <= '0;
+      writer_peeked_r  <= 1'b0;
+      writer_counted_r <= 1'b0;
       lone_valid_r    <= '0;
     end else begin
       release_valid_r <= s1_valid_r && release_now;
+      count_valid_r   <= s1_valid_r && ((s1_kind_r == OP_PEEK) || (s1_kind_r == OP_WRITER_PEEK)) && count_now;
+      counted_r       <= counted_nxt;
+      late_ack_r      <= late_ack_nxt;
+      if (s1_valid_r && (s1_kind_r == OP_WRITER_END)) begin
+        writer_counted_r <= 1'b0;
+      end else if (s1_valid_r && (s1_kind_r == OP_WRITER_PEEK) && count_now) begin
+        writer_counted_r <= 1'b1;
+      end
+      if (i_release_room || (late_ack_nxt & ~late_ack_r) != '0) begin
+        writer_peeked_r <= 1'b0;
+      end else if (op_valid && (op_kind == OP_WRITER_PEEK)) begin
+        writer_peeked_r <= 1'b1;
+      end
       for (int port = 0; port < NUM_PORTS; port++) begin
         lone_valid_r[port] <= s1_valid_r && (s1_kind_r == OP_GRANT) && (s1_port_r == PORT_W'(port));
       end
@@ -347,11 +522,14 @@ module ism_queue_frame_state
 
   always_ff @(posedge i_clk) begin
     release_head_r      <= s1_head_r;
+    release_counted_r   <= s1_counted && ((s1_kind_r == OP_FINISH) || (s1_kind_r == OP_WRITER_END));
     release_head_only_r <= updated.lone && (s1_kind_r != OP_RELEASE);
     lone_r              <= lone_now && !s1_aborted_r;
   end
 
   assign o_release_valid     = release_valid_r;
+  assign o_release_counted   = release_counted_r;
+  assign o_count_valid       = count_valid_r;
   assign o_release_head      = release_head_r;
   assign o_release_head_only = release_head_only_r;
   assign o_lone_valid        = lone_valid_r;

@@ -14,6 +14,8 @@ WATCHDOG_CYCLES = 20000
 ANSWER_LATENCY = 3
 # Frame states in one memory word
 LANES = 8
+# Cycles a waiting finish lets writer ends and enqueues go first
+FINISH_PATIENCE = 3
 
 
 class Frame:
@@ -50,6 +52,8 @@ class Bench:
         self.same_word_pairs = 0
         self.last_head = None
         self.before_last_head = None
+        self.finish_wait = 0
+        self.urgent_finishes = 0
 
     async def reset(self):
         dut = self.dut
@@ -88,6 +92,8 @@ class Bench:
         dut.i_flush_first.value = 0
         dut.i_enqueue_hold.value = 0
         dut.i_release_room.value = 1
+        dut.i_count_room.value = 0
+        dut.i_finish_uncut.value = 0
 
     def pick_heads(self, count):
         # Heads share macros so that reads and writes of neighbours meet
@@ -151,7 +157,7 @@ class Bench:
         room = int(self.rng.random() < self.room_rate)
         dut.i_release_room.value = room
         op = self.enqueue_op
-        slot = grant is None and self.writer_op is None and room
+        slot = grant is None and self.writer_op is None and room and self.finish_wait != FINISH_PATIENCE
         dut.i_enqueue_pending.value = int(op is not None)
         dut.i_enqueue_valid.value = int(op is not None and slot)
         if op is not None:
@@ -179,12 +185,22 @@ class Bench:
         writer_valid = self.writer_op is not None
         enqueue_valid = self.enqueue_op is not None
 
-        assert writer_ready == int(grant is None and room), f"cycle {self.cycle}: writer ready {writer_ready}"
-        assert enqueue_ready == int(grant is None and not writer_valid and room), \
+        # A finish that has waited long enough goes ahead of writer ends and enqueues
+        urgent = self.finish_wait == FINISH_PATIENCE
+        assert writer_ready == int(grant is None and room and not urgent), \
+            f"cycle {self.cycle}: writer ready {writer_ready}"
+        assert enqueue_ready == int(grant is None and not writer_valid and room and not urgent), \
             f"cycle {self.cycle}: enqueue ready {enqueue_ready}"
         finishers = [port for port in range(geo.ports) if finish_ready >> port & 1]
         assert len(finishers) <= 1, f"cycle {self.cycle}: finish ready {finish_ready:b}"
-        may_finish = grant is None and not writer_valid and not enqueue_valid and room
+        may_finish = grant is None and (urgent or (not writer_valid and not enqueue_valid)) and room
+        waiting = any(job is not None for job in self.finishing)
+        if finishers or not waiting or not room:
+            self.finish_wait = 0
+        elif not urgent:
+            self.finish_wait += 1
+        if finishers and urgent and (writer_valid or enqueue_valid):
+            self.urgent_finishes += 1
         if finishers:
             assert may_finish and self.finishing[finishers[0]] is not None, \
                 f"cycle {self.cycle}: finish taken out of turn"
@@ -305,8 +321,9 @@ async def random_operations(dut):
                           bench.cycle, bench.ops, bench.same_entry_pairs, len(bench.released))
     await bench.drain()
     assert bench.same_entry_pairs > 100, "too few back-to-back updates of one entry"
-    dut._log.info("done: %d operations, %d back to back, %d releases", bench.ops, bench.same_entry_pairs,
-                  len(bench.released))
+    assert bench.urgent_finishes > 0, "no finish went ahead of a writer end or an enqueue"
+    dut._log.info("done: %d operations, %d back to back, %d releases, %d finishes ahead of a writer end or an enqueue",
+                  bench.ops, bench.same_entry_pairs, len(bench.released), bench.urgent_finishes)
 
 
 @cocotb.test()

@@ -15,6 +15,8 @@ LONE_LATENCY = 8
 # Cycles from a new request to its earliest grant, because the port is chosen a cycle ahead
 GRANT_LAG = 2
 STALL_LIMIT = 300
+# Code of a peek at a held walker finish in the frame-state operation
+PEEK_OP = 7
 DEBUG_QUEUE = int(os.environ["QUEUE_DEBUG"]) if os.environ.get("QUEUE_DEBUG") else None
 DEBUG_FROM = int(os.environ.get("QUEUE_DEBUG_FROM", "0"))
 
@@ -40,6 +42,8 @@ class Frame:
         self.release_due = None
         self.released = False
         self.releasable = self.shared
+        self.owed = False
+        self.counted = False
 
     def final_length(self, dest=None):
         if self.cut_through and dest in self.cut:
@@ -70,6 +74,7 @@ class Walker:
         self.idle_at = 0
         self.lone_expected = None
         self.lone_seen = False
+        self.peeked = False
 
 
 class Bench:
@@ -103,6 +108,7 @@ class Bench:
         self.open = 1
         self.hold_walkers = False
         self.walk_delays = [1, 2, 5, 12, 30, 60]
+        self.unicast_share = 0.55
         self.last_grant = 0
         self.class_scheduled = self.rng.randrange(1 << geo.classes)
         self.max_length = [9000 + 37 * port for port in range(geo.ports)]
@@ -125,6 +131,14 @@ class Bench:
         self.pool_drops_seen = 0
         self.cut_expect = []
         self.cuts_seen = 0
+
+        # Release counts by head: frames owed a count since a cycle, and counts the model does not owe yet
+        self.owed = {}
+        self.spare = {}
+        self.count_latency = []
+        self.counted_pages = 0
+        self.owed_pages = 0
+        self.worst_count = None
 
     # Set-up
 
@@ -170,7 +184,7 @@ class Bench:
             return None
         if dests is None:
             pick = rng.random()
-            if pick < 0.55:
+            if pick < self.unicast_share:
                 dests = [rng.randrange(geo.ports)]
             elif pick < 0.85:
                 dests = sorted(rng.sample(range(geo.ports), rng.randint(1, geo.ports)))
@@ -267,6 +281,7 @@ class Bench:
                 if walker.frame.shared:
                     if walker.lone_seen:
                         walker.state = "finish"
+                        self.check_pending(walker.frame)
                 else:
                     self.walk_done(walker)
             elif walker.state == "cool" and self.cycle >= walker.idle_at:
@@ -313,10 +328,12 @@ class Bench:
         self.check_finishes()
         self.check_writer_end()
         self.check_lone()
+        self.check_peeks()
         self.check_grants()
         self.check_flush()
         self.check_returns()
         self.check_enqueue()
+        self.check_count()
         if int(dut.o_enqueue_backlog.value):
             self.stats["backlog"] += 1
 
@@ -333,6 +350,8 @@ class Bench:
         assert not frame.released, f"cycle {self.cycle}: frame {frame.ident} released twice"
         want = dict(head=frame.head, cells=cells_of(frame.final_length()), head_only=frame.lone)
         assert release == want, f"cycle {self.cycle}: release {release}, want {want}"
+        self.owe(frame, frame.release_due)
+        assert frame.counted, f"cycle {self.cycle}: frame {frame.ident} released before its pages were counted"
         frame.released = True
         self.stats["releases"] += 1
         self.stats["head_only"] += frame.lone
@@ -411,6 +430,55 @@ class Bench:
         if frame.shared and ended and frame.finished == frame.placed:
             assert frame.release_due is None
             frame.release_due = self.cycle
+            self.owe(frame, self.cycle)
+        self.check_pending(frame)
+
+    def check_pending(self, frame):
+        """A frame whose every copy has ended or waits to hand in its finish is owed a count now."""
+        ended = not frame.cut_through or frame.end_state == "accepted"
+        waiting = sum(1 for w in self.walkers if w.state == "finish" and w.frame is frame)
+        if frame.shared and ended and waiting and frame.finished + waiting == frame.placed:
+            self.owe(frame, self.cycle)
+
+    def count_pages(self, frame):
+        return 1 if frame.lone else cells_of(frame.final_length())
+
+    def owe(self, frame, since):
+        if frame.owed:
+            return
+        frame.owed = True
+        self.owed_pages += self.count_pages(frame)
+        if frame.head in self.spare:
+            cycle, pages = self.spare.pop(frame.head)
+            self.matched_count(frame, since, cycle, pages)
+        else:
+            self.owed[frame.head] = (frame, since)
+
+    def matched_count(self, frame, since, cycle, pages):
+        want = self.count_pages(frame)
+        assert pages == want, f"cycle {cycle}: frame {frame.ident} counted with {pages} pages, want {want}"
+        assert not frame.counted, f"cycle {cycle}: frame {frame.ident} counted twice"
+        frame.counted = True
+        latency = max(0, cycle - since)
+        self.count_latency.append(latency)
+        if self.worst_count is None or latency > self.worst_count[0]:
+            self.worst_count = (latency, frame.ident, since, cycle)
+
+    def check_count(self):
+        dut = self.dut
+        if not int(dut.o_release_count_valid.value):
+            return
+        pages = int(dut.o_release_count_pages.value)
+        self.counted_pages += pages
+        # The count port carries no head, so take the head from the stage that drives it, to know which frame
+        # the count belongs to; the pages it must carry come from the model
+        head = int(dut.u_release.s2_request_r.value) >> 3
+        if head in self.owed:
+            frame, since = self.owed.pop(head)
+            self.matched_count(frame, since, self.cycle, pages)
+        else:
+            assert head not in self.spare, f"cycle {self.cycle}: page {head} counted twice"
+            self.spare[head] = (self.cycle, pages)
 
     def check_writer_end(self):
         dut = self.dut
@@ -448,6 +516,14 @@ class Bench:
             elif walker.state == "busy" and walker.frame.shared and not walker.lone_seen:
                 assert self.cycle - walker.grant_cycle <= LONE_LATENCY, \
                     f"cycle {self.cycle}: port {port} lone answer late"
+
+    def check_peeks(self):
+        # A peek that finds other references takes the finish at once, although its walker is answered later
+        state = self.dut.u_frame_state
+        if int(state.op_valid.value) and int(state.op_kind.value) == PEEK_OP:
+            walker = self.walkers[int(state.op_port.value)]
+            assert walker.state == "finish", f"cycle {self.cycle}: peek at a walker that is not finishing"
+            walker.peeked = True
 
     def check_grants(self):
         dut = self.dut
@@ -500,7 +576,8 @@ class Bench:
         # Lone when no other copy is left unfinished
         frame.granted += 1
         if frame.shared:
-            remaining = frame.placed - frame.finished
+            peeked = sum(1 for w in self.walkers if w.state == "finish" and w.peeked and w.frame is frame)
+            remaining = frame.placed - frame.finished - peeked
             # A copy cut by admission is never lone, since the frame holds cells past its cut
             cut = not bound and frame.cut_through and port in frame.cut
             frame.lone = int(remaining == 1 and not cut)
@@ -509,6 +586,7 @@ class Bench:
         walker.frame = frame
         walker.grant_cycle = self.cycle
         walker.lone_seen = False
+        walker.peeked = False
         delay = self.rng.choice(self.walk_delays)
         walker.finish_at = 10 ** 9 if self.hold_walkers else self.cycle + delay
         self.requests[port] = None
@@ -548,6 +626,7 @@ class Bench:
             else:
                 frame.release_due = self.cycle
                 frame.releasable = True
+                self.owe(frame, self.cycle)
         if int(dut.o_flush_done.value):
             assert self.flushing is not None, f"cycle {self.cycle}: flush done without a flush"
             assert not busy, f"cycle {self.cycle}: flush done while busy"
@@ -715,6 +794,10 @@ class Bench:
         assert free == self.geo.pages, f"copy entries not returned: {free} of {self.geo.pages} free"
         missing = dict(+self.expected_returns)
         assert not missing, f"charge returns never made: {missing}"
+        assert not self.owed, f"frames never counted: {[(f.ident, since) for f, since in self.owed.values()]}"
+        assert not self.spare, f"counts that match no released frame: {self.spare}"
+        assert self.counted_pages == self.owed_pages, \
+            f"{self.counted_pages} pages counted, {self.owed_pages} released"
 
 
 @cocotb.test()
@@ -1546,3 +1629,78 @@ async def random_traffic_with_flushes(dut):
     dut._log.info("done at cycle %d: %d flushes, %d returns, %s", bench.cycle, flushes, bench.returns_seen,
                   bench.stats)
     assert flushes > 10 and bench.returns_seen > 0
+
+
+# Cycles from the end of a frame's last paying copy to its count: the walker raising its finish, or the
+# finish, flush or drop that takes the last reference
+COUNT_LIMIT = 12
+
+
+async def release_backlog_run(dut, name, walk_delays):
+    """Hold reclaim for hundreds of cycles with short bursts in which it takes a few releases, while mostly
+    multicast traffic runs, and check that every released frame is counted once and within the bound."""
+    bench = Bench(dut, name)
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.walk_delays = walk_delays
+    bench.unicast_share = 0.1
+    bench.request_rate = 0.8
+    bench.enqueue_rate = 0.8
+    seen = Counter()
+    last_decision = None
+
+    async def step():
+        nonlocal last_decision
+        await bench.step()
+        decided = int(dut.request_valid.value) or int(dut.count_request_valid.value)
+        if int(dut.i_release_ready.value) == 0:
+            seen["precounted"] += int(dut.count_request_valid.value)
+            seen["decided"] += int(dut.request_valid.value)
+            if decided and last_decision == bench.cycle - 2:
+                seen["back_to_back"] += 1
+        if decided:
+            last_decision = bench.cycle - 1
+
+    for round_index in range(6):
+        bench.release_rate = 0.0
+        for _ in range(300):
+            await step()
+        # Take a few releases at a time, so that room comes back for a cycle or two
+        for _ in range(16):
+            bench.release_rate = 1.0
+            for _ in range(rng.randint(1, 4)):
+                await step()
+            bench.release_rate = 0.0
+            for _ in range(rng.randint(5, 40)):
+                await step()
+        dut._log.info("round %d, cycle %d: with reclaim held, %d frames counted ahead of their release, %d releases "
+                      "decided, %d decisions in consecutive cycles; %d counts, worst %d cycles", round_index,
+                      bench.cycle, seen["precounted"], seen["decided"], seen["back_to_back"],
+                      len(bench.count_latency), max(bench.count_latency, default=0))
+    bench.release_rate = 1.0
+    await bench.drain()
+    worst = max(bench.count_latency)
+    dut._log.info("done at cycle %d: %d counts, %d pages, worst %d cycles from the last copy to the count "
+                  "(frame, owed, counted %s), %s", bench.cycle, len(bench.count_latency), bench.counted_pages, worst,
+                  bench.worst_count[1:], bench.stats)
+    assert seen["precounted"] >= 2 * geo.ports, f"only {seen['precounted']} frames counted while their release waited"
+    assert seen["decided"] >= 40, f"only {seen['decided']} releases decided while reclaim was held"
+    assert seen["back_to_back"] >= 5, f"only {seen['back_to_back']} decisions in consecutive cycles"
+    assert worst <= COUNT_LIMIT, f"a count came {worst} cycles after the last copy ended, bound {COUNT_LIMIT}"
+
+
+@cocotb.test()
+async def release_backlog(dut):
+    """Releases decided back to back while reclaim takes nothing for hundreds of cycles. Each walker ends a copy
+    every 22 to 45 cycles at six ports, about the rate of minimum-size frames, and proportionally less often at
+    other sizes, which keeps the frame state's operations near half of one a cycle."""
+    scale = max(1, Geometry().ports) / 6
+    await release_backlog_run(dut, "release_backlog", [round(d * scale) for d in (22, 25, 30, 45)])
+
+
+@cocotb.test()
+async def release_backlog_saturated(dut):
+    """As release_backlog, but every walker ends a copy every 22 to 45 cycles whatever the port count, so that at
+    twelve ports the grants and finishes of multicast copies ask for about one frame-state operation a cycle."""
+    await release_backlog_run(dut, "release_backlog_saturated", [22, 25, 30, 45])

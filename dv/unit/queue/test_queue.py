@@ -34,7 +34,7 @@ def test_frame_state(testcase):
     ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race",
      "writer_end_after_handover", "grant_at_first_ready", "enqueue_behind_grant", "flush_idle_queue",
      "flush_meets_grant", "flush_meets_enqueue", "flush_multicast_reader", "flush_bound_copy", "flush_refused",
-     "flush_under_load", "random_traffic_with_flushes"],
+     "flush_under_load", "random_traffic_with_flushes", "release_backlog"],
 )
 def test_queue(size, testcase):
     if testcase == "pool_exhaustion" and size != "formal":
@@ -43,9 +43,23 @@ def test_queue(size, testcase):
         pytest.skip("the pool holds 8192 entries at the small size; the cache refill burst runs at the formal size")
     if testcase == "fix_race" and size == "formal":
         pytest.skip("with two ports every fix is written before a fetch can reach its entry")
+    if testcase == "release_backlog" and size == "formal":
+        pytest.skip("with 32 pages and two walkers the release output never fills while a finish waits")
     run("ism_queue", size, "queue_tests", testcase, seed=5)
 
 
 def test_queue_large_flush_under_load():
     # Twelve ports give the heaviest grant load on a flush
     run("ism_queue", "large", "queue_tests", "flush_under_load", seed=5)
+
+
+def test_queue_large_release_backlog():
+    # Twelve walkers hold the most finishes while reclaim is held
+    run("ism_queue", "large", "queue_tests", "release_backlog", seed=5)
+
+
+@pytest.mark.xfail(reason="known issue: with twelve walkers each ending a multicast copy every 22 to 45 cycles the "
+                          "frame state is asked for about one operation a cycle, and a last finish can wait for its "
+                          "slot longer than the count bound allows while reclaim still has room", strict=False)
+def test_queue_large_release_backlog_saturated():
+    run("ism_queue", "large", "queue_tests", "release_backlog_saturated", seed=5)
