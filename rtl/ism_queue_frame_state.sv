@@ -83,87 +83,90 @@ module ism_queue_frame_state
   } op_e;
 
   // Operation chosen this cycle
-  logic                         op_valid;
-  op_e                          op_kind;
-  page_t                        op_head;
-  port_t                        op_port;
-  logic                         op_aborted;
-  logic                         op_access;
-  logic                         finish_slot;
-  logic         [NUM_PORTS-1:0] finish_pick;
-  logic         [NUM_PORTS-1:0] finish_want;
-  logic         [NUM_PORTS-1:0] finish_fresh;
-  logic         [NUM_PORTS-1:0] finish_choice;
-  port_t                        finish_port;
-  logic                         finish_any;
-  port_t                        finish_last_r;
+  logic                             op_valid;
+  op_e                              op_kind;
+  page_t                            op_head;
+  port_t                            op_port;
+  logic                             op_aborted;
+  logic                             op_access;
+  logic                             finish_slot;
+  logic         [    NUM_PORTS-1:0] finish_pick;
+  logic         [    NUM_PORTS-1:0] finish_want;
+  logic         [    NUM_PORTS-1:0] finish_fresh;
+  logic         [    NUM_PORTS-1:0] finish_choice;
+  port_t                            finish_port;
+  logic                             finish_any;
+  port_t                            finish_last_r;
   logic         [FINISH_WAIT_W-1:0] finish_wait_r;
-  logic                         finish_urgent;
+  logic                             finish_urgent;
 
   // Peeks at walker finishes held for release room
-  logic                         peek_slot;
-  logic         [NUM_PORTS-1:0] peek_want;
-  logic         [NUM_PORTS-1:0] peek_busy;
-  port_t                        peek_port;
-  logic                         peek_any;
-  logic         [NUM_PORTS-1:0] counted_r;
-  logic         [NUM_PORTS-1:0] counted_nxt;
-  logic         [NUM_PORTS-1:0] late_ack_r;
-  logic         [NUM_PORTS-1:0] late_ack_nxt;
-  logic         [NUM_PORTS-1:0] late_ack_emit;
-  logic                         s1_counted;
-  logic                         writer_peek_want;
-  logic                         writer_peek_busy;
-  logic                         writer_peeked_r;
-  logic                         writer_counted_r;
+  logic                             peek_slot;
+  logic         [    NUM_PORTS-1:0] peek_want;
+  logic         [    NUM_PORTS-1:0] peek_busy;
+  logic         [    NUM_PORTS-1:0] peek_held_r;
+  logic         [    NUM_PORTS-1:0] peek_held_nxt;
+  port_t                            peek_port;
+  logic                             peek_any;
+  logic         [    NUM_PORTS-1:0] counted_r;
+  logic         [    NUM_PORTS-1:0] counted_nxt;
+  logic         [    NUM_PORTS-1:0] late_ack_r;
+  logic         [    NUM_PORTS-1:0] late_ack_nxt;
+  logic         [    NUM_PORTS-1:0] late_ack_emit;
+  logic                             s1_counted;
+  logic                             writer_peek_want;
+  logic                             writer_peek_busy;
+  logic                             writer_peek_held_r;
+  logic                             writer_peeked_r;
+  logic                             writer_counted_r;
 
   // Read stage
-  logic                         s0_valid_r;
-  op_e                          s0_kind_r;
-  page_t                        s0_head_r;
-  port_t                        s0_port_r;
-  logic                         s0_aborted_r;
-  refcount_t                    s0_refcount_r;
-  logic                         s0_writing_r;
-  logic                         s0_access_r;
+  logic                             s0_valid_r;
+  op_e                              s0_kind_r;
+  page_t                            s0_head_r;
+  port_t                            s0_port_r;
+  logic                             s0_aborted_r;
+  refcount_t                        s0_refcount_r;
+  logic                             s0_writing_r;
+  logic                             s0_access_r;
 
   // Modify stage
-  logic                         s1_valid_r;
-  op_e                          s1_kind_r;
-  page_t                        s1_head_r;
-  port_t                        s1_port_r;
-  logic                         s1_aborted_r;
-  refcount_t                    s1_refcount_r;
-  logic                         s1_writing_r;
-  logic                         s1_access_r;
-  logic                         s1_near_r;
-  logic                         s1_far_r;
-  word_t                        base_word;
-  word_t                        modified_word;
-  frame_state_t                 current;
-  frame_state_t                 updated;
-  logic                         release_now;
-  logic                         count_now;
-  logic                         lone_now;
-  logic                         underflow;
+  logic                             s1_valid_r;
+  op_e                              s1_kind_r;
+  page_t                            s1_head_r;
+  port_t                            s1_port_r;
+  logic                             s1_aborted_r;
+  refcount_t                        s1_refcount_r;
+  logic                             s1_writing_r;
+  logic                             s1_access_r;
+  logic                             s1_near_r;
+  logic                             s1_far_r;
+  word_t                            base_word;
+  word_t                            modified_word;
+  frame_state_t                     current;
+  frame_state_t                     updated;
+  logic                             release_now;
+  logic                             count_now;
+  logic                             lone_now;
+  logic                             underflow;
 
   // Write stage, and the word written at the last edge
-  logic                         s2_write_r;
-  word_addr_t                   s2_addr_r;
-  word_t                        s2_word_r;
-  word_t                        s3_word_r;
+  logic                             s2_write_r;
+  word_addr_t                       s2_addr_r;
+  word_t                            s2_word_r;
+  word_t                            s3_word_r;
 
   // Outputs
-  logic                         release_valid_r;
-  logic                         release_counted_r;
-  logic                         count_valid_r;
-  page_t                        release_head_r;
-  logic                         release_head_only_r;
-  logic         [NUM_PORTS-1:0] lone_valid_r;
-  logic                         lone_r;
+  logic                             release_valid_r;
+  logic                             release_counted_r;
+  logic                             count_valid_r;
+  page_t                            release_head_r;
+  logic                             release_head_only_r;
+  logic         [    NUM_PORTS-1:0] lone_valid_r;
+  logic                             lone_r;
 
   // Memory
-  logic         [   WORD_W-1:0] read_data;
+  logic         [       WORD_W-1:0] read_data;
 
   // Pick the finishing walker round robin
   always_comb begin
@@ -191,7 +194,7 @@ module ism_queue_frame_state
   assign finish_any = (finish_want != '0);
 
   // Take finishes whose frames are not counted yet before those already counted
-  assign finish_fresh  = finish_want & ~counted_r;
+  assign finish_fresh = finish_want & ~counted_r;
   assign finish_choice = (finish_fresh != '0) ? finish_fresh : finish_want;
 
   // Arbitrate: grant, writer end, enqueue, then walkers. The flush slot comes first, and
@@ -212,16 +215,19 @@ module ism_queue_frame_state
     end
   end
 
-  // Mark the ports whose finish a peek still holds
+  // Mark the ports whose finish a peek still holds, a cycle ahead to keep the finish handshake
+  // short
   always_comb begin
-    peek_busy = late_ack_r;
+    peek_held_nxt = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if ((s0_valid_r && (s0_kind_r == OP_PEEK) && (s0_port_r == PORT_W'(port))) ||
-          (s1_valid_r && (s1_kind_r == OP_PEEK) && (s1_port_r == PORT_W'(port)))) begin
-        peek_busy[port] = 1'b1;
+      if ((op_valid && (op_kind == OP_PEEK) && (op_port == PORT_W'(port))) ||
+          (s0_valid_r && (s0_kind_r == OP_PEEK) && (s0_port_r == PORT_W'(port)))) begin
+        peek_held_nxt[port] = 1'b1;
       end
     end
   end
+
+  assign peek_busy = late_ack_r | peek_held_r;
 
   // While release room is short, peek at each held finish that is not cut. A peek that finds
   // other references left takes the finish, and its walker is answered once the flush slot is
@@ -229,12 +235,11 @@ module ism_queue_frame_state
   // waiting for room, because the frame's pages must reach the shared use while reclaim is busy.
   assign peek_slot = !i_grant_valid && !i_release_room && i_count_room;
   assign peek_want = i_finish_valid & i_finish_uncut & ~peek_busy & ~counted_r;
-  assign peek_any  = (peek_want != '0);
+  assign peek_any = (peek_want != '0);
 
   // Peek at a held writer end the same way, first. It is never taken by a peek: it is looked at
   // again only after a peek has taken a finish, which may have left the writer the last reference.
-  assign writer_peek_busy = (s0_valid_r && (s0_kind_r == OP_WRITER_PEEK)) ||
-      (s1_valid_r && (s1_kind_r == OP_WRITER_PEEK));
+  assign writer_peek_busy = writer_peek_held_r;
   assign writer_peek_want = i_writer_valid && !writer_peeked_r && !writer_counted_r && !writer_peek_busy;
 
   always_comb begin
@@ -492,24 +497,30 @@ module ism_queue_frame_state
   // Register the results
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      release_valid_r <= 1'b0;
-      count_valid_r   <= 1'b0;
-      counted_r       <= '0;
-      late_ack_r      <= '0;
-      writer_peeked_r  <= 1'b0;
-      writer_counted_r <= 1'b0;
-      lone_valid_r    <= '0;
+      release_valid_r    <= 1'b0;
+      count_valid_r      <= 1'b0;
+      counted_r          <= '0;
+      late_ack_r         <= '0;
+      writer_peeked_r    <= 1'b0;
+      writer_counted_r   <= 1'b0;
+      peek_held_r        <= '0;
+      writer_peek_held_r <= 1'b0;
+      lone_valid_r       <= '0;
     end else begin
       release_valid_r <= s1_valid_r && release_now;
       count_valid_r   <= s1_valid_r && ((s1_kind_r == OP_PEEK) || (s1_kind_r == OP_WRITER_PEEK)) && count_now;
-      counted_r       <= counted_nxt;
-      late_ack_r      <= late_ack_nxt;
+      counted_r <= counted_nxt;
+      late_ack_r <= late_ack_nxt;
+      peek_held_r <= peek_held_nxt;
+      writer_peek_held_r <= (op_valid && (op_kind == OP_WRITER_PEEK)) ||
+          (s0_valid_r && (s0_kind_r == OP_WRITER_PEEK));
       if (s1_valid_r && (s1_kind_r == OP_WRITER_END)) begin
         writer_counted_r <= 1'b0;
       end else if (s1_valid_r && (s1_kind_r == OP_WRITER_PEEK) && count_now) begin
         writer_counted_r <= 1'b1;
       end
-      if (i_release_room || (late_ack_nxt & ~late_ack_r) != '0) begin
+      // Look at the writer end again after any finish peek, which may have taken a reference
+      if (i_release_room || (s1_valid_r && (s1_kind_r == OP_PEEK))) begin
         writer_peeked_r <= 1'b0;
       end else if (op_valid && (op_kind == OP_WRITER_PEEK)) begin
         writer_peeked_r <= 1'b1;

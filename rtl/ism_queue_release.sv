@@ -191,8 +191,7 @@ module ism_queue_release
         request_rd_r <= (request_rd_r == REQ_PTR_W'(REQUEST_DEPTH - 1)) ? '0 :
             request_rd_r + REQ_PTR_W'(1);
       end
-      request_count_r <= request_count_r + REQ_COUNT_W'(request_stored) -
-          REQ_COUNT_W'(request_pop);
+      request_count_r <= request_count_r + REQ_COUNT_W'(request_stored) - REQ_COUNT_W'(request_pop);
       s1_valid_r <= request_read;
       s2_valid_r <= s1_valid_r;
       if (output_push) begin
@@ -280,7 +279,7 @@ module ism_queue_release
   localparam int STAMP_W = 8;
 
   logic [STAMP_W-1:0] cycle_r;
-  logic [STAMP_W-1:0] stamp_r  [REQUEST_DEPTH];
+  logic [STAMP_W-1:0] stamp_r[REQUEST_DEPTH];
   logic [STAMP_W-1:0] s1_stamp_r;
   logic [STAMP_W-1:0] s2_stamp_r;
   logic [STAMP_W-1:0] head_wait;

@@ -15,8 +15,9 @@ LONE_LATENCY = 8
 # Cycles from a new request to its earliest grant, because the port is chosen a cycle ahead
 GRANT_LAG = 2
 STALL_LIMIT = 300
-# Code of a peek at a held walker finish in the frame-state operation
+# Codes of the peeks at a held walker finish and at a held writer end in the frame-state operation
 PEEK_OP = 7
+WRITER_PEEK_OP = 8
 DEBUG_QUEUE = int(os.environ["QUEUE_DEBUG"]) if os.environ.get("QUEUE_DEBUG") else None
 DEBUG_FROM = int(os.environ.get("QUEUE_DEBUG_FROM", "0"))
 
@@ -109,6 +110,7 @@ class Bench:
         self.hold_walkers = False
         self.walk_delays = [1, 2, 5, 12, 30, 60]
         self.unicast_share = 0.55
+        self.end_delays = [0, 1, 3, 10, 25, 60]
         self.last_grant = 0
         self.class_scheduled = self.rng.randrange(1 << geo.classes)
         self.max_length = [9000 + 37 * port for port in range(geo.ports)]
@@ -695,7 +697,7 @@ class Bench:
         self.stats["frames"] += 1
         if frame.cut_through:
             frame.end_state = "waiting"
-            frame.end_at = self.cycle + self.rng.choice([0, 1, 3, 10, 25, 60])
+            frame.end_at = self.cycle + self.rng.choice(self.end_delays)
 
     # Running
 
@@ -1645,6 +1647,8 @@ async def release_backlog_run(dut, name, walk_delays):
     await bench.reset()
     bench.walk_delays = walk_delays
     bench.unicast_share = 0.1
+    # Some writers end after their copies are walked, so that the writer end holds the last reference
+    bench.end_delays = [0, 300, 600, 900]
     bench.request_rate = 0.8
     bench.enqueue_rate = 0.8
     seen = Counter()
@@ -1652,7 +1656,13 @@ async def release_backlog_run(dut, name, walk_delays):
 
     async def step():
         nonlocal last_decision
+        state = dut.u_frame_state
+        if int(state.op_valid.value) and int(state.op_kind.value) == WRITER_PEEK_OP:
+            seen["writer_peeks"] += 1
+        seen["late_answers"] += int(bool(int(state.late_ack_r.value) & int(state.o_finish_ready.value)))
+        writer_counted = int(state.writer_counted_r.value)
         await bench.step()
+        seen["writer_counts"] += int(not writer_counted and int(state.writer_counted_r.value))
         decided = int(dut.request_valid.value) or int(dut.count_request_valid.value)
         if int(dut.i_release_ready.value) == 0:
             seen["precounted"] += int(dut.count_request_valid.value)
@@ -1675,9 +1685,11 @@ async def release_backlog_run(dut, name, walk_delays):
             for _ in range(rng.randint(5, 40)):
                 await step()
         dut._log.info("round %d, cycle %d: with reclaim held, %d frames counted ahead of their release, %d releases "
-                      "decided, %d decisions in consecutive cycles; %d counts, worst %d cycles", round_index,
-                      bench.cycle, seen["precounted"], seen["decided"], seen["back_to_back"],
-                      len(bench.count_latency), max(bench.count_latency, default=0))
+                      "decided, %d decisions in consecutive cycles; %d finishes answered after a peek, %d writer-end "
+                      "peeks, %d writer ends counted; %d counts, worst %d cycles", round_index, bench.cycle,
+                      seen["precounted"], seen["decided"], seen["back_to_back"], seen["late_answers"],
+                      seen["writer_peeks"], seen["writer_counts"], len(bench.count_latency),
+                      max(bench.count_latency, default=0))
     bench.release_rate = 1.0
     await bench.drain()
     worst = max(bench.count_latency)
@@ -1687,6 +1699,8 @@ async def release_backlog_run(dut, name, walk_delays):
     assert seen["precounted"] >= 2 * geo.ports, f"only {seen['precounted']} frames counted while their release waited"
     assert seen["decided"] >= 40, f"only {seen['decided']} releases decided while reclaim was held"
     assert seen["back_to_back"] >= 5, f"only {seen['back_to_back']} decisions in consecutive cycles"
+    assert seen["late_answers"] > 0 and seen["writer_peeks"] > 0 and seen["writer_counts"] > 0, \
+        f"peek paths not all taken: {dict(seen)}"
     assert worst <= COUNT_LIMIT, f"a count came {worst} cycles after the last copy ended, bound {COUNT_LIMIT}"
 
 
