@@ -524,6 +524,13 @@ uncorrectable link, also those that the frame's writer stores after the walk
 stopped. Pages that a lone walker has read but not yet freed stay charged to
 its copy until the copy ends, so they are never outside both ``Q`` and ``U``.
 
+A walker's finish or a writer's end that would drop a frame's last reference
+while reclaim cannot take another released frame waits for its release, but the
+frame is counted in ``U`` at once. A finish that leaves other references is
+taken as usual. The count follows the frame state's decision within 8 core
+cycles, and the design asserts that bound and that each released frame is
+counted exactly once.
+
 A cut-through writer whose every copy has ended (flushed, dropped for lack of
 a copy entry, or ended by its walker at a refusal, an abort or a broken chain)
 stops storing the frame. The rest of the ingress frame is
@@ -736,9 +743,11 @@ the allocation and free observation points.
   also after an uncorrectable link error. Pages it could not reach are left to
   the leak sweep.
 * Any other frame is released whole when its reference count drops to zero,
-  whoever drops it (the last walker, a flush, or the writer's end). Reclaim
-  then follows the chain, frees every page after the head, and frees the head
-  last. If reclaim meets an uncorrectable link, it stops, frees the head, and
+  whoever drops it (the last walker, a flush, or the writer's end). While
+  reclaim cannot take another released frame, the release waits, but the
+  frame's pages count in ``U`` from the moment its last reference is dropped.
+  Reclaim then follows the chain, frees every page after the head, and frees
+  the head last. If reclaim meets an uncorrectable link, it stops, frees the head, and
   leaves the rest to the sweep.
 * The leak sweep flips the epoch, waits until all frames of the old epoch are
   released, then frees the pages still marked allocated in the old epoch. In
@@ -1622,18 +1631,3 @@ Offset Name                    Type Counts
 0x48   ``PEAK_DEPTH``          WC   Highest ``Q`` since cleared, in cells
 0x50   ``DEPTH``               RO   Current ``Q`` in cells, 32 bits, one word
 ====== ======================= ==== ===========================================
-
-Departures of the current RTL
------------------------------
-
-The RTL builds every part of this specification. It departs from the text
-above in the case below.
-
-* A frame released whole, and the head page of a shared frame whose walker was
-  lone, count in ``U`` once the release has read the frame's length, a few
-  cycles after the frame state releases the frame. The frame state holds a
-  release while more than eight releases wait for reclaim, so under a long
-  reclaim backlog such pages can stay outside both ``Q`` and ``U`` for more
-  than 16 cycles after the charges of the last copy return. The design asserts
-  the 16-cycle bound for the pages that a lone walker still holds when its
-  charges return and for discarded chains, not on this path.
