@@ -57,7 +57,8 @@ on ASAP7) except the APB register slave.
   limits on shared cells, backlog refusal of best effort, and partial-frame discard. Shared use is
   recomputed by an adder tree five cycles behind the decision. A refused cut-through copy stays
   charged for every later cell of its frame, allocated pages that no queued copy pays for count in
-  the shared use until they are freed, and the design checks in every cycle that free plus uncharged
+  the shared use from at most 16 cycles after their last copy ends until they are freed, also while
+  reclaim holds a released frame back, and the design checks in every cycle that free plus uncharged
   pages never fall below the unused reservations.
 - A cut-through writer whose every copy has ended (flushed, dropped or ended by its walker) stops
   storing the frame, and charges of copies ended while their writer is active come back once, when
@@ -70,10 +71,12 @@ on ASAP7) except the APB register slave.
   counter, with status registers and residency counters for both.
 - Link memory with SECDED, inline correction, error counters and capture, a background scrubber that
   writes corrected entries back, and single- and double-bit error injection for test.
-- Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority.
+- Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority, with
+  the read data registered at each bank and again at each port.
 - Egress chain walkers that free pages behind a lone copy and release frames with the head page last.
-- APB4 register file with shadow and active settings, a checked commit that waits while a smaller pool
-  is still in use, interrupts, and 48-bit per-queue and per-bank counters kept by the statistics unit.
+- APB4 register file with shadow and active settings, a checked commit that waits while the shared
+  use, recomputed with a smaller pool or smaller reservations, does not fit, interrupts, and 48-bit
+  per-queue and per-bank counters kept by the statistics unit.
 - A page audit that checks every allocation, free and cache entry against a page-state memory and
   refuses double allocations and double frees, a continuous page-count audit, an epoch leak sweep that
   recovers pages left behind an uncorrectable link while traffic runs (started by software or, when
@@ -125,19 +128,26 @@ with the figures of the run in `summary.txt`.
 Timing is repaired at the slow corner and checked at the slow and the fast corner (`CORNERS = WC BC`).
 The core clock has a period of 2,350 ps (425 MHz). The APB clock is timed at 10 ns (100 MHz), as the
 interface specification gives and as synthesis does. Every input and
-output has a maximum delay of 30% and a minimum delay of 5% of its clock period. The SDC gives the
-reason for each timing exception: the register bridge crossings are bounded by one period of the
-capturing clock and not checked for hold, and the top-level reset inputs, whose release passes a
-synchronizer, are not timed. In a unit the reset input comes from that synchronizer and is timed.
-The run fails on any unrouted net, router DRC violation, antenna violation after routing, or
+output has a maximum delay of 30% and a minimum delay of 5% of its clock period. The delays are given
+against the clock as it reaches the registers: against a virtual clock with the expected insertion
+delay of 1,000 ps until the clock tree is built, and from then on against the clock pin of a register
+of the same clock at each corner. The SDC gives the reason for each timing exception: the register
+bridge crossings are bounded by one period of the capturing clock and not checked for hold, and the
+top-level reset inputs, whose release passes a synchronizer, are not timed. In a unit the reset input
+comes from that synchronizer and is timed. The memory macros keep a halo of 10 um, and no M5 wire is
+routed over their M4 pins, which the router otherwise reached with vias that broke the macros' M4
+spacing. The run fails on any unrouted net, router DRC violation, antenna violation after routing, or
 negative setup or hold slack at either corner. `make equivalence` then proves the routed netlist of the
-same module equal to the RTL, and only a proof passes.
+same module equal to the RTL, and only a proof passes. A layout takes every core of the machine unless
+you set `PNR_CORES`.
 
-The release layout runs unit by unit at the large build, one unit under the top level at a time.
-The small build is 515,295 cells after synthesis (152 data-memory macros), far past the 40,000 cells
-up to which a block is laid out whole, and a whole run of it on 4 cores was stopped after 34 minutes
-in the hold repair of the clock-tree step, because it would not have finished within an hour. The
-figures of that run are in the results below.
+The release layout runs unit by unit at the large build, one unit under the top level at a time, and
+the top level holds no logic of its own. `ism_bank` is laid out by its two modules, one bank slice
+(`ism_bank_slice`, a bank with its arbiter and 14 macros, of which the unit holds 16 alike) and the
+read return from every bank to every port (`ism_bank_return`), because the whole unit was 316,453
+cells with 224 macros and did not finish within an hour. The small build is 515,295 cells after
+synthesis (152 data-memory macros), far past the 40,000 cells up to which a block is laid out whole,
+and was not laid out whole for this release.
 
 `make netlist-reset` and `make netlist-test` run the synthesized small build, the smallest build
 that keeps the memory macro mapping, in the four-state simulator from unknown register values. The
