@@ -45,8 +45,10 @@ FLUSH_START_WAIT = 32
 # Known departure of the RTL, which holds a release back from U while reclaim has a backlog
 RELEASE_XFAIL = pytest.mark.xfail(
     strict=False,
-    reason="known issue: a frame released whole is counted in U only once the release reads its length, which the "
-           "frame state holds back while more than eight releases wait for reclaim")
+    reason="known issue: during flushes under a reclaim backlog, 3 of 314 reads of SHARED_USE fell 3 to 23 pages "
+           "below the model's bound, which lets a frame's pages stay out of U for 16 cycles after its last copy "
+           "ends; the frame state takes one update a cycle, and a last finish that waits for its slot behind "
+           "grants and other finishes can pass the bound")
 
 
 @dataclass
@@ -539,6 +541,5 @@ def test_top_release_bound_single(which):
 
 
 @pytest.mark.parametrize("which", ["small"])
-@RELEASE_XFAIL
 def test_top_release_bound_during_flush(which):
     run_top(which, __file__, "release_bound_during_flush")
