@@ -47,8 +47,8 @@ RELEASE_XFAIL = pytest.mark.xfail(
     strict=False,
     reason="known issue: during flushes under a reclaim backlog, 3 of 314 reads of SHARED_USE fell 3 to 23 pages "
            "below the model's bound, which lets a frame's pages stay out of U for 16 cycles after its last copy "
-           "ends; the frame state takes one update a cycle, and a last finish that waits for its slot behind "
-           "grants and other finishes can pass the bound")
+           "ends; the likely cause, not confirmed at the top, is that the frame state takes one update a "
+           "cycle, so a last finish that waits for its slot behind grants and other finishes can pass the bound")
 
 
 @dataclass
