@@ -1032,8 +1032,16 @@ cannot hide a later regression of the same point.
 Known issues
 ------------
 
-One top-level test case is marked as an expected failure, because the ports
-do not reach its case. It shows no fault of the design.
+Two top-level test cases are marked as expected failures. The first shows a
+miss of the design, the second a case that the ports do not reach.
+
+* ``test_top_released_under_reclaim_backlog``: during flushes under a reclaim
+  backlog, 3 of 314 reads of ``SHARED_USE`` fell 3 to 23 pages below the
+  model's bound, which lets a frame's pages stay out of ``U`` for 16 cycles
+  after its last copy ends. The likely cause, not confirmed at the top, is
+  that the frame state takes one update a cycle, so that a last finish waiting
+  for its slot behind grants and other finishes can pass the bound, which the
+  queue unit's ``release_backlog_saturated`` case shows.
 
 * ``test_top_page_faults_in_one_cycle``: the counts of double frees and
   refused allocations are exact, but no two page faults fall in one cycle.
