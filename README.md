@@ -169,116 +169,130 @@ names the run that measured it.
 | Cell rate each way, 65-byte frames on every port | 0.830 per cycle, no loss | 0.834 written, 0.830 read, no loss | `make test` (`test_top_line_rate_65`) |
 | Data writes per stored cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Data reads per delivered copy of a cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
-| Scheduled loss within reservation, best effort 4:1 over, 20,000 cycles | none | 0 of 279 scheduled frames lost | `make test` (`test_top_scheduled_under_overload`) |
-| Scheduled first beat after a grant at an idle port | at most 20 cycles | 7 cycles worst over 277 grants under overload, 7 over 144 grants with gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
+| Scheduled loss within reservation, best effort 4:1 over, 20,000 cycles | none | @@SCHED_LOSS | `make test` (`test_top_scheduled_under_overload`) |
+| Scheduled first beat after a grant at an idle port | at most 20 cycles | 8 cycles worst over 275 grants under overload, 8 over 144 grants with gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
 | Best-effort share with N = 1, 2, 4, 8 congested queues, alpha 1 and 1/4 | within 2% of `alpha × S / (1 + N × alpha)` | worst 0.20% over the 8 cases (8 queues, alpha 1) | `make test` (`test_top_best_effort_share_*`) |
 | Awake banks at 20% load, 256-byte frames | at most 4 of 16 on average | 2.00 of 16 | `make test` (`test_top_idle_power`) |
 | Step from 20% to 100% load on every port | no frame lost to wake latency | no loss, 0 cycles with no bank able to give a page | `make test` (`test_top_idle_power`) |
 | Link accesses per delivered cell | at most 2 | 1.91 at 20% load, 1.79 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
 | 65-byte frames from two awake banks | 0.830 per cycle, no loss | passes, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner | 0 ps or better in every unit | -217.4 ps (admission charge returns); per unit below | `make synth` |
-| Cells, registers, memory macros | | 777,367 cells, 152,400 registers, 442 macros | `make synth` |
-| Area | | 1,151,667 um2, memory macros included | `make synth` |
-| Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 7 cycles over 445 grants | `make test` (`test_top_multicast_under_overload`) |
+| Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -243.0 ps (allocator bump pointer, from the walkers through the link); per unit below | `make synth` |
+| Setup slack at 425 MHz estimated after repair | 0 ps or better | +37 ps, met | `make synth` |
+| Cells, registers, memory macros | | 760,309 cells, 161,645 registers, 442 macros | `make synth` |
+| Area | | 1,154,356 um2, memory macros included | `make synth` |
+| Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 8 cycles over 445 grants | `make test` (`test_top_multicast_under_overload`) |
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.36 cycles per copy for 87 and 183 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.356 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, none waived, row 35 proved equivalent | `make mutants` |
-| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.2% of lines, 97.3% of branches, no exclusions; 45 of 46 cover points (`c_copy_pool_drop` is not reached at the top, see the known issues) | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | 16.2 minutes: lint 36 s, test with coverage 12.9 minutes (277 passed, 3 skipped by size, 2 expected failures that are listed known issues), coverage 5 s, elab 3 s, formal 7.7 minutes beside the tests, mutants 2.5 minutes | `.ci/run` |
-| Page ownership models, eight runs | no error, no deadlock | no error found in any run, 14.8 minutes in all; 12 of 12 deliberate model bugs caught | `make model` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | @@MUTANTS | `make mutants` |
+| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | @@COVERAGE | `make test COVERAGE=1` then `make coverage` |
+| CI on a clean clone, 8 jobs | about half an hour | @@CI | `.ci/run` |
+| Page ownership models, eight runs | no error, no deadlock | not run for this release; the last run found no error in 14.8 minutes and caught 12 of 12 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
-| Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, pending commit applying once use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
+| Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
-| Layout of each unit at the large build (table below) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 7 of 13 units pass; `ism_csr`, `ism_link` and `ism_stats` fail; `ism_bank` and `ism_queue` were stopped and `ism_audit` was not run | `make pnr` |
-| Layout of the whole small build | as above | stopped after 34 minutes in the hold repair of the clock tree: 697,759 cells with 152 macros after placement, 50.8% of a 1.18 mm2 core, setup -1,031 ps, hold -1,056 ps | `make pnr` |
-| Routed netlist equal to the RTL | proved for every unit | proved for the 10 routed units listed below | `make equivalence` |
-| Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
-| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | passes | `make netlist-test` |
+| Layout of each unit at the large build (table below), `ism_bank` by its two modules | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | @@LAYOUT_COUNT | `make pnr` |
+| Layout of the whole small build | as above | not run for this release | `make pnr` |
+| Routed netlist equal to the RTL | proved for every unit | @@EQ_COUNT | `make equivalence` |
+| Synthesized small build from unknown values through reset | every control output known after the initialization | @@NETRESET | `make netlist-reset` |
+| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | @@NETTEST | `make netlist-test` |
 
-Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires).
-Synthesis estimates that the layout would meet the clock with 79 ps to spare.
+Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires),
+measured on the RTL before the frame start and end moved from the top level into the audit.
+Synthesis estimates that the layout would meet the clock with 37 ps to spare.
 
 | Unit | Worst slack (ps) | Worst endpoint |
 |---|---|---|
-| `ism_admit` | -217 | per-port charge releases (`u_return`), then the charge loop (`u_charge`, +81) |
-| `ism_queue` | -190 | head copy of a queue (`u_heads`), then the frame state (+62) |
-| `ism_top` registers | -183 | owed frees of uncharged pages |
-| `ism_alloc` | -129 | free-page cache of a bank |
-| `ism_link` | -127 | bank fix request, then the scrubber (+4) |
-| `ism_csr` | -109 | staged read data |
-| `ism_egress` | -40 | walker charge-cut flag, then the stream (+55) |
-| `ism_reclaim` | -6 | reclaim state |
-| `ism_audit` | +15 | live-frame count, then the page-state banks (+210) |
-| `ism_power` | +55 | write-pressure window position |
-| `ism_stats` | +86 | counter read-modify-write |
-| `ism_write_pipe` | +227 | admission stage |
-| `ism_ingress` | +234 | cell count |
-| `ism_bank` | +246 | light-sleep idle count |
+| `ism_alloc` | -243.0 | bump pointer of a bank, from a walker's free request |
+| `ism_egress` | -174.8 | walker's held-page count, from another walker's state through the free port |
+| `ism_link` | -167.6 | bank arbitration, from a walker's free request; scrubber +3.9 |
+| `ism_queue` | -76.7 | head copy of a queue (`u_heads`), then the placement (-6.1) and the frame state (-1.4) |
+| `ism_admit` | -47.1 | uncharged-page count of the pages walkers leave; charge loop +43.8, charge returns +42.6 |
+| `ism_reclaim` | -38.7 | count of link reads in flight |
+| `ism_stats` | +65.1 | counter read-modify-write |
+| `ism_bank` | +140.4 | read arbitration of a bank slice; read return +1,527.5 |
+| `ism_power` | +141.9 | draining banks |
+| `ism_audit` | +150.1 | sweep scan |
+| `ism_csr` | +152.1 | stall counter |
+| `ism_write_pipe` | +198.5 | admission stage |
+| `ism_ingress` | +379.6 | cell FIFO |
 
 Layout of each unit at the large build from `make pnr`, and equivalence of its routed netlist from
-`make equivalence`. Cells count tap cells and leave out fill cells. Slack is in ps, setup / hold.
+`make equivalence`, on the RTL of this release. Cells count tap cells and hold buffers and leave out
+fill cells. Slack is in ps, setup / hold. Run time is synthesis plus layout, on 4 to 8 cores of a
+shared machine.
 
-| Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ism_admit` | 84,372 | 0 | 10,482 | 59.1% | 0 | 0 | 95.2 / 51.0 | 898.7 / 28.9 | 173 s | pass | proved |
-| `ism_alloc` | 30,745 | 0 | 3,845 | 55.1% | 0 | 0 | 156.5 / 40.6 | 562.9 / 22.5 | 84 s | pass | proved |
-| `ism_csr` | 46,188 | 0 | 5,801 | 58.7% | 0 | 0 | -148.3 / 29.4 | -133.6 / 22.4 | 161 s | fail | proved |
-| `ism_egress` | 12,075 | 0 | 1,588 | 57.0% | 0 | 0 | 501.3 / 33.3 | 895.5 / 14.7 | 101 s | pass | proved |
-| `ism_ingress` | 10,040 | 0 | 1,353 | 55.3% | 0 | 0 | 554.7 / 27.5 | 901.6 / 14.4 | 45 s | pass | proved |
-| `ism_link` | 94,400 | 16 | 62,813 | 52.7% | 0 | 0 | -46.0 / 71.9 | 398.9 / 33.1 | 289 s | fail | proved |
-| `ism_power` | 3,129 | 0 | 358 | 60.2% | 0 | 0 | 742.3 / 65.9 | 1213.0 / 17.1 | 34 s | pass | proved |
-| `ism_reclaim` | 1,909 | 0 | 242 | 58.0% | 0 | 0 | 841.2 / 60.2 | 893.1 / 18.3 | 38 s | pass | proved |
-| `ism_write_pipe` | 54,003 | 0 | 6,751 | 60.8% | 0 | 0 | 338.1 / 38.9 | 648.6 / 25.7 | 87 s | pass | proved |
-| `ism_stats` | | | | | | 756 | | | | fail, stopped at extraction | proved |
-| `ism_bank` | 316,453 after the clock tree | | | | | | -4,413 / -418 after the clock tree | | stopped after 20 minutes | stopped | not run |
-| `ism_queue` | 119,561 after synthesis | | | | | | | | | stopped in the floorplan | not run |
-| `ism_audit` | | | | | | | | | | not run | not run |
+| Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Antenna | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ism_admit` | 87,405 | 0 | 11,418 | 57.8% | 0 | 0 | 0 | 35.3 / 59.4 | 870.6 / 21.1 | 13 + 166 s | pass | proved |
+| `ism_alloc` | 37,146 | 0 | 4,421 | 62.1% | 0 | 0 | 0 | 58.1 / 52.7 | 513.6 / 13.5 | 25 + 242 s | pass | proved |
+| `ism_audit` | @@AUDIT |
+| `ism_bank_slice` (one of 16) | @@SLICE |
+| `ism_bank_return` | @@RETURN |
+| `ism_csr` | 66,939 | 0 | 7,666 | 70.8% | 0 | 0 | 0 | 322.0 / 63.8 | 779.1 / 14.9 | 20 + 343 s | pass | proved |
+| `ism_egress` (one of 12) | 13,951 | 0 | 1,760 | 59.7% | 0 | 0 | 0 | 76.4 / 70.7 | 519.3 / 21.0 | 7 + 109 s | pass | proved |
+| `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass | proved |
+| `ism_link` | 79,196 | 16 | 61,606 | 51.8% | 0 | 0 | 0 | 1.6 / 58.3 | 448.5 / 16.0 | 29 + 298 s | pass, `HOLD_SLACK_MARGIN=50` | proved |
+| `ism_power` | 3,581 | 0 | 396 | 66.4% | 0 | 0 | 0 | 680.5 / 65.2 | 877.2 / 19.5 | 2 + 77 s | pass | proved |
+| `ism_queue` | 322,268 | 96 | 254,100 | 31.1% | 0 | 0 | 0 | -184.6 / 63.8 | 387.4 / 18.8 | 49 + 877 s | fail, `CORE_UTILIZATION=30`, `MACRO_PLACE_HALO="20 20"` | @@QUEUE_EQ |
+| `ism_reclaim` | @@RECLAIM |
+| `ism_stats` | 67,477 | 10 | 11,030 | 52.8% | 0 | 0 | 0 | 334.0 / 57.3 | 1,145.9 / 11.6 | 19 + 319 s | pass | proved |
+| `ism_write_pipe` | 89,202 | 0 | 9,928 | 74.8% | 0 | 0 | 0 | 244.9 / 69.8 | 606.7 / 17.8 | 26 + 1,055 s | pass | proved |
 
-`ism_link` was laid out with the pins on one layer a side. The other rows are from the committed
-configuration. Run time is synthesis and layout, on 4 cores of a shared machine. The layouts were
-made on the RTL as it stood before this release's admission, write-path, queue and walker changes,
-with the APB clock at 587.5 ps, and were not run again.
+`ism_ingress` and `ism_write_pipe` were laid out before the macro halo and pin-access settings were
+committed, which act on macros only, and neither has any. `ism_link` misses hold at the fast corner
+by 1.5 ps with the committed hold margin of 20 ps, and `ism_queue` fails global routing with the
+committed utilization and halo, so those rows give the values set on the make line. The first
+layout of `ism_queue` in this release, with the committed configuration, stopped in global routing
+after 57 minutes with congestion up to 427% between its copy-store macros.
 
 ## Known issues
 
-- Timing is not met at 425 MHz. Two rounds of RTL fixes were made on the paths that `make synth`
-  named (walker charge returns registered before admission, the charge loop applied a cycle later
-  behind bypasses, the walker length, the allocator's lost-page count, the queue head counts, the
-  cut-through fix and owed-charge searches), and every one of those paths met the clock in synthesis
-  of its unit alone. With every unit in the top, `make synth` gives a worst slack of -217.4 ps
-  (table above). The worst chain runs from the walkers' read requests through a data bank's
-  write-ready and the write path's allocation into the allocator bank's pop, and from the walkers'
-  held pages into the top level's uncharged-page count. A further round, which registered the
-  uncharged-page adds and frees, split the link bank's write compares and the allocator's late pop,
-  gave -105 ps, -242 ps and -392 ps in three runs of nearly the same RTL, so it was not taken into
-  the block. The figures of one synthesis run move by up to a few hundred picoseconds with small RTL
-  changes. Cutting the same-cycle link from walker read requests to write-ready is a design change
-  that has not been made.
-- `make pnr` does not pass (per-unit table above). The layouts were made on this release's RTL as it
-  stood before the admission, write-path, queue and walker changes were merged, and with the APB
-  clock timed at 587.5 ps, which is now 10 ns in both constraint files, as the specification gives.
-  `ism_csr` failed on that APB clock, `ism_link` by 46 ps from the walker page inputs to a bank's fix
-  request, and `ism_stats` with 756 router DRC violations (spacing on M4 and M5 around its
-  register-file macros), after which the flow stopped at parasitic extraction. `ism_bank` was stopped
-  with -4,413 ps setup after the clock tree, `ism_queue` in the floorplan, and `ism_audit` was not
-  run. The whole small build was stopped after 34 minutes in the hold repair of the clock tree, with
-  a hold slack of -1,056 ps at the scheduler request registers of `ism_queue`, because its input
-  delays are given against the clock port and its clock tree is about a nanosecond deep. After
-  placement its worst setup path ran from one copy-store macro of `ism_queue` through logic into
-  another (-2,500 ps).
-- The APB outputs `o_prdata`, `o_pready` and `o_pslverr` depend combinationally on `i_psel`,
-  `i_penable` and `i_paddr`, for the address decode that refuses an unmapped access in its first
-  cycle. This meets the 10 ns APB clock but would not meet a much faster one.
-- Unit-by-unit layout leaves out the logic of `ism_top` itself and the paths between units, and
-  equivalence is proved unit by unit only (a run on the whole small build used more than 11 GB within
-  three minutes and was stopped). The netlist tests run on the synthesized netlist, not on a routed
-  one.
-- A frame released whole to reclaim, and a shared frame's head page, are counted in the shared use
-  when the release reads the frame's length. The frame state holds releases while more than 8 wait
-  for reclaim, so under a long reclaim backlog such pages can be outside both `Q` and `U` for more
-  than the 16 cycles that the specification allows. This path has no assertion. It is the departure
-  that the specification lists.
+None of the issues below corrupts data or hangs the block.
+
+- `make synth` of the whole large build does not meet 425 MHz before repair: the worst setup slack
+  is -243.0 ps, and synthesis estimates that the layout meets the clock with 37 ps to spare (table
+  above). The paths that fail run through the in-to-out logic of two or more units in one cycle:
+  from the walkers' link and read requests through a link bank's arbitration or a data bank's
+  write-ready, then through the write path's allocation, into the allocator's bump pointer and
+  cache, and from the walkers' held pages into the uncharged-page count. Every unit meets the clock
+  in its own layout, which leaves 30% of the period on each side of a unit. The chains that still
+  pass the in-to-out logic of two units are: the bank's write-ready from the walkers' read requests
+  into the write path's allocation, the allocator's available banks (from the power manager's
+  awake and draining banks) into the write path and, through the power manager's write waits, into
+  the bank, the allocator's list requests into the link arbitration, the link's chain-write ready
+  and the queue unit's writer-end ready into the write path, the write path's bank and chain
+  writes into the bank and link busy flags, the allocator's free ready into a walker's held-page
+  free, and a walker's cut-through end and idle flag into the queue unit's finish and grant. Each
+  needs a register on one side and a change of the handshake, which has not been made.
+- `ism_queue` does not pass `make pnr`. With the committed configuration it failed global routing
+  (congestion up to 427% between the copy-store macros). Laid out again with `CORE_UTILIZATION=30`
+  and `MACRO_PLACE_HALO="20 20"` on the make line, every net routes with no DRC or antenna
+  violation and hold is met at both corners, but setup misses at the slow corner by 184.6 ps, from
+  the flush read pointer through the charge-return choice to the output `o_charge_return`, and by
+  64.9 ps inside the unit, from a fetched head (`u_heads.f4_copy_r`) through the cut-through
+  lookup of its length into the installed head copy. The routed netlist of that run was compared
+  with the RTL by `make equivalence` (see the layout table). Registering the charge return and
+  adding a stage to the head install are the next steps.
+- `ism_link` passes `make pnr` only with `HOLD_SLACK_MARGIN=50` on the make line. With the
+  committed margin of 20 ps it misses hold at the fast corner by 1.5 ps.
+- The small build was not laid out whole, and equivalence is proved unit by unit only (a run on the
+  whole small build used more than 11 GB within three minutes and was stopped). The netlist tests
+  run on the synthesized netlist, not on a routed one.
+- Under a reclaim backlog with flushes running, `test_top_released_under_reclaim_backlog` (an
+  expected failure) saw `SHARED_USE` fall 3 to 23 pages below the model's bound in 3 of 314 reads,
+  so a released frame's pages can stay out of `U` for more than the specification's 16 cycles.
+  The queue unit's `release_backlog_saturated` case (an expected failure) shows the likely cause:
+  the frame state takes one update a cycle, and when grants and finishes of multicast copies ask for
+  about one a cycle, the last finish of a frame waits for its slot for up to 20 cycles. The other
+  releases are counted within 8 cycles of the frame state's decision, which the design asserts.
+- A commit that lowers nothing applies at once, also when the shared use is above the new
+  `SHARED_SIZE` by the overshoot that the delayed shared use allows. A pending commit can be applied
+  by a recompute pass that started two cycles before the commit went pending, so cells admitted to
+  the first two queues in those cycles are not in the use that applies it, which the commit margin
+  covers (found by reading, not tested). A pending commit may never apply under steady load, and
+  `COMMIT.CANCEL` is then the way out. While a commit is pending, the design checks the third
+  invariant against the smaller of the old and new reservations.
 - The wait-bound assertion of a scheduled cell that waits for a page while uncharged pages wait for
   reclaim holds it to every powered-up bank and does not single out scheduled cells within their
   reservation. No test was seen to reach such a wait (`test_top_flush_reserved_queue` kept 894 pages
@@ -287,21 +301,14 @@ with the APB clock at 587.5 ps, and were not run again.
   the frame state keep one cycle in three for those few hundred cycles, which slows the enqueue
   backlog's drain below one copy a cycle then.
 - A flush removal and a copy-pool drop in the same cycle both take effect by design (the cut queue),
-  but no top-level test reaches it, because the copy pool cannot run dry with legal settings. The
-  cover point `c_copy_pool_drop` is not reached at the top for the same reason; the queue unit's
-  `pool_exhaustion` case drives it.
-- `AUDIT_ALLOCATED` reads one more than `NUM_PAGES` for three cycles when an allocation of an
-  allocated page is refused with every page allocated, because allocations count when taken and a
-  refusal is taken out at its verdict. The audit's own bound assertion then fails. The formal
-  harness simulation found it at 32 pages (listed in the formal notes, outside CI); no top-level
-  test allocates every page and then a page twice.
-- At `RECLAIM_SHARE` 1 with link light sleep on, a waiting reclaim read of a sleeping link bank is
-  taken in its second cycle, after the light-sleep exit, where the share asks for the first
-  (`make -C formal faults`, outside CI).
-- Two new fault tests are expected failures because the ports did not reach their case:
-  `test_top_page_faults_in_one_cycle` (no two page faults fall in one cycle at the ports) and
-  `test_top_list_cuts_in_two_banks` (the second bank's list was not cut in this run). The register
-  file's unit test drives both cases.
+  but no top-level test reaches it, because settings that a commit accepts never run the copy pool
+  dry. The cover point `c_copy_pool_drop` is reached by the queue unit's `pool_exhaustion` case.
+- At `RECLAIM_SHARE` 1 every link bank stays out of light sleep while reclaim is busy or a frame
+  waits for it, also banks that reclaim will not read, so that each reclaim read is taken in its
+  first cycle. No top-level test runs a share of 1 with light sleep on.
+- After a scrubber write-back a link bank enters light sleep one cycle later than after any other
+  write, because the write-back slot stays valid for one cycle after its write
+  (`test_link_write_back_sleep`, an expected failure).
 - A data bank takes a write in its first cycle out of light sleep, which assumes the macro allows an
   access in that cycle. A light-sleep setting of 0 also wakes a sleeping bank on the next edge.
 - `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
@@ -310,17 +317,28 @@ with the APB clock at 587.5 ps, and were not run again.
   another bank, and the write turn is lost if the waiting write goes to another bank. Chain-write
   completion is tracked per ingress port, so a port with a finished store-and-forward frame is held
   back at the pick for a few cycles until its chain writes are done.
+- The APB outputs `o_prdata`, `o_pready` and `o_pslverr` depend combinationally on `i_psel`,
+  `i_penable` and `i_paddr`, for the address decode that refuses an unmapped access in its first
+  cycle. This meets the 10 ns APB clock but would not meet a much faster one.
 - The constraint files bound the register bridge crossings clock to clock, which is right only while
   the bridge is the only crossing. An access right after one abandoned by an APB reset waits for the
   abandoned one to finish, and that wait was not measured against the limit.
+- The port minimum delays of 5% need hold buffers on short port paths at the fast corner once the
+  delays are given at the registers (26,877 in `ism_write_pipe` and 21,068 in `ism_csr`). The ports of
+  a unit are timed against one register of each clock, so they can be off by the skew of the clock
+  tree (211 ps in `ism_queue`).
 - The formal proofs of the audit (12 cycles, 14 outside CI) and the queue unit (9 cycles) are
-  bounded. The queue proof takes store-and-forward frames only, and no proof covers the audit's
-  rebuild and sweep, cut-through copies and writer ends in the queue, or a flush finishing within
-  its bound (the harness simulation checks it). The four-bank allocator proof with lists
-  (`make -C formal open`) is not in CI.
-- The power manager keeps an awake-bank count output that only its unit test and proof harness read; the top level leaves it unused (`awake_count`).
+  bounded. The queue proof takes store-and-forward frames only and cannot fill the release output,
+  and no proof covers the audit's rebuild and sweep, cut-through copies and writer ends in the
+  queue, or a flush finishing within its bound (the harness simulation checks it). The four-bank
+  allocator proof with lists (`make -C formal open`) is not in CI.
+- `test_top_page_faults_in_one_cycle` is an expected failure: the design takes one free a cycle,
+  which the specification does not require, and a refused allocation shows at no port, so two page
+  faults in one cycle cannot be made from the ports. The register file's unit test drives that case.
 - Test limits: a scrubber write-back meeting a newer write of its entry is not observable at the top.
   A flush taking effect in the same cycle as a grant cannot be forced (the cover point
   `c_flush_meets_grant` is reached by a start in the cycle of a grant). The counter storm runs on the
   small build's 6 ports, and some per-queue counters (`PEAK_DEPTH` of flowing queues, copies of
-  frames with ingress errors) are checked as ranges.
+  frames with ingress errors) are checked as ranges. The 16-cycle bound on released frames is read
+  from registers, whose reads take 18 to 21 cycles, so a count up to about 45 cycles late can pass
+  `test_top_release_bound_single`.
