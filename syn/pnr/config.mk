@@ -21,7 +21,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Leave a channel on the pin side of each macro for the wires that leave its pins on M4. The
 # register files have 210 pins on one 34 um edge.
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO ?= 10 10
 
 # Slow and fast corners, repaired at the slow one
 export CORNER = WC
@@ -29,7 +29,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
+# Floorplan and placement. The make line may set the utilization, the macro halo and the hold
+# margin for one unit: ism_queue needs CORE_UTILIZATION=30 and MACRO_PLACE_HALO="20 20" to route
+# between its 96 macros, and ism_link HOLD_SLACK_MARGIN=50 to meet hold at the fast corner.
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
