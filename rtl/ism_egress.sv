@@ -7,7 +7,6 @@ module ism_egress
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
-    input  logic i_open,
     output logic o_idle,
 
     // Grant
@@ -97,7 +96,6 @@ module ism_egress
   ) u_walk (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_open              (i_open),
       .o_idle              (o_idle),
       .i_walk_valid        (i_walk_valid),
       .i_walk              (i_walk),

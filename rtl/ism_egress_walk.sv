@@ -7,7 +7,6 @@ module ism_egress_walk
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
-    input  logic i_open,
     output logic o_idle,
 
     // Grant
@@ -671,7 +670,7 @@ module ism_egress_walk
   end
 
   // A new walk needs the previous frame's information slot to be free
-  assign o_idle           = i_open && (walk_state_r == WALK_IDLE) && i_stream_room;
+  assign o_idle           = (walk_state_r == WALK_IDLE) && i_stream_room;
 
   assign o_walk_start     = walk_start;
   assign o_tag            = tag_r;

@@ -740,7 +740,6 @@ module ism_top
     ) u_egress (
         .i_clk               (i_clk),
         .i_rst_n             (core_rst_n),
-        .i_open              (core_open),
         .o_idle              (walker_idle[port]),
         .i_walk_valid        (walk_valid[port]),
         .i_walk              (walk[port]),

@@ -687,14 +687,12 @@ class Env:
     async def reset(self):
         dut = self.dut
         dut.i_rst_n.value = 0
-        dut.i_open.value = 0
         for name in ("i_walk_valid", "i_lone_valid", "i_writer_end_notify", "i_read_ready", "i_read_rvalid",
                      "i_link_ready", "i_link_rvalid", "i_free_ready", "i_finish_ready", "i_tx_tready"):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
-        dut.i_open.value = 1
         await RisingEdge(dut.i_clk)
 
     async def run(self):
