@@ -12,15 +12,12 @@ module ism_audit_formal
     input logic                                        i_alloc_valid,
     input page_t                                       i_alloc_page,
     input logic                                        i_alloc_epoch,
+    input logic                                        i_alloc_chained,
     input logic                                        i_free_valid,
     input page_t                                       i_free_page,
     input logic                                        i_free_head,
     input logic   [   NUM_BANKS-1:0]                   i_entry_valid,
     input index_t [   NUM_BANKS-1:0]                   i_entry_index,
-    input logic                                        i_frame_start,
-    input logic                                        i_frame_start_epoch,
-    input logic                                        i_frame_end,
-    input logic                                        i_frame_end_epoch,
     input logic   [PAGE_COUNT_W-1:0]                   i_free_count,
     input logic                                        i_free_busy,
     input logic                                        i_push_ready,
@@ -40,8 +37,6 @@ module ism_audit_formal
   page_t                       free_page;
   logic                        free_refused;
   logic                        free_push;
-  logic                        free_head;
-  logic                        free_epoch;
   logic        [NUM_BANKS-1:0] entry_ready;
   logic        [NUM_BANKS-1:0] entry_done;
   logic        [NUM_BANKS-1:0] entry_refused;
@@ -75,6 +70,7 @@ module ism_audit_formal
       .i_alloc_valid      (i_alloc_valid),
       .i_alloc_page       (i_alloc_page),
       .i_alloc_epoch      (i_alloc_epoch),
+      .i_alloc_chained    (i_alloc_chained),
       .i_free_valid       (i_free_valid),
       .i_free_page        (i_free_page),
       .i_free_head        (i_free_head),
@@ -82,18 +78,12 @@ module ism_audit_formal
       .o_free_page        (free_page),
       .o_free_refused     (free_refused),
       .o_free_push        (free_push),
-      .o_free_head        (free_head),
-      .o_free_epoch       (free_epoch),
       .i_entry_valid      (i_entry_valid),
       .i_entry_index      (i_entry_index),
       .o_entry_ready      (entry_ready),
       .o_entry_done       (entry_done),
       .o_entry_refused    (entry_refused),
       .o_entry_index      (entry_index),
-      .i_frame_start      (i_frame_start),
-      .i_frame_start_epoch(i_frame_start_epoch),
-      .i_frame_end        (i_frame_end),
-      .i_frame_end_epoch  (i_frame_end_epoch),
       .i_free_count       (i_free_count),
       .i_free_busy        (i_free_busy),
       .o_free_drain       (free_drain),

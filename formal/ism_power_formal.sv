@@ -46,6 +46,7 @@ module ism_power_formal
       .o_bank_draining  (draining),
       .o_bank_waking    (waking),
       .o_bank_shutdown  (shutdown),
+      .o_bank_on        (),
       .o_bank_restart   (restart),
       .o_bank_state     (state),
       .o_bank_write_wait(write_wait)

@@ -10,10 +10,11 @@ module ism_audit
     input logic [NUM_BANKS-1:0]                   i_bank_awake,
     input logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bump,
 
-    // Allocations
+    // Allocations, chained when the page follows another of its frame
     input logic  i_alloc_valid,
     input page_t i_alloc_page,
     input logic  i_alloc_epoch,
+    input logic  i_alloc_chained,
 
     // Frees, with their verdicts three cycles later
     input  logic  i_free_valid,
@@ -23,8 +24,6 @@ module ism_audit
     output page_t o_free_page,
     output logic  o_free_refused,
     output logic  o_free_push,
-    output logic  o_free_head,
-    output logic  o_free_epoch,
 
     // Pages entering a bank's cache
     input  logic   [NUM_BANKS-1:0] i_entry_valid,
@@ -33,12 +32,6 @@ module ism_audit
     output logic   [NUM_BANKS-1:0] o_entry_done,
     output logic   [NUM_BANKS-1:0] o_entry_refused,
     output index_t [NUM_BANKS-1:0] o_entry_index,
-
-    // Live frames: first cell, and head page freed
-    input logic i_frame_start,
-    input logic i_frame_start_epoch,
-    input logic i_frame_end,
-    input logic i_frame_end_epoch,
 
     // Allocator counts
     input  logic [PAGE_COUNT_W-1:0] i_free_count,
@@ -189,6 +182,8 @@ module ism_audit
   logic                          sweep_end_blocked;
   logic         [  SETTLE_W-1:0] settle_r;
   logic         [  SETTLE_W-1:0] settle_nxt;
+  logic                          frame_start;
+  logic                          frame_end;
   page_count_t  [           1:0] live_r;
   page_count_t  [           1:0] live_nxt;
 
@@ -207,6 +202,7 @@ module ism_audit
   logic                          counts_differ;
   logic                          alloc_refused;
   logic                          free_refused;
+  logic                          free_epoch;
   logic         [BANK_SUM_W-1:0] double_allocs;
   logic         [ NUM_BANKS-1:0] entry_refused_lowest;
   logic                          fault_seen;
@@ -324,8 +320,7 @@ module ism_audit
   assign o_free_page = free_update_page_r;
   assign o_free_refused = free_refused;
   assign o_free_push = free_update_r && !free_refused && free_update_push_r;
-  assign o_free_head = free_update_r && free_update_head_r;
-  assign o_free_epoch = ((bank_free_done & bank_free_epoch) != '0);
+  assign free_epoch = ((bank_free_done & bank_free_epoch) != '0);
 
   // Collect scan words: the rebuild wants free pages, the sweep allocated pages of the old epoch
   always_comb begin
@@ -419,14 +414,20 @@ module ism_audit
       .o_done         (sweep_finished)
   );
 
+  // Frame starts and ends
+  // A frame starts with the allocation of its first page and ends when the verdict of its head
+  // page frees it. The head's page state gives the epoch, so both ends count against one epoch.
+  assign frame_start = i_alloc_valid && !i_alloc_chained;
+  assign frame_end   = free_update_r && free_update_head_r && !free_refused;
+
   // Live frames per epoch
   always_comb begin
     live_nxt = live_r;
-    if (i_frame_start) begin
-      live_nxt[i_frame_start_epoch] = live_nxt[i_frame_start_epoch] + page_count_t'(1);
+    if (frame_start) begin
+      live_nxt[epoch_r] = live_nxt[epoch_r] + page_count_t'(1);
     end
-    if (i_frame_end) begin
-      live_nxt[i_frame_end_epoch] = live_nxt[i_frame_end_epoch] - page_count_t'(1);
+    if (frame_end) begin
+      live_nxt[free_epoch] = live_nxt[free_epoch] - page_count_t'(1);
     end
   end
 
@@ -659,8 +660,7 @@ module ism_audit
 
   a_live_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_frame_end |-> live_r[i_frame_end_epoch] != '0 ||
-      (i_frame_start && i_frame_start_epoch == i_frame_end_epoch))
+      frame_end |-> live_r[free_epoch] != '0 || (frame_start && epoch_r == free_epoch))
   else $error("%m: frame end with no live frame of its epoch");
 
   a_allocated_bound :

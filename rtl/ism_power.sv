@@ -25,6 +25,7 @@ module ism_power
     output logic [NUM_BANKS-1:0] o_bank_draining,
     output logic [NUM_BANKS-1:0] o_bank_waking,
     output logic [NUM_BANKS-1:0] o_bank_shutdown,
+    output logic [NUM_BANKS-1:0] o_bank_on,
     output logic [NUM_BANKS-1:0] o_bank_restart,
     output logic [NUM_BANKS-1:0][STATE_W-1:0] o_bank_state,
 
@@ -357,11 +358,12 @@ module ism_power
   end
 
   // Outputs
-  assign o_bank_awake    = awake_r;
-  assign o_bank_draining = draining_r;
-  assign o_bank_waking   = waking_r;
-  assign o_bank_shutdown = shutdown_r;
-  assign o_bank_restart  = restart_r;
+  assign o_bank_awake      = awake_r;
+  assign o_bank_draining   = draining_r;
+  assign o_bank_waking     = waking_r;
+  assign o_bank_shutdown   = shutdown_r;
+  assign o_bank_on         = ~shutdown_r;
+  assign o_bank_restart    = restart_r;
 
   // Hold the data writes of the allocation set while a cell waits for a bank slot
   assign o_bank_write_wait = i_alloc_available & awake_r & ~draining_r & {NUM_BANKS{write_wait_r}};

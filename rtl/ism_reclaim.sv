@@ -30,6 +30,7 @@ module ism_reclaim
 
     // Status, with the pages an uncorrectable link leaves to the sweep
     output logic        o_busy,
+    output logic        o_pending,
     output logic        o_uncorrectable,
     output cell_count_t o_left_pages
 );
@@ -317,6 +318,10 @@ module ism_reclaim
   assign o_uncorrectable = uncorrectable_r;
   assign o_left_pages = left_pages_r;
 
+  // Raise pending a cycle ahead of any link read, as a chain waiting at the input can start one
+  // in the next cycle. The link wakes its banks on it.
+  assign o_pending = o_busy || i_release_valid || i_discard_valid;
+
   // Assertions
 `ifndef SYNTHESIS
   logic checks_on;
@@ -352,6 +357,12 @@ module ism_reclaim
       flight_valid_r
   )))
   else $error("%m: reads in flight miscounted");
+
+  a_pending_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_link_valid |-> $past(
+      o_pending
+  ))
+  else $error("%m: link read without pending raised in the cycle before");
 
   a_one_intake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

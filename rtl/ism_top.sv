@@ -169,6 +169,7 @@ module ism_top
   logic          [       PAGE_COUNT_W-1:0]                    free_count;
   logic                                                       enqueue_backlog;
   logic                                                       reclaim_busy;
+  logic                                                       reclaim_pending;
   logic                                                       reclaim_uncorrectable;
   logic                                                       link_error_valid;
   link_capture_t                                              link_error_capture;
@@ -215,8 +216,6 @@ module ism_top
   page_t                                                      verdict_page;
   logic                                                       verdict_refused;
   logic                                                       verdict_push;
-  logic                                                       verdict_head;
-  logic                                                       verdict_epoch;
   logic          [          NUM_BANKS-1:0]                    entry_valid;
   index_t        [          NUM_BANKS-1:0]                    entry_index;
   logic          [          NUM_BANKS-1:0]                    entry_ready;
@@ -234,8 +233,6 @@ module ism_top
   logic                                                       free_busy;
   logic          [          NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_bump;
   logic          [       PAGE_COUNT_W-1:0]                    checked_free_count;
-  logic                                                       frame_start;
-  logic                                                       frame_end;
   logic                                                       sweep_busy;
   logic                                                       sweep_done;
   logic                                                       sweep_blocked;
@@ -471,70 +468,60 @@ module ism_top
       .o_bank_busy         (list_busy)
   );
 
-  // Page audit: page state, page-count audit, leak sweep and free-list rebuild
-  // A frame starts with the allocation of its first page and ends when its head is freed, by
-  // reclaim or by the walker of an unshared frame. The head's page state gives the epoch, so both
-  // ends count against the same epoch.
-  assign frame_start = alloc_valid && !chain_valid;
-  assign frame_end   = verdict_valid && verdict_head && !verdict_refused;
-
   // Double allocations of one cycle, counted by the register file
   ism_csr_pkg::event_count_t fault_allocs;
 
+  // Page audit: page state, page-count audit, leak sweep and free-list rebuild
+  // The audit counts an allocation without a chain write in its cycle as the start of a frame.
   ism_audit u_audit (
-      .i_clk              (i_clk),
-      .i_rst_n            (core_rst_n),
-      .i_bank_awake       (bank_powered_up),
-      .i_bump             (bank_bump),
-      .i_alloc_valid      (alloc_valid),
-      .i_alloc_page       ({alloc_bank, alloc_index[alloc_bank]}),
-      .i_alloc_epoch      (current_epoch),
-      .i_free_valid       (check_valid),
-      .i_free_page        (check_page),
-      .i_free_head        (check_head),
-      .o_free_done        (verdict_valid),
-      .o_free_page        (verdict_page),
-      .o_free_refused     (verdict_refused),
-      .o_free_push        (verdict_push),
-      .o_free_head        (verdict_head),
-      .o_free_epoch       (verdict_epoch),
-      .i_entry_valid      (entry_valid),
-      .i_entry_index      (entry_index),
-      .o_entry_ready      (entry_ready),
-      .o_entry_done       (entry_done),
-      .o_entry_refused    (entry_refused),
-      .o_entry_index      (entry_done_index),
-      .i_frame_start      (frame_start),
-      .i_frame_start_epoch(current_epoch),
-      .i_frame_end        (frame_end),
-      .i_frame_end_epoch  (verdict_epoch),
-      .i_free_count       (checked_free_count),
-      .i_free_busy        (free_busy),
-      .o_free_drain       (free_drain),
-      .i_sweep_start      (sweep_start),
-      .i_sweep_timeout    (sweep_timeout),
-      .o_sweep_free_valid (free_valid[FREE_SOURCE_SWEEP]),
-      .o_sweep_free_page  (free_page[FREE_SOURCE_SWEEP]),
-      .i_sweep_free_ready (free_ready[FREE_SOURCE_SWEEP]),
-      .o_sweep_busy       (sweep_busy),
-      .o_sweep_done       (sweep_done),
-      .o_sweep_blocked    (sweep_blocked),
-      .o_sweep_freed      (sweep_freed),
-      .o_epoch            (current_epoch),
-      .i_rebuild_start    (rebuild_start),
-      .o_rebuilding       (audit_rebuilding),
-      .o_rebuild_done     (rebuild_done),
-      .o_push_valid       (rebuild_push_valid),
-      .o_push_page        (rebuild_push_page),
-      .i_push_ready       (rebuild_push_ready),
-      .o_audit_mismatch   (audit_mismatch),
-      .o_audit_allocated  (audit_allocated),
-      .o_fault_allocs     (fault_allocs),
-      .o_fault_free       (fault_free),
-      .o_fault_valid      (fault_valid),
-      .o_fault_is_free    (fault_is_free),
-      .o_fault_page       (fault_page),
-      .o_irq_event        (audit_irq_event)
+      .i_clk             (i_clk),
+      .i_rst_n           (core_rst_n),
+      .i_bank_awake      (bank_powered_up),
+      .i_bump            (bank_bump),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc_page      ({alloc_bank, alloc_index[alloc_bank]}),
+      .i_alloc_epoch     (current_epoch),
+      .i_alloc_chained   (chain_valid),
+      .i_free_valid      (check_valid),
+      .i_free_page       (check_page),
+      .i_free_head       (check_head),
+      .o_free_done       (verdict_valid),
+      .o_free_page       (verdict_page),
+      .o_free_refused    (verdict_refused),
+      .o_free_push       (verdict_push),
+      .i_entry_valid     (entry_valid),
+      .i_entry_index     (entry_index),
+      .o_entry_ready     (entry_ready),
+      .o_entry_done      (entry_done),
+      .o_entry_refused   (entry_refused),
+      .o_entry_index     (entry_done_index),
+      .i_free_count      (checked_free_count),
+      .i_free_busy       (free_busy),
+      .o_free_drain      (free_drain),
+      .i_sweep_start     (sweep_start),
+      .i_sweep_timeout   (sweep_timeout),
+      .o_sweep_free_valid(free_valid[FREE_SOURCE_SWEEP]),
+      .o_sweep_free_page (free_page[FREE_SOURCE_SWEEP]),
+      .i_sweep_free_ready(free_ready[FREE_SOURCE_SWEEP]),
+      .o_sweep_busy      (sweep_busy),
+      .o_sweep_done      (sweep_done),
+      .o_sweep_blocked   (sweep_blocked),
+      .o_sweep_freed     (sweep_freed),
+      .o_epoch           (current_epoch),
+      .i_rebuild_start   (rebuild_start),
+      .o_rebuilding      (audit_rebuilding),
+      .o_rebuild_done    (rebuild_done),
+      .o_push_valid      (rebuild_push_valid),
+      .o_push_page       (rebuild_push_page),
+      .i_push_ready      (rebuild_push_ready),
+      .o_audit_mismatch  (audit_mismatch),
+      .o_audit_allocated (audit_allocated),
+      .o_fault_allocs    (fault_allocs),
+      .o_fault_free      (fault_free),
+      .o_fault_valid     (fault_valid),
+      .o_fault_is_free   (fault_is_free),
+      .o_fault_page      (fault_page),
+      .o_irq_event       (audit_irq_event)
   );
 
   assign free_head[FREE_SOURCE_SWEEP] = 1'b0;
@@ -554,13 +541,11 @@ module ism_top
       .o_bank_draining  (bank_draining),
       .o_bank_waking    (bank_waking),
       .o_bank_shutdown  (bank_shutdown),
+      .o_bank_on        (bank_awake),
       .o_bank_restart   (bank_restart),
       .o_bank_state     (bank_state),
       .o_bank_write_wait(bank_write_wait)
   );
-
-  // Show waking banks as awake, as they are powered
-  assign bank_awake = ~bank_shutdown;
 
   // Allocate only from the allocation set, and access no waking or shut-down bank
 `ifndef SYNTHESIS
@@ -607,7 +592,7 @@ module ism_top
   ism_link u_link (
       .i_clk                  (i_clk),
       .i_rst_n                (core_rst_n),
-      .i_bank_on              (~bank_shutdown),
+      .i_bank_on              (bank_awake),
       .i_reclaim_share        (settings.reclaim_share),
       .i_light_sleep_idle     (settings.light_sleep_idle),
       .i_scrub_interval       (scrub_interval),
@@ -638,7 +623,7 @@ module ism_top
       .o_list_uncorrectable   (list_uncorrectable),
       .i_reclaim_valid        (reclaim_link_valid),
       .i_reclaim_page         (reclaim_link_page),
-      .i_reclaim_busy         (reclaim_busy || release_valid || discard_valid),
+      .i_reclaim_busy         (reclaim_pending),
       .o_reclaim_ready        (reclaim_link_ready),
       .o_reclaim_rvalid       (reclaim_link_rvalid),
       .o_reclaim_next         (reclaim_link_next),
@@ -819,6 +804,7 @@ module ism_top
       .o_free_head         (free_head[FREE_SOURCE_RECLAIM]),
       .i_free_ready        (free_ready[FREE_SOURCE_RECLAIM]),
       .o_busy              (reclaim_busy),
+      .o_pending           (reclaim_pending),
       .o_uncorrectable     (reclaim_uncorrectable),
       .o_left_pages        (reclaim_left_pages)
   );

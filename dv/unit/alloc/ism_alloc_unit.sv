@@ -78,8 +78,6 @@ module ism_alloc_unit
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed through the audit's own outputs instead
   logic   [          NUM_BANKS-1:0]                   bank_rebuilding;
-  logic                                               verdict_head;
-  logic                                               verdict_epoch;
   logic                                               sweep_blocked;
   ism_csr_pkg::event_count_t                          fault_allocs;
   logic                                               fault_free;
@@ -155,6 +153,7 @@ module ism_alloc_unit
       .i_alloc_valid      (i_alloc_valid),
       .i_alloc_page       ({i_alloc_bank, o_alloc_index[i_alloc_bank]}),
       .i_alloc_epoch      (epoch),
+      .i_alloc_chained    (1'b1),
       .i_free_valid       (check_valid),
       .i_free_page        (check_page),
       .i_free_head        (check_head),
@@ -162,18 +161,12 @@ module ism_alloc_unit
       .o_free_page        (verdict_page),
       .o_free_refused     (verdict_refused),
       .o_free_push        (verdict_push),
-      .o_free_head        (verdict_head),
-      .o_free_epoch       (verdict_epoch),
       .i_entry_valid      (entry_valid),
       .i_entry_index      (entry_index),
       .o_entry_ready      (entry_ready),
       .o_entry_done       (entry_done),
       .o_entry_refused    (entry_refused),
       .o_entry_index      (entry_done_index),
-      .i_frame_start      (1'b0),
-      .i_frame_start_epoch(1'b0),
-      .i_frame_end        (1'b0),
-      .i_frame_end_epoch  (1'b0),
       .i_free_count       (checked_free_count),
       .i_free_busy        (free_busy),
       .o_free_drain       (free_drain),

@@ -130,14 +130,11 @@ class Bench:
         dut.i_alloc_valid.value = 0
         dut.i_alloc_page.value = 0
         dut.i_alloc_epoch.value = 0
+        dut.i_alloc_chained.value = 1
         dut.i_free_valid.value = 0
         dut.i_free_page.value = 0
         dut.i_entry_valid.value = 0
         dut.i_entry_index.value = 0
-        dut.i_frame_start.value = 0
-        dut.i_frame_start_epoch.value = 0
-        dut.i_frame_end.value = 0
-        dut.i_frame_end_epoch.value = 0
         dut.i_free_count.value = self.geometry.pages
         dut.i_free_busy.value = 0
         dut.i_free_head.value = 0
@@ -303,8 +300,8 @@ class Bench:
         banks = self.geometry.banks
         model = self.model
         epoch = int(dut.o_epoch.value)
-        dut.i_frame_start.value = 0
-        dut.i_frame_end.value = 0
+        dut.i_alloc_chained.value = 1
+        dut.i_free_head.value = 0
         dut.i_alloc_valid.value = 0
         dut.i_free_valid.value = 0
         dut.i_sweep_free_ready.value = 0
@@ -414,8 +411,9 @@ class Bench:
             return None
         page = self.pool[self.rng.choice(candidates)].popleft()
         if not frame.pages:
-            self.dut.i_frame_start.value = 1
-            self.dut.i_frame_start_epoch.value = frame.epoch
+            # Take the audit's epoch of this cycle, which counts the frame from its first page
+            frame.epoch = epoch
+            self.dut.i_alloc_chained.value = 0
             self.model.live[frame.epoch] += 1
         frame.pages.append(page)
         if len(frame.pages) == frame.cells:
@@ -443,8 +441,7 @@ class Bench:
         frame.pages.pop()
         if not frame.pages:
             self.frames.remove(frame)
-            self.dut.i_frame_end.value = 1
-            self.dut.i_frame_end_epoch.value = frame.epoch
+            self.dut.i_free_head.value = 1
             self.model.live[frame.epoch] -= 1
         return page
 
