@@ -186,7 +186,10 @@ The environment is assumed to behave as follows:
   shut-down bank holds no allocated page,
 * a reclaim read is presented only when the reclaim busy input was high in
   the cycle before, as reclaim raises it in the cycle in which it takes a
-  frame. The link checks this rule in simulation (``a_reclaim_busy_ahead``).
+  frame. The link checks this rule in simulation (``a_reclaim_busy_ahead``),
+  and the reclaim unit, which raises its pending output while it is busy or a
+  release or discard waits at its input, checks that every link read follows a
+  cycle with it high (``a_pending_ahead``).
 
 ``reclaim_share_prove`` leaves the share and ``LIGHT_SLEEP_IDLE`` free, and
 ``reclaim_share_sleep_prove`` pins the share to 1 with light sleep on. Both run

@@ -15,6 +15,7 @@ module ism_alloc
     output logic   [NUM_BANKS-1:0]                    o_alloc_available,
     output logic   [NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] o_alloc_level,
     output index_t [NUM_BANKS-1:0]                    o_alloc_index,
+    output page_t                                     o_alloc_page,
     input  logic                                      i_alloc_valid,
     input  bank_t                                     i_alloc_bank,
 
@@ -194,6 +195,9 @@ module ism_alloc
       bank_lost_pending[bank] = (bank_lost[bank] != '0);
     end
   end
+
+  // Name the page that an allocation takes, for the page audit
+  assign o_alloc_page = {i_alloc_bank, o_alloc_index[i_alloc_bank]};
 
   // Retire lost pages of one bank per cycle, lowest bank first
   // The pick is registered to keep it off the count adders. A bank picked again after its

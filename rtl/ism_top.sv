@@ -199,6 +199,7 @@ module ism_top
   logic          [          NUM_BANKS-1:0]                    alloc_available;
   logic          [          NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
   index_t        [          NUM_BANKS-1:0]                    alloc_index;
+  page_t                                                      alloc_page;
   logic                                                       alloc_valid;
   bank_t                                                      alloc_bank;
 
@@ -425,6 +426,7 @@ module ism_top
       .o_alloc_available   (alloc_available),
       .o_alloc_level       (alloc_level),
       .o_alloc_index       (alloc_index),
+      .o_alloc_page        (alloc_page),
       .i_alloc_valid       (alloc_valid),
       .i_alloc_bank        (alloc_bank),
       .i_free_valid        (free_valid),
@@ -479,7 +481,7 @@ module ism_top
       .i_bank_awake      (bank_powered_up),
       .i_bump            (bank_bump),
       .i_alloc_valid     (alloc_valid),
-      .i_alloc_page      ({alloc_bank, alloc_index[alloc_bank]}),
+      .i_alloc_page      (alloc_page),
       .i_alloc_epoch     (current_epoch),
       .i_alloc_chained   (chain_valid),
       .i_free_valid      (check_valid),
@@ -920,7 +922,6 @@ module ism_top
       .i_reclaim_busy           (reclaim_busy),
       .i_backlog                (enqueue_backlog),
       .i_epoch                  (current_epoch),
-      .i_rebuild                (audit_rebuilding != '0),
       .i_bank_awake             (bank_awake),
       .i_bank_draining          (bank_draining),
       .i_bank_light_sleep       (bank_light_sleep),

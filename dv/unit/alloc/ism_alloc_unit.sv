@@ -93,6 +93,8 @@ module ism_alloc_unit
   assign free_page[NUM_FREE_SOURCES-1:0]  = i_free_page;
   assign o_free_ready                     = free_ready[NUM_FREE_SOURCES-1:0];
 
+  page_t alloc_page;
+
   ism_alloc u_alloc (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -102,6 +104,7 @@ module ism_alloc_unit
       .o_alloc_available   (o_alloc_available),
       .o_alloc_level       (o_alloc_level),
       .o_alloc_index       (o_alloc_index),
+      .o_alloc_page        (alloc_page),
       .i_alloc_valid       (i_alloc_valid),
       .i_alloc_bank        (i_alloc_bank),
       .i_free_valid        (free_valid),
@@ -151,7 +154,7 @@ module ism_alloc_unit
       .i_bank_awake       (i_bank_awake),
       .i_bump             (bank_bump),
       .i_alloc_valid      (i_alloc_valid),
-      .i_alloc_page       ({i_alloc_bank, o_alloc_index[i_alloc_bank]}),
+      .i_alloc_page       (alloc_page),
       .i_alloc_epoch      (epoch),
       .i_alloc_chained    (1'b1),
       .i_free_valid       (check_valid),

@@ -94,7 +94,9 @@ class Bench:
 
     def set_inputs(self, values):
         dut = self.dut
-        status = values["status"]
+        # STATUS.REBUILD shows whether any bank rebuilds its list
+        status = values["status"] & ~(1 << 3) | int(values["bank_rebuild"] != 0) << 3
+        values = dict(values, status=status)
         # SWEEP_STATUS shows the epoch of STATUS
         epoch = status >> 2 & 1
         values = dict(values, sweep_status=values["sweep_status"] & ~(1 << 3) | epoch << 3)
@@ -102,7 +104,6 @@ class Bench:
         dut.i_reclaim_busy.value = status & 1
         dut.i_backlog.value = status >> 1 & 1
         dut.i_epoch.value = status >> 2 & 1
-        dut.i_rebuild.value = status >> 3 & 1
         for name in ("free_count", "shared_use", "uncharged", "reserved_use", "bank_awake", "bank_draining",
                      "bank_light_sleep", "bank_rebuild", "link_light_sleep", "sweep_status", "audit_allocated",
                      "flush_status"):
