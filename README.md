@@ -262,7 +262,8 @@ None of the issues below corrupts data or hangs the block.
   awake and draining banks) into the write path and, through the power manager's write waits, into
   the bank, the allocator's list requests into the link arbitration, the link's chain-write ready
   and the queue unit's writer-end ready into the write path, the write path's bank and chain
-  writes into the bank and link busy flags, the allocator's free ready into a walker's held-page
+  writes into the bank and link busy flags, the write path's chosen bank through the allocator's
+  choice of the allocated page into the audit, the allocator's free ready into a walker's held-page
   free, and a walker's cut-through end into the queue unit's finish. Each
   needs a register on one side and a change of the handshake, which has not been made.
 - `ism_queue` does not pass `make pnr`. With the committed configuration it failed global routing
