@@ -18,6 +18,7 @@ def pytest_report_header(config):
 # Tests of over two minutes in the last full run, longest first. The eight share cases are separate
 # tests of about a minute each.
 LONGEST = (
+    "test_top_released_frames.py::test_top_released_under_reclaim_backlog[small]",
     "test_top_power.py::test_top_idle_power[large]",
     "test_top_power.py::test_top_idle_power[small]",
     "test_top_register_access.py::test_top_register_access[access_types-small]",
@@ -27,6 +28,8 @@ LONGEST = (
     "test_top_accounting.py::test_top_jumbo_discards[small]",
     "test_top_accounting.py::test_top_flush_reserved_queue[small]",
     "test_top_flush.py::test_top_flush_beside_reader[small]",
+    "test_top_copy_pool.py::test_top_copy_pool_kept[small]",
+    "test_top_reservation_move.py::test_top_reservation_moved[small]",
 )
 
 
