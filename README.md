@@ -6,6 +6,11 @@ ECC-protected link memory, queues frames as copies on 96 egress queues, and hand
 time-aware scheduler that sits outside the block. Everything runs in one core clock (425 MHz target
 on ASAP7) except the APB register slave.
 
+This is release 1.0. Every feature of the requirements is in the RTL and tested at the top level,
+and the known issues at the end hold no data corruption or hang. The layout of `ism_queue` misses
+setup at the slow corner, and `make synth` of the whole block misses the clock before repair, as
+the known issues give.
+
 ```
         ingress AXI4-Stream x12                                      egress AXI4-Stream x12
                |                                                              ^
@@ -161,7 +166,11 @@ The tool-specific recipes and their settings are described in `tools/README.rst`
 ## Results
 
 Every figure below was measured on the large build unless the row says otherwise. The make target
-names the run that measured it.
+names the run that measured it. For this release `.ci/run` (lint, tests with coverage, coverage,
+elab, formal and mutants), `make synth`, `make pnr` and `make equivalence` of every unit, and the two
+netlist tests were run on the release RTL, except that `make synth` ran before the last moves of
+logic out of the top level and the walker's idle flag change, as its table says. `make model` and a
+layout of the whole small build were not run for this release.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
@@ -194,11 +203,13 @@ names the run that measured it.
 | Layout of each unit at the large build (table below), `ism_bank` by its two modules | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | @@LAYOUT_COUNT | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
 | Routed netlist equal to the RTL | proved for every unit | @@EQ_COUNT | `make equivalence` |
-| Synthesized small build from unknown values through reset | every control output known after the initialization | @@NETRESET | `make netlist-reset` |
-| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | @@NETTEST | `make netlist-test` |
+| Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
+| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | passes | `make netlist-test` |
 
 Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires),
-measured on the RTL before the frame start and end moved from the top level into the audit.
+measured on the RTL before the frame start and end, the reclaim wake, the rebuild status and the
+page choice of an allocation moved out of the top level, and before the walker's idle flag stopped
+reading the open state. Those changes were not synthesized as a whole block again.
 Synthesis estimates that the layout would meet the clock with 37 ps to spare.
 
 | Unit | Worst slack (ps) | Worst endpoint |
@@ -230,12 +241,12 @@ shared machine.
 | `ism_bank_slice` (one of 16) | @@SLICE |
 | `ism_bank_return` | @@RETURN |
 | `ism_csr` | 66,939 | 0 | 7,666 | 70.8% | 0 | 0 | 0 | 322.0 / 63.8 | 779.1 / 14.9 | 20 + 343 s | pass | proved |
-| `ism_egress` (one of 12) | 13,951 | 0 | 1,760 | 59.7% | 0 | 0 | 0 | 76.4 / 70.7 | 519.3 / 21.0 | 7 + 109 s | pass | proved |
+| `ism_egress` (one of 12) | 13,995 | 0 | 1,764 | 59.8% | 0 | 0 | 0 | 62.4 / 63.9 | 515.5 / 20.8 | 5 + 202 s | pass | proved |
 | `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass | proved |
 | `ism_link` | 79,196 | 16 | 61,606 | 51.8% | 0 | 0 | 0 | 1.6 / 58.3 | 448.5 / 16.0 | 29 + 298 s | pass, `HOLD_SLACK_MARGIN=50` | proved |
-| `ism_power` | 3,581 | 0 | 396 | 66.4% | 0 | 0 | 0 | 680.5 / 65.2 | 877.2 / 19.5 | 2 + 77 s | pass | proved |
-| `ism_queue` | 322,268 | 96 | 254,100 | 31.1% | 0 | 0 | 0 | -184.6 / 63.8 | 387.4 / 18.8 | 49 + 877 s | fail, `CORE_UTILIZATION=30`, `MACRO_PLACE_HALO="20 20"` | @@QUEUE_EQ |
-| `ism_reclaim` | @@RECLAIM |
+| `ism_power` | 3,573 | 0 | 395 | 66.1% | 0 | 0 | 0 | 680.1 / 65.6 | 895.2 / 21.4 | 2 + 133 s | pass | proved |
+| `ism_queue` | 322,268 | 96 | 254,100 | 31.1% | 0 | 0 | 0 | -184.6 / 63.8 | 387.4 / 18.8 | 49 + 877 s | fail, `CORE_UTILIZATION=30`, `MACRO_PLACE_HALO="20 20"` | proved |
+| `ism_reclaim` | 2,123 | 0 | 256 | 60.6% | 0 | 0 | 0 | 829.5 / 58.1 | 888.4 / 20.3 | 2 + 139 s | pass | proved |
 | `ism_stats` | 67,477 | 10 | 11,030 | 52.8% | 0 | 0 | 0 | 334.0 / 57.3 | 1,145.9 / 11.6 | 19 + 319 s | pass | proved |
 | `ism_write_pipe` | 89,202 | 0 | 9,928 | 74.8% | 0 | 0 | 0 | 244.9 / 69.8 | 606.7 / 17.8 | 26 + 1,055 s | pass | proved |
 
