@@ -31,7 +31,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement. The make line may set the utilization, the macro halo and the hold
 # margin for one unit: ism_queue needs CORE_UTILIZATION=30 and MACRO_PLACE_HALO="20 20" to route
-# between its 96 macros, and ism_link HOLD_SLACK_MARGIN=50 to meet hold at the fast corner.
+# between its 96 macros, ism_bank_slice CORE_UTILIZATION=30 to fit its 14 macros with their halos,
+# and ism_link HOLD_SLACK_MARGIN=50 to meet hold at the fast corner.
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

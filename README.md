@@ -236,11 +236,11 @@ shared machine.
 | Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Antenna | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `ism_admit` | 87,405 | 0 | 11,418 | 57.8% | 0 | 0 | 0 | 35.3 / 59.4 | 870.6 / 21.1 | 13 + 166 s | pass | proved |
-| `ism_alloc` | 37,146 | 0 | 4,421 | 62.1% | 0 | 0 | 0 | 58.1 / 52.7 | 513.6 / 13.5 | 25 + 242 s | pass | proved |
-| `ism_audit` | @@AUDIT |
-| `ism_bank_slice` (one of 16) | @@SLICE |
+| `ism_alloc` | 37,355 | 0 | 4,441 | 62.1% | 0 | 0 | 0 | 49.4 / 53.5 | 508.3 / 18.2 | 17 + 357 s | pass | proved |
+| `ism_audit` | 70,293 | 96 | 21,198 | 53.6% | 0 | 0 | 0 | 145.1 / 58.2 | 558.0 / 17.7 | 23 + 581 s | pass | proved |
+| `ism_bank_slice` (one of 16) | 34,675 | 14 | 49,161 | 30.9% | 0 | 0 | 0 | 201.9 / 41.6 | 557.8 / 27.9 | 1 + 194 s | pass, `CORE_UTILIZATION=30` | proved |
 | `ism_bank_return` | @@RETURN |
-| `ism_csr` | 66,939 | 0 | 7,666 | 70.8% | 0 | 0 | 0 | 322.0 / 63.8 | 779.1 / 14.9 | 20 + 343 s | pass | proved |
+| `ism_csr` | 64,738 | 0 | 7,528 | 69.5% | 0 | 0 | 0 | 232.6 / 57.4 | 703.9 / 16.8 | 26 + 519 s | pass | proved |
 | `ism_egress` (one of 12) | 13,995 | 0 | 1,764 | 59.8% | 0 | 0 | 0 | 62.4 / 63.9 | 515.5 / 20.8 | 5 + 202 s | pass | proved |
 | `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass | proved |
 | `ism_link` | 79,196 | 16 | 61,606 | 51.8% | 0 | 0 | 0 | 1.6 / 58.3 | 448.5 / 16.0 | 29 + 298 s | pass, `HOLD_SLACK_MARGIN=50` | proved |
@@ -253,7 +253,8 @@ shared machine.
 `ism_ingress` and `ism_write_pipe` were laid out before the macro halo and pin-access settings were
 committed, which act on macros only, and neither has any. `ism_link` misses hold at the fast corner
 by 1.5 ps with the committed hold margin of 20 ps, and `ism_queue` fails global routing with the
-committed utilization and halo, so those rows give the values set on the make line. The first
+committed utilization and halo, and the macros of `ism_bank_slice` with their halos do not fit the
+core of the committed utilization, so those rows give the values set on the make line. The first
 layout of `ism_queue` in this release, with the committed configuration, stopped in global routing
 after 57 minutes with congestion up to 427% between its copy-store macros.
 
