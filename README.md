@@ -178,23 +178,23 @@ layout of the whole small build were not run for this release.
 | Cell rate each way, 65-byte frames on every port | 0.830 per cycle, no loss | 0.834 written, 0.830 read, no loss | `make test` (`test_top_line_rate_65`) |
 | Data writes per stored cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Data reads per delivered copy of a cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
-| Scheduled loss within reservation, best effort 4:1 over, 20,000 cycles | none | @@SCHED_LOSS | `make test` (`test_top_scheduled_under_overload`) |
+| Scheduled loss within reservation, best effort 4:1 over, 20,000 cycles | none | 0 of 279 scheduled frames lost | `make test` (`test_top_scheduled_under_overload`) |
 | Scheduled first beat after a grant at an idle port | at most 20 cycles | 8 cycles worst over 275 grants under overload, 8 over 144 grants with gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
-| Best-effort share with N = 1, 2, 4, 8 congested queues, alpha 1 and 1/4 | within 2% of `alpha × S / (1 + N × alpha)` | worst 0.20% over the 8 cases (8 queues, alpha 1) | `make test` (`test_top_best_effort_share_*`) |
+| Best-effort share with N = 1, 2, 4, 8 congested queues, alpha 1 and 1/4 | within 2% of `alpha × S / (1 + N × alpha)` | worst 0.17% over the 8 cases (8 queues, alpha 1) | `make test` (`test_top_best_effort_share_*`) |
 | Awake banks at 20% load, 256-byte frames | at most 4 of 16 on average | 2.00 of 16 | `make test` (`test_top_idle_power`) |
 | Step from 20% to 100% load on every port | no frame lost to wake latency | no loss, 0 cycles with no bank able to give a page | `make test` (`test_top_idle_power`) |
-| Link accesses per delivered cell | at most 2 | 1.91 at 20% load, 1.79 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
+| Link accesses per delivered cell | at most 2 | 1.92 at 20% load, 1.78 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
 | 65-byte frames from two awake banks | 0.830 per cycle, no loss | passes, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
 | Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -243.0 ps (allocator bump pointer, from the walkers through the link); per unit below | `make synth` |
 | Setup slack at 425 MHz estimated after repair | 0 ps or better | +37 ps, met | `make synth` |
 | Cells, registers, memory macros | | 760,309 cells, 161,645 registers, 442 macros | `make synth` |
 | Area | | 1,154,356 um2, memory macros included | `make synth` |
-| Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 8 cycles over 445 grants | `make test` (`test_top_multicast_under_overload`) |
-| Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.36 cycles per copy for 87 and 183 copies | `make test` (`test_top_flush_rate`) |
+| Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 8 cycles over 454 grants | `make test` (`test_top_multicast_under_overload`) |
+| Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
-| Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.356 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
+| Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.360 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | @@MUTANTS | `make mutants` |
-| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | @@COVERAGE | `make test COVERAGE=1` then `make coverage` |
+| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.3% of lines, 97.6% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
 | CI on a clean clone, 8 jobs | about half an hour | @@CI | `.ci/run` |
 | Page ownership models, eight runs | no error, no deadlock | not run for this release; the last run found no error in 14.8 minutes and caught 12 of 12 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
