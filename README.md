@@ -193,16 +193,16 @@ layout of the whole small build were not run for this release.
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.360 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | @@MUTANTS | `make mutants` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, none waived, row 35 proved equivalent again on the merged admission unit | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.3% of lines, 97.6% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | @@CI | `.ci/run` |
+| CI on a clean clone, 8 jobs | about half an hour | 32.8 minutes with layouts running beside it: lint 89 s, test with coverage 27.8 minutes (296 passed, 4 skipped by size, 4 expected failures that are listed known issues), coverage 8 s, elab 4 s, formal 17.9 minutes beside the tests, mutants 181 s, which failed on the stale proof digest of row 35; after the proof was repeated, `make mutants` alone on a clean clone passed | `.ci/run` |
 | Page ownership models, eight runs | no error, no deadlock | not run for this release; the last run found no error in 14.8 minutes and caught 12 of 12 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
 | Layout of each unit at the large build (table below), `ism_bank` by its two modules | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | @@LAYOUT_COUNT | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
-| Routed netlist equal to the RTL | proved for every unit | @@EQ_COUNT | `make equivalence` |
+| Routed netlist equal to the RTL | proved for every unit | proved for all 14 modules laid out, `ism_queue` included | `make equivalence` |
 | Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
 | Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | passes | `make netlist-test` |
 
