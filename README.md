@@ -8,8 +8,9 @@ on ASAP7) except the APB register slave.
 
 This is release 1.0. Every feature of the requirements is in the RTL and tested at the top level,
 and the known issues at the end hold no data corruption or hang. The layout of `ism_queue` misses
-setup at the slow corner, and `make synth` of the whole block misses the clock before repair, as
-the known issues give.
+setup at the slow corner, the layout of `ism_bank_return` with the release's constraints did not
+finish, and `make synth` of the whole block misses the clock before repair, as the known issues
+give.
 
 ```
         ingress AXI4-Stream x12                                      egress AXI4-Stream x12
@@ -195,12 +196,12 @@ layout of the whole small build were not run for this release.
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.360 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, none waived, row 35 proved equivalent again on the merged admission unit | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.3% of lines, 97.6% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | 32.8 minutes with layouts running beside it: lint 89 s, test with coverage 27.8 minutes (296 passed, 4 skipped by size, 4 expected failures that are listed known issues), coverage 8 s, elab 4 s, formal 17.9 minutes beside the tests, mutants 181 s, which failed on the stale proof digest of row 35; after the proof was repeated, `make mutants` alone on a clean clone passed | `.ci/run` |
+| CI on a clean clone, 8 jobs | about half an hour | 32.8 minutes with layouts running beside it: lint 89 s, test with coverage 27.8 minutes (296 passed, 4 skipped by size, 4 expected failures that are listed known issues), coverage 8 s, elab 4 s, formal beside the tests (1,071 s for 17 proofs and the harness simulation), mutants 181 s, which failed on the stale proof digest of row 35; after the proof was repeated, `make mutants` alone on a clean clone passed | `.ci/run` |
 | Page ownership models, eight runs | no error, no deadlock | not run for this release; the last run found no error in 14.8 minutes and caught 12 of 12 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
-| Layout of each unit at the large build (table below), `ism_bank` by its two modules | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | @@LAYOUT_COUNT | `make pnr` |
+| Layout of each unit at the large build (table below), `ism_bank` by its two modules | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 12 of 14 modules pass with the release's constraints; `ism_queue` misses setup at WC by 184.6 ps, and `ism_bank_return`, which passed with the earlier constraints, was still in detailed routing with 1,639 violations after 55 minutes at the release | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
 | Routed netlist equal to the RTL | proved for every unit | proved for all 14 modules laid out, `ism_queue` included | `make equivalence` |
 | Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
@@ -239,7 +240,7 @@ shared machine.
 | `ism_alloc` | 37,355 | 0 | 4,441 | 62.1% | 0 | 0 | 0 | 49.4 / 53.5 | 508.3 / 18.2 | 17 + 357 s | pass | proved |
 | `ism_audit` | 70,293 | 96 | 21,198 | 53.6% | 0 | 0 | 0 | 145.1 / 58.2 | 558.0 / 17.7 | 23 + 581 s | pass | proved |
 | `ism_bank_slice` (one of 16) | 34,675 | 14 | 49,161 | 30.9% | 0 | 0 | 0 | 201.9 / 41.6 | 557.8 / 27.9 | 1 + 194 s | pass, `CORE_UTILIZATION=30` | proved |
-| `ism_bank_return` | @@RETURN |
+| `ism_bank_return` | 91,394 | 0 | 11,367 | 64.8% | 0 | 0 | 0 | 1,048.5 / 46.1 | 1,376.3 / 45.8 | 45 + 2,923 s | pass with the constraints of before the port delays at the registers; with the release's, stopped in detailed routing | proved (earlier constraints) |
 | `ism_csr` | 64,738 | 0 | 7,528 | 69.5% | 0 | 0 | 0 | 232.6 / 57.4 | 703.9 / 16.8 | 26 + 519 s | pass | proved |
 | `ism_egress` (one of 12) | 13,995 | 0 | 1,764 | 59.8% | 0 | 0 | 0 | 62.4 / 63.9 | 515.5 / 20.8 | 5 + 202 s | pass | proved |
 | `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass | proved |
@@ -287,6 +288,11 @@ None of the issues below corrupts data or hangs the block.
   lookup of its length into the installed head copy. The routed netlist of that run was compared
   with the RTL by `make equivalence` (see the layout table). Registering the charge return and
   adding a stage to the head install are the next steps.
+- `ism_bank_return` passed `make pnr` and `make equivalence` on the release RTL with the constraints
+  of before the port delays were given at the registers (table above). With the release's
+  constraints, which add hold buffers on its data inputs, two runs did not finish detailed
+  routing: the second still had 1,639 violations after 55 minutes on 6 cores, and the release was
+  made while it ran.
 - `ism_link` passes `make pnr` only with `HOLD_SLACK_MARGIN=50` on the make line. With the
   committed margin of 20 ps it misses hold at the fast corner by 1.5 ps.
 - The small build was not laid out whole, and equivalence is proved unit by unit only (a run on the
