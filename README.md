@@ -203,7 +203,7 @@ layout of the whole small build were not run for this release.
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
 | Layout of each unit at the large build (table below), `ism_bank` by its two modules | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 12 of 14 modules pass with the release's constraints; `ism_queue` misses setup at WC by 184.6 ps, and `ism_bank_return`, which passed with the earlier constraints, was still in detailed routing with 1,639 violations after 55 minutes at the release | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
-| Routed netlist equal to the RTL | proved for every unit | proved for all 14 modules laid out, `ism_queue` included | `make equivalence` |
+| Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table, `ism_queue` included, that of `ism_bank_return` from its earlier constraints | `make equivalence` |
 | Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
 | Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | passes | `make netlist-test` |
 
