@@ -366,7 +366,7 @@ module ism_power
   assign o_bank_restart    = restart_r;
 
   // Hold the data writes of the allocation set while a cell waits for a bank slot
-  assign o_bank_write_wait = i_alloc_available & awake_r & ~draining_r & {NUM_BANKS{write_wait_r}};
+  assign o_bank_write_wait = i_alloc_available & alloc_mask & {NUM_BANKS{write_wait_r}};
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
