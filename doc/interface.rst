@@ -357,7 +357,7 @@ A grant in the same cycle as the writer's end can still see the flag high, and
 the frame is then sent with its final length.
 
 After a grant on a queue, the export of that queue can describe the granted
-frame for up to 4 more cycles while the next copy is loaded, and
+frame for up to 5 more cycles while the next copy is loaded, and
 ``o_deq_ready`` stays low for that queue in that time. Copies enqueued back to
 back on one queue are placed one per cycle, and a copy placed on an empty
 queue shows in its export from the next cycle. ``o_q_nonempty`` rises
@@ -524,12 +524,48 @@ uncorrectable link, also those that the frame's writer stores after the walk
 stopped. Pages that a lone walker has read but not yet freed stay charged to
 its copy until the copy ends, so they are never outside both ``Q`` and ``U``.
 
-A walker's finish or a writer's end that would drop a frame's last reference
-while reclaim cannot take another released frame waits for its release, but the
-frame is counted in ``U`` at once. A finish that leaves other references is
-taken as usual. The count follows the frame state's decision within 8 core
-cycles, and the design asserts that bound and that each released frame is
-counted exactly once.
+No copy's end waits for reclaim. Released frames wait in the queue unit, and
+their pages are counted in ``U`` in the order of release, whatever reclaim
+takes. While the released frames held there reach a mark, the queue unit holds
+back the sources that could release more, before they take effect and before
+their charges come back: grants of multicast and cut-through copies, flush
+removals, enqueues of multicast and cut-through frames, and writer ends.
+Walker finishes are never held, and the queue unit has room for every release
+that can still come while the sources are held.
+
+The 16 cycles are measured from the request that ends the frame's last
+reference: the cycle in which the walker raises its finish, the flush offers
+its removal, the dropped copy is enqueued, or the records take the writer's end.
+The count leaves the queue unit within 13 cycles of that request and reaches
+``U`` 3 cycles later. The design asserts the 13 cycles for every released
+frame, and that each released frame is counted exactly once.
+
+The frame state serves its requests on three ports, one operation a cycle on
+each. The table gives each source's longest wait for its port, in core cycles
+from the cycle its request reaches the frame state. A walker's finish reaches it
+one cycle after the walker raises it.
+
+================================ ========= ====================================
+Source                           Port      Longest wait
+================================ ========= ====================================
+Grant of a shared copy           Grant     0
+Writer end                       Writer    1
+Init of a multicast or           Writer    1
+cut-through frame
+Walker finish, dropped copy      Readers   ``NUM_PORTS + 1 + ⌈(NUM_PORTS + 2) /
+                                           2⌉``: 20 in the large build, 11 in
+                                           the small one
+Flush removal                    Readers   ``NUM_PORTS + 1``, or 2 while the
+                                           flush takes a slot of its own
+================================ ========= ====================================
+
+The readers' port serves the walkers, the flush and the enqueue in round robin,
+so a request waits for each of the ``NUM_PORTS + 1`` others at most once. With
+the chosen request it ends every other waiting finish and dropped copy of the
+same frame, so finishes of one frame that wait together take one operation. While
+a flush takes its own slot in every third cycle, up to ``⌈(NUM_PORTS + 2) / 2⌉``
+of those slots fall into that wait. A finish that cuts its copy under an active
+writer also waits while the queue of such cuts to admission is short of room.
 
 A cut-through writer whose every copy has ended (flushed, dropped for lack of
 a copy entry, or ended by its walker at a refusal, an abort or a broken chain)
@@ -566,7 +602,9 @@ once and releases on the clock, so you can assert and release it at any time
 relative to its clock, and even a pulse shorter than a cycle resets the domain.
 Behind the synchronizer, reset is synchronous and active low. Internal state
 is cleared at the first rising edge at which the reset input is low. Memories are never cleared, and your tests
-should start from random memory contents.
+should start from random memory contents. The queue unit keeps a bit for each
+word of the frame state's readers' part, cleared by reset, and reads a word as
+zeros until it is first written, so that its copies agree from reset on.
 
 Port timing
 ~~~~~~~~~~~
@@ -590,6 +628,45 @@ Output                                         Combinational from
 ``o_prdata``, ``o_pready``, ``o_pslverr``      ``i_presetn``, which closes the APB port at
                                                once
 ============================================== =============================================
+
+Each unit inside the block is laid out on its own, with the same 30% of the
+period on each side of its ports, so a path may pass the input-to-output logic
+of one unit only. The table below gives the input-to-output paths that remain
+in the units.
+
+============ ============================ =========================================
+Unit         Output                       Combinational from
+============ ============================ =========================================
+``ism_bank`` None                         The read ready, write ready and busy
+                                          flags come from flops: the read slots,
+                                          the bank state and the bank's own
+                                          registers of the shutdown and write-wait
+                                          controls. A write goes from its inputs
+                                          into the macro registers only.
+``ism_link`` None                         Every request waits in an input slot,
+                                          and the readies, read responses,
+                                          chain-write completions, busy flags and
+                                          reports come from registers.
+============ ============================ =========================================
+
+The link memory unit takes requests into these input slots:
+
+========================== =========================================== ======
+Requester                  Input slot                                  Depth
+========================== =========================================== ======
+Walker link read           One slot per egress port                    1
+Reclaim read               One slot, served in order                   2
+Free-list pop, push and    One slot per bank, served in order          2
+null write
+Chain write                The chain-write queue of each bank          4
+========================== =========================================== ======
+
+A ready means that the slot has room, so a request is taken in the cycle it
+arrives whenever its slot is not full. The bank arbiters serve the slots, and
+a read returns ``LINK_READ_LATENCY`` cycles after its grant, which is at least
+one cycle after the slot took it. Walkers, reclaim and the allocator match the
+responses to their reads by order, and every requester sees its own responses
+in the order of its requests.
 
 Core reset
 ~~~~~~~~~~
@@ -664,9 +741,12 @@ a cut-through copy              it, and its charges are returned when the
                                 copies, or stops storing if none is left. The
                                 frame's pages are freed only after the writer
                                 and all other copies are done with them.
-Frame-state updates of one      Grants, finishes, flushes and the writer's end
-frame in one cycle              are applied one after another. The frame is
-                                released exactly once.
+Frame-state updates of one      Grants, finishes, flushes, drops and the
+frame in one cycle              writer's end of one frame can all be taken in
+                                one cycle. The frame is released exactly once,
+                                and its pages are counted once. A grant that
+                                meets the end of another copy may still count
+                                that copy, and its walker is then not lone.
 Grant in the same cycle as the  The copy is sent with the final length and, if
 writer's end of its frame       aborted, ends with ``abort``. The export can
                                 still show the bound flag in that cycle.
@@ -687,7 +767,11 @@ through frame writes into it    frame's later cells go to other banks. Pages
                                 shuts down only when all its pages are free.
 Link write and link read of one A read never passes a write to the same entry
 entry                           that was issued in the same cycle or earlier.
-                                It returns the written value.
+                                It returns the written value. Writes and
+                                free-list pops of one entry are performed in
+                                the order they were taken, a free-list
+                                access before a chain write taken in the same
+                                cycle.
 Scrubber write-back and a write The newer write wins. A write-back is dropped
 to one link entry               when the entry was written after the scrubber
                                 read it.
@@ -710,12 +794,16 @@ page, free of a free page       are not changed. A refused free is taken and
                                 taken out again when it is refused, 3 cycles
                                 later.
 Reads and writes in one data    First-cell reads go first, then scheduled
-bank                            reads. Writes and best-effort reads take turns
-                                when both wait. The write turn is kept only
-                                for a write that could not be placed in the
-                                cycle before. Otherwise a best-effort read
-                                goes at once, and a write that arrives with
-                                it waits one cycle or goes to another bank.
+bank                            reads. A read competes from the cycle after
+                                its port's read slot takes it, so a write in
+                                the cycle the read is taken goes first.
+                                Writes and best-effort reads take turns when
+                                both wait. The write turn is kept only for a
+                                write that could not be placed two cycles
+                                before, because the bank registers the write
+                                wait. Otherwise a best-effort read goes at
+                                once, and a write that arrives with it waits
+                                one cycle or goes to another bank.
 Counter update and read         Free. The read returns the value before or
                                 after the update, with both halves of a 48-bit
                                 counter from the same value.
@@ -841,25 +929,29 @@ For a grant of a scheduled-class copy at an idle egress port, with
 be taken within 20 cycles of the grant. You measure the latency as the number
 of rising edges from the edge that takes the grant to the edge that takes the
 first beat. The stages add up as follows. The port is chosen in the cycle
-before the grant, so the choice adds nothing to this latency.
+before the grant, so the choice adds nothing to this latency. A queue can be
+granted only once its head copy is loaded (see Queue exports), so the loading of
+the next copy after a grant adds nothing to it either.
 
 =========================================================== ======
 Stage                                                       Cycles
 =========================================================== ======
 Port choice, in the cycle before the grant                  0
 Grant register (the walker takes the copy)                  1
-Head-cell read issue, with first-cell priority in its bank  1
-Light-sleep exit of the bank, if it is asleep               1
+Head-cell read issue, taken by the port's read slot         1
+Read slot, granted with first-cell priority in its bank     1
+Light-sleep exit of the bank, during the read slot cycle    0
 Bank read (``BANK_READ_LATENCY``)                           4
 Cell buffer write                                           1
 Beat register (``o_tx_tdata``)                              1
 Total                                                       9
 =========================================================== ======
 
-The bank read takes the macro address register, the macro read, a register at
-the bank and a register at the port after the routing from every bank to every
-port. The remaining 11 cycles cover waiting for earlier first-cell reads in the same
-bank. Because only one grant happens per cycle and first-cell reads have top
+A read that enters its slot also wakes its bank from light sleep, so the exit
+costs no cycle of its own. The bank read takes the macro address register, the
+macro read, a register at the bank and a register at the port after the
+routing from every bank to every port. The remaining 11 cycles cover waiting
+for earlier first-cell reads in the same bank. Because only one grant happens per cycle and first-cell reads have top
 priority, at most one such read is ahead in normal operation. The head-cell
 read is issued from the copy's cached head page and does not wait for any
 other memory. A cut-through copy has its first cell stored before it is
@@ -943,9 +1035,9 @@ design and by top-level tests on the small build:
   for a free page while uncharged pages wait for reclaim is given a page
   within ``4 × RECLAIM_SHARE + 64`` core cycles.
 * A flush of ``n`` copies is done within ``4 × n + 32`` core cycles after it
-  takes effect, whatever the enqueue and grant traffic. Cycles in which a
-  removal waits because reclaim cannot take another released frame are not
-  counted, because reclaim drains at its own share of link bandwidth.
+  takes effect, whatever the enqueue and grant traffic. Cycles in which the
+  released frames waiting for reclaim are at their mark are not counted,
+  because reclaim drains at its own share of link bandwidth.
 
 Observation points
 ------------------
@@ -974,7 +1066,8 @@ signals are high.
      - Walker data read request, one bit per egress port
    * - ``read_ready``
      - ``NUM_PORTS``
-     - Read accepted when high with ``read_valid``
+     - The port's read slot takes the request when high with
+       ``read_valid``. The bank grants it one or more cycles later.
    * - ``read_page``
      - ``NUM_PORTS`` × page ID
      - Page read by each port's walker
@@ -1010,7 +1103,7 @@ signals are high.
      - ``NUM_PORTS``
      - A granted copy handed to a port's walker
    * - ``walk``
-     - ``NUM_PORTS`` × 63 (60 in the small build)
+     - ``NUM_PORTS`` × 72 (69 in the small build)
      - The granted copy, layout below
    * - ``bank_awake``
      - ``NUM_BANKS``
@@ -1028,6 +1121,16 @@ signals are high.
    * - ``alloc_stall``
      - 1
      - A cell waited for a page or a bank slot in this cycle
+   * - ``u_queue.u_frame_state.access_read``
+     - 6
+     - Read enable of each frame-state macro copy in this cycle, bit 0 to 5:
+       the writer's part read by the writer port, the readers' port and the
+       grant port, then the readers' part read by the readers' port, the
+       writer port and the grant port
+   * - ``u_queue.u_frame_state.access_write``
+     - 6
+     - Write enable of the same copies in this cycle. Each part writes all
+       three of its copies at once.
 
 Free sources 0 to ``NUM_PORTS − 1`` are the walkers of those egress ports and
 source ``NUM_PORTS`` is reclaim. Further sources may be added above these (for
@@ -1056,16 +1159,18 @@ Code Name                    Access
 ====================== ============ ============ =================================
 Field                  Large        Small        Meaning
 ====================== ============ ============ =================================
-``copy.head``          [62:48]      [59:47]      Head page of the frame
-``copy.length``        [47:34]      [46:33]      Length in bytes, 0 while unknown
-``copy.stream``        [33:22]      [32:21]      Stream ID
-``copy.src_port``      [21:18]      [20:18]      Ingress port
-``copy.cut_through``   [17]         [17]         Cut-through frame
-``copy.shared``        [16]         [16]         Frame has other readers or a writer
-``copy.aborted``       [15]         [15]         Copy ends with an abort (writer abort or
+``copy.head``          [71:57]      [68:56]      Head page of the frame
+``copy.length``        [56:43]      [55:42]      Length in bytes, 0 while unknown
+``copy.stream``        [42:31]      [41:30]      Stream ID
+``copy.src_port``      [30:27]      [29:27]      Ingress port
+``copy.cut_through``   [26]         [26]         Cut-through frame
+``copy.shared``        [25]         [25]         Frame has other readers or a writer
+``copy.aborted``       [24]         [24]         Copy ends with an abort (writer abort or
                                                  admission refusal)
-``copy.cut``           [14]         [14]         Copy refused by admission after its first
+``copy.cut``           [23]         [23]         Copy refused by admission after its first
                                                  cell, known at the grant
+``copy.charged_cells`` [22:14]      [22:14]      Cells charged to the copy's queue, final
+                                                 once the copy is not bound
 ``copy.ingress_cells`` [13:5]       [13:5]       Cells the copy charged to ``I(p)``, final
                                                  once the copy is not bound
 ``class_id``           [4:2]        [4:2]        Class
@@ -1337,7 +1442,8 @@ Register                  Bits     Meaning
                                    ``NUM_PAGES`` − 512.
 ``ENQUEUE_BACKLOG``       7:0      Backlog mark in copies
 ``RECLAIM_SHARE``         7:0      Reclaim gets at least one link slot in this
-                                   many cycles in each bank while it waits
+                                   many cycles in each bank while its read
+                                   waits at the head of its input slot
 ``SCRUB_INTERVAL``        15:0     Cycles between scrubber reads, 0 stops it
 ``LIGHT_SLEEP_IDLE``      15:0     Idle cycles before an awake bank enters
                                    light sleep, 0 disables it. Cached free
@@ -1484,8 +1590,9 @@ Offset          Name                  Type Reset                 Description
 =============== ===================== ==== ===================== ==============================
 
 An awake bank enters light sleep after ``LIGHT_SLEEP_IDLE`` cycles with no
-read request and no write, also when its cache holds free pages. A read
-request takes it out of light sleep, and the read is granted one cycle later.
+read request and no write, also when its cache holds free pages. A read that
+its port's read slot takes wakes the bank at once, so the read leaves the slot
+in the next cycle as it would in an awake bank.
 A write is taken in light sleep as in an awake bank. The bank leaves light
 sleep on the next edge, where the registered write reaches the memory, so
 light sleep neither delays a write nor changes the bank that takes it.
@@ -1496,12 +1603,16 @@ banks are in light sleep. With ``LIGHT_SLEEP_IDLE`` at 0 neither data nor link
 banks ever enter light sleep, and a bank that is in light sleep when the
 setting becomes 0 leaves it on the next edge.
 
-While ``RECLAIM_SHARE`` is 1 (0 acts as 1), every link bank also stays out of
-light sleep while reclaim is busy (``STATUS.RECLAIM_BUSY``) or a released or
-discarded frame waits for it. Reclaim's first read of a chain comes at least
-one cycle after it takes the frame, so each of its reads is taken in its first
-cycle, as the share requires. With a share of 2 or more the rule above applies
-unchanged.
+A link request wakes its bank in the cycle it arrives, on its way into its
+input slot, and a request waiting in a slot keeps its bank awake. The bank
+is therefore out of light sleep when the slot presents the request one cycle
+later, and light sleep adds no cycle to a link access. While ``RECLAIM_SHARE``
+is 1 (0 acts as 1), each reclaim read is taken into its slot in its first
+cycle and granted in the next, unless its bank is shut down or a write of its
+entry is pending. Only the banks that hold reclaim's slotted reads stay awake
+for reclaim, and a busy reclaim keeps no other link bank out of light sleep.
+A link bank enters light sleep as many cycles after a scrubber write-back as
+after any other write.
 
 Leak sweep, audit and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1550,8 +1661,10 @@ Once a removal or a read of the flushed list has had to wait, the flush takes
 a slot of its own in every third cycle until it is done. In the two cycles
 before each slot ``o_deq_ready`` is low on every port, and an enqueue that
 needs the frame state waits in the cycle before the slot and in the slot
-itself. Charges owed by other queues are held in the slot, and the slot goes
-to the flush ahead of grants, writer ends, enqueues and walker finishes. While
+itself. Charges owed by other queues are held in the slot, and the frame
+state's readers' port gives the slot to the flush ahead of walker finishes and
+dropped copies. Grants and writer ends use ports of their own and never meet
+the flush there. While
 a flush is held up in this way, grants and such enqueues each keep one cycle
 in three, and no grant, enqueue or charge return of another queue can delay a
 removal in the flush's own slots.

@@ -164,13 +164,21 @@ package ism_pkg;
     logic    epoch;
   } descriptor_t;
 
-  // Frame state, stored at the head page
+  // Frame state, stored at the head page in two parts. The copies still referencing a frame
+  // are target - ended, modulo 2^REFCOUNT_W, and the writer's reference is writing.
   typedef struct packed {
-    refcount_t refcount;
+    refcount_t target;
     logic      writing;
-    logic      aborted;
+  } frame_writer_t;
+
+  typedef struct packed {
+    refcount_t ended;
     logic      lone;
-  } frame_state_t;
+  } frame_readers_t;
+
+  // Cycle stamps that the checks of the release count bound carry with each operation
+  localparam int STAMP_W = 8;
+  typedef logic [STAMP_W-1:0] stamp_t;
 
   // Copy entry payload; the next link is kept in its own memory. A cut copy returns
   // its charged cells to Q, which can exceed the cells it sends.

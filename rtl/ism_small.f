@@ -47,6 +47,7 @@ rtl/ism_queue_grant.sv
 rtl/ism_queue_heads.sv
 rtl/ism_queue_place.sv
 rtl/ism_queue_release.sv
+rtl/ism_queue_state_part.sv
 rtl/ism_reclaim.sv
 rtl/ism_reset_sync.sv
 rtl/ism_secded_decode.sv
