@@ -5,11 +5,12 @@ Two Murphi models check how pages and frames change hands between the
 allocator, the writer, the queue copies, the walkers, flushes, reclaim and the
 leak sweep. The message model (``model/ownership.m``) follows whole frames
 through every unit, one message at a time, at the smallest size at which
-requests collide. The pipeline model (``model/pipeline.m``) follows the
-frame-state read-modify-write pipeline and the free-list pipeline of one bank
-cycle by cycle. Both start right after a core reset, with every memory
-undefined, so a read of a value that nothing wrote stops the check with an
-error.
+requests collide. The pipeline model (``model/pipeline.m``) follows the three
+ports of the frame state and the free-list pipeline of one bank cycle by
+cycle. Both start right after a core reset, with every memory undefined, so a
+read of a value that nothing wrote stops the check with an error. The one
+exception is the readers' part of the frame state, whose copies start with
+any contents.
 
 Running the models
 ------------------
@@ -23,7 +24,7 @@ Target            What it runs
 ================  ==============================================================
 ``all``           Every run of both models, the default
 ``ownership``     The six runs of the message model
-``pipeline``      The frame-state run and the free-list run
+``pipeline``      The two frame-state runs and the free-list run
 ``mutants``       The deliberate bugs described below, each of which must fail
 ``<run name>``    One run, for example ``ownership_link_sweep``
 ================  ==============================================================
@@ -162,30 +163,127 @@ inputs of that cycle.
 Frame-state pipeline
 ~~~~~~~~~~~~~~~~~~~~
 
-The pipeline has the stage arrangement of ``ism_queue_frame_state``: a
-request is chosen in one cycle, its read of the frame-state table is issued in
-the next, and in the cycle after that the modify stage updates the entry and
-writes it back. The table is a one-read, one-write memory that returns the old
-value when a read meets a write to the same entry. The only bypass is the
-stated same-entry forwarding, which hands the write of the modify stage to the
-operation behind it when that operation read the same entry in the same
-cycle. The lone answer reaches the walker one cycle after the modify stage,
-and releases go into a FIFO of 2 entries that reclaim drains when it is ready.
+The frame state of a shared frame is split into two parts, both indexed by
+the head page. The writer's part W holds the target count and the writing
+flag, and only the writer port writes it, with an init or a writer end. The
+readers' part R holds a wrapping count of ended copies and the lone flag, and
+only the readers' port writes it, with a finish, a flush or a drop. The grant
+port reads both parts and writes nothing. The copies that still reference a
+frame are the target less the ended count, modulo ``2^COUNT_BITS``, and the
+writer's reference is the writing flag. An init takes the ended count that R
+holds as its base, so no decision depends on what an earlier frame or the
+power-up left in R.
 
-The run has 2 heads and 2 walker ports. A frame on a head is a multicast
-store-and-forward frame, a unicast cut-through frame or a multicast
-cut-through frame, and a head is used again once reclaim has taken its
-release. Every requester holds its request until it is taken, and the arbiter
-takes any one request or none in each cycle. A walker finishes only after its
-lone answer, and a copy is granted or flushed and a writer end is sent only
-after the frame's init was taken.
+Each of the three ports takes at most one operation a cycle through the same
+stages, which the model follows one rule per cycle:
 
-A serial reference applies each request when it is taken. The modify stage
-must produce the same frame state, the same lone decision and the same release
-with the same head-only flag. A release with a reference still outstanding,
-a lone answer to a walker that does not wait for one, and a read of an entry
-that was never written are errors. A liveness property requires that from
-every state the pipeline can drain with every frame released.
+=========  ===================================================================
+Stage      What the model does
+=========  ===================================================================
+Select     The writer port takes a waiting init or writer end, and alternates
+           when both wait. The readers' port takes any waiting drop, flush or
+           walker finish, and may take with it every other waiting readers'
+           request of the same head. The grant port takes its request at once.
+Read       The operation sets a near and a far flag for each part: near when
+           the port that writes the part decides on the same word in this
+           cycle, far when the word in that part's write register is the same.
+Decide     The operation takes the word from the write register (near), from
+           the register of the word written at the last edge (far) or from its
+           own port's copy of the part. The writer port also takes the readers'
+           port's decision of the same cycle for the same head. The decided
+           word is registered, and a release is given here.
+Write      The registered word is written into every copy of its part.
+=========  ===================================================================
+
+The tables are one-read, one-write memories of words, each word holding
+``HEADS_PER_WORD`` entries. A read in the cycle of a write to its word
+returns undefined data, so a decision sees the tables as written by the
+decisions up to three cycles before it, and the two later ones only through
+forwarding. The W copies start undefined and take every write together, so
+one table stands for all three. R has a copy for each port, each starting
+with any contents, and a flag for each word that is set by the word's first
+write since reset. A port reads a word whose flag is clear as zeros (CE-8).
+
+Frames are multicast store-and-forward frames (two copies), unicast
+cut-through frames (one copy on either port, and the writer) and multicast
+cut-through frames (two copies and the writer). Each copy is dropped at the
+enqueue, flushed, or granted and then finished by its walker. The grant of a
+cut-through copy may carry the cut flag, which makes the copy never lone. The
+enqueue raises a drop together with the init, and the readers' port takes it
+no earlier than the cycle after the init was taken. Grants, flushes and the
+writer end are raised only after the init was taken, and a walker finishes
+only after its lone answer. A head is used again as soon as its frame is
+released, with both parts as that frame left them.
+
+Both ports take a waiting operation whenever there is one. A hold at the
+source, a direct release of an unshared frame or the round robin serving
+another requester only delays a request, and the requesters of the model
+raise theirs at any time, which gives the same delays.
+
+An operation of the readers' port that takes several requests of one head
+ends all their copies at once. It adds their number to the ended count, its
+lone flag is the OR of theirs, and it underflows when fewer copies are left.
+Because the model may take one request or combine them in every cycle, the
+runs cover both a readers' port that takes one request a cycle and one that
+combines the waiting requests of a head. A frame has at most 2 copies in the
+model, so at most two readers' requests of one head wait at once, and one or
+all of them is every choice there is. This includes a port that leaves the
+flush or a cutting finish out of the combined operation. A run that let the
+port take any set of the waiting requests of the head gave the same 446,944
+states in 264 s, and its two-head run did not finish within the time
+limit, so the model keeps the choice of one or all.
+
+The counters are 2 bits wide, the smallest width at which ``left`` does not
+wrap with 2 ports (``$clog2(PORTS + 2)``). The deliberate bug
+``narrow_count`` runs them one bit narrower.
+
+=====================================  ========================================================
+Property                               How it is checked
+=====================================  ========================================================
+Same result as a serial machine        A serial reference holds the copies left, the writer's
+                                       reference and the lone flag of the last ended copy. It
+                                       applies each operation when it decides, the readers'
+                                       port before the writer port in one cycle. Every init,
+                                       writer end, finish, flush and drop must leave the same
+                                       copies left and writing flag.
+Release exactly once                   A decision must release exactly when the reference has
+                                       no copy and no writer left. A second release, a release
+                                       with a reference left or with a request or operation of
+                                       the frame still in flight, and a frame left without a
+                                       release are errors.
+Head-only flag                         The release's flag must equal the reference's lone flag
+                                       and whether a lone walker freed the frame's other pages,
+                                       which ghost state records.
+Lone answer                            The ``left`` that the grant sees must equal the
+                                       reference's, or exceed it by one when the readers' port
+                                       decided on the same head in the same cycle. A lone
+                                       answer while another copy remains is an error.
+Undefined reads                        A decision that uses an entry of W never written, or a
+                                       read that met a write, is an error. A writer end that
+                                       releases must take the lone flag from a readers' update
+                                       of the same frame (a ghost frame tag in R).
+Underflow                              A readers' decision that finds ``left`` at zero.
+Freedom from deadlock                  A liveness property requires that from every state every
+                                       head can be free with all stages empty. The stuck check
+                                       never fires, because the clock rule is enabled in every
+                                       state.
+=====================================  ========================================================
+
+The model runs twice, because two heads with the full stimulus do not finish
+within the time limit:
+
+=============================  =========  ==================  ===========================  ==================
+Run                            Heads      Word                Frames                       R at reset
+=============================  =========  ==================  ===========================  ==================
+``pipeline_frame_state``       1          One entry           Any kind, any number, the    Any counts in each
+                                                              head used again              copy, lone set
+``pipeline_frame_state_pair``  2          Both heads          Three in all, multicast      One fixed set of
+                                                              store-and-forward on head    counts, different
+                                                              0 and unicast cut-through    in each copy
+                                                              on head 1, so one head is
+                                                              used again while the other
+                                                              holds a frame
+=============================  =========  ==================  ===========================  ==================
 
 Free-list pipeline
 ~~~~~~~~~~~~~~~~~~
@@ -212,12 +310,31 @@ allocated.
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+* The release unit, with its mark, the hold of grants, flush removals,
+  shared enqueues and writer ends, its depth, and the time from a copy's end
+  to the count in ``U``. A release is checked in the cycle of its decision,
+  reclaim takes it at once, and the head can be used again from the next
+  cycle on. The hold appears only as requests that are raised late.
 * The descriptor read at release, the writer-end notice to walkers and the
   length fix of queued copies. The message model covers their ordering.
-* The interleaving of the frame-state table over macros. Same-entry hazards
-  do not depend on it.
-* The fixed request priority of the RTL. The model takes requests in any
-  order, which includes it.
+* Unicast store-and-forward frames and the direct releases of unshared
+  frames, which use no table. They appear only as cycles in which the
+  readers' port takes none of the model's requests.
+* The round robin of the readers' port, the flush's own slot and the fixed
+  request priority of the free-list RTL. The models take requests in any
+  order, which includes them, so the frame-state model says nothing about
+  how long a request waits.
+* More than 2 ports. A frame has at most 2 copies, where the large build has
+  12 ports and counters of 4 bits.
+* On two heads, more than three frames, reset contents other than the one
+  fixed set, and frame kinds other than the two listed. Two frames of any
+  kind on two heads did not finish within the time limit (5,780,000 states
+  at 296 s, with the fixed reset contents). A word of 2 entries stands for
+  the 8 of the RTL.
+* The access counts of the macros. Each port reads its own copy at most once
+  a cycle by construction, and the model counts nothing.
+* The pages of a frame. The frees of a lone walker are one ghost flag per
+  frame.
 * Other users of the link bank, which appear only as cycles in which the list
   port is not served, and the free port arbitration between sources.
 * Bank power, the bump reset at wake, and a second uncorrectable pop.
@@ -225,34 +342,43 @@ What the pipeline model leaves out
 Results
 -------
 
-The figures below were measured by ``make model`` with one verifier thread on
-a machine shared with other jobs, with ``make -C model mutants`` running
-beside it for part of the time.
+The figures below were measured with one verifier thread on a machine shared
+with other jobs (load average 14 to 17 on 8 cores). Those of the message
+model come from ``make model``, with ``make -C model mutants`` running beside
+it for the first 10 minutes. Those of the pipeline model come from ``make -C
+model pipeline`` on the final model, after the two-head run was given its
+third frame and the readers' port its combined operations. The time is that
+of the verifier alone.
 
 =============================  ===================================  ===========  ========
 Run                            Stimulus or part                     States       Time
 =============================  ===================================  ===========  ========
-``ownership_abort_flush``      Bad cell on F2, flush of queue 0       2,482,164      89 s
-``ownership_link_sweep``       Uncorrectable link on F0, one sweep    4,814,799     162 s
+``ownership_abort_flush``      Bad cell on F2, flush of queue 0       2,482,164     161 s
+``ownership_link_sweep``       Uncorrectable link on F0, one sweep    4,814,799     283 s
                                under traffic
-``ownership_link_sweep_f1``    Uncorrectable link on F1, one sweep    4,695,076     145 s
+``ownership_link_sweep_f1``    Uncorrectable link on F1, one sweep    4,695,076     221 s
                                under traffic
-``ownership_link_sweep_f2``    Uncorrectable link on F2, one sweep    3,455,623     129 s
+``ownership_link_sweep_f2``    Uncorrectable link on F2, one sweep    3,455,623     193 s
                                under traffic
-``ownership_link_any``         Uncorrectable link on any frame        1,404,521      49 s
-``ownership_cut_through``      Bad cell on F2, flush of queue 0,      3,553,793     136 s
+``ownership_link_any``         Uncorrectable link on any frame        1,404,521      67 s
+``ownership_cut_through``      Bad cell on F2, flush of queue 0,      3,553,793     212 s
                                uncorrectable link on F2
-``pipeline_frame_state``       Frame-state pipeline                   1,129,339      90 s
+``pipeline_frame_state``       Frame state, one head used again         446,944      64 s
+``pipeline_frame_state_pair``  Frame state, two heads in one word     1,206,604     167 s
 ``pipeline_free_list``         Free-list pipeline of one bank           102,835      14 s
 =============================  ===================================  ===========  ========
 
-The whole of ``make model`` took 14.8 minutes, and ``make -C model mutants``
-1.8 minutes. Each time includes generation and compilation, and it varies
-with the load on the machine (the frame-state run has taken between 58 s and
-193 s, ``ownership_link_sweep`` between 157 s and 214 s, and
-``ownership_link_sweep_f1`` between 145 s and 175 s). The writer stop added
-states only to the two runs with a flush, the only event in the model that
-stops a writer. Before it, ``ownership_abort_flush`` had 2,376,316 states and
+The whole of ``make model`` took 24.0 minutes on the model before those two
+changes (the frame-state runs then had 430,464 states in 50 s and 228,162 in
+32 s), and ``make -C model pipeline`` on the final model 5.1 minutes.
+``make -C model mutants`` took 10.0 minutes before those changes. After them
+every deliberate bug of the frame-state runs was run again as its own target
+and caught. Each of these times includes generation and compilation. The
+message model was not changed, and its runs took longer than before only
+because of the load (its earlier times were 89 s, 162 s, 145 s, 129 s, 49 s
+and 136 s, in the order of the table). The writer stop added states only to
+the two runs with a flush, the only event in the model that stops a writer.
+Before it, ``ownership_abort_flush`` had 2,376,316 states and
 ``ownership_cut_through`` 3,425,859.
 
 Every run passes. The rules below were needed to get there.
@@ -261,8 +387,9 @@ Rules the models forced
 -----------------------
 
 Each counterexample below was found by a run of the model as the interface
-specification then read, and the rule that follows it removed it. Each one
-is written as a case for a directed test.
+specification then read, and the rule that follows it removed it, except
+CE-8, which was first seen in simulation of the RTL and then reproduced by
+the model. Each one is written as a case for a directed test.
 
 CE-1, a cut-through frame passes the frame before it
   :Stimulus: Port 1 sends store-and-forward frame A (2 cells) and then
@@ -339,6 +466,26 @@ CE-7, a free in the cycle the scan reads its index is lost
   :Rule: During a rebuild a free is pushed when its index is below the scan
     index, or equal to it in a cycle in which the scan reads that index.
 
+CE-8, the copies of the readers' part disagree after reset
+  :Stimulus: After a core reset, with the R word of head 0 never written, the
+    writer port's copy of R holds an ended count of 1 and the readers' port's
+    copy 0. A multicast store-and-forward frame of 2 copies is enqueued on
+    head 0, its init is taken in cycle 0 and the drop of its first copy in
+    cycle 1.
+  :Expected: The drop leaves one copy.
+  :Seen: The init decides in cycle 2 with base 1 and target 3. The drop
+    decides in cycle 3 from the readers' copy, finds 3 copies and leaves 2,
+    so the frame is never released. The grant port's copy can disagree the
+    same way, and a grant was answered lone for a frame of 2 copies.
+  :Rule: The readers' part keeps a flag for each word, cleared by reset and
+    set by the word's first write. Every port reads a word whose flag is
+    clear as zeros, and forwarded words take precedence. W needs no flag,
+    because an entry of W is read only after its frame's init wrote the
+    whole word into every copy.
+
+The model at first held one copy of R and could not show CE-8. No other run
+of the frame-state model on the design as stated reported an error.
+
 Decisions made for the models
 -----------------------------
 
@@ -356,9 +503,6 @@ the RTL must take the same one or prove another safe.
   own grant.
 * A lone walker that ends on an uncorrectable link still frees the pages whose
   data and next pointer it already holds. Only the rest is left to the sweep.
-* The frame-state pipeline takes a request that may release a frame only
-  while the release FIFO has room for it and for every such request in its
-  stages, so the modify stage never stalls.
 * A free goes to the cache only when room remains after the pops in flight and
   a refill in the same cycle.
 * An allocation takes the cache head as it was at the start of the cycle, so a
@@ -499,7 +643,6 @@ Deliberate bug              Run                        Rule it undoes
 ``writer_end_before_init``  ``ownership_abort_flush``  CE-2
 ``grant_before_init``       ``ownership_link_any``     CE-3
 ``link_before_commit``      ``ownership_abort_flush``  A link entry is read only when ``k > i + 1``
-``no_forwarding``           ``pipeline_frame_state``   Same-entry forwarding
 ``push_during_pop``         ``pipeline_free_list``     CE-4
 ``cut_keeps_lists``         ``pipeline_free_list``     CE-5
 ``cut_keeps_pushes``        ``pipeline_free_list``     CE-6
@@ -509,6 +652,58 @@ Deliberate bug              Run                        Rule it undoes
 Every deliberate bug is reported within a few seconds, the lone release by
 reclaim as a page freed for a frame that does not own it, and the rest as
 the property named in the rule they undo.
+
+The deliberate bugs of the frame-state runs are listed below with the
+shortest case that the verifier reports. Cycle 0 is the cycle in which the
+first init is taken, and an operation taken in cycle c decides in cycle
+c + 2. Each case can serve as a directed test of the RTL.
+
+=========================  ============================  ==============================  ====================================================
+Deliberate bug             Rule it undoes                Reported as                     Case
+=========================  ============================  ==============================  ====================================================
+``no_bypass``              The writer port sees the      Frame left without a release    Unicast cut-through frame, init in cycle 0, drop of
+                           readers' decision of the                                      its copy and writer end both taken in cycle 1
+                           same cycle
+``bypass_both_sides``      The readers' port does not    Release while a reference       As for ``no_bypass``, both ports release
+                           see the writer port's         remains
+                           decision of the same cycle
+``no_near_across``         Forwarding of the decision    Readers' decision uses an       Multicast frame, init in cycle 0, drop in cycle 1
+                           of d-1 across parts           undefined entry
+``no_far_across``          Forwarding of the decision    Readers' decision uses an       Multicast frame, init in cycle 0, drop in cycle 2
+                           of d-2 across parts           undefined entry
+``no_near_own``            Forwarding of the decision    Writer decision uses an         Unicast cut-through frame, init in cycle 0, writer
+                           of d-1 within a part          undefined entry                 end in cycle 1
+``init_without_base``      The init takes R's ended      Frame state differs from the    Unicast cut-through frame released by a drop and
+                           count as its base             serial result                   its writer end, then a multicast frame on the same
+                                                                                         head, whose init finds an ended count of 1
+``drop_in_init_cycle``     A drop is taken only after    Readers' decision uses an       Multicast frame, init and the drop of its first
+                           the cycle of its frame's      undefined entry                 copy both taken in cycle 0
+                           init
+``combine_counts_one``     A combined operation adds     Frame left without a release    Multicast frame, init in cycle 0, drop of its first
+                           the number of its requests                                    copy and flush of its second taken together in
+                           to the ended count                                            cycle 1
+``entry_forwarding``       Forwarding compares words,    Readers' decision uses an       Run ``pipeline_frame_state_pair``. Inits of heads 0
+                           not entries                   undefined entry                 and 1 in cycles 0 and 1, the second writes back
+                                                                                         head 0's entry as it read it, drop on head 0 in
+                                                                                         cycle 3
+``no_written_flag``        CE-8                          Frame state differs from the    As in CE-8
+                                                         serial result
+``narrow_count``           Counters of                   Frame state differs from the    Multicast frame, init in cycle 0, whose target
+                           ``$clog2(PORTS + 2)`` bits    serial result                   equals its base
+=========================  ============================  ==============================  ====================================================
+
+All of them run on ``pipeline_frame_state`` unless the case names another
+run. A drop taken in its init's cycle decides in the init's cycle too, so it
+reads W before the init writes it. On a head used again it would read the
+previous frame's target instead, and the init would then count the drop in
+its base and wait for one copy too many. That case follows from the rules
+and was not run, because the verifier reports the shorter one first.
+
+A grant that sees the readers' decision of the same cycle was tried as a
+deliberate bug and is not in the list, because it breaks nothing. The copy
+that the readers' decision ends is really gone, so the answer the grant then
+gives is the serial one. A copy of ``pipeline_frame_state`` with the change
+was run once outside the make targets and passed with 451,232 states.
 
 The writer stop has no deliberate bug of its own. To the frame-state pipeline
 and reclaim a stopped writer looks like an aborted one, which the bad cell
@@ -604,7 +799,10 @@ Known gaps
 * The message model runs in six parts, and the combinations listed under
   the message model are not checked. ``ownership_link_sweep`` and
   ``ownership_link_sweep_f1`` use more than half of the time limit with one
-  verifier thread, so on a loaded machine you may need ``THREADS=2``.
+  verifier thread, and under a load average of 17 ``ownership_link_sweep``
+  took 283 s of its 300 s, so on a loaded machine you may need
+  ``THREADS=2``. ``pipeline_frame_state_pair`` has taken between 147 s and
+  204 s.
 * The sweeps after traffic free every page still allocated, also in runs and
   paths without an uncorrectable link. A page that a released frame leaves
   allocated is therefore recovered rather than reported, and the message
@@ -612,9 +810,13 @@ Known gaps
 * Deadlock freedom of the message model rests on the verifier's stuck-state
   check and on the argument that its state graph has no other cycle. A
   liveness property was dropped there to stay within the time limit.
-* The models follow the interface specification. Beyond the stage
-  arrangement of the frame-state pipeline, only the free-list rebuild was
-  compared with the RTL, as described above.
+* The models follow the interface specification and the design of the split
+  frame state. Only the free-list rebuild was compared with the RTL, as
+  described above. The frame-state model takes from the RTL only the reading
+  of an R word not written since reset (``ism_queue_state_part``), and its
+  stages were not compared with ``ism_queue_frame_state``.
+* The frame-state model checks neither the release unit nor the bound of 16
+  cycles from a copy's end to its count in ``U``.
 * The admission bands of the reference model rest on its assumed decision
   lag and free rate. A design that decides a cell later than 32 cycles after
   its last beat can fail a test although it follows the specification.

@@ -12,21 +12,26 @@ CFLAGS := -O2 -mcx16
 
 # Runs, each a model with its constants set
 RUNS := ownership_abort_flush ownership_link_sweep ownership_link_sweep_f1 ownership_link_sweep_f2 \
-  ownership_link_any ownership_cut_through pipeline_frame_state pipeline_free_list
+  ownership_link_any ownership_cut_through pipeline_frame_state pipeline_frame_state_pair \
+  pipeline_free_list
 ownership_abort_flush_SET := ABORTS=1 FLUSHES=1 LINK_ERRORS=0 SWEEPS=0
 ownership_link_sweep_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=0
 ownership_link_sweep_f1_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=1
 ownership_link_sweep_f2_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=1 LINK_ERROR_FRAME=2
 ownership_link_any_SET := ABORTS=0 FLUSHES=0 LINK_ERRORS=1 SWEEPS=0 LINK_ERROR_FRAME=3
 ownership_cut_through_SET := ABORTS=1 FLUSHES=1 LINK_ERRORS=1 SWEEPS=0 LINK_ERROR_FRAME=2
-pipeline_frame_state_SET := PART=1
+pipeline_frame_state_SET := PART=1 HEADS=1 HEADS_PER_WORD=1 FRAMES=0 PAIR_KINDS=0 ANY_START=1
+pipeline_frame_state_pair_SET := PART=1 HEADS=2 HEADS_PER_WORD=2 FRAMES=3 PAIR_KINDS=1 ANY_START=0 \
+  FIXED_START=3611
 pipeline_free_list_SET := PART=2
 
 # Deliberate bugs, each undoing one rule of the protocol in a copy of a run.
 # The checker must report every one of them.
 MUTANTS := lone_release_walks sweep_above_bump sweep_early enqueue_out_of_order \
   writer_end_before_init grant_before_init link_before_commit \
-  no_forwarding push_during_pop cut_keeps_lists cut_keeps_pushes free_meets_scan
+  no_bypass bypass_both_sides no_near_across no_far_across no_near_own init_without_base \
+  drop_in_init_cycle combine_counts_one entry_forwarding no_written_flag narrow_count \
+  push_during_pop cut_keeps_lists cut_keeps_pushes free_meets_scan
 lone_release_walks_RUN := ownership_link_any
 lone_release_walks_SED := s/r.stopped := release_fifo\[0\].head_only | /r.stopped := /
 sweep_above_bump_RUN := ownership_link_sweep
@@ -41,8 +46,28 @@ grant_before_init_RUN := ownership_link_any
 grant_before_init_SED := s/^  & (!Shared(enqueue_frame) | frame\[enqueue_frame\].initialized)//
 link_before_commit_RUN := ownership_abort_flush
 link_before_commit_SED := s/^    & walker\[q\].linked + 1 < Readable(q)/    \& walker[q].linked < Readable(q) \& walker[q].linked + 1 < CELLS/
-no_forwarding_RUN := pipeline_frame_state
-no_forwarding_SED := s/next1.forward := stage1.valid & stage1.head = stage0.head;/next1.forward := false;/
+no_bypass_RUN := pipeline_frame_state
+no_bypass_SED := s/if readers_stage\[2\].valid & readers_stage\[2\].head = s.head then/if false then/
+bypass_both_sides_RUN := pipeline_frame_state
+bypass_both_sides_SED := /^procedure ReadersDecide/,/^end;/s/^\(    readers_data := ReadersView([^;]*);\)/\1 if writer_stage[2].valid \& writer_stage[2].head = s.head \& writer_stage[2].kind = OP_WRITER_END then writer_data[SlotOf(s.head)].writing := false; end;/
+no_near_across_RUN := pipeline_frame_state
+no_near_across_SED := /^procedure ReadersDecide/,/^end;/s/s.near_writer/false/;/^procedure WriterDecide/,/^end;/s/s.near_readers/false/;/^procedure GrantDecide/,/^end;/s/s.near_\(writer\|readers\)/false/g
+no_far_across_RUN := pipeline_frame_state
+no_far_across_SED := /^procedure ReadersDecide/,/^end;/s/s.far_writer/false/;/^procedure WriterDecide/,/^end;/s/s.far_readers/false/;/^procedure GrantDecide/,/^end;/s/s.far_\(writer\|readers\)/false/g
+no_near_own_RUN := pipeline_frame_state
+no_near_own_SED := /^procedure ReadersDecide/,/^end;/s/s.near_readers/false/;/^procedure WriterDecide/,/^end;/s/s.near_writer/false/
+init_without_base_RUN := pipeline_frame_state
+init_without_base_SED := s/w.target := (now.ended + s.copies) % COUNT_RANGE;/w.target := s.copies % COUNT_RANGE;/
+drop_in_init_cycle_RUN := pipeline_frame_state
+drop_in_init_cycle_SED := s/return drop_request.valid & head_env\[drop_request.head\].phase = HEAD_LIVE;/return drop_request.valid \& (head_env[drop_request.head].phase = HEAD_LIVE | (init_request.valid \& init_request.head = drop_request.head \& (!end_request.valid | !writer_turn)));/
+combine_counts_one_RUN := pipeline_frame_state
+combine_counts_one_SED := s/r.ended := (r.ended + Ends(s)) % COUNT_RANGE;/r.ended := (r.ended + 1) % COUNT_RANGE;/
+entry_forwarding_RUN := pipeline_frame_state_pair
+entry_forwarding_SED := s/WordOf(\(writer\|readers\)_stage\[2\].head) = WordOf(s.head)/\1_stage[2].head = s.head/
+no_written_flag_RUN := pipeline_frame_state
+no_written_flag_SED := s/elsif readers_written\[w\] then/elsif true then/
+narrow_count_RUN := pipeline_frame_state
+narrow_count_SED := s/^  COUNT_BITS: 2;/  COUNT_BITS: 1;/
 push_during_pop_RUN := pipeline_free_list
 push_during_pop_SED := s/return push_count > 0 & !pop\[l\].busy;/return push_count > 0;/
 cut_keeps_lists_RUN := pipeline_free_list
