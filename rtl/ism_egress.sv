@@ -52,6 +52,7 @@ module ism_egress
     output logic  o_finish_aborted,
     output logic  o_finish_cut,
     output port_t o_finish_src,
+    output logic  o_finish_lone,
     input  logic  i_finish_ready,
 
     // Egress stream
@@ -127,6 +128,7 @@ module ism_egress
       .o_finish_aborted    (o_finish_aborted),
       .o_finish_cut        (o_finish_cut),
       .o_finish_src        (o_finish_src),
+      .o_finish_lone       (o_finish_lone),
       .i_finish_ready      (i_finish_ready),
       .i_buffer_room       (buffer_room),
       .i_stream_room       (stream_room),

@@ -52,6 +52,7 @@ module ism_egress_walk
     output logic  o_finish_aborted,
     output logic  o_finish_cut,
     output port_t o_finish_src,
+    output logic  o_finish_lone,
     input  logic  i_finish_ready,
 
     // Room in the cell buffer and the stream
@@ -394,6 +395,7 @@ module ism_egress_walk
                   && ((walk_state_r == WALK_RUN) || (walk_state_r == WALK_FINISH));
   assign o_finish_cut = finish_cut;
   assign o_finish_src = src_r;
+  assign o_finish_lone = lone_r;
 
   assign read_accept = o_read_valid && i_read_ready;
   assign link_accept = o_link_valid && i_link_ready;

@@ -40,9 +40,13 @@ module ism_queue
     output logic  [NUM_PORTS-1:0] o_walk_lone,
     input  logic  [NUM_PORTS-1:0] i_finish_valid,
     input  page_t [NUM_PORTS-1:0] i_finish_head,
+    // The frame state keeps no abort flag
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [NUM_PORTS-1:0] i_finish_aborted,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic  [NUM_PORTS-1:0] i_finish_cut,
     input  port_t [NUM_PORTS-1:0] i_finish_src,
+    input  logic  [NUM_PORTS-1:0] i_finish_lone,
     output logic  [NUM_PORTS-1:0] o_finish_ready,
 
     // Released pages counted as uncharged, and the releases to reclaim
@@ -138,7 +142,6 @@ module ism_queue
   logic                           fire;
   logic                           place;
   logic                           enqueue_drop;
-  logic                           enqueue_pending;
   logic                           enqueue_shared;
   frame_t                         enqueue_frame;
   port_t                          enqueue_port;
@@ -179,8 +182,13 @@ module ism_queue
   writer_end_t                    notice;
   logic                           end_state_valid;
   page_t                          end_state_head;
-  logic                           end_state_aborted;
   logic                           end_state_ready;
+  logic                           end_accept;
+  logic                           end_cut_pending;
+  logic                           end_taken;
+  logic                           end_slot_valid_r;
+  writer_end_t                    end_slot_r;
+  stamp_t                         end_stamp_r;
   logic                           end_desc_valid;
   page_t                          end_desc_page;
   descriptor_t                    end_desc;
@@ -215,7 +223,6 @@ module ism_queue
   logic                           flush_state_valid;
   page_t                          flush_state_head;
   logic                           flush_state_direct;
-  logic                           flush_state_ready;
   logic                           flush_return_valid;
   charge_t                        flush_return;
   logic                           flush_return_ready;
@@ -249,7 +256,15 @@ module ism_queue
 
   logic                           cut_room;
   logic        [   NUM_PORTS-1:0] finish_valid;
-  logic        [   NUM_PORTS-1:0] finish_ready;
+  logic        [   NUM_PORTS-1:0] finish_take;
+  logic        [   NUM_PORTS-1:0] finish_held_r;
+  page_t       [   NUM_PORTS-1:0] finish_head_r;
+  logic        [   NUM_PORTS-1:0] finish_cut_r;
+  port_t       [   NUM_PORTS-1:0] finish_src_r;
+  logic        [   NUM_PORTS-1:0] finish_lone_r;
+  stamp_t      [   NUM_PORTS-1:0] finish_stamp_r;
+  logic        [   NUM_PORTS-1:0] finish_waiting_r;
+  stamp_t      [   NUM_PORTS-1:0] finish_raised_r;
   logic                           walker_cut_valid;
   cut_t                           walker_cut;
   logic                           flush_cut_push;
@@ -267,14 +282,26 @@ module ism_queue
   logic                           cut_pop;
 
   // Frame state and release
+  stamp_t                         cycle_r;
+  logic                           release_hold;
+  logic        [  NUM_QUEUES-1:0] shared_hold;
+  logic                           init_needed;
+  logic                           init_ready;
   logic                           state_enqueue_ready;
-  logic                           request_valid;
-  logic                           request_counted;
-  logic                           count_request_valid;
-  page_t                          request_head;
-  logic                           request_head_only;
-  logic                           request_room;
-  logic                           count_room;
+  logic                           drop_slot_valid_r;
+  page_t                          drop_slot_head_r;
+  logic                           drop_slot_direct_r;
+  stamp_t                         drop_slot_stamp_r;
+  logic                           drop_slot_ready;
+  logic                           flush_request;
+  logic                           flush_ready;
+  stamp_t                         flush_stamp;
+  stamp_t                         flush_raised_r;
+  logic                           flush_waiting_r;
+  logic        [             1:0] request_valid;
+  page_t       [             1:0] request_head;
+  logic        [             1:0] request_head_only;
+  stamp_t      [             1:0] request_stamp;
 
   // Enqueue FIFO
   ism_queue_enqueue u_enqueue (
@@ -317,13 +344,12 @@ module ism_queue
       .i_pool_empty    (pool_empty),
       .i_link_free     (link_free),
       .i_store_free    (store_free),
-      .i_state_ready   (state_enqueue_ready && cut_room),
+      .i_state_ready   (state_enqueue_ready),
       .i_end_desc_valid(end_desc_valid),
       .i_end_desc_macro(end_desc_page[BANK_W-1:0]),
       .o_fire          (fire),
       .o_place         (place),
       .o_drop          (enqueue_drop),
-      .o_state_pending (enqueue_pending),
       .o_shared        (enqueue_shared),
       .o_frame         (enqueue_frame),
       .o_port          (enqueue_port),
@@ -355,7 +381,7 @@ module ism_queue
       .i_head_ready     (head_ready),
       .i_head_arriving  (head_arriving),
       .i_head_blocked   (enqueue_blocked),
-      .i_head_flushing  (flush_grant_hold),
+      .i_head_flushing  (flush_grant_hold | shared_hold),
       .i_head_copy      (head_copy),
       .i_head_bound     (head_bound),
       .i_head_fetch     (head_fetch),
@@ -391,6 +417,7 @@ module ism_queue
       .i_place_linked         (enqueue_linked),
       .i_place_copy           (enqueue_copy),
       .i_place_entry          (alloc_entry),
+      .i_place_heading        (enqueue_heading),
       .i_notify               (notify),
       .i_notice               (notice),
       .o_fetch_next_valid     (heads_next_valid),
@@ -476,8 +503,8 @@ module ism_queue
       .o_state_valid         (flush_state_valid),
       .o_state_head          (flush_state_head),
       .o_state_direct        (flush_state_direct),
-      .i_state_ready         (flush_state_ready),
-      .i_release_room        (request_room),
+      .i_state_ready         (flush_ready && !release_hold),
+      .i_release_room        (!release_hold),
       .o_return_valid        (flush_return_valid),
       .o_return              (flush_return),
       .i_return_ready        (flush_return_ready)
@@ -558,14 +585,13 @@ module ism_queue
       .i_copy_entry           (alloc_entry),
       .i_copy_frame           (enqueue_frame),
       .o_port_busy_next       (port_busy_next),
-      .i_writer_end_valid     (i_writer_end_valid),
-      .i_writer_end           (i_writer_end),
-      .o_writer_end_ready     (o_writer_end_ready),
+      .i_writer_end_valid     (end_slot_valid_r && !release_hold && !end_cut_pending),
+      .i_writer_end           (end_slot_r),
+      .o_writer_end_ready     (end_accept),
       .o_notify               (notify),
       .o_notice               (notice),
       .o_state_valid          (end_state_valid),
       .o_state_head           (end_state_head),
-      .o_state_aborted        (end_state_aborted),
       .i_state_ready          (end_state_ready),
       .o_desc_valid           (end_desc_valid),
       .o_desc_page            (end_desc_page),
@@ -629,7 +655,134 @@ module ism_queue
     grant_op_cut_r  <= grant_cut;
   end
 
-  // Frame-state pipeline
+  // Stamp operations with the cycle of their request, for the checks of the release count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + stamp_t'(1);
+    end
+  end
+
+  // Hold a writer end in a slot, so that the write pipeline sees a ready from a register
+  assign o_writer_end_ready = !end_slot_valid_r;
+  assign end_taken = end_slot_valid_r && !release_hold && !end_cut_pending && end_accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_slot_valid_r <= 1'b0;
+    end else if (i_writer_end_valid && o_writer_end_ready) begin
+      end_slot_valid_r <= 1'b1;
+    end else if (end_taken) begin
+      end_slot_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_writer_end_valid && o_writer_end_ready) begin
+      end_slot_r <= i_writer_end;
+    end
+    if (end_taken) begin
+      end_stamp_r <= cycle_r;
+    end
+  end
+
+  // Register each walker's finish, so that no output of this unit follows a finish in its own
+  // cycle. A walker ends one copy at a time, and the frame state takes a registered finish
+  // within a bounded wait.
+  assign o_finish_ready = ~finish_held_r & {NUM_PORTS{cut_room}};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      finish_held_r    <= '0;
+      finish_waiting_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_finish_valid[port] && o_finish_ready[port]) begin
+          finish_held_r[port] <= 1'b1;
+        end else if (finish_take[port]) begin
+          finish_held_r[port] <= 1'b0;
+        end
+        finish_waiting_r[port] <= i_finish_valid[port] && !o_finish_ready[port];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_finish_valid[port] && o_finish_ready[port]) begin
+        finish_head_r[port]  <= i_finish_head[port];
+        finish_cut_r[port]   <= i_finish_cut[port];
+        finish_src_r[port]   <= i_finish_src[port];
+        finish_lone_r[port]  <= i_finish_lone[port];
+        finish_stamp_r[port] <= finish_waiting_r[port] ? finish_raised_r[port] : cycle_r;
+      end
+      finish_raised_r[port] <= finish_waiting_r[port] ? finish_raised_r[port] : cycle_r;
+    end
+  end
+
+  // A registered finish that cuts its copy reaches the writer's record before the writer end.
+  // Hold the writer end of a source while such a finish waits, or arrives in this cycle.
+  always_comb begin
+    end_cut_pending = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if ((finish_held_r[port] && finish_cut_r[port] && (finish_src_r[port] == end_slot_r.src_port)) ||
+          (i_finish_valid[port] && o_finish_ready[port] && i_finish_cut[port] &&
+           (i_finish_src[port] == end_slot_r.src_port))) begin
+        end_cut_pending = 1'b1;
+      end
+    end
+  end
+
+  // Stamp a flush removal from the first cycle it is offered
+  assign flush_request = flush_state_valid && !release_hold;
+  assign flush_stamp   = flush_waiting_r ? flush_raised_r : cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_waiting_r <= 1'b0;
+    end else begin
+      flush_waiting_r <= flush_request && !flush_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flush_raised_r <= flush_stamp;
+  end
+
+  // Take an enqueue that needs the frame state when its ports have room and the sources that can
+  // add releases are not held. A dropped copy waits in a slot for the readers' port, so that it
+  // is selected after its frame's init.
+  assign init_needed = enqueue_first && enqueue_shared;
+  assign state_enqueue_ready = (!init_needed || init_ready) && (!enqueue_drop || !drop_slot_valid_r) &&
+      !release_hold && !flush_enqueue_hold && cut_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_slot_valid_r <= 1'b0;
+    end else if (fire && enqueue_drop) begin
+      drop_slot_valid_r <= 1'b1;
+    end else if (drop_slot_ready) begin
+      drop_slot_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire && enqueue_drop) begin
+      drop_slot_head_r   <= enqueue_frame.head;
+      drop_slot_direct_r <= !enqueue_shared;
+      drop_slot_stamp_r  <= cycle_r;
+    end
+  end
+
+  // Hold grants of shared copies while the release unit is at its mark
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      shared_hold[queue] = release_hold && head_copy[queue].shared;
+    end
+  end
+
+  // Frame state
   ism_queue_frame_state u_frame_state (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -639,36 +792,36 @@ module ism_queue
       .i_grant_cut        (grant_op_cut_r),
       .o_lone_valid       (o_walk_lone_valid),
       .o_lone             (o_walk_lone),
+      .i_init_valid       (fire && init_needed),
+      .i_init_head        (enqueue_frame.head),
+      .i_init_copies      (enqueue_refcount),
+      .i_init_writing     (enqueue_frame.cut_through),
+      .o_init_ready       (init_ready),
       .i_writer_valid     (end_state_valid),
       .i_writer_head      (end_state_head),
-      .i_writer_aborted   (end_state_aborted),
+      .i_writer_stamp     (end_stamp_r),
       .o_writer_ready     (end_state_ready),
-      .i_enqueue_pending  (enqueue_pending),
-      .i_enqueue_valid    (fire && enqueue_pending),
-      .i_enqueue_init     (enqueue_first && enqueue_shared),
-      .i_enqueue_direct   (!enqueue_shared),
-      .i_enqueue_head     (enqueue_frame.head),
-      .i_enqueue_refcount (enqueue_refcount),
-      .i_enqueue_writing  (enqueue_frame.cut_through),
-      .o_enqueue_ready    (state_enqueue_ready),
       .i_finish_valid     (finish_valid),
-      .i_finish_head      (i_finish_head),
-      .i_finish_aborted   (i_finish_aborted),
-      .i_finish_uncut     (~i_finish_cut),
-      .o_finish_ready     (finish_ready),
-      .i_flush_valid      (flush_state_valid),
+      .i_finish_head      (finish_head_r),
+      .i_finish_lone      (finish_lone_r),
+      .i_finish_cut       (finish_cut_r),
+      .i_finish_stamp     (finish_stamp_r),
+      .o_finish_ready     (finish_take),
+      .i_flush_valid      (flush_request),
+      .i_flush_first      (flush_state_first),
       .i_flush_head       (flush_state_head),
       .i_flush_direct     (flush_state_direct),
-      .o_flush_ready      (flush_state_ready),
-      .i_flush_first      (flush_state_first),
-      .i_enqueue_hold     (flush_enqueue_hold),
-      .i_release_room     (request_room),
-      .i_count_room       (count_room),
+      .i_flush_stamp      (flush_stamp),
+      .o_flush_ready      (flush_ready),
+      .i_drop_valid       (drop_slot_valid_r),
+      .i_drop_head        (drop_slot_head_r),
+      .i_drop_direct      (drop_slot_direct_r),
+      .i_drop_stamp       (drop_slot_stamp_r),
+      .o_drop_ready       (drop_slot_ready),
       .o_release_valid    (request_valid),
-      .o_release_counted  (request_counted),
-      .o_count_valid      (count_request_valid),
       .o_release_head     (request_head),
-      .o_release_head_only(request_head_only)
+      .o_release_head_only(request_head_only),
+      .o_release_stamp    (request_stamp)
   );
 
   // Report a copy dropped for lack of an entry. A store-and-forward copy returns
@@ -711,20 +864,19 @@ module ism_queue
     end
   end
 
-  // Hold back walker finishes that end a copy under its writer while the cut queue is short
-  // of room, which keeps one slot free for a flush removal in every cycle
+  // Hold back registered finishes that end a copy under its writer while the cut queue is
+  // short of room, which keeps one slot free for a flush removal in every cycle
   assign cut_room = (cut_count_r <= CUT_COUNT_W'(CUT_DEPTH - 3));
-  assign finish_valid = i_finish_valid & ~(i_finish_cut & {NUM_PORTS{!cut_room}});
-  assign o_finish_ready = finish_ready;
+  assign finish_valid = finish_held_r & ~(finish_cut_r & {NUM_PORTS{!cut_room}});
 
   // Pick the cut of the finish taken this cycle, at most one
   always_comb begin
     walker_cut_valid = 1'b0;
     walker_cut       = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (finish_ready[port] && i_finish_cut[port]) begin
+      if (finish_take[port] && finish_cut_r[port]) begin
         walker_cut_valid = 1'b1;
-        walker_cut       = '{src: i_finish_src[port], dest: PORT_W'(port), head: i_finish_head[port]};
+        walker_cut       = '{src: finish_src_r[port], dest: PORT_W'(port), head: finish_head_r[port]};
       end
     end
   end
@@ -778,6 +930,7 @@ module ism_queue
   ism_queue_release u_release (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_cycle(cycle_r),
       .i_end_write_valid(end_desc_valid),
       .i_end_write_page(end_desc_page),
       .i_end_write_desc(end_desc),
@@ -794,12 +947,10 @@ module ism_queue
       }
       ),
       .i_request_valid(request_valid),
-      .i_request_counted(request_counted),
-      .i_count_request_valid(count_request_valid),
       .i_request_head(request_head),
       .i_request_head_only(request_head_only),
-      .o_request_room(request_room),
-      .o_count_room(count_room),
+      .i_request_stamp(request_stamp),
+      .o_hold(release_hold),
       .o_count_valid(o_release_count_valid),
       .o_count_pages(o_release_count_pages),
       .o_release_valid(o_release_valid),
@@ -855,7 +1006,7 @@ module ism_queue
       if (tracked) begin
         live_r[enqueue_frame.head] <= 1'b1;
       end
-      if (flush_state_valid && flush_state_ready && flush_state_direct) begin
+      if (flush_state_valid && flush_ready && !release_hold && flush_state_direct) begin
         live_r[flush_state_head] <= 1'b1;
       end
       if (o_release_valid && i_release_ready) begin
@@ -874,40 +1025,37 @@ module ism_queue
     o_release_valid && i_release_ready |-> live_r[o_release.head])
   else $error("%m: frame %0d released without a live state", o_release.head);
 
-  // Each released frame is counted exactly once, before or at its release decision
-  logic [NUM_PAGES-1:0] counted_r;
+  // Every writer end that the slot takes reaches the cut-through records once
+  int unsigned ends_in_r;
+  int unsigned ends_out_r;
 
-  // The simulation-only map of counted frames is wider than the replication limit
-  /* verilator lint_off WIDTHCONCAT */
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      counted_r <= '0;
+      ends_in_r  <= 0;
+      ends_out_r <= 0;
     end else begin
-      if (count_request_valid) begin
-        counted_r[request_head] <= 1'b1;
-      end
-      if (request_valid) begin
-        counted_r[request_head] <= 1'b0;
-      end
+      ends_in_r  <= ends_in_r + int'(i_writer_end_valid && o_writer_end_ready);
+      ends_out_r <= ends_out_r + int'(end_taken);
     end
   end
-  /* verilator lint_on WIDTHCONCAT */
 
-  a_count_once :
+  a_writer_end_slot_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    count_request_valid |-> !counted_r[request_head])
-  else $error("%m: frame %0d counted twice before its release", request_head);
+    end_slot_valid_r && !end_taken |=> end_slot_valid_r && $stable(end_slot_r))
+  else $error("%m: writer end in the slot overwritten");
 
-  a_count_not_lost :
+  a_writer_end_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    request_valid |-> (request_counted == counted_r[request_head]))
-  else
-    $error(
-        "%m: release of frame %0d marked counted %0d after %0d counts",
-        request_head,
-        request_counted,
-        counted_r[request_head]
-    );
+    ends_in_r - ends_out_r == int'(end_slot_valid_r))
+  else $error("%m: writer end lost or doubled, %0d in and %0d out", ends_in_r, ends_out_r);
+
+  a_one_cut_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(finish_take & finish_cut_r))
+  else $error("%m: more than one walker's cut taken in a cycle");
+
+  a_finish_taken_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (finish_take & ~finish_held_r) == '0)
+  else $error("%m: finish taken without a registered request");
 
   // Copy pool run dry, which settings that a commit accepts never cause at the top
   c_copy_pool_drop :

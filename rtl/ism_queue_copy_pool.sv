@@ -62,6 +62,7 @@ module ism_queue_copy_pool
   page_t                    list_head_nxt    [  NUM_LISTS];
   logic  [PAGE_COUNT_W-1:0] list_count_r     [  NUM_LISTS];
   logic  [PAGE_COUNT_W-1:0] list_count_nxt   [  NUM_LISTS];
+  logic  [   NUM_LISTS-1:0] list_filled_r;
   logic                     spill_list_r;
   logic                     spill_list_nxt;
   logic                     refill_list_r;
@@ -113,11 +114,12 @@ module ism_queue_copy_pool
   assign spill_from_free = i_free_valid;
   assign spill_entry = spill_from_free ? i_free_entry : cache_r[last_ptr];
 
-  // Refill from the list that is not returning this cycle
+  // Refill from the list that is not returning this cycle. The lists' empty flags are kept in
+  // registers, because the request decides the copy store's slots and so the enqueue fire.
   always_comb begin
     if (return_valid_r) begin
       refill_pick = !return_list_r;
-    end else if (list_count_r[refill_list_r] != '0) begin
+    end else if (list_filled_r[refill_list_r]) begin
       refill_pick = refill_list_r;
     end else begin
       refill_pick = !refill_list_r;
@@ -125,8 +127,7 @@ module ism_queue_copy_pool
   end
 
   assign refill_want = !spill_want && !bump_left &&
-      ((count_r + COUNT_W'(return_valid_r)) < COUNT_W'(REFILL_MARK)) &&
-      (list_count_r[refill_pick] != '0);
+      ((count_r + COUNT_W'(return_valid_r)) < COUNT_W'(REFILL_MARK)) && list_filled_r[refill_pick];
 
   assign o_mem_valid = spill_want || refill_want;
   assign o_mem_write = spill_want;
@@ -198,6 +199,7 @@ module ism_queue_copy_pool
       bump_r          <= '0;
       list_count_r[0] <= '0;
       list_count_r[1] <= '0;
+      list_filled_r   <= '0;
       spill_list_r    <= 1'b0;
       refill_list_r   <= 1'b0;
       return_valid_r  <= 1'b0;
@@ -210,6 +212,7 @@ module ism_queue_copy_pool
       bump_r <= bump_nxt;
       list_count_r[0] <= list_count_nxt[0];
       list_count_r[1] <= list_count_nxt[1];
+      list_filled_r <= {list_count_nxt[1] != '0, list_count_nxt[0] != '0};
       spill_list_r <= spill_list_nxt;
       refill_list_r <= refill_list_nxt;
       return_valid_r <= refill_do;
@@ -273,6 +276,11 @@ module ism_queue_copy_pool
     (alloc_valid_r == ((count_r != '0) || bump_left)) && (empty_r == ((count_r == '0) && !bump_left &&
         (list_count_r[0] == '0) && (list_count_r[1] == '0) && !return_valid_r)))
   else $error("%m: registered allocation flags off the pool state");
+
+  a_list_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (list_filled_r[0] == (list_count_r[0] != '0)) && (list_filled_r[1] == (list_count_r[1] != '0)))
+  else $error("%m: list empty flags off the list counts");
 
   a_bump_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) bump_r <= PAGE_COUNT_W'(NUM_PAGES))

@@ -30,7 +30,6 @@ module ism_queue_cut_through
     // Frame-state and descriptor updates of the writer end
     output logic        o_state_valid,
     output page_t       o_state_head,
-    output logic        o_state_aborted,
     input  logic        i_state_ready,
     output logic        o_desc_valid,
     output page_t       o_desc_page,
@@ -661,7 +660,6 @@ module ism_queue_cut_through
   assign o_notice         = notice_r;
   assign o_state_valid    = state_pending_r;
   assign o_state_head     = notice_r.head;
-  assign o_state_aborted  = notice_r.aborted;
   assign o_desc_valid     = notify_r;
   assign o_desc_page      = notice_r.head;
   assign o_desc           = notice_desc;

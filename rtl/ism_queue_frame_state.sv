@@ -1,4 +1,4 @@
-// Frame-state read-modify-write pipeline
+// Frame state: writer's port, readers' port and grant port
 
 module ism_queue_frame_state
   import ism_pkg::*;
@@ -6,7 +6,7 @@ module ism_queue_frame_state
     input logic i_clk,
     input logic i_rst_n,
 
-    // Grant of a shared copy, always taken
+    // Grant port: a shared copy's grant, always taken
     input  logic                  i_grant_valid,
     input  page_t                 i_grant_head,
     input  port_t                 i_grant_port,
@@ -14,535 +14,460 @@ module ism_queue_frame_state
     output logic  [NUM_PORTS-1:0] o_lone_valid,
     output logic  [NUM_PORTS-1:0] o_lone,
 
-    // Writer end
-    input  logic  i_writer_valid,
-    input  page_t i_writer_head,
-    input  logic  i_writer_aborted,
-    output logic  o_writer_ready,
+    // Writer port: the init of a shared frame at its first copy, taken as it fires
+    input  logic      i_init_valid,
+    input  page_t     i_init_head,
+    input  refcount_t i_init_copies,
+    input  logic      i_init_writing,
+    output logic      o_init_ready,
 
-    // Enqueue: init of a shared frame, or a dropped copy
-    input  logic      i_enqueue_pending,
-    input  logic      i_enqueue_valid,
-    input  logic      i_enqueue_init,
-    input  logic      i_enqueue_direct,
-    input  page_t     i_enqueue_head,
-    input  refcount_t i_enqueue_refcount,
-    input  logic      i_enqueue_writing,
-    output logic      o_enqueue_ready,
+    // Writer port: a writer end
+    input  logic   i_writer_valid,
+    input  page_t  i_writer_head,
+    input  stamp_t i_writer_stamp,
+    output logic   o_writer_ready,
 
-    // Walker finish
-    input  logic  [NUM_PORTS-1:0] i_finish_valid,
-    input  page_t [NUM_PORTS-1:0] i_finish_head,
-    input  logic  [NUM_PORTS-1:0] i_finish_aborted,
-    input  logic  [NUM_PORTS-1:0] i_finish_uncut,
-    output logic  [NUM_PORTS-1:0] o_finish_ready,
+    // Readers' port: walker finishes
+    input  logic   [NUM_PORTS-1:0] i_finish_valid,
+    input  page_t  [NUM_PORTS-1:0] i_finish_head,
+    input  logic   [NUM_PORTS-1:0] i_finish_lone,
+    input  logic   [NUM_PORTS-1:0] i_finish_cut,
+    input  stamp_t [NUM_PORTS-1:0] i_finish_stamp,
+    output logic   [NUM_PORTS-1:0] o_finish_ready,
 
-    // Flush of one copy, or the release of an unshared frame
-    input  logic  i_flush_valid,
-    input  page_t i_flush_head,
-    input  logic  i_flush_direct,
-    output logic  o_flush_ready,
-    input  logic  i_flush_first,
-    input  logic  i_enqueue_hold,
+    // Readers' port: a flushed copy, or the release of an unshared frame by the flush
+    input  logic   i_flush_valid,
+    input  logic   i_flush_first,
+    input  page_t  i_flush_head,
+    input  logic   i_flush_direct,
+    input  stamp_t i_flush_stamp,
+    output logic   o_flush_ready,
 
-    // Release requests, and counts of held finishes that will release
-    input  logic  i_release_room,
-    input  logic  i_count_room,
-    output logic  o_release_valid,
-    output logic  o_release_counted,
-    output logic  o_count_valid,
-    output page_t o_release_head,
-    output logic  o_release_head_only
+    // Readers' port: a copy dropped at the enqueue, or the release of an unshared frame
+    input  logic   i_drop_valid,
+    input  page_t  i_drop_head,
+    input  logic   i_drop_direct,
+    input  stamp_t i_drop_stamp,
+    output logic   o_drop_ready,
+
+    // Releases, the readers' port's first
+    output logic   [1:0] o_release_valid,
+    output page_t  [1:0] o_release_head,
+    output logic   [1:0] o_release_head_only,
+    output stamp_t [1:0] o_release_stamp
 );
 
-  // Several frame states share one memory word, because the two-port macros are shallow
-  localparam int STATE_W = $bits(frame_state_t);
   localparam int LANES = 8;
   localparam int LANE_W = $clog2(LANES);
-  localparam int WORDS = NUM_PAGES / LANES;
   localparam int WORD_ADDR_W = PAGE_W - LANE_W;
-  localparam int WORD_W = LANES * STATE_W;
+  localparam int WRITER_W = $bits(frame_writer_t);
+  localparam int READERS_W = $bits(frame_readers_t);
+  localparam int REQUESTERS = NUM_PORTS + 2;
+  localparam int FLUSH_INDEX = NUM_PORTS;
+  localparam int DROP_INDEX = NUM_PORTS + 1;
+  localparam int REQUEST_W = $clog2(REQUESTERS);
 
-  // Cycles a finish may wait before it takes the slot of a writer end or an enqueue
-  localparam int FINISH_PATIENCE = 3;
-  localparam int FINISH_WAIT_W = $clog2(FINISH_PATIENCE + 1);
+  // Copies of each part, by the port that reads them
+  localparam int COPY_OWNER = 0;
+  localparam int COPY_OTHER = 1;
+  localparam int COPY_GRANT = 2;
 
+  typedef frame_writer_t [LANES-1:0] writer_word_t;
+  typedef frame_readers_t [LANES-1:0] readers_word_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
-  typedef frame_state_t [LANES-1:0] word_t;
 
-  typedef enum logic [3:0] {
-    OP_GRANT,
-    OP_FINISH,
-    OP_WRITER_END,
-    OP_INIT,
-    OP_DROP,
-    OP_RELEASE,
-    OP_FLUSH,
-    OP_PEEK,
-    OP_WRITER_PEEK
-  } op_e;
+  typedef enum logic [1:0] {
+    READ_FINISH,
+    READ_FLUSH,
+    READ_DROP,
+    READ_DIRECT
+  } read_kind_e;
 
-  // Operation chosen this cycle
-  logic                             op_valid;
-  op_e                              op_kind;
-  page_t                            op_head;
-  port_t                            op_port;
-  logic                             op_aborted;
-  logic                             op_access;
-  logic                             finish_slot;
-  logic         [    NUM_PORTS-1:0] finish_pick;
-  logic         [    NUM_PORTS-1:0] finish_want;
-  logic         [    NUM_PORTS-1:0] finish_fresh;
-  logic         [    NUM_PORTS-1:0] finish_choice;
-  port_t                            finish_port;
-  logic                             finish_any;
-  port_t                            finish_last_r;
-  logic         [FINISH_WAIT_W-1:0] finish_wait_r;
-  logic                             finish_urgent;
+  // Macro accesses, in the order W-writer, W-readers, W-grant, R-readers, R-writer, R-grant.
+  // The testbench counts them, and nothing else reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [               5:0] access_read;
+  logic          [               5:0] access_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Peeks at walker finishes held for release room
-  logic                             peek_slot;
-  logic         [    NUM_PORTS-1:0] peek_want;
-  logic         [    NUM_PORTS-1:0] peek_busy;
-  logic         [    NUM_PORTS-1:0] peek_held_r;
-  logic         [    NUM_PORTS-1:0] peek_held_nxt;
-  port_t                            peek_port;
-  logic                             peek_any;
-  logic         [    NUM_PORTS-1:0] counted_r;
-  logic         [    NUM_PORTS-1:0] counted_nxt;
-  logic         [    NUM_PORTS-1:0] late_ack_r;
-  logic         [    NUM_PORTS-1:0] late_ack_nxt;
-  logic         [    NUM_PORTS-1:0] late_ack_emit;
-  logic                             s1_counted;
-  logic                             writer_peek_want;
-  logic                             writer_peek_busy;
-  logic                             writer_peek_held_r;
-  logic                             writer_peeked_r;
-  logic                             writer_counted_r;
+  // Part memories
+  logic          [               2:0] writer_part_read;
+  word_addr_t    [               2:0] writer_part_addr;
+  writer_word_t  [               2:0] writer_part_word;
+  logic          [               2:0] readers_part_read;
+  word_addr_t    [               2:0] readers_part_addr;
+  readers_word_t [               2:0] readers_part_word;
 
-  // Read stage
-  logic                             s0_valid_r;
-  op_e                              s0_kind_r;
-  page_t                            s0_head_r;
-  port_t                            s0_port_r;
-  logic                             s0_aborted_r;
-  refcount_t                        s0_refcount_r;
-  logic                             s0_writing_r;
-  logic                             s0_access_r;
+  // Readers' port selection
+  logic          [    REQUESTERS-1:0] request;
+  logic          [    REQUESTERS-1:0] pick;
+  logic          [    REQUESTERS-1:0] take;
+  page_t         [    REQUESTERS-1:0] request_head;
+  logic          [    REQUESTERS-1:0] lead_ok;
+  logic          [    REQUESTERS-1:0] follow_ok;
+  refcount_t                          read_count;
+  logic          [     REQUEST_W-1:0] last_r;
+  logic          [     REQUEST_W-1:0] pick_index;
+  logic                               read_take;
+  read_kind_e                         read_kind;
+  page_t                              read_head;
+  logic                               read_lone;
+  stamp_t                             read_stamp;
 
-  // Modify stage
-  logic                             s1_valid_r;
-  op_e                              s1_kind_r;
-  page_t                            s1_head_r;
-  port_t                            s1_port_r;
-  logic                             s1_aborted_r;
-  refcount_t                        s1_refcount_r;
-  logic                             s1_writing_r;
-  logic                             s1_access_r;
-  logic                             s1_near_r;
-  logic                             s1_far_r;
-  word_t                            base_word;
-  word_t                            modified_word;
-  frame_state_t                     current;
-  frame_state_t                     updated;
-  logic                             release_now;
-  logic                             count_now;
-  logic                             lone_now;
-  logic                             underflow;
+  // Readers' port stages
+  logic                               rd_read_valid_r;
+  read_kind_e                         rd_read_kind_r;
+  page_t                              rd_read_head_r;
+  logic                               rd_read_lone_r;
+  refcount_t                          rd_read_count_r;
+  stamp_t                             rd_read_stamp_r;
+  logic                               rd_decide_valid_r;
+  read_kind_e                         rd_decide_kind_r;
+  page_t                              rd_decide_head_r;
+  logic                               rd_decide_lone_r;
+  refcount_t                          rd_decide_count_r;
+  stamp_t                             rd_decide_stamp_r;
+  logic                               rd_access;
+  frame_writer_t                      rd_writer;
+  refcount_t                          rd_base;
+  refcount_t                          rd_ended;
+  logic                               rd_lone;
+  logic                               rd_release;
+  logic                               rd_head_only;
+  logic                               rd_write;
+  readers_word_t                      rd_word;
 
-  // Write stage, and the word written at the last edge
-  logic                             s2_write_r;
-  word_addr_t                       s2_addr_r;
-  word_t                            s2_word_r;
-  word_t                            s3_word_r;
+  // Writer port selection
+  logic                               writer_last_r;
+  logic                               writer_take;
+  logic                               wr_take;
+
+  // Writer port stages
+  logic                               wr_read_valid_r;
+  logic                               wr_read_init_r;
+  page_t                              wr_read_head_r;
+  refcount_t                          wr_read_copies_r;
+  logic                               wr_read_writing_r;
+  stamp_t                             wr_read_stamp_r;
+  logic                               wr_decide_valid_r;
+  logic                               wr_decide_init_r;
+  page_t                              wr_decide_head_r;
+  refcount_t                          wr_decide_copies_r;
+  logic                               wr_decide_writing_r;
+  stamp_t                             wr_decide_stamp_r;
+  frame_writer_t                      wr_writer;
+  frame_readers_t                     wr_readers;
+  logic                               wr_bypass;
+  refcount_t                          wr_ended;
+  logic                               wr_lone;
+  frame_writer_t                      wr_updated;
+  logic                               wr_release;
+  writer_word_t                       wr_word;
+
+  // Grant port stages
+  logic                               gr_read_valid_r;
+  page_t                              gr_read_head_r;
+  port_t                              gr_read_port_r;
+  logic                               gr_read_cut_r;
+  logic                               gr_decide_valid_r;
+  logic          [        LANE_W-1:0] gr_decide_lane_r;
+  port_t                              gr_decide_port_r;
+  logic                               gr_decide_cut_r;
+  refcount_t                          gr_target;
+  refcount_t                          gr_ended;
+  logic                               gr_lone;
 
   // Outputs
-  logic                             release_valid_r;
-  logic                             release_counted_r;
-  logic                             count_valid_r;
-  page_t                            release_head_r;
-  logic                             release_head_only_r;
-  logic         [    NUM_PORTS-1:0] lone_valid_r;
-  logic                             lone_r;
+  logic          [               1:0] release_valid_r;
+  page_t         [               1:0] release_head_r;
+  logic          [               1:0] release_head_only_r;
+  stamp_t        [               1:0] release_stamp_r;
+  logic          [     NUM_PORTS-1:0] lone_valid_r;
+  logic                               lone_r;
 
-  // Memory
-  logic         [       WORD_W-1:0] read_data;
+  // Readers' port: round robin over the walkers, the flush and the enqueue
+  assign request = {i_drop_valid, i_flush_valid, i_finish_valid};
 
-  // Pick the finishing walker round robin
   always_comb begin
-    logic [2*NUM_PORTS-1:0] doubled;
-    logic [2*NUM_PORTS-1:0] masked;
-    logic                   found;
-    doubled     = {finish_choice, finish_choice};
-    masked      = '0;
-    finish_port = '0;
-    found       = 1'b0;
-    for (int index = 0; index < 2 * NUM_PORTS; index++) begin
-      masked[index] = doubled[index] && (index > int'(finish_last_r));
-    end
-    for (int index = 0; index < 2 * NUM_PORTS; index++) begin
-      if (masked[index] && !found) begin
-        found       = 1'b1;
-        finish_port = PORT_W'(index % NUM_PORTS);
+    logic [2*REQUESTERS-1:0] doubled;
+    logic                    found;
+    doubled    = {request, request};
+    pick_index = '0;
+    found      = 1'b0;
+    for (int index = 0; index < 2 * REQUESTERS; index++) begin
+      if (doubled[index] && (index > int'(last_r)) && !found) begin
+        found      = 1'b1;
+        pick_index = REQUEST_W'(index % REQUESTERS);
       end
     end
   end
 
-  // Test for any finish request rather than the round robin's pick, to keep the pick off the
-  // flush handshake
-  assign finish_want = i_finish_valid & ~peek_busy;
-  assign finish_any = (finish_want != '0);
-
-  // Take finishes whose frames are not counted yet before those already counted
-  assign finish_fresh = finish_want & ~counted_r;
-  assign finish_choice = (finish_fresh != '0) ? finish_fresh : finish_want;
-
-  // Arbitrate: grant, writer end, enqueue, then walkers. The flush slot comes first, and
-  // the flush unit holds grants off it.
-  // A finish that has waited too long goes ahead of the writer end and the enqueue, so that its
-  // frame is counted soon after the copy's charges come back.
-  assign finish_urgent = (finish_wait_r == FINISH_WAIT_W'(FINISH_PATIENCE));
-  assign o_writer_ready = !i_grant_valid && i_release_room && !i_flush_first && !finish_urgent;
-  assign o_enqueue_ready = !i_grant_valid && !i_writer_valid && i_release_room && !i_enqueue_hold &&
-      !finish_urgent;
-  assign finish_slot = !i_grant_valid && (finish_urgent || (!i_writer_valid && !i_enqueue_pending)) &&
-      i_release_room && !i_flush_first && (late_ack_r == '0);
-
+  // The flush's own slot goes to the flush, and to the round robin when the flush has no removal
   always_comb begin
-    finish_pick = '0;
-    if (finish_slot && finish_any) begin
-      finish_pick[finish_port] = 1'b1;
+    pick = '0;
+    if (i_flush_first && i_flush_valid) begin
+      pick[FLUSH_INDEX] = 1'b1;
+    end else if (read_take) begin
+      pick[pick_index] = 1'b1;
     end
   end
 
-  // Mark the ports whose finish a peek still holds, a cycle ahead to keep the finish handshake
-  // short
+  assign read_take = (request != '0);
+
+  // Take with the chosen request every other waiting end of a copy of the same frame, so that a
+  // burst of finishes of one frame is one operation. A finish that cuts its copy goes alone,
+  // because the cut queue takes one walker's cut a cycle, and the flush never joins another
+  // request, to keep its removal off the head compare.
   always_comb begin
-    peek_held_nxt = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if ((op_valid && (op_kind == OP_PEEK) && (op_port == PORT_W'(port))) ||
-          (s0_valid_r && (s0_kind_r == OP_PEEK) && (s0_port_r == PORT_W'(port)))) begin
-        peek_held_nxt[port] = 1'b1;
-      end
+      request_head[port] = i_finish_head[port];
+      lead_ok[port]      = !i_finish_cut[port];
+      follow_ok[port]    = !i_finish_cut[port];
     end
+    request_head[FLUSH_INDEX] = i_flush_head;
+    lead_ok[FLUSH_INDEX]      = !i_flush_direct;
+    follow_ok[FLUSH_INDEX]    = 1'b0;
+    request_head[DROP_INDEX]  = i_drop_head;
+    lead_ok[DROP_INDEX]       = !i_drop_direct;
+    follow_ok[DROP_INDEX]     = !i_drop_direct;
   end
 
-  assign peek_busy = late_ack_r | peek_held_r;
-
-  // While release room is short, peek at each held finish that is not cut. A peek that finds
-  // other references left takes the finish, and its walker is answered once the flush slot is
-  // clear. A peek that finds the last reference counts the frame now and leaves the finish
-  // waiting for room, because the frame's pages must reach the shared use while reclaim is busy.
-  assign peek_slot = !i_grant_valid && !i_release_room && i_count_room;
-  assign peek_want = i_finish_valid & i_finish_uncut & ~peek_busy & ~counted_r;
-  assign peek_any = (peek_want != '0);
-
-  // Peek at a held writer end the same way, first. It is never taken by a peek: it is looked at
-  // again only after a peek has taken a finish, which may have left the writer the last reference.
-  assign writer_peek_busy = writer_peek_held_r;
-  assign writer_peek_want = i_writer_valid && !writer_peeked_r && !writer_counted_r && !writer_peek_busy;
-
   always_comb begin
-    logic found;
-    peek_port = '0;
-    found     = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (peek_want[port] && !found) begin
-        found     = 1'b1;
-        peek_port = PORT_W'(port);
-      end
-    end
-  end
-
-  // Answer one peeked finish a cycle, never in the flush slot
-  always_comb begin
-    logic found;
-    late_ack_emit = '0;
-    found         = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (late_ack_r[port] && !found && !i_flush_first) begin
-        found               = 1'b1;
-        late_ack_emit[port] = 1'b1;
-      end
-    end
-  end
-
-  assign o_finish_ready = finish_pick | late_ack_emit;
-
-  // Flushes take their own slot, and otherwise the slots that no walker wants
-  assign o_flush_ready  = i_flush_first ? i_release_room : (finish_slot && !finish_any);
-
-  always_comb begin
-    op_valid   = 1'b1;
-    op_kind    = OP_GRANT;
-    op_head    = i_grant_head;
-    op_port    = i_grant_port;
-    op_aborted = 1'b0;
-    if (i_grant_valid) begin
-      op_kind    = OP_GRANT;
-      op_aborted = i_grant_cut;
-    end else if (i_writer_valid && o_writer_ready) begin
-      op_kind    = OP_WRITER_END;
-      op_head    = i_writer_head;
-      op_aborted = i_writer_aborted;
-    end else if (i_enqueue_valid && o_enqueue_ready) begin
-      op_head = i_enqueue_head;
-      if (i_enqueue_init) begin
-        op_kind = OP_INIT;
-      end else if (i_enqueue_direct) begin
-        op_kind = OP_RELEASE;
-      end else begin
-        op_kind = OP_DROP;
-      end
-    end else if (finish_slot && finish_any) begin
-      op_kind = OP_FINISH;
-      op_port = finish_port;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (finish_port == PORT_W'(port)) begin
-          op_head    = i_finish_head[port];
-          op_aborted = i_finish_aborted[port];
+    take = pick;
+    for (int lead = 0; lead < REQUESTERS; lead++) begin
+      for (int other = 0; other < REQUESTERS; other++) begin
+        if (pick[lead] && lead_ok[lead] && (other != lead) && request[other] && follow_ok[other] &&
+            (request_head[other] == request_head[lead])) begin
+          take[other] = 1'b1;
         end
       end
-    end else if (i_flush_valid && o_flush_ready) begin
-      op_head = i_flush_head;
-      op_kind = i_flush_direct ? OP_RELEASE : OP_FLUSH;
-    end else if (peek_slot && writer_peek_want) begin
-      op_kind = OP_WRITER_PEEK;
-      op_head = i_writer_head;
-    end else if (peek_slot && peek_any) begin
-      op_kind = OP_PEEK;
-      op_port = peek_port;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (peek_port == PORT_W'(port)) begin
-          op_head    = i_finish_head[port];
-          op_aborted = i_finish_aborted[port];
-        end
-      end
-    end else begin
-      op_valid = 1'b0;
     end
   end
 
-  // Every operation but a direct release rewrites its whole word, an init included
-  assign op_access = (op_kind != OP_RELEASE);
+  assign o_finish_ready = take[NUM_PORTS-1:0];
+  assign o_flush_ready  = pick[FLUSH_INDEX];
+  assign o_drop_ready   = take[DROP_INDEX];
 
-  // Register the operation, which then drives the read address
+  always_comb begin
+    read_kind  = READ_FINISH;
+    read_head  = '0;
+    read_lone  = 1'b0;
+    read_stamp = '0;
+    read_count = '0;
+    for (int index = 0; index < REQUESTERS; index++) begin
+      read_count = read_count + REFCOUNT_W'(take[index]);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (take[port]) begin
+        read_lone = read_lone || i_finish_lone[port];
+      end
+      if (pick[port]) begin
+        read_head  = i_finish_head[port];
+        read_stamp = i_finish_stamp[port];
+      end
+    end
+    if (pick[FLUSH_INDEX]) begin
+      read_kind  = i_flush_direct ? READ_DIRECT : READ_FLUSH;
+      read_head  = i_flush_head;
+      read_stamp = i_flush_stamp;
+    end
+    if (pick[DROP_INDEX]) begin
+      read_kind  = i_drop_direct ? READ_DIRECT : READ_DROP;
+      read_head  = i_drop_head;
+      read_stamp = i_drop_stamp;
+    end
+  end
+
+  // Writer port: the init and the writer end take turns when both wait
+  assign o_init_ready   = !i_writer_valid || writer_last_r;
+  assign writer_take    = i_writer_valid && !i_init_valid;
+  assign o_writer_ready = writer_take;
+  assign wr_take        = i_init_valid || writer_take;
+
+  // Register each port's selection, which then drives its reads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s0_valid_r    <= 1'b0;
-      s1_valid_r    <= 1'b0;
-      s2_write_r    <= 1'b0;
-      finish_last_r <= PORT_W'(NUM_PORTS - 1);
-      finish_wait_r <= '0;
+      last_r            <= REQUEST_W'(REQUESTERS - 1);
+      writer_last_r     <= 1'b0;
+      rd_read_valid_r   <= 1'b0;
+      rd_decide_valid_r <= 1'b0;
+      wr_read_valid_r   <= 1'b0;
+      wr_decide_valid_r <= 1'b0;
+      gr_read_valid_r   <= 1'b0;
+      gr_decide_valid_r <= 1'b0;
     end else begin
-      s0_valid_r <= op_valid;
-      s1_valid_r <= s0_valid_r;
-      s2_write_r <= s1_valid_r && s1_access_r;
-      if (finish_pick != '0) begin
-        finish_last_r <= finish_port;
+      if (read_take && !(i_flush_first && i_flush_valid)) begin
+        last_r <= pick_index;
       end
-      if ((finish_pick != '0) || !finish_any || !i_release_room) begin
-        finish_wait_r <= '0;
-      end else if (!finish_urgent) begin
-        finish_wait_r <= finish_wait_r + FINISH_WAIT_W'(1);
+      if (wr_take) begin
+        writer_last_r <= writer_take;
       end
+      rd_read_valid_r   <= read_take;
+      rd_decide_valid_r <= rd_read_valid_r;
+      wr_read_valid_r   <= wr_take;
+      wr_decide_valid_r <= wr_read_valid_r;
+      gr_read_valid_r   <= i_grant_valid;
+      gr_decide_valid_r <= gr_read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s0_kind_r     <= op_kind;
-    s0_head_r     <= op_head;
-    s0_port_r     <= op_port;
-    s0_aborted_r  <= op_aborted;
-    s0_refcount_r <= i_enqueue_refcount;
-    s0_writing_r  <= i_enqueue_writing;
-    s0_access_r   <= op_access;
+    rd_read_kind_r      <= read_kind;
+    rd_read_head_r      <= read_head;
+    rd_read_lone_r      <= read_lone;
+    rd_read_count_r     <= read_count;
+    rd_read_stamp_r     <= read_stamp;
+    rd_decide_kind_r    <= rd_read_kind_r;
+    rd_decide_head_r    <= rd_read_head_r;
+    rd_decide_lone_r    <= rd_read_lone_r;
+    rd_decide_count_r   <= rd_read_count_r;
+    rd_decide_stamp_r   <= rd_read_stamp_r;
+    wr_read_init_r      <= i_init_valid;
+    wr_read_head_r      <= i_init_valid ? i_init_head : i_writer_head;
+    wr_read_copies_r    <= i_init_copies;
+    wr_read_writing_r   <= i_init_writing;
+    wr_read_stamp_r     <= i_writer_stamp;
+    wr_decide_init_r    <= wr_read_init_r;
+    wr_decide_head_r    <= wr_read_head_r;
+    wr_decide_copies_r  <= wr_read_copies_r;
+    wr_decide_writing_r <= wr_read_writing_r;
+    wr_decide_stamp_r   <= wr_read_stamp_r;
+    gr_read_head_r      <= i_grant_head;
+    gr_read_port_r      <= i_grant_port;
+    gr_read_cut_r       <= i_grant_cut;
+    gr_decide_lane_r    <= gr_read_head_r[LANE_W-1:0];
+    gr_decide_port_r    <= gr_read_port_r;
+    gr_decide_cut_r     <= gr_read_cut_r;
   end
 
-  // Flag the words still on their way into memory when this read is made.
-  // A read that meets the write of its word gets the old value, so both the
-  // word being modified and the word being written must be forwarded.
-  always_ff @(posedge i_clk) begin
-    s1_kind_r <= s0_kind_r;
-    s1_head_r <= s0_head_r;
-    s1_port_r <= s0_port_r;
-    s1_aborted_r <= s0_aborted_r;
-    s1_refcount_r <= s0_refcount_r;
-    s1_writing_r <= s0_writing_r;
-    s1_access_r <= s0_access_r;
-    s1_near_r     <= s1_valid_r && s1_access_r && (s1_head_r[PAGE_W-1:LANE_W] == s0_head_r[PAGE_W-1:LANE_W]);
-    s1_far_r <= s2_write_r && (s2_addr_r == s0_head_r[PAGE_W-1:LANE_W]);
-  end
+  // Read each port's own copies of both parts
+  assign writer_part_read[COPY_OWNER]  = wr_read_valid_r;
+  assign writer_part_addr[COPY_OWNER] = wr_read_head_r[PAGE_W-1:LANE_W];
+  assign writer_part_read[COPY_OTHER]  = rd_read_valid_r && (rd_read_kind_r != READ_DIRECT);
+  assign writer_part_addr[COPY_OTHER] = rd_read_head_r[PAGE_W-1:LANE_W];
+  assign writer_part_read[COPY_GRANT]  = gr_read_valid_r;
+  assign writer_part_addr[COPY_GRANT] = gr_read_head_r[PAGE_W-1:LANE_W];
+  assign readers_part_read[COPY_OWNER] = writer_part_read[COPY_OTHER];
+  assign readers_part_addr[COPY_OWNER] = rd_read_head_r[PAGE_W-1:LANE_W];
+  assign readers_part_read[COPY_OTHER] = wr_read_valid_r;
+  assign readers_part_addr[COPY_OTHER] = wr_read_head_r[PAGE_W-1:LANE_W];
+  assign readers_part_read[COPY_GRANT] = gr_read_valid_r;
+  assign readers_part_addr[COPY_GRANT] = gr_read_head_r[PAGE_W-1:LANE_W];
 
-  // Modify the newest copy of the word
-  always_comb begin
-    if (s1_near_r) begin
-      base_word = s2_word_r;
-    end else if (s1_far_r) begin
-      base_word = s3_word_r;
-    end else begin
-      base_word = word_t'(read_data);
-    end
-  end
-
-  assign current = base_word[s1_head_r[LANE_W-1:0]];
-
-  always_comb begin
-    updated     = current;
-    release_now = 1'b0;
-    count_now   = 1'b0;
-    lone_now    = (current.refcount - REFCOUNT_W'(current.writing)) == REFCOUNT_W'(1);
-    underflow   = 1'b0;
-    unique case (s1_kind_r)
-      // A copy cut by admission is never lone, because the frame holds cells past its cut
-      OP_GRANT: begin
-        updated.lone = lone_now && !s1_aborted_r;
-      end
-      OP_FINISH, OP_DROP, OP_FLUSH: begin
-        updated.refcount = current.refcount - REFCOUNT_W'(1);
-        updated.aborted  = current.aborted || s1_aborted_r;
-        release_now      = (current.refcount == REFCOUNT_W'(1)) && !current.writing;
-        underflow        = (current.refcount == '0);
-      end
-      OP_WRITER_END: begin
-        updated.refcount = current.refcount - REFCOUNT_W'(1);
-        updated.writing  = 1'b0;
-        updated.aborted  = current.aborted || s1_aborted_r;
-        release_now      = (current.refcount == REFCOUNT_W'(1));
-        underflow        = (current.refcount == '0) || !current.writing;
-      end
-      OP_INIT: begin
-        updated.refcount = s1_refcount_r;
-        updated.writing  = s1_writing_r;
-        updated.aborted  = 1'b0;
-        updated.lone     = 1'b0;
-      end
-      OP_RELEASE: begin
-        updated.lone = 1'b0;
-        release_now  = 1'b1;
-      end
-      OP_WRITER_PEEK: begin
-        count_now = (current.refcount == REFCOUNT_W'(1)) && current.writing;
-        underflow = (current.refcount == '0) || !current.writing;
-      end
-      // Take the finish unless it holds the last reference
-      OP_PEEK: begin
-        count_now = (current.refcount == REFCOUNT_W'(1)) && !current.writing;
-        underflow = (current.refcount == '0);
-        if (!count_now) begin
-          updated.refcount = current.refcount - REFCOUNT_W'(1);
-          updated.aborted  = current.aborted || s1_aborted_r;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    modified_word                        = base_word;
-    modified_word[s1_head_r[LANE_W-1:0]] = updated;
-  end
-
-  // Write the whole word back from a register
-  always_ff @(posedge i_clk) begin
-    s2_addr_r <= s1_head_r[PAGE_W-1:LANE_W];
-    s2_word_r <= modified_word;
-    s3_word_r <= s2_word_r;
-  end
-
-  ism_sram_1r1w #(
-      .DEPTH(WORDS),
-      .WIDTH(WORD_W)
-  ) u_state (
+  ism_queue_state_part #(
+      .ENTRY_W(WRITER_W),
+      .LANES  (LANES),
+      .COPIES (3)
+  ) u_writer_part (
       .i_clk         (i_clk),
-      .i_read_enable (s0_valid_r && s0_access_r),
-      .i_read_addr   (s0_head_r[PAGE_W-1:LANE_W]),
-      .o_read_data   (read_data),
-      .i_write_enable(s2_write_r),
-      .i_write_addr  (s2_addr_r),
-      .i_write_data  (s2_word_r)
+      .i_rst_n       (i_rst_n),
+      .i_read_valid  (writer_part_read),
+      .i_read_addr   (writer_part_addr),
+      .o_word        (writer_part_word),
+
+      .i_decide_valid(wr_decide_valid_r),
+      .i_decide_addr (wr_decide_head_r[PAGE_W-1:LANE_W]),
+      .i_decide_word (wr_word),
+      .o_access_read (access_read[2:0]),
+      .o_access_write(access_write[2:0])
   );
 
-  // Track counted and peeked finishes and writer ends
+  ism_queue_state_part #(
+      .ENTRY_W(READERS_W),
+      .LANES  (LANES),
+      .COPIES (3),
+      .TRACK  (1'b1)
+  ) u_readers_part (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_read_valid  (readers_part_read),
+      .i_read_addr   (readers_part_addr),
+      .o_word        (readers_part_word),
+
+      .i_decide_valid(rd_write),
+      .i_decide_addr (rd_decide_head_r[PAGE_W-1:LANE_W]),
+      .i_decide_word (rd_word),
+      .o_access_read (access_read[5:3]),
+      .o_access_write(access_write[5:3])
+  );
+
+  // Readers' decision: one more copy ended
+  assign rd_access  = (rd_decide_kind_r != READ_DIRECT);
+  assign rd_writer  = writer_part_word[COPY_OTHER][rd_decide_head_r[LANE_W-1:0]];
+  assign rd_base    = readers_part_word[COPY_OWNER][rd_decide_head_r[LANE_W-1:0]].ended;
+  assign rd_ended   = rd_base + rd_decide_count_r;
+  assign rd_lone    = rd_decide_lone_r;
+  assign rd_write   = rd_decide_valid_r && rd_access;
+
   always_comb begin
-    s1_counted = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (s1_port_r == PORT_W'(port)) begin
-        s1_counted = counted_r[port];
-      end
-    end
-    if (s1_kind_r == OP_WRITER_END) begin
-      s1_counted = writer_counted_r;
+    rd_release   = 1'b1;
+    rd_head_only = 1'b0;
+    if (rd_access) begin
+      rd_release   = !rd_writer.writing && (rd_writer.target == rd_ended);
+      rd_head_only = rd_lone;
     end
   end
 
   always_comb begin
-    counted_nxt  = counted_r;
-    late_ack_nxt = late_ack_r & ~late_ack_emit;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (s1_valid_r && (s1_port_r == PORT_W'(port))) begin
-        if (s1_kind_r == OP_FINISH) begin
-          counted_nxt[port] = 1'b0;
-        end
-        if ((s1_kind_r == OP_PEEK) && count_now) begin
-          counted_nxt[port] = 1'b1;
-        end
-        if ((s1_kind_r == OP_PEEK) && !count_now) begin
-          late_ack_nxt[port] = 1'b1;
-        end
-      end
+    rd_word                           = readers_part_word[COPY_OWNER];
+    rd_word[rd_decide_head_r[LANE_W-1:0]] = '{ended: rd_ended, lone: rd_lone};
+  end
+
+  // Writer's decision, which sees the readers' decision of the same cycle
+  assign wr_writer  = writer_part_word[COPY_OWNER][wr_decide_head_r[LANE_W-1:0]];
+  assign wr_readers = readers_part_word[COPY_OTHER][wr_decide_head_r[LANE_W-1:0]];
+  assign wr_bypass  = rd_write && (rd_decide_head_r == wr_decide_head_r);
+  assign wr_ended   = wr_bypass ? rd_ended : wr_readers.ended;
+  assign wr_lone    = wr_bypass ? rd_lone : wr_readers.lone;
+
+  always_comb begin
+    if (wr_decide_init_r) begin
+      wr_updated = '{target: wr_ended + wr_decide_copies_r, writing: wr_decide_writing_r};
+      wr_release = 1'b0;
+    end else begin
+      wr_updated = '{target: wr_writer.target, writing: 1'b0};
+      wr_release = (wr_writer.target == wr_ended);
     end
   end
 
-  // Register the results
+  always_comb begin
+    wr_word                           = writer_part_word[COPY_OWNER];
+    wr_word[wr_decide_head_r[LANE_W-1:0]] = wr_updated;
+  end
+
+  // Grant's answer from both parts, a cycle behind the other ports' decisions
+  assign gr_target  = writer_part_word[COPY_GRANT][gr_decide_lane_r].target;
+  assign gr_ended   = readers_part_word[COPY_GRANT][gr_decide_lane_r].ended;
+  assign gr_lone    = ((gr_target - gr_ended) == REFCOUNT_W'(1)) && !gr_decide_cut_r;
+
+  // Register the releases and the lone answer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      release_valid_r    <= 1'b0;
-      count_valid_r      <= 1'b0;
-      counted_r          <= '0;
-      late_ack_r         <= '0;
-      writer_peeked_r    <= 1'b0;
-      writer_counted_r   <= 1'b0;
-      peek_held_r        <= '0;
-      writer_peek_held_r <= 1'b0;
-      lone_valid_r       <= '0;
+      release_valid_r <= '0;
+      lone_valid_r    <= '0;
     end else begin
-      release_valid_r <= s1_valid_r && release_now;
-      count_valid_r   <= s1_valid_r && ((s1_kind_r == OP_PEEK) || (s1_kind_r == OP_WRITER_PEEK)) && count_now;
-      counted_r <= counted_nxt;
-      late_ack_r <= late_ack_nxt;
-      peek_held_r <= peek_held_nxt;
-      writer_peek_held_r <= (op_valid && (op_kind == OP_WRITER_PEEK)) ||
-          (s0_valid_r && (s0_kind_r == OP_WRITER_PEEK));
-      if (s1_valid_r && (s1_kind_r == OP_WRITER_END)) begin
-        writer_counted_r <= 1'b0;
-      end else if (s1_valid_r && (s1_kind_r == OP_WRITER_PEEK) && count_now) begin
-        writer_counted_r <= 1'b1;
-      end
-      // Look at the writer end again after any finish peek, which may have taken a reference
-      if (i_release_room || (s1_valid_r && (s1_kind_r == OP_PEEK))) begin
-        writer_peeked_r <= 1'b0;
-      end else if (op_valid && (op_kind == OP_WRITER_PEEK)) begin
-        writer_peeked_r <= 1'b1;
-      end
+      release_valid_r[0] <= rd_decide_valid_r && rd_release;
+      release_valid_r[1] <= wr_decide_valid_r && !wr_decide_init_r && wr_release;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        lone_valid_r[port] <= s1_valid_r && (s1_kind_r == OP_GRANT) && (s1_port_r == PORT_W'(port));
+        lone_valid_r[port] <= gr_decide_valid_r && (gr_decide_port_r == PORT_W'(port));
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    release_head_r      <= s1_head_r;
-    release_counted_r   <= s1_counted && ((s1_kind_r == OP_FINISH) || (s1_kind_r == OP_WRITER_END));
-    release_head_only_r <= updated.lone && (s1_kind_r != OP_RELEASE);
-    lone_r              <= lone_now && !s1_aborted_r;
+    release_head_r[0]      <= rd_decide_head_r;
+    release_head_only_r[0] <= rd_head_only;
+    release_stamp_r[0]     <= rd_decide_stamp_r;
+    release_head_r[1]      <= wr_decide_head_r;
+    release_head_only_r[1] <= wr_lone;
+    release_stamp_r[1]     <= wr_decide_stamp_r;
+    lone_r                 <= gr_lone;
   end
 
   assign o_release_valid     = release_valid_r;
-  assign o_release_counted   = release_counted_r;
-  assign o_count_valid       = count_valid_r;
   assign o_release_head      = release_head_r;
   assign o_release_head_only = release_head_only_r;
+  assign o_release_stamp     = release_stamp_r;
   assign o_lone_valid        = lone_valid_r;
   assign o_lone              = {NUM_PORTS{lone_r}};
 
@@ -556,32 +481,75 @@ module ism_queue_frame_state
       .o_enable(checks_on)
   );
 
-  a_refcount_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) s1_valid_r |-> !underflow)
-  else $error("%m: frame-state refcount underflow at head %0d", s1_head_r);
-
-  a_init_nonzero :
+  a_readers_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    s1_valid_r && (s1_kind_r == OP_INIT) |-> s1_refcount_r != '0)
-  else $error("%m: frame initialized with no reference");
+    rd_write |-> REFCOUNT_W'(rd_writer.target - rd_base) >= rd_decide_count_r)
+  else $error("%m: copy ended with no copy left at head %0d", rd_decide_head_r);
 
-  a_enqueue_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_enqueue_valid |-> o_enqueue_ready)
-  else $error("%m: enqueue operation without a slot");
-
-  a_flush_when_ready :
+  a_writer_end_writing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_flush_valid && o_flush_ready |-> !i_grant_valid && !i_enqueue_valid && (o_finish_ready == '0))
-  else $error("%m: flush operation taken over a higher request");
+    wr_decide_valid_r && !wr_decide_init_r |-> wr_writer.writing)
+  else $error("%m: writer end of a frame not being written at head %0d", wr_decide_head_r);
 
-  a_flush_first_alone :
+  a_init_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_flush_first |-> !i_grant_valid && (o_finish_ready == '0))
-  else $error("%m: grant or finish in the flush slot");
+    wr_decide_valid_r && wr_decide_init_r |-> wr_decide_copies_r != '0)
+  else $error("%m: frame initialized with no copy at head %0d", wr_decide_head_r);
 
-  a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(o_finish_ready))
-  else $error("%m: more than one finish accepted");
+  a_init_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_init_valid |-> o_init_ready)
+  else $error("%m: init taken out of its turn");
+
+  a_one_read_operation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(pick))
+  else $error("%m: more than one readers' operation in a cycle");
+
+  a_one_frame_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    read_take |-> (take == pick) || (read_kind != READ_DIRECT))
+  else $error("%m: requests joined to the release of an unshared frame");
+
+  a_one_writer_operation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(i_init_valid && writer_take))
+  else $error("%m: init and writer end in one cycle");
+
+  a_flush_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_flush_first && i_flush_valid |-> o_flush_ready)
+  else $error("%m: flush slot given away");
+
+  // Frames whose init was selected and that are not released yet
+  logic [NUM_PAGES-1:0] live_r;
+
+  // The simulation-only map of live frames is wider than the replication limit
+  /* verilator lint_off WIDTHCONCAT */
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      if (rd_decide_valid_r && rd_release && rd_access) begin
+        live_r[rd_decide_head_r] <= 1'b0;
+      end
+      if (wr_decide_valid_r && !wr_decide_init_r && wr_release) begin
+        live_r[wr_decide_head_r] <= 1'b0;
+      end
+      if (i_init_valid) begin
+        live_r[i_init_head] <= 1'b1;
+      end
+    end
+  end
+  /* verilator lint_on WIDTHCONCAT */
+
+  a_readers_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    read_take && (read_kind != READ_DIRECT) |-> live_r[read_head])
+  else $error("%m: readers' operation at head %0d selected before its frame's init", read_head);
+
+  a_one_release_a_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    release_valid_r == 2'b11 |-> release_head_r[0] != release_head_r[1])
+  else $error("%m: frame %0d released by both ports", release_head_r[0]);
+
 `endif
 
 endmodule

@@ -21,6 +21,8 @@ module ism_queue_heads
     input logic                   i_place_linked,
     input copy_t                  i_place_copy,
     input page_t                  i_place_entry,
+    // Empty queue that the copy in the fire stage will head, whether or not it fires now
+    input logic  [NUM_QUEUES-1:0] i_place_heading,
 
     // Writer end notice
     input logic        i_notify,
@@ -139,7 +141,17 @@ module ism_queue_heads
   port_t                   f4_port_r;
   page_t                   f4_entry_r;
   copy_t                   f4_copy_r;
+  copy_t                   looked_up_copy;
+  logic                    f5_valid_r;
+  queue_t                  f5_queue_r;
+  logic   [NUM_QUEUES-1:0] f5_queues_r;
+  port_t                   f5_port_r;
+  page_t                   f5_entry_r;
+  copy_t                   f5_copy_r;
+  logic                    f5_bound_r;
+  logic                    f5_ending;
   copy_t                   installed_copy;
+  logic                    installed_bound;
 
   // Fetch the granted head's successor, then its payload, and register the payload before the
   // install, because the copy store's read leaves no time for the lookup and the head select
@@ -153,17 +165,41 @@ module ism_queue_heads
   assign o_free_valid       = f1_valid_r;
   assign o_free_entry       = f1_entry_r;
 
-  // Install a fetched head with its current length
+  // Give a fetched head the length that its record holds now
   always_comb begin
-    installed_copy               = f4_copy_r;
-    installed_copy.length        = i_install_length;
-    installed_copy.aborted       = i_install_aborted;
-    installed_copy.ingress_cells = i_install_ingress_cells;
-    installed_copy.charged_cells = i_install_charged_cells;
-    installed_copy.cut           = i_install_cut;
+    looked_up_copy               = f4_copy_r;
+    looked_up_copy.length        = i_install_length;
+    looked_up_copy.aborted       = i_install_aborted;
+    looked_up_copy.ingress_cells = i_install_ingress_cells;
+    looked_up_copy.charged_cells = i_install_charged_cells;
+    looked_up_copy.cut           = i_install_cut;
   end
 
-  assign installing = f4_valid_r ? f4_queues_r : '0;
+  // Install it a cycle after the lookup, because the lookup leaves no time for the head select.
+  // A writer end noticed in that cycle is applied to it here, as to the bound heads.
+  assign f5_ending = i_notify && f5_bound_r && (f5_copy_r.src_port == i_notice.src_port);
+
+  always_comb begin
+    installed_copy  = f5_copy_r;
+    installed_bound = f5_bound_r && !f5_ending;
+    if (f5_ending) begin
+      installed_copy.length  = i_notice.length;
+      installed_copy.aborted = i_notice.aborted;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (f5_port_r == PORT_W'(port)) begin
+          installed_copy.ingress_cells = i_notice.ingress_cells[port];
+          if (i_notice.cut[port]) begin
+            installed_copy.length        = length_t'(i_notice.cut_cells[port]) << CELL_SHIFT;
+            installed_copy.aborted       = 1'b1;
+            installed_copy.cut           = 1'b1;
+            installed_copy.charged_cells = i_notice.charged_cells[port];
+          end
+        end
+      end
+    end
+  end
+
+  assign installing = f5_valid_r ? f5_queues_r : '0;
 
   // Decode the detached queue
   always_comb begin
@@ -189,7 +225,8 @@ module ism_queue_heads
   // A head fetch of the flushed queue must land before the detach
   assign o_flush_fetching = (f0_valid_r && (f0_queue_r == i_flush_queue)) ||
       (f1_valid_r && (f1_queue_r == i_flush_queue)) || (f2_valid_r && (f2_queue_r == i_flush_queue)) ||
-      (f3_valid_r && (f3_queue_r == i_flush_queue)) || (f4_valid_r && (f4_queue_r == i_flush_queue));
+      (f3_valid_r && (f3_queue_r == i_flush_queue)) || (f4_valid_r && (f4_queue_r == i_flush_queue)) ||
+      (f5_valid_r && (f5_queue_r == i_flush_queue));
 
   // Apply the grants and placements of the last cycle to the count a cycle late, because
   // both decisions arrive too late for a count adder behind them
@@ -233,16 +270,22 @@ module ism_queue_heads
         end
       end
 
+      // Write the copy that will head an empty queue in every cycle that it waits, so that
+      // only the ready flag waits for its fire. The copy and flag of a queue that is not
+      // ready are read by no one.
+      if (i_place_heading[queue]) begin
+        head_copy_nxt[queue] = i_place_copy;
+        bound_nxt[queue]     = i_place_copy.cut_through;
+      end
+
       if (placed && !i_place_linked) begin
-        head_copy_nxt[queue]  = i_place_copy;
         head_ready_nxt[queue] = 1'b1;
-        bound_nxt[queue]      = i_place_copy.cut_through;
       end
 
       if (installing[queue]) begin
         head_copy_nxt[queue]  = installed_copy;
         head_ready_nxt[queue] = 1'b1;
-        bound_nxt[queue]      = i_install_bound;
+        bound_nxt[queue]      = installed_bound;
       end
 
       // Empty a detached queue; grants, placements and fetches are held off it then
@@ -300,6 +343,7 @@ module ism_queue_heads
       f2_valid_r   <= 1'b0;
       f3_valid_r   <= 1'b0;
       f4_valid_r   <= 1'b0;
+      f5_valid_r   <= 1'b0;
     end else begin
       count_base_r <= count_base_nxt;
       placed_r     <= i_place_valid ? i_place_queues : '0;
@@ -313,6 +357,7 @@ module ism_queue_heads
       f2_valid_r   <= f1_valid_r && f1_fetch_r;
       f3_valid_r   <= f2_valid_r;
       f4_valid_r   <= f3_valid_r;
+      f5_valid_r   <= f4_valid_r;
     end
   end
 
@@ -343,16 +388,24 @@ module ism_queue_heads
     if (f3_valid_r) begin
       f4_copy_r <= (i_fix_write && (i_fix_entry == f3_entry_r)) ? i_fix_copy : i_fetched_copy;
     end
+    f5_queue_r  <= f4_queue_r;
+    f5_queues_r <= f4_queues_r;
+    f5_port_r   <= f4_port_r;
+    f5_entry_r  <= f4_entry_r;
+    if (f4_valid_r) begin
+      f5_copy_r  <= looked_up_copy;
+      f5_bound_r <= i_install_bound;
+    end
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (i_place_valid && i_place_queues[queue]) begin
         tail_r[queue] <= i_place_entry;
-        if (!i_place_linked) begin
-          head_r[queue] <= i_place_entry;
-        end
+      end
+      if (i_place_heading[queue]) begin
+        head_r[queue] <= i_place_entry;
       end
     end
-    if (f4_valid_r) begin
-      head_r[f4_queue_r] <= f4_entry_r;
+    if (f5_valid_r) begin
+      head_r[f5_queue_r] <= f5_entry_r;
     end
   end
 
@@ -402,8 +455,13 @@ module ism_queue_heads
 
   a_install_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    f4_valid_r |-> !head_ready_r[f4_queue_r] && (count[f4_queue_r] != '0))
+    f5_valid_r |-> !head_ready_r[f5_queue_r] && (count[f5_queue_r] != '0))
   else $error("%m: head installed twice");
+
+  a_heading_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (i_place_heading & (installing | linked_r)) == '0)
+  else $error("%m: copy heading a queue that holds copies or installs a head");
 
   a_place_into_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -41,7 +41,6 @@ module ism_queue_place
     output logic                       o_fire,
     output logic                       o_place,
     output logic                       o_drop,
-    output logic                       o_state_pending,
     output logic                       o_shared,
     output frame_t                     o_frame,
     output port_t                      o_port,
@@ -70,7 +69,7 @@ module ism_queue_place
   logic                           linked_r;
   logic                           single_r;
   page_t                          tail_r;
-  logic                           busy_r;
+  logic        [   NUM_PORTS-1:0] port_busy_r;
   logic        [DROP_COUNT_W-1:0] drop_count_r;
 
   // Lookups
@@ -78,10 +77,9 @@ module ism_queue_place
   logic                           copy_linked;
   logic                           copy_single;
   page_t                          copy_tail;
-  logic                           copy_busy;
   logic                           held_linked;
   logic                           held_single;
-  logic                           held_busy;
+  logic                           busy;
   cell_count_t                    copy_ingress_cells;
 
   // Decision
@@ -103,17 +101,14 @@ module ism_queue_place
   assign copy_linked = ((i_linked_next & i_copy_queues) != '0);
   assign copy_single = ((i_single_next & i_copy_queues) != '0);
 
-  // Select the busy flags of the source ports by comparing every port
+  // Register the record flags of every port and select the source port's flag behind them, so
+  // that the fire reaches the register through the records alone and not through the select
   always_comb begin
-    copy_busy = 1'b0;
-    held_busy = 1'b0;
+    busy = 1'b0;
     copy_ingress_cells = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (i_copy_frame.src_port == PORT_W'(port)) begin
-        copy_busy = i_port_busy_next[port];
-      end
       if (frame_r.src_port == PORT_W'(port)) begin
-        held_busy = i_port_busy_next[port];
+        busy = port_busy_r[port];
       end
       if (port_r == PORT_W'(port)) begin
         copy_ingress_cells = frame_r.ingress_cells[port];
@@ -151,6 +146,7 @@ module ism_queue_place
   end
 
   always_ff @(posedge i_clk) begin
+    port_busy_r <= i_port_busy_next;
     if (advance) begin
       frame_r  <= i_copy_frame;
       port_r   <= i_copy_port;
@@ -161,11 +157,9 @@ module ism_queue_place
       linked_r <= copy_linked;
       single_r <= copy_single;
       tail_r   <= copy_tail;
-      busy_r   <= copy_busy;
     end else begin
       linked_r <= held_linked;
       single_r <= held_single;
-      busy_r   <= held_busy;
     end
   end
 
@@ -176,7 +170,7 @@ module ism_queue_place
 
   assign state_ok = !state_needed || i_state_ready;
   assign desc_ok = !first_r || !i_end_desc_valid || (i_end_desc_macro != frame_r.head[MACRO_W-1:0]);
-  assign record_ok = !first_r || !frame_r.cut_through || !busy_r;
+  assign record_ok = !first_r || !frame_r.cut_through || !busy;
   assign memory_ok = drop || (i_alloc_valid && (!linked_r || (i_link_free && i_store_free)));
   assign hold_ok = ((queues_r & i_queue_hold) == '0);
   assign fire = valid_r && state_ok && desc_ok && record_ok && memory_ok && hold_ok;
@@ -185,13 +179,12 @@ module ism_queue_place
   assign o_fire = fire;
   assign o_place = place;
   assign o_drop = drop;
-  assign o_state_pending = valid_r && state_needed;
   assign o_shared = shared;
   assign o_frame = frame_r;
   assign o_port = port_r;
   assign o_first = first_r;
   assign o_last = last_r;
-  assign o_refcount = count_r + refcount_t'(frame_r.cut_through) - refcount_t'(drop);
+  assign o_refcount = count_r;
   assign o_queues = queues_r;
   assign o_linked = linked_r;
   assign o_tail = tail_r;

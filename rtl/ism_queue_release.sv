@@ -3,11 +3,11 @@
 module ism_queue_release
   import ism_pkg::*;
 #(
-    parameter int REQUEST_DEPTH = 8,
-    parameter int OUTPUT_DEPTH  = 16
+    parameter int MARK = 8
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input stamp_t i_cycle,
 
     // Descriptor writes; the writer-end write wins its macro
     input logic        i_end_write_valid,
@@ -17,14 +17,12 @@ module ism_queue_release
     input page_t       i_frame_write_page,
     input descriptor_t i_frame_write_desc,
 
-    // Release requests from the frame state, and frames counted before their release
-    input  logic  i_request_valid,
-    input  logic  i_request_counted,
-    input  logic  i_count_request_valid,
-    input  page_t i_request_head,
-    input  logic  i_request_head_only,
-    output logic  o_request_room,
-    output logic  o_count_room,
+    // Releases from the frame state, up to two a cycle, and the hold of their sources
+    input  logic   [1:0] i_request_valid,
+    input  page_t  [1:0] i_request_head,
+    input  logic   [1:0] i_request_head_only,
+    input  stamp_t [1:0] i_request_stamp,
+    output logic         o_hold,
 
     // Pages of a release, counted as uncharged once its length is read
     output logic        o_count_valid,
@@ -40,60 +38,58 @@ module ism_queue_release
   localparam int NUM_MACROS = NUM_BANKS;
   localparam int ROW_W = PAGE_W - MACRO_W;
   localparam int DESC_W = $bits(descriptor_t);
-  localparam int REQ_PTR_W = $clog2(REQUEST_DEPTH);
-  localparam int REQ_COUNT_W = $clog2(REQUEST_DEPTH + 1);
-  localparam int OUT_PTR_W = $clog2(OUTPUT_DEPTH);
-  localparam int OUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
 
-  // Cycles from the frame state's decision to the count, checked by assertions
-  localparam int COUNT_BOUND = 8;
+  // Releases that can still arrive once the sources are held: one per walker, three
+  // operations in each of the two frame-state pipelines, a writer end and an enqueue drop
+  // waiting for their ports, and the two decided in the cycle the mark is reached
+  localparam int SLACK = NUM_PORTS + 8 + 1;
+  localparam int DEPTH = 1 << $clog2(MARK + SLACK);
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int COUNT_W = PTR_W + 1;
 
-  // Four requests may be in flight in the frame-state pipeline when room is granted. Room
-  // counts every release held here, so that a request is read and counted at once and never
-  // waits for reclaim.
-  localparam int ROOM_MARK = REQUEST_DEPTH - 4;
-  localparam int HELD_W = $clog2(OUTPUT_DEPTH + 1);
+  // Cycles from an operation's request to the count, so that with the three cycles that
+  // admission takes to add the count to U a released frame is counted within 16 cycles
+  localparam int COUNT_BOUND = 13;
 
   typedef logic [MACRO_W-1:0] macro_t;
   typedef logic [ROW_W-1:0] row_t;
+  typedef logic [COUNT_W-1:0] pointer_t;
 
-  typedef struct packed {
-    page_t head;
-    logic  head_only;
-    logic  count;
-    logic  forward;
-  } request_t;
-
-  // Request FIFO
-  request_t                                  request_r       [REQUEST_DEPTH];
-  logic        [  REQ_PTR_W-1:0]             request_rd_r;
-  logic        [  REQ_PTR_W-1:0]             request_wr_r;
-  logic        [REQ_COUNT_W-1:0]             request_count_r;
-  request_t                                  request_in;
-  request_t                                  request_head;
-  logic                                      request_push;
-  logic                                      request_read;
-  logic                                      request_stored;
-  logic                                      request_pop;
+  // One ring holds every release from its arrival until reclaim takes it. A release is read
+  // and counted in arrival order, then waits for reclaim at the output pointer.
+  page_t                                     ring_head_r     [DEPTH];
+  logic                                      ring_head_only_r[DEPTH];
+  cell_count_t                               ring_cells_r    [DEPTH];
+  pointer_t                                  write_r;
+  pointer_t                                  read_r;
+  pointer_t                                  counted_r;
+  pointer_t                                  out_r;
+  pointer_t                                  held;
+  pointer_t                                  held_nxt;
+  logic                                      hold_r;
+  pointer_t                                  unread;
+  logic                                      push_first;
+  logic                                      push_second;
+  page_t                                     push_first_head;
+  logic                                      push_first_head_only;
+  page_t                                     push_second_head;
+  logic                                      push_second_head_only;
+  logic        [          1:0]               push_count;
 
   // Descriptor read pipeline
+  page_t                                     read_head;
+  logic                                      read_head_only;
+  logic                                      read_want;
   logic                                      read_busy;
+  logic                                      read_take;
   logic                                      s1_valid_r;
-  request_t                                  s1_request_r;
+  logic                                      s1_head_only_r;
   macro_t                                    s1_macro_r;
+  logic        [    PTR_W-1:0]               s1_index_r;
   logic                                      s2_valid_r;
-  request_t                                  s2_request_r;
+  logic                                      s2_head_only_r;
+  logic        [    PTR_W-1:0]               s2_index_r;
   length_t                                   s2_length_r;
-  logic        [OUT_COUNT_W-1:0]             in_flight;
-  logic        [     HELD_W-1:0]             held;
-  cell_count_t                               s2_pages;
-
-  // Output FIFO
-  release_t                                  output_r        [ OUTPUT_DEPTH];
-  logic        [  OUT_PTR_W-1:0]             output_rd_r;
-  logic        [  OUT_PTR_W-1:0]             output_wr_r;
-  logic        [OUT_COUNT_W-1:0]             output_count_r;
-  logic                                      output_push;
   logic                                      output_pop;
 
   // Memory
@@ -107,35 +103,37 @@ module ism_queue_release
   descriptor_t                               read_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Read a request as it arrives when none waits before it
-  assign request_in = '{
-          head: i_request_head,
-          head_only: i_request_head_only,
-          count: i_count_request_valid || !i_request_counted,
-          forward: i_request_valid
-      };
-  assign request_head = (request_count_r == '0) ? request_in : request_r[request_rd_r];
-  assign request_push = i_request_valid || i_count_request_valid;
-  assign held = HELD_W'(request_count_r) + HELD_W'(in_flight) + HELD_W'(output_count_r);
-  assign o_request_room = (held <= HELD_W'(OUTPUT_DEPTH - REQUEST_DEPTH)) && (request_count_r <= REQ_COUNT_W'(ROOM_MARK));
-  assign o_count_room = (request_count_r <= REQ_COUNT_W'(ROOM_MARK));
+  // Pack the arriving releases into the ring, the readers' port's first
+  assign push_first            = i_request_valid[0] || i_request_valid[1];
+  assign push_second           = i_request_valid[0] && i_request_valid[1];
+  assign push_first_head       = i_request_valid[0] ? i_request_head[0] : i_request_head[1];
+  assign push_first_head_only  = i_request_valid[0] ? i_request_head_only[0] : i_request_head_only[1];
+  assign push_second_head      = i_request_head[1];
+  assign push_second_head_only = i_request_head_only[1];
+  assign push_count            = 2'(push_first) + 2'(push_second);
 
-  // Read when the macro is not written and the output has room
-  assign in_flight = OUT_COUNT_W'(s1_valid_r && s1_request_r.forward) +
-      OUT_COUNT_W'(s2_valid_r && s2_request_r.forward);
+  assign held   = write_r - out_r;
+  assign unread = write_r - read_r;
+
+  // Hold the sources that can add releases while the releases held here reach the mark, from a
+  // register that compares the count the next cycle holds
+  assign held_nxt = held + pointer_t'(push_count) - pointer_t'(output_pop);
+  assign o_hold   = hold_r;
+
+  // Read the oldest unread release, or one as it arrives when none waits before it
+  assign read_want      = (unread != '0) || push_first;
+  assign read_head      = (unread != '0) ? ring_head_r[read_r[PTR_W-1:0]] : push_first_head;
+  assign read_head_only = (unread != '0) ? ring_head_only_r[read_r[PTR_W-1:0]] : push_first_head_only;
   assign read_busy =
-      (i_end_write_valid && (i_end_write_page[MACRO_W-1:0] == request_head.head[MACRO_W-1:0])) ||
-      (i_frame_write_valid && (i_frame_write_page[MACRO_W-1:0] == request_head.head[MACRO_W-1:0]));
-  assign request_read = ((request_count_r != '0) || request_push) && !read_busy &&
-      ((output_count_r + in_flight) < OUT_COUNT_W'(OUTPUT_DEPTH));
-  assign request_pop = request_read && (request_count_r != '0);
-  assign request_stored = request_push && !(request_read && (request_count_r == '0));
+      (i_end_write_valid && (i_end_write_page[MACRO_W-1:0] == read_head[MACRO_W-1:0])) ||
+      (i_frame_write_valid && (i_frame_write_page[MACRO_W-1:0] == read_head[MACRO_W-1:0]));
+  assign read_take = read_want && !read_busy;
 
   always_comb begin
     for (int macro = 0; macro < NUM_MACROS; macro++) begin
       desc_enable[macro] = 1'b0;
       desc_write[macro]  = 1'b0;
-      desc_row[macro]    = request_head.head[PAGE_W-1:MACRO_W];
+      desc_row[macro]    = read_head[PAGE_W-1:MACRO_W];
       desc_wdata[macro]  = i_frame_write_desc;
       if (i_end_write_valid && (i_end_write_page[MACRO_W-1:0] == MACRO_W'(macro))) begin
         desc_enable[macro] = 1'b1;
@@ -147,7 +145,7 @@ module ism_queue_release
         desc_enable[macro] = 1'b1;
         desc_write[macro]  = 1'b1;
         desc_row[macro]    = i_frame_write_page[PAGE_W-1:MACRO_W];
-      end else if (request_read && (request_head.head[MACRO_W-1:0] == MACRO_W'(macro))) begin
+      end else if (read_take && (read_head[MACRO_W-1:0] == MACRO_W'(macro))) begin
         desc_enable[macro] = 1'b1;
       end
     end
@@ -172,66 +170,61 @@ module ism_queue_release
   assign read_desc  = descriptor_t'(desc_rdata[s1_macro_r]);
   assign output_pop = o_release_valid && i_release_ready;
 
+  // Advance the pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      request_rd_r    <= '0;
-      request_wr_r    <= '0;
-      request_count_r <= '0;
-      s1_valid_r      <= 1'b0;
-      s2_valid_r      <= 1'b0;
-      output_rd_r     <= '0;
-      output_wr_r     <= '0;
-      output_count_r  <= '0;
+      write_r    <= '0;
+      read_r     <= '0;
+      counted_r  <= '0;
+      out_r      <= '0;
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      hold_r     <= 1'b0;
     end else begin
-      if (request_stored) begin
-        request_wr_r <= (request_wr_r == REQ_PTR_W'(REQUEST_DEPTH - 1)) ? '0 :
-            request_wr_r + REQ_PTR_W'(1);
-      end
-      if (request_pop) begin
-        request_rd_r <= (request_rd_r == REQ_PTR_W'(REQUEST_DEPTH - 1)) ? '0 :
-            request_rd_r + REQ_PTR_W'(1);
-      end
-      request_count_r <= request_count_r + REQ_COUNT_W'(request_stored) - REQ_COUNT_W'(request_pop);
-      s1_valid_r <= request_read;
+      write_r    <= write_r + pointer_t'(push_count);
+      read_r     <= read_r + pointer_t'(read_take);
+      counted_r  <= counted_r + pointer_t'(s2_valid_r);
+      out_r      <= out_r + pointer_t'(output_pop);
+      s1_valid_r <= read_take;
       s2_valid_r <= s1_valid_r;
-      if (output_push) begin
-        output_wr_r <= (output_wr_r == OUT_PTR_W'(OUTPUT_DEPTH - 1)) ? '0 :
-            output_wr_r + OUT_PTR_W'(1);
-      end
-      if (output_pop) begin
-        output_rd_r <= (output_rd_r == OUT_PTR_W'(OUTPUT_DEPTH - 1)) ? '0 :
-            output_rd_r + OUT_PTR_W'(1);
-      end
-      output_count_r <= output_count_r + OUT_COUNT_W'(output_push) - OUT_COUNT_W'(output_pop);
+      hold_r     <= (held_nxt >= pointer_t'(MARK));
     end
   end
 
-  // Count the pages as the length arrives, and queue the release
-  assign s2_pages = s2_request_r.head_only ? cell_count_t'(1) : cells_of(s2_length_r);
-  assign o_count_valid = s2_valid_r && s2_request_r.count;
-  assign o_count_pages = s2_pages;
-  assign output_push = s2_valid_r && s2_request_r.forward;
-
-  // Capture the length, then count its cells
+  // Store arrivals, then the cells of each release once its length is read
   always_ff @(posedge i_clk) begin
-    if (request_stored) begin
-      request_r[request_wr_r] <= request_in;
+    if (push_first) begin
+      ring_head_r[write_r[PTR_W-1:0]]      <= push_first_head;
+      ring_head_only_r[write_r[PTR_W-1:0]] <= push_first_head_only;
     end
-    s1_request_r <= request_head;
-    s1_macro_r   <= request_head.head[MACRO_W-1:0];
-    s2_request_r <= s1_request_r;
-    s2_length_r  <= read_desc.length;
-    if (output_push) begin
-      output_r[output_wr_r] <= '{
-          head: s2_request_r.head,
-          cells: cells_of(s2_length_r),
-          head_only: s2_request_r.head_only
-      };
+    if (push_second) begin
+      ring_head_r[PTR_W'(write_r + pointer_t'(1))]      <= push_second_head;
+      ring_head_only_r[PTR_W'(write_r + pointer_t'(1))] <= push_second_head_only;
+    end
+    if (s2_valid_r) begin
+      ring_cells_r[s2_index_r] <= cells_of(s2_length_r);
     end
   end
 
-  assign o_release_valid = (output_count_r != '0);
-  assign o_release       = output_r[output_rd_r];
+  always_ff @(posedge i_clk) begin
+    s1_head_only_r <= read_head_only;
+    s1_macro_r     <= read_head[MACRO_W-1:0];
+    s1_index_r     <= read_r[PTR_W-1:0];
+    s2_head_only_r <= s1_head_only_r;
+    s2_index_r     <= s1_index_r;
+    s2_length_r    <= read_desc.length;
+  end
+
+  // Count the pages as the length arrives
+  assign o_count_valid   = s2_valid_r;
+  assign o_count_pages   = s2_head_only_r ? cell_count_t'(1) : cells_of(s2_length_r);
+
+  assign o_release_valid = (counted_r != out_r);
+  assign o_release       = '{
+          head: ring_head_r[out_r[PTR_W-1:0]],
+          cells: ring_cells_r[out_r[PTR_W-1:0]],
+          head_only: ring_head_only_r[out_r[PTR_W-1:0]]
+      };
 
   // Assertions
 `ifndef SYNTHESIS
@@ -243,20 +236,10 @@ module ism_queue_release
       .o_enable(checks_on)
   );
 
-  a_request_no_overflow :
+  a_ring_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    request_push |-> request_count_r < REQ_COUNT_W'(REQUEST_DEPTH))
-  else $error("%m: release request FIFO overflow");
-
-  a_request_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    !(i_request_valid && i_count_request_valid))
-  else $error("%m: release and count request in one cycle");
-
-  a_output_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    output_count_r <= OUT_COUNT_W'(OUTPUT_DEPTH))
-  else $error("%m: release output FIFO overflow");
+    held + pointer_t'(push_count) <= pointer_t'(DEPTH))
+  else $error("%m: release unit overflow, %0d held and %0d arriving", held, push_count);
 
   a_writes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -264,56 +247,9 @@ module ism_queue_release
         i_end_write_page[MACRO_W-1:0] != i_frame_write_page[MACRO_W-1:0])
   else $error("%m: two descriptor writes to one macro");
 
-  // Counting at the read keeps a released page out of the shared use for a few cycles only
-  a_read_not_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    (request_count_r != '0) && !read_busy |-> request_pop)
-  else $error("%m: release request waits for the output");
-
-  a_arrival_not_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    request_push && !read_busy |-> request_read)
-  else $error("%m: arriving release request waits for the output");
-
-  // Stamp each request with its arrival, a cycle after the frame state decided it
-  localparam int STAMP_W = 8;
-
-  logic [STAMP_W-1:0] cycle_r;
-  logic [STAMP_W-1:0] stamp_r[REQUEST_DEPTH];
-  logic [STAMP_W-1:0] s1_stamp_r;
-  logic [STAMP_W-1:0] s2_stamp_r;
-  logic [STAMP_W-1:0] head_wait;
-  logic [STAMP_W-1:0] count_wait;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycle_r <= '0;
-    end else begin
-      cycle_r <= cycle_r + STAMP_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (request_stored) begin
-      stamp_r[request_wr_r] <= cycle_r;
-    end
-    s1_stamp_r <= (request_count_r == '0) ? cycle_r : stamp_r[request_rd_r];
-    s2_stamp_r <= s1_stamp_r;
-  end
-
-  assign head_wait  = cycle_r - stamp_r[request_rd_r] + STAMP_W'(1);
-  assign count_wait = cycle_r - s2_stamp_r + STAMP_W'(1);
-
-  // Every request leaves the FIFO in time to be counted within the bound
-  a_request_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    (request_count_r != '0) |-> head_wait <= STAMP_W'(COUNT_BOUND - 2))
-  else $error("%m: release request waited %0d cycles since its decision", head_wait);
-
-  a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_count_valid |-> count_wait <= STAMP_W'(COUNT_BOUND))
-  else $error("%m: release counted %0d cycles after its decision", count_wait);
+  a_hold_at_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_hold == (held >= pointer_t'(MARK)))
+  else $error("%m: source hold out of step with the releases held, %0d", held);
 
   a_release_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -321,6 +257,40 @@ module ism_queue_release
       o_release
   ))
   else $error("%m: release changed before it was taken");
+
+  page_t  s1_head_r;
+  // Carry each release's head to its count, where the testbench reads it, and its stamp
+  /* verilator lint_off UNUSEDSIGNAL */
+  page_t  s2_head_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  stamp_t ring_stamp_r[DEPTH];
+  stamp_t s1_stamp_r;
+  stamp_t s2_stamp_r;
+  stamp_t count_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (push_first) begin
+      ring_stamp_r[write_r[PTR_W-1:0]] <= i_request_valid[0] ? i_request_stamp[0] : i_request_stamp[1];
+    end
+    if (push_second) begin
+      ring_stamp_r[PTR_W'(write_r + pointer_t'(1))] <= i_request_stamp[1];
+    end
+    if (unread != '0) begin
+      s1_stamp_r <= ring_stamp_r[read_r[PTR_W-1:0]];
+    end else begin
+      s1_stamp_r <= i_request_valid[0] ? i_request_stamp[0] : i_request_stamp[1];
+    end
+    s2_stamp_r <= s1_stamp_r;
+    s1_head_r  <= read_head;
+    s2_head_r  <= s1_head_r;
+  end
+
+  assign count_wait = i_cycle - s2_stamp_r;
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_count_valid |-> count_wait <= stamp_t'(COUNT_BOUND))
+  else $error("%m: release of frame counted %0d cycles after its request", count_wait);
 `endif
 
 endmodule

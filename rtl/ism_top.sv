@@ -302,6 +302,7 @@ module ism_top
   logic          [          NUM_PORTS-1:0]                    finish_aborted;
   logic          [          NUM_PORTS-1:0]                    finish_cut;
   port_t         [          NUM_PORTS-1:0]                    finish_src;
+  logic          [          NUM_PORTS-1:0]                    finish_lone;
   logic          [          NUM_PORTS-1:0]                    finish_ready;
 
   // Data reads
@@ -696,6 +697,7 @@ module ism_top
       .i_finish_aborted      (finish_aborted),
       .i_finish_cut          (finish_cut),
       .i_finish_src          (finish_src),
+      .i_finish_lone         (finish_lone),
       .o_finish_ready        (finish_ready),
       .o_release_count_valid (release_count_valid),
       .o_release_count_pages (release_count_pages),
@@ -759,6 +761,7 @@ module ism_top
         .o_finish_aborted    (finish_aborted[port]),
         .o_finish_cut        (finish_cut[port]),
         .o_finish_src        (finish_src[port]),
+        .o_finish_lone       (finish_lone[port]),
         .i_finish_ready      (finish_ready[port]),
         .o_tx_tvalid         (tx_tvalid[port]),
         .i_tx_tready         (i_tx_tready[port]),
