@@ -111,3 +111,113 @@ def join(values, width):
     for value in reversed(values):
         word = (word << width) | value
     return word
+
+
+class FrameStateModel:
+    """The frame state as its ports and parts are specified, one cycle at a time.
+
+    A frame keeps the copies still referencing it (target minus ended), its writer's reference and the lone flag
+    of the last copy ended. Each port selects an operation in cycle c0 and decides in c0 + 2, and its release or
+    lone answer shows in c0 + 3. The readers' port ends several copies of one frame in one operation when their
+    requests wait together. A decision sees every decision of earlier cycles. The writer port also sees the
+    readers' port's decision of its own cycle; the readers' port and the grant port see no decision of their own
+    cycle."""
+
+    def __init__(self, ports):
+        self.ports = ports
+        self.requesters = ports + 2
+        self.flush_index = ports
+        self.drop_index = ports + 1
+        self.last = self.requesters - 1
+        self.writer_last_end = False
+        self.frames = {}
+        self.pending = {}
+        self.released = []
+
+    # Selection
+
+    def pick_reader(self, requests, flush_first):
+        """Index of the readers' request taken this cycle: the flush in its own slot, else round robin."""
+        if flush_first and requests[self.flush_index]:
+            return self.flush_index
+        for step in range(1, self.requesters + 1):
+            index = (self.last + step) % self.requesters
+            if requests[index]:
+                self.last = index
+                return index
+        return None
+
+    def joined(self, pick, requests):
+        """Requests taken with the chosen one: every other waiting end of a copy of the same frame, except a
+        finish that cuts its copy, which goes alone, and the flush, which never joins. Each request is None or
+        (head, kind, cut) with kind finish, flush, drop or direct."""
+        taken = {pick}
+        head, kind, cut = requests[pick]
+        if kind == "direct" or (kind == "finish" and cut):
+            return taken
+        for index, request in enumerate(requests):
+            if request is None or index == pick:
+                continue
+            other_head, other_kind, other_cut = request
+            if other_head == head and (other_kind == "drop" or (other_kind == "finish" and not other_cut)):
+                taken.add(index)
+        return taken
+
+    def init_ready(self, writer_valid):
+        """An init may fire unless a writer end waits and the init went last."""
+        return not writer_valid or self.writer_last_end
+
+    def writer_taken(self, init_fired, writer_valid):
+        if init_fired:
+            self.writer_last_end = False
+        elif writer_valid:
+            self.writer_last_end = True
+
+    def schedule(self, cycle, port, op):
+        """Record an operation selected in this cycle, to be decided two cycles later."""
+        self.pending.setdefault(cycle + 2, []).append((port, op))
+
+    # Decisions
+
+    def decide(self, cycle):
+        """Apply the decisions of this cycle and return the releases and lone answers that show next cycle."""
+        ops = self.pending.pop(cycle, [])
+        order = {"grant": 0, "readers": 1, "writer": 2}
+        releases = [None, None]
+        answers = []
+        for port, op in sorted(ops, key=lambda item: order[item[0]]):
+            if port == "grant":
+                head, walker, cut = op
+                frame = self.frames[head]
+                answers.append((walker, int(frame["left"] == 1 and not cut)))
+            elif port == "readers":
+                kind, head, lone, count = op
+                if kind == "direct":
+                    releases[0] = (head, 0)
+                    continue
+                frame = self.frames[head]
+                assert frame["left"] >= count, f"cycle {cycle}: {count} copies of the frame at {head} ended, " \
+                                               f"{frame['left']} left"
+                frame["left"] -= count
+                frame["lone"] = lone
+                if frame["left"] == 0 and not frame["writing"]:
+                    releases[0] = (head, frame["lone"])
+                    self.retire(head)
+            else:
+                kind, head, copies, writing = op
+                if kind == "init":
+                    assert head not in self.frames, f"cycle {cycle}: init of the live frame at {head}"
+                    assert copies > 0
+                    self.frames[head] = dict(left=copies, writing=writing, lone=0)
+                    continue
+                frame = self.frames[head]
+                assert frame["writing"], f"cycle {cycle}: second writer end of the frame at {head}"
+                frame["writing"] = 0
+                if frame["left"] == 0:
+                    releases[1] = (head, frame["lone"])
+                    self.retire(head)
+        return releases, answers
+
+    def retire(self, head):
+        del self.frames[head]
+        self.released.append(head)

@@ -15,9 +15,6 @@ LONE_LATENCY = 8
 # Cycles from a new request to its earliest grant, because the port is chosen a cycle ahead
 GRANT_LAG = 2
 STALL_LIMIT = 300
-# Codes of the peeks at a held walker finish and at a held writer end in the frame-state operation
-PEEK_OP = 7
-WRITER_PEEK_OP = 8
 DEBUG_QUEUE = int(os.environ["QUEUE_DEBUG"]) if os.environ.get("QUEUE_DEBUG") else None
 DEBUG_FROM = int(os.environ.get("QUEUE_DEBUG_FROM", "0"))
 
@@ -45,6 +42,8 @@ class Frame:
         self.releasable = self.shared
         self.owed = False
         self.counted = False
+        # Copies ended in the frame state's readers' port, by the cycle of their selection
+        self.state_ended = 0
 
     def final_length(self, dest=None):
         if self.cut_through and dest in self.cut:
@@ -75,7 +74,7 @@ class Walker:
         self.idle_at = 0
         self.lone_expected = None
         self.lone_seen = False
-        self.peeked = False
+        self.registered = None
 
 
 class Bench:
@@ -97,6 +96,7 @@ class Bench:
         self.aimed = [False] * geo.ports
         self.pending_frame = None
         self.pending_end = None
+        self.end_slot = None
         self.expect_notify = None
         self.ct_open = [None] * geo.ports
         self.outstanding = 0
@@ -163,6 +163,7 @@ class Bench:
         dut.i_finish_aborted.value = 0
         dut.i_finish_cut.value = 0
         dut.i_finish_src.value = 0
+        dut.i_finish_lone.value = 0
         dut.i_release_ready.value = 0
         dut.i_flush_start.value = 0
         dut.i_flush_queue.value = 0
@@ -251,6 +252,9 @@ class Bench:
             waiting = [f for f in self.frames.values() if f.end_state == "waiting" and f.end_at <= self.cycle]
             if waiting:
                 self.pending_end = min(waiting, key=lambda f: f.end_at)
+        # The records take a writer end from its slot after a wait, so keep its queues requested meanwhile
+        if self.end_slot is not None:
+            self.aim_at(self.end_slot)
         dut.i_writer_end_valid.value = int(self.pending_end is not None)
         if self.pending_end is not None:
             frame = self.pending_end
@@ -308,6 +312,9 @@ class Bench:
                                             geo.page_w)
         self.dut.i_finish_aborted.value = join([int(w.state == "finish" and w.frame.end_aborted)
                                                 for w in self.walkers], 1)
+        self.dut.i_finish_lone.value = join([int(w.state == "finish" and bool(w.lone_expected))
+                                             for w in self.walkers], 1)
+        self.finish_driven = [w.state == "finish" for w in self.walkers]
 
     def walk_done(self, walker):
         walker.state = "cool"
@@ -324,13 +331,13 @@ class Bench:
 
     def sample(self):
         dut = self.dut
+        self.observe_state_ops()
         self.check_release()
         self.check_notify()
         self.check_exports()
         self.check_finishes()
         self.check_writer_end()
         self.check_lone()
-        self.check_peeks()
         self.check_grants()
         self.check_flush()
         self.check_returns()
@@ -362,11 +369,11 @@ class Bench:
     def check_notify(self):
         dut = self.dut
         notify = int(dut.o_writer_end_notify.value)
-        if self.expect_notify is None:
-            assert not notify, f"cycle {self.cycle}: writer-end notice without an accepted end"
+        if not notify:
             return
-        frame, due = self.expect_notify
-        assert notify and due == self.cycle, f"cycle {self.cycle}: notice missing for frame {frame.ident}"
+        assert self.end_slot is not None, f"cycle {self.cycle}: writer-end notice without an accepted end"
+        frame = self.end_slot
+        self.end_slot = None
         notice = self.geo.writer_end.unpack(int(dut.o_writer_end_notice.value))
         geo = self.geo
         want = dict(head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
@@ -376,7 +383,10 @@ class Bench:
                     charged_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
         assert notice == want, f"cycle {self.cycle}: notice {notice}, want {want}"
         frame.notify_cycle = self.cycle
-        self.expect_notify = None
+        # The records took the end in the cycle before the notice, and its charges come back from then
+        frame.end_state = "accepted"
+        self.check_due(frame, self.cycle - 1)
+        self.aim_at(frame)
 
     def check_exports(self, exact=False):
         dut = self.dut
@@ -409,12 +419,13 @@ class Bench:
     def check_finishes(self):
         dut = self.dut
         ready = int(dut.o_finish_ready.value)
-        assert ready & (ready - 1) == 0, f"cycle {self.cycle}: two finishes taken"
         waiting = [w for w in self.walkers if w.state == "finish"]
         for port, walker in enumerate(self.walkers):
-            if ready >> port & 1:
-                assert walker.state == "finish", f"cycle {self.cycle}: finish ready on idle port {port}"
+            if ready >> port & 1 and self.finish_driven[port]:
+                assert walker.state == "finish", f"cycle {self.cycle}: finish taken on idle port {port}"
+                assert walker.registered is None, f"cycle {self.cycle}: port {port} finish taken over another"
                 frame = walker.frame
+                walker.registered = frame
                 frame.finished += 1
                 if DEBUG_QUEUE is not None:
                     self.dut._log.info("cycle %d: finish of frame %d on port %d", self.cycle, frame.ident, port)
@@ -423,16 +434,38 @@ class Bench:
                 self.last_finish_head = frame.head
                 self.walk_done(walker)
                 self.check_due(frame)
-        if not ready:
+        if not ready & sum(1 << p for p, driven in enumerate(self.finish_driven) if driven):
             self.last_finish_head = None
         del waiting
 
-    def check_due(self, frame):
+    def observe_state_ops(self):
+        """Count, by frame, the copies whose end the readers' port of the frame state selected this cycle. The
+        port's choice is taken from the unit; what each grant must answer follows from these counts."""
+        dut = self.dut
+        taken = int(dut.finish_take.value)
+        for port, walker in enumerate(self.walkers):
+            if taken >> port & 1:
+                assert walker.registered is not None, f"cycle {self.cycle}: port {port} finish selected twice"
+                walker.registered.state_ended += 1
+                walker.registered = None
+        if int(dut.drop_slot_valid_r.value) and int(dut.drop_slot_ready.value) and \
+                not int(dut.drop_slot_direct_r.value):
+            head = int(dut.drop_slot_head_r.value)
+            for frame in self.frames.values():
+                if frame.head == head:
+                    frame.state_ended += 1
+        if int(dut.o_flushed_valid.value):
+            queue = self.queues[int(dut.o_flushed_queue.value)]
+            if queue and queue[0].shared:
+                queue[0].state_ended += 1
+
+    def check_due(self, frame, since=None):
+        since = self.cycle if since is None else since
         ended = not frame.cut_through or frame.end_state == "accepted"
         if frame.shared and ended and frame.finished == frame.placed:
             assert frame.release_due is None
             frame.release_due = self.cycle
-            self.owe(frame, self.cycle)
+            self.owe(frame, since)
         self.check_pending(frame)
 
     def check_pending(self, frame):
@@ -474,7 +507,7 @@ class Bench:
         self.counted_pages += pages
         # The count port carries no head, so take the head from the stage that drives it, to know which frame
         # the count belongs to; the pages it must carry come from the model
-        head = int(dut.u_release.s2_request_r.value) >> 3
+        head = int(dut.u_release.s2_head_r.value)
         if head in self.owed:
             frame, since = self.owed.pop(head)
             self.matched_count(frame, since, self.cycle, pages)
@@ -487,12 +520,11 @@ class Bench:
         frame = self.pending_end
         if frame is None or not int(dut.o_writer_end_ready.value):
             return
-        frame.end_state = "accepted"
+        assert self.end_slot is None, f"cycle {self.cycle}: writer end taken while another waits in its slot"
+        frame.end_state = "slot"
         self.pending_end = None
+        self.end_slot = frame
         self.ct_open[frame.src] = None
-        self.expect_notify = (frame, self.cycle + 1)
-        self.check_due(frame)
-        self.aim_at(frame)
 
     def aim_at(self, frame):
         """Request every queue that this frame heads, from a port whose walker is idle."""
@@ -518,14 +550,6 @@ class Bench:
             elif walker.state == "busy" and walker.frame.shared and not walker.lone_seen:
                 assert self.cycle - walker.grant_cycle <= LONE_LATENCY, \
                     f"cycle {self.cycle}: port {port} lone answer late"
-
-    def check_peeks(self):
-        # A peek that finds other references takes the finish at once, although its walker is answered later
-        state = self.dut.u_frame_state
-        if int(state.op_valid.value) and int(state.op_kind.value) == PEEK_OP:
-            walker = self.walkers[int(state.op_port.value)]
-            assert walker.state == "finish", f"cycle {self.cycle}: peek at a walker that is not finishing"
-            walker.peeked = True
 
     def check_grants(self):
         dut = self.dut
@@ -575,11 +599,10 @@ class Bench:
         if frame.notify_cycle == self.cycle:
             self.stats["notify_grants"] += 1
 
-        # Lone when no other copy is left unfinished
+        # Lone when every other copy's end was selected by the readers' port in this cycle or earlier
         frame.granted += 1
         if frame.shared:
-            peeked = sum(1 for w in self.walkers if w.state == "finish" and w.peeked and w.frame is frame)
-            remaining = frame.placed - frame.finished - peeked - int(self.removed_now(frame))
+            remaining = frame.copies - frame.state_ended
             # A copy cut by admission is never lone, since the frame holds cells past its cut
             cut = not bound and frame.cut_through and port in frame.cut
             frame.lone = int(remaining == 1 and not cut)
@@ -588,7 +611,6 @@ class Bench:
         walker.frame = frame
         walker.grant_cycle = self.cycle
         walker.lone_seen = False
-        walker.peeked = False
         delay = self.rng.choice(self.walk_delays)
         walker.finish_at = 10 ** 9 if self.hold_walkers else self.cycle + delay
         self.requests[port] = None
@@ -600,14 +622,6 @@ class Bench:
         queue = self.geo.queue_of(dest, frame.class_id)
         charge = (queue, frame.src, cells_of(frame.final_length(dest)), frame.final_ingress(dest))
         self.expected_returns[charge] += 1
-
-    def removed_now(self, frame):
-        """A flush removal uses the frame state in its own cycle and a grant one cycle later, so a copy
-        of the frame removed in the grant's cycle no longer counts for the grant's lone flag."""
-        if not int(self.dut.o_flushed_valid.value):
-            return False
-        queue = self.queues[int(self.dut.o_flushed_queue.value)]
-        return bool(queue) and queue[0] is frame
 
     def check_flush(self):
         dut = self.dut
@@ -627,9 +641,9 @@ class Bench:
             self.flush_removed += 1
             self.expect_return(frame, queue // geo.classes)
             # A copy removed while its writer is active asks the writer to stop charging it
-            if frame.cut_through and (frame.end_state == "waiting" or frame.notify_cycle is None):
+            if frame.cut_through and (frame.end_state in ("waiting", "slot") or frame.notify_cycle is None):
                 self.cut_expect.append((self.cycle + 1, frame.src, queue // geo.classes, frame.head,
-                                        frame.end_state == "waiting"))
+                                        frame.end_state in ("waiting", "slot")))
             if frame.shared:
                 frame.finished += 1
                 self.check_due(frame)
@@ -731,9 +745,9 @@ class Bench:
                       self.cycle, queue, count, ready, copy, dut.place.value, dut.enqueue_queues.value,
                       dut.fire.value, dut.enqueue_drop.value, heads.f3_valid_r.value, heads.f3_queue_r.value)
         state = dut.u_frame_state
-        dut._log.info("cycle %d state: grant %s writer %s pending %s room %s finish %s/%s walkers %s",
+        dut._log.info("cycle %d state: grant %s writer %s init %s hold %s finish %s/%s walkers %s",
                       self.cycle, state.i_grant_valid.value, state.i_writer_valid.value,
-                      state.i_enqueue_pending.value, state.i_release_room.value, state.i_finish_valid.value,
+                      state.i_init_valid.value, dut.release_hold.value, state.i_finish_valid.value,
                       state.o_finish_ready.value, [w.state for w in self.walkers])
 
     def check_progress(self):
@@ -790,7 +804,7 @@ class Bench:
             await self.step()
             done = (self.pending_frame is None and not any(self.queues) and
                     all(w.state == "idle" for w in self.walkers) and self.pending_end is None and
-                    self.expect_notify is None and
+                    self.end_slot is None and
                     all(not f.releasable or f.released for f in self.frames.values()))
             if done:
                 break
@@ -882,6 +896,53 @@ async def broadcast_finish_burst(dut):
         assert frame.released, f"round {round_index}: frame not released"
     await bench.drain()
     dut._log.info("done at cycle %d: %s", bench.cycle, bench.stats)
+
+
+@cocotb.test()
+async def distinct_last_finish_burst(dut):
+    """A cut-through unicast frame for every walker, each writer ended before the walk, so that each walker holds
+    its frame's last reference, and every walker raising its finish in the same cycle."""
+    bench = Bench(dut, "distinct_last_finish_burst")
+    geo = bench.geo
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    for round_index in range(3):
+        bench.hold_walkers = True
+        frames = []
+        for port in range(geo.ports):
+            frame = await new_frame_when_room(bench, dests=[port], cut_through=True)
+            await hand_over(bench, frame)
+            frame.end_at = bench.cycle
+            frames.append(frame)
+        while any(frame.end_state != "accepted" for frame in frames):
+            await bench.step()
+        assert all(frame.cut_through for frame in frames), "a frame was not cut-through"
+        # Every walker takes its frame and holds it
+        for port, frame in enumerate(frames):
+            bench.requests[port] = frame.class_id
+            bench.aimed[port] = True
+        for _ in range(200):
+            if all(walker.frame is frame and walker.state == "busy" and walker.lone_seen
+                   for walker, frame in zip(bench.walkers, frames)):
+                break
+            await bench.step()
+        assert all(walker.frame is frame for walker, frame in zip(bench.walkers, frames)), "frames not all walked"
+        for port in range(geo.ports):
+            bench.aimed[port] = False
+        bench.hold_walkers = False
+        for walker in bench.walkers:
+            walker.finish_at = bench.cycle
+        for _ in range(geo.ports + 40):
+            await bench.step()
+        assert all(frame.released for frame in frames), f"round {round_index}: frames not released"
+        dut._log.info("round %d, cycle %d: %d frames released, worst count %s", round_index, bench.cycle,
+                      len(frames), bench.worst_count)
+    await bench.drain()
+    worst = max(bench.count_latency)
+    dut._log.info("done at cycle %d: worst %d cycles from the last copy to the count, %s", bench.cycle, worst,
+                  bench.stats)
+    assert worst <= COUNT_LIMIT, f"a count came {worst} cycles after the last copy ended, bound {COUNT_LIMIT}"
 
 
 @cocotb.test()
@@ -1079,12 +1140,13 @@ async def pool_cache_refill(dut):
     dut._log.info("done at cycle %d: refill waits at cycles %s, %s", bench.cycle, gaps[:8], bench.stats)
 
 
-# Frame-state operations as the modify stage of ism_queue_frame_state numbers them
-STATE_OPS = {0: "grant", 1: "finish", 2: "writer end", 3: "init", 4: "drop", 5: "release"}
+# Readers' operations as the frame state's decide stage numbers them
+READ_KINDS = {0: "finish", 1: "flush", 2: "drop", 3: "release"}
 
 
 class StateWatch:
-    """Follows every frame-state operation in the modify stage against a reference count kept from the bench."""
+    """Follows every frame-state decision against the copies and writer that the bench handed over. In one cycle
+    the grant sees the decisions of earlier cycles only, and the writer port sees the readers' port's decision."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -1092,7 +1154,7 @@ class StateWatch:
         self.live = {}
         self.log = []
         self.running = False
-        self.counts = {name: 0 for name in STATE_OPS.values()}
+        self.counts = {name: 0 for name in ("grant", "init", "writer end", "finish", "flush", "drop", "release")}
 
     def start(self):
         self.running = True
@@ -1104,44 +1166,59 @@ class StateWatch:
     async def run(self):
         dut = self.dut
         state = dut.u_frame_state
+        grant_head = None
+        refcount_top = 1 << self.bench.geo.refcount_w
         while self.running:
             await FallingEdge(dut.i_clk)
             await ReadOnly()
-            if not int(dut.i_rst_n.value) or not int(state.s1_valid_r.value):
+            if not int(dut.i_rst_n.value):
                 continue
-            op = STATE_OPS[int(state.s1_kind_r.value)]
-            head = int(state.s1_head_r.value)
-            current = int(state.current.value)
-            refcount = current >> 3
-            writing = current >> 2 & 1
-            self.counts[op] += 1
-            self.log.append((self.bench.cycle, head, op, refcount))
-            self.check(op, head, refcount, writing, int(state.s1_refcount_r.value))
+            if int(state.gr_decide_valid_r.value) and grant_head is not None:
+                left = (int(state.gr_target.value) - int(state.gr_ended.value)) % refcount_top
+                self.record("grant", grant_head, left, None)
+            grant_head = int(state.gr_read_head_r.value) if int(state.gr_read_valid_r.value) else None
+            if int(state.rd_decide_valid_r.value):
+                op = READ_KINDS[int(state.rd_decide_kind_r.value)]
+                head = int(state.rd_decide_head_r.value)
+                writer = int(state.rd_writer.value)
+                left = ((writer >> 1) - int(state.rd_base.value)) % refcount_top
+                self.record(op, head, left, writer & 1, int(state.rd_decide_count_r.value))
+            if int(state.wr_decide_valid_r.value):
+                head = int(state.wr_decide_head_r.value)
+                if int(state.wr_decide_init_r.value):
+                    self.record("init", head, int(state.wr_decide_copies_r.value), int(state.wr_decide_writing_r.value))
+                else:
+                    writer = int(state.wr_writer.value)
+                    left = ((writer >> 1) - int(state.wr_ended.value)) % refcount_top
+                    self.record("writer end", head, left, writer & 1)
 
-    def check(self, op, head, refcount, writing, init_refcount):
+    def record(self, op, head, left, writing, count=1):
+        self.counts[op] += 1
+        self.log.append((self.bench.cycle, head, op, left))
         where = f"cycle {self.bench.cycle}: {op} of the frame at page {head}"
         if op == "release":
             return
         if op == "init":
-            # The reference count the bench expects: one per copy and one for a writer still writing
+            # One reference per copy, drops included, and the writer's while it writes
             frames = [f for f in self.bench.frames.values() if f.head == head]
             assert frames, f"{where}: init of a frame the bench never handed over"
             frame = frames[0]
-            want = frame.copies + int(frame.cut_through)
-            assert init_refcount == want, f"{where}: init with reference count {init_refcount}, want {want}"
+            assert (left, writing) == (frame.copies, int(frame.cut_through)), \
+                f"{where}: init with {left} copies writing {writing}, want {frame.copies} {int(frame.cut_through)}"
             assert head not in self.live, f"{where}: init of a frame state that is still live"
-            self.live[head] = [want, int(frame.cut_through)]
+            self.live[head] = [frame.copies, int(frame.cut_through)]
             return
         assert head in self.live, f"{where} reached a frame state that its init had not set up"
-        want_refcount, want_writing = self.live[head]
-        assert (refcount, writing) == (want_refcount, want_writing), \
-            f"{where}: reads reference count {refcount} writing {writing}, want {want_refcount} {want_writing}"
+        want_left, want_writing = self.live[head]
+        assert left == want_left, f"{where}: sees {left} copies left, want {want_left}"
         if op == "grant":
             return
+        assert writing == want_writing, f"{where}: sees writing {writing}, want {want_writing}"
         if op == "writer end":
             assert want_writing, f"{where}: second writer end"
             self.live[head][1] = 0
-        self.live[head][0] -= 1
+        else:
+            self.live[head][0] -= count
         if self.live[head] == [0, 0]:
             del self.live[head]
 
@@ -1643,7 +1720,9 @@ async def random_traffic_with_flushes(dut):
 
 # Cycles from the end of a frame's last paying copy to its count: the walker raising its finish, or the
 # finish, flush or drop that takes the last reference
-COUNT_LIMIT = 12
+# Cycles from the request of the operation that ends a frame's last reference to the count output, so that with
+# the three cycles admission takes to add it the frame is in U within 16 cycles
+COUNT_LIMIT = 13
 
 
 async def release_backlog_run(dut, name, walk_delays):
@@ -1664,20 +1743,16 @@ async def release_backlog_run(dut, name, walk_delays):
 
     async def step():
         nonlocal last_decision
-        state = dut.u_frame_state
-        if int(state.op_valid.value) and int(state.op_kind.value) == WRITER_PEEK_OP:
-            seen["writer_peeks"] += 1
-        seen["late_answers"] += int(bool(int(state.late_ack_r.value) & int(state.o_finish_ready.value)))
-        writer_counted = int(state.writer_counted_r.value)
         await bench.step()
-        seen["writer_counts"] += int(not writer_counted and int(state.writer_counted_r.value))
-        decided = int(dut.request_valid.value) or int(dut.count_request_valid.value)
+        releases = bin(int(dut.request_valid.value)).count("1")
+        seen["held"] += int(dut.release_hold.value)
+        seen["two_at_once"] += int(releases == 2)
         if int(dut.i_release_ready.value) == 0:
-            seen["precounted"] += int(dut.count_request_valid.value)
-            seen["decided"] += int(dut.request_valid.value)
-            if decided and last_decision == bench.cycle - 2:
+            seen["counted_while_held"] += int(dut.o_release_count_valid.value)
+            seen["decided"] += releases
+            if releases and last_decision == bench.cycle - 2:
                 seen["back_to_back"] += 1
-        if decided:
+        if releases:
             last_decision = bench.cycle - 1
 
     for round_index in range(6):
@@ -1692,11 +1767,10 @@ async def release_backlog_run(dut, name, walk_delays):
             bench.release_rate = 0.0
             for _ in range(rng.randint(5, 40)):
                 await step()
-        dut._log.info("round %d, cycle %d: with reclaim held, %d frames counted ahead of their release, %d releases "
-                      "decided, %d decisions in consecutive cycles; %d finishes answered after a peek, %d writer-end "
-                      "peeks, %d writer ends counted; %d counts, worst %d cycles", round_index, bench.cycle,
-                      seen["precounted"], seen["decided"], seen["back_to_back"], seen["late_answers"],
-                      seen["writer_peeks"], seen["writer_counts"], len(bench.count_latency),
+        dut._log.info("round %d, cycle %d: with reclaim held, %d frames counted, %d releases decided, %d decisions "
+                      "in consecutive cycles; sources held for %d cycles, %d pairs of releases in one cycle; %d counts, "
+                      "worst %d cycles", round_index, bench.cycle, seen["counted_while_held"], seen["decided"],
+                      seen["back_to_back"], seen["held"], seen["two_at_once"], len(bench.count_latency),
                       max(bench.count_latency, default=0))
     bench.release_rate = 1.0
     await bench.drain()
@@ -1704,11 +1778,11 @@ async def release_backlog_run(dut, name, walk_delays):
     dut._log.info("done at cycle %d: %d counts, %d pages, worst %d cycles from the last copy to the count "
                   "(frame, owed, counted %s), %s", bench.cycle, len(bench.count_latency), bench.counted_pages, worst,
                   bench.worst_count[1:], bench.stats)
-    assert seen["precounted"] >= 2 * geo.ports, f"only {seen['precounted']} frames counted while their release waited"
+    assert seen["counted_while_held"] >= 2 * geo.ports, \
+        f"only {seen['counted_while_held']} frames counted while reclaim was held"
     assert seen["decided"] >= 40, f"only {seen['decided']} releases decided while reclaim was held"
     assert seen["back_to_back"] >= 5, f"only {seen['back_to_back']} decisions in consecutive cycles"
-    assert seen["late_answers"] > 0 and seen["writer_peeks"] > 0 and seen["writer_counts"] > 0, \
-        f"peek paths not all taken: {dict(seen)}"
+    assert seen["held"] > 0, f"the release unit never reached its mark: {dict(seen)}"
     assert worst <= COUNT_LIMIT, f"a count came {worst} cycles after the last copy ended, bound {COUNT_LIMIT}"
 
 

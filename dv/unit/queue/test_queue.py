@@ -23,7 +23,9 @@ def run(top, size, module, testcase, seed):
     print(f"queue: {testcase} passed", flush=True)
 
 
-@pytest.mark.parametrize("testcase", ["random_operations", "one_entry_back_to_back", "word_neighbours"])
+@pytest.mark.parametrize("testcase", ["random_operations", "word_neighbours", "flush_slots", "one_entry_back_to_back",
+                                      "writer_end_meets_last_copy", "lone_finish_before_writer_end",
+                                      "head_reused_from_random_contents", "macro_accesses"])
 def test_frame_state(testcase):
     run("ism_queue_frame_state", "small", "frame_state_tests", testcase, seed=3)
 
@@ -31,7 +33,7 @@ def test_frame_state(testcase):
 @pytest.mark.parametrize("size", ["small", "formal"])
 @pytest.mark.parametrize(
     "testcase",
-    ["random_traffic", "broadcast_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race",
+    ["random_traffic", "broadcast_finish_burst", "distinct_last_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race",
      "writer_end_after_handover", "grant_at_first_ready", "enqueue_behind_grant", "flush_idle_queue",
      "flush_meets_grant", "flush_meets_enqueue", "flush_multicast_reader", "flush_bound_copy", "flush_refused",
      "flush_under_load", "random_traffic_with_flushes", "release_backlog"],
@@ -53,13 +55,24 @@ def test_queue_large_flush_under_load():
     run("ism_queue", "large", "queue_tests", "flush_under_load", seed=5)
 
 
+def test_queue_large_broadcast_finish_burst():
+    # Twelve finishes of one frame raised in one cycle end in one readers' operation
+    run("ism_queue", "large", "queue_tests", "broadcast_finish_burst", seed=5)
+
+
+@pytest.mark.xfail(reason="known issue: the readers' port ends one frame a cycle, so the last of twelve frames whose "
+                          "last finishes are raised in one cycle is selected 12 cycles later and counted 17 cycles "
+                          "after its request, beyond the 13 cycles that keep it within 16 of U; the design's bound "
+                          "assertion fails at the first count past 13, 14 cycles after its request", strict=False)
+def test_queue_large_distinct_last_finish_burst():
+    # Twelve last finishes of twelve frames raised in one cycle take twelve readers' operations
+    run("ism_queue", "large", "queue_tests", "distinct_last_finish_burst", seed=5)
+
+
 def test_queue_large_release_backlog():
     # Twelve walkers hold the most finishes while reclaim is held
     run("ism_queue", "large", "queue_tests", "release_backlog", seed=5)
 
 
-@pytest.mark.xfail(reason="known issue: with twelve walkers each ending a multicast copy every 22 to 45 cycles the "
-                          "frame state is asked for about one operation a cycle, and a last finish can wait for its "
-                          "slot longer than the count bound allows while reclaim still has room", strict=False)
 def test_queue_large_release_backlog_saturated():
     run("ism_queue", "large", "queue_tests", "release_backlog_saturated", seed=5)
