@@ -38,10 +38,88 @@ module ism_bank
     end
   end
 
+  // Read slots, two per port: a head that the arbiters see and a spare behind it. Both are
+  // flops, so the arbiters and every ready answer from registers.
+  logic       [NUM_PORTS-1:0]                read_accept;
+  logic       [NUM_PORTS-1:0]                read_pop;
+  logic       [NUM_PORTS-1:0]                head_valid_r;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] head_hit_r;
+  index_t     [NUM_PORTS-1:0]                head_index_r;
+  read_prio_e [NUM_PORTS-1:0]                head_prio_r;
+  logic       [NUM_PORTS-1:0]                spare_valid_r;
+  page_t      [NUM_PORTS-1:0]                spare_page_r;
+  read_prio_e [NUM_PORTS-1:0]                spare_prio_r;
+
+  function automatic logic [NUM_BANKS-1:0] bank_select(page_t page);
+    return NUM_BANKS'(1) << page_bank(page);
+  endfunction
+
+  assign o_read_ready = ~spare_valid_r;
+  assign read_accept  = i_read_valid & o_read_ready;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slot
+    logic head_load;
+    logic head_from_spare;
+
+    // Refill the head from the spare first, so reads leave in the order they came
+    assign head_load       = !head_valid_r[port] || read_pop[port];
+    assign head_from_spare = head_load && spare_valid_r[port];
+
+    // A read is taken only while the spare is empty, so it goes to the head if that moves on and to
+    // the spare otherwise
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_valid_r[port]  <= 1'b0;
+        head_hit_r[port]    <= '0;
+        spare_valid_r[port] <= 1'b0;
+      end else begin
+        if (head_from_spare) begin
+          head_valid_r[port] <= 1'b1;
+          head_hit_r[port]   <= bank_select(spare_page_r[port]);
+        end else if (head_load) begin
+          head_valid_r[port] <= read_accept[port];
+          head_hit_r[port]   <= read_accept[port] ? bank_select(i_read_page[port]) : '0;
+        end
+        spare_valid_r[port] <= (read_accept[port] || spare_valid_r[port]) && !head_load;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (head_from_spare) begin
+        head_index_r[port] <= page_index(spare_page_r[port]);
+        head_prio_r[port]  <= spare_prio_r[port];
+      end else if (head_load) begin
+        head_index_r[port] <= page_index(i_read_page[port]);
+        head_prio_r[port]  <= i_read_prio[port];
+      end
+      if (read_accept[port] && !head_load) begin
+        spare_page_r[port] <= i_read_page[port];
+        spare_prio_r[port] <= i_read_prio[port];
+      end
+    end
+  end
+
+  // Steer the slot heads to their banks
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_request;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_arrival;
+  logic [NUM_BANKS-1:0]                spare_busy;
+
+  always_comb begin
+    spare_busy = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        read_request[bank][port] = head_hit_r[port][bank];
+        read_arrival[bank][port] = read_accept[port] && (page_bank(i_read_page[port]) == BANK_W'(bank));
+        spare_busy[bank] |= spare_valid_r[port] && (page_bank(spare_page_r[port]) == BANK_W'(bank));
+      end
+    end
+  end
+
   // Bank slices: arbiter, macros and bank read register
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] read_grant;
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] data_port;
   cell_data_t [NUM_BANKS-1:0]                bank_data;
+  logic       [NUM_BANKS-1:0]                slice_busy;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     ism_bank_slice #(
@@ -56,19 +134,23 @@ module ism_bank
         .i_write_valid     (i_write_valid),
         .i_write_page      (i_write_page),
         .i_write_data      (write_data_r),
-        .i_read_valid      (i_read_valid),
-        .i_read_page       (i_read_page),
-        .i_read_prio       (i_read_prio),
+        .i_read_request    (read_request[bank]),
+        .i_read_index      (head_index_r),
+        .i_read_prio       (head_prio_r),
+        .i_read_arrival    (read_arrival[bank] != '0),
         .o_read_grant      (read_grant[bank]),
         .o_data_port       (data_port[bank]),
         .o_data            (bank_data[bank]),
         .o_light_sleep     (o_light_sleep[bank]),
         .o_access          (o_access[bank]),
-        .o_busy            (o_busy[bank])
+        .o_busy            (slice_busy[bank])
     );
   end
 
-  // Accept at most one read per port
+  // Count a read waiting in a spare slot as pending in its bank
+  assign o_busy = slice_busy | spare_busy;
+
+  // Grant at most one read per port, and free its slot head
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_bank;
 
   always_comb begin
@@ -76,7 +158,7 @@ module ism_bank
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         port_bank[port][bank] = read_grant[bank][port];
       end
-      o_read_ready[port] = (port_bank[port] != '0);
+      read_pop[port] = (port_bank[port] != '0);
     end
   end
 
@@ -116,12 +198,10 @@ module ism_bank
 `endif
 
   // verilog_format: off
-  // Name the write and read handshakes for the checks
-  bank_t                write_bank;
-  logic [NUM_PORTS-1:0] read_accept;
+  // Name the write handshake for the checks
+  bank_t write_bank;
 
-  assign write_bank  = page_bank(i_write_page);
-  assign read_accept = i_read_valid & o_read_ready;
+  assign write_bank = page_bank(i_write_page);
 
   // Writes only go to ready banks
   a_write_ready :
@@ -138,15 +218,78 @@ module ism_bank
   else $error("%m: write data not registered");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
-    // Read data returns exactly BANK_READ_LATENCY cycles after acceptance
+    // Track the reads of the slot apart from its own control, to catch a lost or doubled read
+    logic [1:0] waiting_r;
+    logic [1:0] occupancy;
+
+`ifndef SYNTHESIS
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        waiting_r <= '0;
+      end else begin
+        waiting_r <= waiting_r + 2'(read_accept[port]) - 2'(read_pop[port]);
+      end
+    end
+`else
+    assign waiting_r = '0;
+`endif
+
+    assign occupancy = 2'(head_valid_r[port]) + 2'(spare_valid_r[port]);
+
+    a_slot_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        occupancy == waiting_r)
+    else $error("%m: read slot of port %0d holds %0d reads, %0d accepted and not granted",
+                port, occupancy, waiting_r);
+
+    // No overrun, and no spare without a head
+    a_slot_no_overrun :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        read_accept[port] |-> !spare_valid_r[port])
+    else $error("%m: read slot of port %0d overrun", port);
+
+    a_slot_spare_behind_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        spare_valid_r[port] |-> head_valid_r[port])
+    else $error("%m: read slot of port %0d has a spare without a head", port);
+
+    // The head holds until it is granted, and the spare moves up unchanged
+    a_slot_head_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        head_valid_r[port] && !read_pop[port] |=>
+            head_valid_r[port] && $stable(head_hit_r[port]) && $stable(head_index_r[port])
+            && $stable(head_prio_r[port]))
+    else $error("%m: read slot head of port %0d changed before its grant", port);
+
+    a_slot_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        read_pop[port] && spare_valid_r[port] |=>
+            head_valid_r[port] && (head_hit_r[port] == bank_select($past(spare_page_r[port])))
+            && (head_index_r[port] == page_index($past(spare_page_r[port])))
+            && (head_prio_r[port] == $past(spare_prio_r[port])))
+    else $error("%m: read slot of port %0d lost the order of its reads", port);
+
+    a_slot_head_one_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        head_valid_r[port] ? $onehot(head_hit_r[port]) : (head_hit_r[port] == '0))
+    else $error("%m: read slot head of port %0d steered to %b", port, head_hit_r[port]);
+
+    // The walker holds a refused read unchanged
+    a_read_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        i_read_valid[port] && !o_read_ready[port] |=>
+            i_read_valid[port] && $stable(i_read_page[port]) && $stable(i_read_prio[port]))
+    else $error("%m: read of port %0d changed while refused", port);
+
+    // Read data returns exactly BANK_READ_LATENCY cycles after the grant
     a_read_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        read_accept[port] |-> ##BANK_READ_LATENCY o_read_rvalid[port])
+        read_pop[port] |-> ##BANK_READ_LATENCY o_read_rvalid[port])
     else $error("%m: read data of port %0d late or missing", port);
 
     a_read_no_spurious :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        o_read_rvalid[port] |-> $past(read_accept[port], BANK_READ_LATENCY))
+        o_read_rvalid[port] |-> $past(read_pop[port], BANK_READ_LATENCY))
     else $error("%m: read data of port %0d without a request", port);
 
     // A read is granted by one bank only

@@ -7,6 +7,7 @@ module ism_bank_arbiter
     input logic        i_rst_n,
     input logic        i_shutdown,
     input logic        i_write_wait,
+    input logic        i_keep_awake,
     input logic [15:0] i_light_sleep_idle,
 
     // Requests steered to this bank
@@ -45,11 +46,12 @@ module ism_bank_arbiter
   assign request_any     = first_any || scheduled_any || best_effort_any || i_write_hit;
 
   // Count idle cycles toward light sleep. A bank with cached free pages sleeps like any other, and
-  // a write that waited for it wakes it.
+  // a write that waited for it wakes it. A read entering its slot wakes the bank at once, so the
+  // exit overlaps the slot cycle.
   logic sleep;
   logic stay_awake;
 
-  assign stay_awake = request_any || i_write_wait || i_shutdown;
+  assign stay_awake = request_any || i_keep_awake;
 
   ism_light_sleep u_light_sleep (
       .i_clk         (i_clk),
@@ -168,6 +170,12 @@ module ism_bank_arbiter
 `endif
 
   // verilog_format: off
+  // The write ready already leaves out every cycle with a read grant
+  a_write_ready_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_write_ready |-> (o_read_grant == '0))
+  else $error("%m: write ready while a read is granted");
+
   // One access per cycle
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -185,11 +193,11 @@ module ism_bank_arbiter
       write_go |=> !sleep)
   else $error("%m: bank still in light sleep when its write reaches the memory");
 
-  // A waiting write wakes the bank in one cycle
-  a_write_wait_wakes :
+  // A waiting write or an arriving read wakes the bank in one cycle
+  a_keep_awake_wakes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_write_wait |=> !sleep)
-  else $error("%m: bank stayed in light sleep with a write waiting");
+      i_keep_awake |=> !sleep)
+  else $error("%m: bank stayed in light sleep with a write waiting or a read arriving");
 
   // Strict priority for first and scheduled reads
   a_first_wins :

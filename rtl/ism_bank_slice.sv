@@ -17,10 +17,11 @@ module ism_bank_slice
     input  page_t      i_write_page,
     input  cell_data_t i_write_data,
 
-    // Cell reads of every egress port
-    input  logic       [NUM_PORTS-1:0] i_read_valid,
-    input  page_t      [NUM_PORTS-1:0] i_read_page,
+    // Read slot heads of every egress port, and reads entering the slots for this bank
+    input  logic       [NUM_PORTS-1:0] i_read_request,
+    input  index_t     [NUM_PORTS-1:0] i_read_index,
     input  read_prio_e [NUM_PORTS-1:0] i_read_prio,
+    input  logic                       i_read_arrival,
     output logic       [NUM_PORTS-1:0] o_read_grant,
 
     // Registered read data and the port it returns to
@@ -36,26 +37,36 @@ module ism_bank_slice
   // Cycles from the grant to the registered data
   localparam int SLICE_READ_LATENCY = 3;
 
-  // Pick out the requests for this bank
-  logic   [NUM_PORTS-1:0] first_request;
-  logic   [NUM_PORTS-1:0] scheduled_request;
-  logic   [NUM_PORTS-1:0] best_effort_request;
-  logic   [NUM_PORTS-1:0] bank_hit;
-  index_t [NUM_PORTS-1:0] read_index;
-  logic                   write_hit;
+  // Sort the slot heads of this bank by priority
+  logic [NUM_PORTS-1:0] first_request;
+  logic [NUM_PORTS-1:0] scheduled_request;
+  logic [NUM_PORTS-1:0] best_effort_request;
+  logic                 write_hit;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      read_index[port] = page_index(i_read_page[port]);
-      bank_hit[port] = i_read_valid[port] && (page_bank(i_read_page[port]) == BANK_W'(BANK));
-      first_request[port] = bank_hit[port] && (i_read_prio[port] == READ_PRIO_FIRST);
-      scheduled_request[port] = bank_hit[port] && (i_read_prio[port] == READ_PRIO_SCHEDULED);
-      best_effort_request[port] = bank_hit[port] && (i_read_prio[port] == READ_PRIO_BEST_EFFORT);
+      first_request[port] = i_read_request[port] && (i_read_prio[port] == READ_PRIO_FIRST);
+      scheduled_request[port] = i_read_request[port] && (i_read_prio[port] == READ_PRIO_SCHEDULED);
+      best_effort_request[port] = i_read_request[port] && (i_read_prio[port] == READ_PRIO_BEST_EFFORT);
     end
   end
 
-  // Keep the write decode apart from the read decode, so no false loop forms through o_write_ready
   assign write_hit = i_write_valid && (page_bank(i_write_page) == BANK_W'(BANK));
+
+  // Register the power controls for the arbiter, so the write ready comes from flops only. The
+  // macro and the light-sleep counter still take them at once.
+  logic shutdown_r;
+  logic write_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shutdown_r   <= 1'b1;
+      write_wait_r <= 1'b0;
+    end else begin
+      shutdown_r   <= i_shutdown;
+      write_wait_r <= i_write_wait;
+    end
+  end
 
   // Arbiter
   logic   memory_enable;
@@ -66,13 +77,14 @@ module ism_bank_slice
   ism_bank_arbiter u_arbiter (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_shutdown           (i_shutdown),
-      .i_write_wait         (i_write_wait),
+      .i_shutdown           (shutdown_r),
+      .i_write_wait         (write_wait_r),
+      .i_keep_awake         (i_read_arrival || i_write_wait || i_shutdown),
       .i_light_sleep_idle   (i_light_sleep_idle),
       .i_first_request      (first_request),
       .i_scheduled_request  (scheduled_request),
       .i_best_effort_request(best_effort_request),
-      .i_read_index         (read_index),
+      .i_read_index         (i_read_index),
       .o_read_grant         (o_read_grant),
       .i_write_hit          (write_hit),
       .i_write_index        (page_index(i_write_page)),
@@ -167,9 +179,10 @@ module ism_bank_slice
   assign o_data_port = data_port_r;
   assign o_data = data_r;
 
-  // Report requests and reads still in the macro. Data in the bank register no longer needs
-  // the macro, so it does not hold the bank.
-  assign o_busy = (bank_hit != '0) || write_hit || memory_enable_r || output_valid_r;
+  // Report slot heads and accesses still in the macro, all from flops. Data in the bank register
+  // no longer needs the macro, so it does not hold the bank. A write of this cycle is left out,
+  // as its page is allocated and keeps the bank from shutdown anyway.
+  assign o_busy = (i_read_request != '0) || memory_enable_r || output_valid_r;
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;

@@ -39,16 +39,18 @@ class Bench:
         self.banks = len(dut.o_write_ready)
         self.page_w = len(dut.i_write_page)
         self.index_w = self.page_w - (self.banks - 1).bit_length()
-        self.memory = {}
-        self.expected = {}
+        self.history = {}
         self.cycle = 0
         self.accepted = 0
         self.returned = 0
         self.writes = 0
         self.write_waits = 0
+        self.after_write = 0
+        self.slot_cycles = []
 
-        # Per-port request held until accepted, as the walkers hold theirs
+        # Per-port request held until accepted, as the walkers hold theirs, and the accepted reads in order
         self.request = [None] * self.ports
+        self.in_flight = [[] for _ in range(self.ports)]
         self.write_wait = 0
 
     def page(self, bank, index):
@@ -56,6 +58,14 @@ class Bench:
 
     def random_data(self):
         return self.rng.getrandbits(CELL_W)
+
+    def value_at(self, page, cycle):
+        """Data of the page for a read granted in this cycle: the last write issued in an earlier cycle."""
+        value = None
+        for written, data in self.history.get(page, []):
+            if written < cycle:
+                value = data
+        return value
 
     async def start(self, light_sleep_idle):
         dut = self.dut
@@ -75,7 +85,8 @@ class Bench:
         dut.i_rst_n.value = 1
         for _ in range(4):
             await FallingEdge(dut.i_clk)
-        dut._log.info("bank: %d ports, %d banks, read latency %d", self.ports, self.banks, BANK_READ_LATENCY)
+        dut._log.info("bank: %d ports, %d banks, read latency %d after the grant", self.ports, self.banks,
+                      BANK_READ_LATENCY)
 
     async def step(self, write=None):
         """Run one cycle: present the held reads and at most one write, then check the returns of this cycle."""
@@ -88,31 +99,31 @@ class Bench:
         dut.i_write_valid.value = 0
         await Timer(SETTLE_NS, unit="ns")
 
-        # Check the returns of this cycle
+        # Check the returns of this cycle in the order of acceptance, against the memory at the grant
         rvalid = int(dut.o_read_rvalid.value)
         data = int(dut.o_read_data.value) if rvalid else 0
-        due = self.expected.pop(self.cycle, {})
+        grant_cycle = self.cycle - BANK_READ_LATENCY
         for port in range(self.ports):
             if (rvalid >> port) & 1:
-                assert port in due, f"cycle {self.cycle}: port {port} read data without a request"
+                assert self.in_flight[port], f"cycle {self.cycle}: port {port} read data without a request"
+                page, accepted = self.in_flight[port].pop(0)
+                assert grant_cycle > accepted, (f"cycle {self.cycle}: port {port} read of page {page:#x} granted "
+                                                f"in cycle {grant_cycle}, not after its slot cycle {accepted}")
                 got = field(data, port, CELL_W)
-                page, want = due.pop(port)
+                want = self.value_at(page, grant_cycle)
                 assert got == want, f"cycle {self.cycle}: port {port} page {page:#x} read {got:#x}, model {want:#x}"
+                if any(written == grant_cycle - 1 for written, _ in self.history.get(page, [])):
+                    self.after_write += 1
+                self.slot_cycles.append(grant_cycle - accepted)
                 self.returned += 1
-        assert not due, f"cycle {self.cycle}: read data of ports {sorted(due)} missing"
 
-        # Take the accepted reads with the memory as the earlier writes left it
+        # Take the accepted reads into the slot model
         ready = int(dut.o_read_ready.value)
         for port in range(self.ports):
             if valid[port] and (ready >> port) & 1:
-                page = self.request[port][0]
-                self.expected.setdefault(self.cycle + BANK_READ_LATENCY, {})[port] = (page, self.memory.get(page))
+                self.in_flight[port].append((self.request[port][0], self.cycle))
                 self.request[port] = None
                 self.accepted += 1
-            elif not valid[port]:
-                pass
-            else:
-                assert not (ready >> port) & 1
 
         # Issue the write only where its bank is ready, and report a wait otherwise
         self.write_wait = 0
@@ -124,7 +135,7 @@ class Bench:
                 dut.i_write_valid.value = 1
                 dut.i_write_page.value = page
                 dut.i_write_data.value = value
-                self.memory[page] = value
+                self.history.setdefault(page, []).append((self.cycle, value))
                 self.writes += 1
                 taken = True
             else:
@@ -136,10 +147,13 @@ class Bench:
         return taken
 
     async def drain(self):
-        self.request = [None] * self.ports
-        for _ in range(BANK_READ_LATENCY + 2):
+        """Let the held reads in, then wait for every accepted read to return."""
+        for _ in range(200):
+            if not any(self.request) and not any(self.in_flight):
+                break
             await self.step()
-        assert not self.expected, f"reads never returned: {self.expected}"
+        assert not any(self.request), f"reads never accepted: {self.request}"
+        assert not any(self.in_flight), f"reads never returned: {self.in_flight}"
 
     async def prefill(self):
         for bank in range(self.banks):
@@ -168,16 +182,15 @@ async def random_traffic(dut):
             write = (page, bench.random_data())
         if await bench.step(write):
             write = None
-        # Quiet spells let the banks enter light sleep
+        # Quiet spells let the banks enter light sleep. Held reads stay held until taken.
         if bench.rng.random() < 0.01:
-            bench.request = [None] * bench.ports
             write = None
             for _ in range(bench.rng.randint(8, 20)):
                 await bench.step()
     await bench.drain()
 
-    dut._log.info("bank: %d reads accepted and returned, %d writes, %d cycles of write wait",
-                  bench.accepted, bench.writes, bench.write_waits)
+    dut._log.info("bank: %d reads accepted and returned, %d writes, %d cycles of write wait, at most %d cycles "
+                  "from slot to grant", bench.accepted, bench.writes, bench.write_waits, max(bench.slot_cycles))
     assert bench.returned == bench.accepted
     assert bench.writes > 1000 and bench.accepted > 4000
 
@@ -188,7 +201,8 @@ async def full_rate(dut):
     await bench.start(light_sleep_idle=0)
     await bench.prefill()
 
-    # Every port reads its own bank each cycle, so every read is taken at once
+    # Every port reads its own bank each cycle, so every read is taken at once and granted from the slot in the
+    # next cycle
     cycles = 500
     start_accepted = bench.accepted
     for cycle in range(cycles):
@@ -200,9 +214,10 @@ async def full_rate(dut):
     await bench.drain()
 
     rate = (bench.accepted - start_accepted) / (cycles * bench.ports)
-    dut._log.info("bank: %.3f reads per port per cycle over %d cycles, every one returned after %d cycles", rate,
-                  cycles, BANK_READ_LATENCY)
+    dut._log.info("bank: %.3f reads per port per cycle over %d cycles, granted %d to %d cycles after the slot took "
+                  "them", rate, cycles, min(bench.slot_cycles), max(bench.slot_cycles))
     assert rate == 1.0
+    assert set(bench.slot_cycles) == {1}, f"reads waited in the slot: {sorted(set(bench.slot_cycles))}"
 
 
 @cocotb.test()
@@ -211,17 +226,44 @@ async def read_after_write(dut):
     await bench.start(light_sleep_idle=0)
     await bench.prefill()
 
-    # Read each page in the cycle after its write, from every port in turn
+    # Offer each read with its page's write, so the slot takes it in the write cycle and the bank grants it in the
+    # next one, while the write is still in the macro registers
     checked = 0
     for round_index in range(200):
         bank = bench.rng.randrange(bench.banks)
         page = bench.page(bank, bench.rng.randrange(PAGES_USED))
-        while not await bench.step((page, bench.random_data())):
-            pass
         port = round_index % bench.ports
         bench.request[port] = (page, bench.rng.choice([BEST_EFFORT, SCHEDULED, FIRST]))
+        assert await bench.step((page, bench.random_data())), f"cycle {bench.cycle}: write to an idle bank not taken"
+        assert bench.request[port] is None, f"cycle {bench.cycle}: read with its write not taken"
         await bench.step()
-        assert bench.request[port] is None, f"cycle {bench.cycle}: read after write not taken"
         checked += 1
     await bench.drain()
-    dut._log.info("bank: %d reads in the cycle after their write returned the new data", checked)
+    dut._log.info("bank: %d of %d reads granted in the cycle after their write returned the new data",
+                  bench.after_write, checked)
+    assert bench.after_write == checked
+
+
+@cocotb.test()
+async def sleep_exit(dut):
+    bench = Bench(dut)
+    await bench.start(light_sleep_idle=4)
+    await bench.prefill()
+
+    # Let every bank fall asleep, then read from sleeping banks, which must grant from the slot in the next cycle
+    checked = 0
+    for _ in range(20):
+        for _ in range(12):
+            await bench.step()
+        asleep = int(dut.o_light_sleep.value)
+        assert asleep == (1 << bench.banks) - 1, f"cycle {bench.cycle}: banks 0x{asleep:x} of all asleep after idling"
+        banks = bench.rng.sample(range(bench.banks), min(bench.ports, bench.banks))
+        for port, bank in enumerate(banks):
+            bench.request[port] = (bench.page(bank, bench.rng.randrange(PAGES_USED)),
+                                   bench.rng.choice([BEST_EFFORT, SCHEDULED, FIRST]))
+            checked += 1
+        start = len(bench.slot_cycles)
+        await bench.drain()
+        waits = bench.slot_cycles[start:]
+        assert waits and set(waits) == {1}, f"cycle {bench.cycle}: reads of sleeping banks waited {waits} in the slot"
+    dut._log.info("bank: %d reads of sleeping banks, each granted in the cycle after its slot took it", checked)

@@ -25,6 +25,7 @@ CASES = [
     ("small", "random_traffic", 501),
     ("small", "full_rate", 502),
     ("small", "read_after_write", 503),
+    ("small", "sleep_exit", 504),
     ("large", "random_traffic", 601),
     ("large", "full_rate", 602),
 ]
