@@ -114,8 +114,9 @@ module ism_reclaim_share_formal
       .o_bank_busy            (bank_busy)
   );
 
-  // Count the cycles a read of the watched page has waited
+  // Count the cycles a read of the watched page has waited at the head of the reclaim slot
   logic         watched;
+  logic         served;
   logic  [ 8:0] wait_r;
   logic         reclaim_held_r;
   page_t        reclaim_page_r;
@@ -125,7 +126,8 @@ module ism_reclaim_share_formal
   page_t        watched_page_r;
   logic         reclaim_busy_r;
 
-  assign watched = i_reclaim_valid && (i_reclaim_page == i_watched_page);
+  assign watched = u_link.reclaim_head_valid && (u_link.reclaim_slot_page_r[0] == i_watched_page);
+  assign served  = u_link.reclaim_served;
   assign share   = (i_reclaim_share == '0) ? 8'd1 : i_reclaim_share;
 
   always_ff @(posedge i_clk) begin
@@ -139,7 +141,7 @@ module ism_reclaim_share_formal
       reclaim_held_r <= 1'b0;
     end else begin
       reclaim_held_r <= i_reclaim_valid && !reclaim_ready;
-      if (watched && !reclaim_ready) begin
+      if (watched && !served) begin
         wait_r <= (wait_r == '1) ? wait_r : wait_r + 9'd1;
       end else begin
         wait_r <= '0;
@@ -150,26 +152,39 @@ module ism_reclaim_share_formal
   // The read gets its slot within the share: at most share - 1 cycles of waiting before it
   logic share_met;
 
-  assign share_met = !watched || reclaim_ready || ((wait_r + 9'd1) < {1'b0, share});
+  assign share_met = !watched || served || ((wait_r + 9'd1) < {1'b0, share});
 
-  // Strengthen the induction: the count matches the link's own, the bank is out of light sleep
-  // after one cycle of waiting, and no queued chain write names the watched page
+  // Strengthen the induction: the count matches the link's own, the bank of every slotted reclaim
+  // read is out of light sleep, no queued chain write or slotted list write names the watched page,
+  // and the list slots hold at most two accesses
+  logic slot_bounded;
   logic wait_aligned;
   logic watched_awake;
   logic [NUM_BANKS-1:0] queue_clear;
 
-  assign wait_aligned  = (wait_r == '0) || (wait_r == {1'b0, u_link.reclaim_wait_r});
-  assign watched_awake = (wait_r == '0) || !light_sleep[page_bank(i_watched_page)];
+  assign slot_bounded  = (u_link.reclaim_count_r != 2'd3);
+  assign wait_aligned  = !watched || (wait_r == {1'b0, u_link.reclaim_wait_r});
+  assign watched_awake = (!u_link.reclaim_head_valid ||
+      !light_sleep[page_bank(u_link.reclaim_slot_page_r[0])]) &&
+      ((u_link.reclaim_count_r != 2'd2) || !light_sleep[page_bank(u_link.reclaim_slot_page_r[1])]);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_queue
     always_comb begin
-      queue_clear[bank] = 1'b1;
+      queue_clear[bank] = (u_link.g_bank[bank].u_bank.list_count_r != 2'd3);
       for (int entry = 0; entry < 4; entry++) begin
         if (u_link.g_bank[bank].u_bank.queue_valid_r[entry] && (page_bank(
                 i_watched_page
             ) == bank_t'(bank)) && (u_link.g_bank[bank].u_bank.queue_index_r[entry] == page_index(
                 i_watched_page
             ))) begin
+          queue_clear[bank] = 1'b0;
+        end
+      end
+      for (int entry = 0; entry < 2; entry++) begin
+        if (u_link.g_bank[bank].u_bank.list_entry_valid[entry] &&
+            u_link.g_bank[bank].u_bank.list_entry_r[entry].write &&
+            (page_bank(i_watched_page) == bank_t'(bank)) &&
+            (u_link.g_bank[bank].u_bank.list_entry_r[entry].index == page_index(i_watched_page))) begin
           queue_clear[bank] = 1'b0;
         end
       end
@@ -201,8 +216,17 @@ module ism_reclaim_share_formal
   assign request_held = !reclaim_held_r || (i_reclaim_valid && (i_reclaim_page == reclaim_page_r));
   assign share_held = !checks_on ||
       ((i_reclaim_share == share_r) && (i_light_sleep_idle == sleep_idle_r));
-  assign watched_clear = !i_chain_valid || (i_chain_page != i_watched_page);
-  assign bank_on_held = !watched || i_bank_on[page_bank(i_watched_page)];
+  always_comb begin
+    watched_clear = !i_chain_valid || (i_chain_page != i_watched_page);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (i_list_valid[bank] && i_list_write[bank] &&
+          (i_watched_page == {bank_t'(bank), i_list_index[bank]})) begin
+        watched_clear = 1'b0;
+      end
+    end
+  end
+
+  assign bank_on_held = i_bank_on[page_bank(i_watched_page)];
   assign busy_ahead = !i_reclaim_valid || reclaim_busy_r;
   assign share_case = !SHARE_ONE_SLEEP || ((i_reclaim_share == 8'd1) && (i_light_sleep_idle != '0));
 
@@ -226,7 +250,7 @@ module ism_reclaim_share_formal
 
   always_comb begin
     if (checks_on) begin
-      c_share_wait : cover (watched && reclaim_ready && (wait_r == 9'd3) && (share == 8'd4));
+      c_share_wait : cover (watched && served && (wait_r == 9'd3) && (share == 8'd4));
     end
   end
 
@@ -235,6 +259,7 @@ module ism_reclaim_share_formal
       a_reclaim_share : assert (share_met);
       a_reclaim_wait_aligned : assert (wait_aligned);
       a_reclaim_watched_awake : assert (watched_awake);
+      a_reclaim_slot_bounded : assert (slot_bounded);
       a_reclaim_queue_clear : assert (queue_clear == '1);
     end
   end
@@ -253,6 +278,10 @@ module ism_reclaim_share_formal
   a_reclaim_wait_aligned_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) wait_aligned)
   else $error("%m: wait count %0d differs from the link's", wait_r);
+
+  a_reclaim_slot_bounded_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) slot_bounded)
+  else $error("%m: reclaim slot count out of range");
 
   a_reclaim_watched_awake_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) watched_awake)

@@ -69,7 +69,7 @@ module ism_reclaim_share_sim
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_harness.watched && u_harness.reclaim_ready) begin
+      if (u_harness.watched && u_harness.served) begin
         watched_reads++;
         if (u_harness.wait_r + 1 > longest_wait) begin
           longest_wait = u_harness.wait_r + 1;
@@ -156,6 +156,9 @@ module ism_reclaim_share_sim
         list_null[bank]  = $urandom_range(3, 0) == 0;
         list_index[bank] = index_t'($urandom);
         list_wdata[bank] = page_t'($urandom);
+        if (list_write[bank] && ({bank_t'(bank), list_index[bank]} == watched_page)) begin
+          list_index[bank] = list_index[bank] + index_t'(1);
+        end
         if ($urandom_range(99, 0) < 2) begin
           bank_on[bank] = $urandom_range(3, 0) != 0;
         end
@@ -175,15 +178,13 @@ module ism_reclaim_share_sim
       chain_tag  = port_t'($urandom_range(NUM_PORTS - 1, 0));
 
       // Read the watched page often, only with reclaim busy in the cycle before, and keep its bank
-      // on while it waits. Reclaim goes idle now and then, so that banks enter light sleep.
+      // on. Reclaim goes idle now and then, so that banks enter light sleep.
       if (!held) begin
         reclaim_valid = u_harness.reclaim_busy_r && ($urandom_range(99, 0) < reclaim_rate);
         reclaim_page  = ($urandom_range(1, 0) == 0) ? watched_page : page_t'($urandom);
       end
       reclaim_busy = reclaim_valid || ($urandom_range(99, 0) < busy_rate);
-      if (reclaim_valid && reclaim_page == watched_page) begin
-        bank_on[page_bank(watched_page)] = 1'b1;
-      end
+      bank_on[page_bank(watched_page)] = 1'b1;
 
       #1;
       chain_valid = ($urandom_range(99, 0) < walk_rate / 2) &&

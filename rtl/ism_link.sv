@@ -83,49 +83,133 @@ module ism_link
     port_t tag;
   } order_entry_t;
 
-  // Steer requests to banks
+  // Walker slots, one request each, as a walker has one link read in flight
+  logic   [NUM_PORTS-1:0]                walk_slot_valid_r;
+  logic   [NUM_PORTS-1:0]                walk_slot_valid_nxt;
+  page_t  [NUM_PORTS-1:0]                walk_slot_page_r;
+  logic   [NUM_PORTS-1:0]                walk_slot_scheduled_r;
+  logic   [NUM_PORTS-1:0]                walk_take;
+  logic   [NUM_PORTS-1:0]                walk_served;
   logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] walk_request;
   index_t [NUM_PORTS-1:0]                walk_index;
   logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] walk_grant;
-  logic   [NUM_BANKS-1:0]                reclaim_request;
-  logic   [NUM_BANKS-1:0]                reclaim_grant;
-  logic   [NUM_BANKS-1:0]                chain_push;
-  logic   [NUM_BANKS-1:0]                chain_write;
-  logic                                  chain_accept;
-  bank_t                                 chain_bank;
+
+  assign o_walk_ready = ~walk_slot_valid_r;
+  assign walk_take    = i_walk_valid & o_walk_ready;
+
+  always_comb begin
+    walk_served = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      walk_served |= walk_grant[bank];
+    end
+    walk_slot_valid_nxt = (walk_slot_valid_r & ~walk_served) | walk_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_slot_valid_r <= '0;
+    end else begin
+      walk_slot_valid_r <= walk_slot_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (walk_take[port]) begin
+        walk_slot_page_r[port]      <= i_walk_page[port];
+        walk_slot_scheduled_r[port] <= i_walk_scheduled[port];
+      end
+    end
+  end
+
+  // Reclaim slot, two entries with the head in entry 0, as reclaim can read every cycle
+  page_t [1:0] reclaim_slot_page_r;
+  page_t [1:0] reclaim_slot_page_nxt;
+  logic  [1:0] reclaim_count_r;
+  logic  [1:0] reclaim_count_nxt;
+  logic        reclaim_head_valid;
+  logic        reclaim_take;
+  logic        reclaim_served;
+
+  assign o_reclaim_ready    = (reclaim_count_r != 2'd2);
+  assign reclaim_take       = i_reclaim_valid && o_reclaim_ready;
+  assign reclaim_head_valid = (reclaim_count_r != '0);
+
+  always_comb begin
+    reclaim_slot_page_nxt = reclaim_slot_page_r;
+    reclaim_count_nxt     = reclaim_count_r;
+    if (reclaim_served) begin
+      reclaim_slot_page_nxt[0] = reclaim_slot_page_r[1];
+      reclaim_count_nxt        = reclaim_count_r - 2'd1;
+    end
+    if (reclaim_take) begin
+      reclaim_slot_page_nxt[reclaim_count_nxt[0]] = i_reclaim_page;
+      reclaim_count_nxt                           = reclaim_count_nxt + 2'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reclaim_count_r <= '0;
+    end else begin
+      reclaim_count_r <= reclaim_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reclaim_slot_page_r <= reclaim_slot_page_nxt;
+  end
+
+  // Steer slotted requests to banks
+  logic [NUM_BANKS-1:0] reclaim_request;
+  logic [NUM_BANKS-1:0] reclaim_grant;
+  logic [NUM_BANKS-1:0] reclaim_slot_busy;
+  logic [NUM_BANKS-1:0] bank_wake;
+  logic [NUM_BANKS-1:0] chain_push;
+  logic [NUM_BANKS-1:0] chain_write;
+  logic                 chain_accept;
+  bank_t                chain_bank;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      walk_index[port] = page_index(i_walk_page[port]);
+      walk_index[port] = page_index(walk_slot_page_r[port]);
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        walk_request[bank][port] = i_walk_valid[port] &&
+        walk_request[bank][port] = walk_slot_valid_r[port] &&
+            (page_bank(walk_slot_page_r[port]) == BANK_W'(bank));
+      end
+      reclaim_request[bank] = reclaim_head_valid &&
+          (page_bank(reclaim_slot_page_r[0]) == BANK_W'(bank));
+      reclaim_slot_busy[bank] = reclaim_request[bank] || ((reclaim_count_r == 2'd2) &&
+          (page_bank(reclaim_slot_page_r[1]) == BANK_W'(bank)));
+    end
+  end
+
+  assign reclaim_served = (reclaim_grant != '0);
+
+  // Wake a bank in light sleep from a request on its way into a slot, so that the bank is awake
+  // when the slot presents the request a cycle later
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_wake[bank] = i_reclaim_valid && (page_bank(i_reclaim_page) == BANK_W'(bank));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        bank_wake[bank] |= i_walk_valid[port] &&
             (page_bank(i_walk_page[port]) == BANK_W'(bank));
       end
-      reclaim_request[bank] = i_reclaim_valid && (page_bank(i_reclaim_page) == BANK_W'(bank));
     end
   end
 
-  always_comb begin
-    o_walk_ready = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      o_walk_ready |= walk_grant[bank];
-    end
-  end
-
-  assign o_reclaim_ready = (reclaim_grant != '0);
-
-  // Give reclaim its share after a run of waiting cycles
+  // Give reclaim its share after a run of waiting cycles of its slot head
   logic [SHARE_W-1:0] reclaim_wait_r;
   logic [SHARE_W-1:0] reclaim_wait_nxt;
   logic               reclaim_boost;
 
   always_comb begin
     reclaim_wait_nxt = '0;
-    if (i_reclaim_valid && !o_reclaim_ready && (reclaim_wait_r != '1)) begin
+    if (reclaim_head_valid && !reclaim_served && (reclaim_wait_r != '1)) begin
       reclaim_wait_nxt = reclaim_wait_r + SHARE_W'(1);
-    end else if (i_reclaim_valid && !o_reclaim_ready) begin
+    end else if (reclaim_head_valid && !reclaim_served) begin
       reclaim_wait_nxt = reclaim_wait_r;
     end
   end
@@ -140,12 +224,6 @@ module ism_link
 
   // A share of 0 acts as 1
   assign reclaim_boost = ({1'b0, reclaim_wait_r} + (SHARE_W + 1)'(1)) >= {1'b0, i_reclaim_share};
-
-  // Keep every bank out of light sleep while reclaim is busy at a share of 1. Its read must then
-  // be taken in its first cycle, which leaves no cycle for a light-sleep exit.
-  logic reclaim_wake;
-
-  assign reclaim_wake = i_reclaim_busy && (i_reclaim_share <= SHARE_W'(1));
 
   // Encode the chain write once for every bank
   logic [ ECC_W-1:0] chain_check;
@@ -234,7 +312,7 @@ module ism_link
         .o_chain_write           (chain_write[bank]),
         .i_walk_request          (walk_request[bank]),
         .i_walk_index            (walk_index),
-        .i_walk_scheduled        (i_walk_scheduled),
+        .i_walk_scheduled        (walk_slot_scheduled_r),
         .o_walk_grant            (walk_grant[bank]),
         .i_list_valid            (i_list_valid[bank]),
         .i_list_write            (i_list_write[bank]),
@@ -244,10 +322,11 @@ module ism_link
         .i_list_flip             (list_flip[bank]),
         .o_list_ready            (o_list_ready[bank]),
         .i_reclaim_request       (reclaim_request[bank]),
-        .i_reclaim_index         (page_index(i_reclaim_page)),
+        .i_reclaim_index         (page_index(reclaim_slot_page_r[0])),
         .i_reclaim_boost         (reclaim_boost),
-        .i_reclaim_wake          (reclaim_wake),
         .o_reclaim_grant         (reclaim_grant[bank]),
+        .i_wake                  (bank_wake[bank]),
+        .i_slot_busy             (reclaim_slot_busy[bank]),
         .i_scrub_request         (scrub_request[bank]),
         .i_scrub_index           (scrub_index),
         .o_scrub_grant           (scrub_grant[bank]),
@@ -343,9 +422,21 @@ module ism_link
     end
   end
 
+  // Form the chain-write ready from registers, with the bank power of the cycle before. A bank
+  // with a page in a frame is never shut down, so a chain write never meets a stale ready.
+  logic [NUM_BANKS-1:0] bank_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_on_r <= '0;
+    end else begin
+      bank_on_r <= i_bank_on;
+    end
+  end
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      o_chain_ready[bank] = i_bank_on[bank] &&
+      o_chain_ready[bank] = bank_on_r[bank] &&
           (outstanding_r[bank] != BANK_PENDING_W'(CHAIN_QUEUE_DEPTH)) &&
           (order_count_r != ORDER_COUNT_W'(CHAIN_ORDER_DEPTH));
     end
@@ -525,15 +616,8 @@ module ism_link
 `endif
 
   // verilog_format: off
-  // Name the handshakes for the checks
-  logic [NUM_PORTS-1:0] walk_accept;
-  logic [NUM_BANKS-1:0] list_read_accept;
-  logic                 reclaim_accept;
+`ifndef SYNTHESIS
   logic [NUM_BANKS-1:0] response_single;
-
-  assign walk_accept      = i_walk_valid & o_walk_ready;
-  assign list_read_accept = i_list_valid & ~i_list_write & o_list_ready;
-  assign reclaim_accept   = i_reclaim_valid && o_reclaim_ready;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -581,47 +665,81 @@ module ism_link
         scrub_grant[bank] |-> ({1'b0, scrub_index} < i_bump[bank]))
     else $error("%m: scrubber read of entry %0d of bank %0d above the bump pointer", scrub_index, bank);
 
-    // List reads answer exactly LINK_READ_LATENCY cycles after the grant
-    a_list_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        list_read_accept[bank] |-> ##LINK_READ_LATENCY o_list_rvalid[bank])
-    else $error("%m: list read response of bank %0d missing", bank);
-
+    // List reads answer LINK_READ_LATENCY cycles after their grant, unless a reset came between
     a_list_no_spurious :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        o_list_rvalid[bank] |-> $past(list_read_accept[bank], LINK_READ_LATENCY))
-    else $error("%m: list read response of bank %0d without a request", bank);
+        o_list_rvalid[bank] == ($past(response_list[bank]) && $past(i_rst_n)))
+    else $error("%m: list read response of bank %0d out of step with its grant", bank);
   end
 
-  // Walker reads answer exactly LINK_READ_LATENCY cycles after the grant
+  // Walker reads answer exactly LINK_READ_LATENCY cycles after the grant from the slot
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_walk_checks
     a_walk_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        walk_accept[port] |-> ##LINK_READ_LATENCY o_walk_rvalid[port])
+        walk_served[port] |-> ##LINK_READ_LATENCY o_walk_rvalid[port])
     else $error("%m: walker %0d response missing", port);
 
     a_walk_no_spurious :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        o_walk_rvalid[port] |-> $past(walk_accept[port], LINK_READ_LATENCY))
+        o_walk_rvalid[port] |-> $past(walk_served[port], LINK_READ_LATENCY))
     else $error("%m: walker %0d response without a request", port);
+
+    // A slot is served only while it holds a request, and by one bank
+    a_walk_slot_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        walk_served[port] |-> walk_slot_valid_r[port])
+    else $error("%m: walker %0d slot served while empty", port);
+
+    a_walk_slot_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        walk_slot_valid_r[port] && !walk_served[port] |=>
+            walk_slot_valid_r[port] && $stable(walk_slot_page_r[port]))
+    else $error("%m: walker %0d slot dropped or changed a request", port);
   end
 
-  // Reclaim reads answer exactly LINK_READ_LATENCY cycles after the grant
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_walk_single
+    for (genvar other = bank + 1; other < NUM_BANKS; other++) begin : g_other
+      a_walk_one_bank :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+          (walk_grant[bank] & walk_grant[other]) == '0)
+      else $error("%m: walker slot served by banks %0d and %0d", bank, other);
+    end
+  end
+
+  // Reclaim reads answer exactly LINK_READ_LATENCY cycles after the grant from the slot
   a_reclaim_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      reclaim_accept |-> ##LINK_READ_LATENCY o_reclaim_rvalid)
+      reclaim_served |-> ##LINK_READ_LATENCY o_reclaim_rvalid)
   else $error("%m: reclaim response missing");
 
   a_reclaim_no_spurious :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_reclaim_rvalid |-> $past(reclaim_accept, LINK_READ_LATENCY))
+      o_reclaim_rvalid |-> $past(reclaim_served, LINK_READ_LATENCY))
   else $error("%m: reclaim response without a request");
+
+  // The reclaim slot never overruns, and keeps its requests in order until served
+  a_reclaim_slot_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (reclaim_count_r != 2'd3) && (!reclaim_served || reclaim_head_valid))
+  else $error("%m: reclaim slot overrun or served while empty");
+
+  a_reclaim_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      1'b1 |=> reclaim_count_r ==
+          $past(reclaim_count_r + 2'(reclaim_take) - 2'(reclaim_served)))
+  else $error("%m: reclaim slot lost or doubled a request");
+
+  a_reclaim_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      reclaim_head_valid && !reclaim_served |=> $stable(reclaim_slot_page_r[0]))
+  else $error("%m: reclaim slot head changed before its grant");
 
   // Reclaim shows itself busy from the cycle before each read
   a_reclaim_busy_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_reclaim_valid |-> $past(i_reclaim_busy))
   else $error("%m: reclaim read without busy in the cycle before");
+`endif
   // verilog_format: on
 
 endmodule

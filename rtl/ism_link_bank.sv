@@ -23,7 +23,7 @@ module ism_link_bank
     input  logic   [NUM_PORTS-1:0] i_walk_scheduled,
     output logic   [NUM_PORTS-1:0] o_walk_grant,
 
-    // Free-list port
+    // Free-list port, taken into a two-entry slot
     input  logic       i_list_valid,
     input  logic       i_list_write,
     input  logic       i_list_null,
@@ -32,12 +32,15 @@ module ism_link_bank
     input  link_flip_t i_list_flip,
     output logic       o_list_ready,
 
-    // Reclaim reads
+    // Reclaim reads, from the head of the reclaim slot
     input  logic   i_reclaim_request,
     input  index_t i_reclaim_index,
     input  logic   i_reclaim_boost,
-    input  logic   i_reclaim_wake,
     output logic   o_reclaim_grant,
+
+    // Requests entering a slot in this cycle, and reclaim reads slotted for this bank
+    input logic i_wake,
+    input logic i_slot_busy,
 
     // Scrubber reads
     input  logic   i_scrub_request,
@@ -128,6 +131,118 @@ module ism_link_bank
 
   assign chain_pending = queue_valid_r[queue_head_r];
 
+  // Free-list slot of two entries. Each entry keeps the queued chain writes that are older than
+  // it, so that accesses of one entry keep their issue order.
+  typedef struct packed {
+    logic                         write;
+    logic                         null_write;
+    index_t                       index;
+    page_t                        wdata;
+    link_flip_t                   flip;
+    logic [CHAIN_QUEUE_DEPTH-1:0] older;
+  } list_entry_t;
+
+  list_entry_t [                  1:0] list_entry_r;
+  list_entry_t [                  1:0] list_entry_nxt;
+  logic        [                  1:0] list_count_r;
+  logic        [                  1:0] list_count_nxt;
+  logic                                list_head_r;
+  logic                                list_tail;
+  list_entry_t                         list_head;
+  list_entry_t                         list_incoming;
+  logic                                list_pending;
+  logic                                list_push;
+  logic                                list_pop;
+  logic        [CHAIN_QUEUE_DEPTH-1:0] chain_pop_mask_r;
+
+  assign list_head     = list_entry_r[list_head_r];
+  assign list_tail     = list_head_r ^ list_count_r[0];
+  assign list_pending  = (list_count_r != '0);
+  assign o_list_ready  = (list_count_r != 2'd2);
+  assign list_push     = i_list_valid && o_list_ready && i_bank_on;
+
+  // Clear the age of a chain write a cycle after it is performed, which keeps the arbitration off
+  // the slot registers, as the pointers do for a grant. Until then its queue entry is no longer valid, or holds a younger write
+  // that cannot yet be at the head, so the stale age can only hold a list access back a cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_pop_mask_r <= '0;
+    end else begin
+      chain_pop_mask_r <= '0;
+      chain_pop_mask_r[queue_head_r] <= chain_pop;
+    end
+  end
+
+  // A chain write taken in the same cycle counts as the younger one, which keeps the chain-write
+  // inputs off the slot registers
+  assign list_incoming = '{
+      write: i_list_write,
+      null_write: i_list_null,
+      index: i_list_index,
+      wdata: i_list_wdata,
+      flip: i_list_flip,
+      older: queue_valid_r
+  };
+
+  always_comb begin
+    list_entry_nxt = list_entry_r;
+    list_count_nxt = list_count_r;
+    for (int entry = 0; entry < 2; entry++) begin
+      list_entry_nxt[entry].older = list_entry_r[entry].older & ~chain_pop_mask_r;
+    end
+    if (list_push) begin
+      list_entry_nxt[list_tail] = list_incoming;
+    end
+    list_count_nxt = list_count_r + 2'(list_push) - 2'(list_pop);
+    if (!i_bank_on) begin
+      list_count_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_count_r <= '0;
+      list_head_r  <= 1'b0;
+    end else begin
+      list_count_r <= list_count_nxt;
+      list_head_r  <= list_head_r ^ list_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    list_entry_r <= list_entry_nxt;
+  end
+
+  // Find slotted list writes of an entry, and hold a chain write behind an older list access
+  logic [1:0] list_entry_valid;
+  logic       chain_blocked;
+  logic       chain_ready;
+
+  always_comb begin
+    list_entry_valid = {2{list_count_r == 2'd2}};
+    list_entry_valid[list_head_r] = (list_count_r != '0);
+  end
+
+  function automatic logic list_write_hit(index_t index, logic [1:0] valid,
+                                          list_entry_t [1:0] entries);
+    logic hit;
+    hit = 1'b0;
+    for (int entry = 0; entry < 2; entry++) begin
+      hit |= valid[entry] && entries[entry].write && (entries[entry].index == index);
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    chain_blocked = 1'b0;
+    for (int entry = 0; entry < 2; entry++) begin
+      chain_blocked |= list_entry_valid[entry] && !list_entry_r[entry].older[queue_head_r] &&
+          (list_entry_r[entry].index == queue_index_r[queue_head_r]);
+    end
+  end
+
+  assign chain_ready = chain_pending && !chain_blocked;
+
   // Hold reads and list writes behind queued writes to the same entry
   function automatic logic queue_hit(index_t index, logic [CHAIN_QUEUE_DEPTH-1:0] valid,
                                      index_t [CHAIN_QUEUE_DEPTH-1:0] entries);
@@ -148,16 +263,19 @@ module ism_link_bank
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       walk_eligible[port] = i_walk_request[port] &&
-          !queue_hit(i_walk_index[port], queue_valid_r, queue_index_r);
+          !queue_hit(i_walk_index[port], queue_valid_r, queue_index_r) &&
+          !list_write_hit(i_walk_index[port], list_entry_valid, list_entry_r);
     end
   end
 
   assign walk_scheduled = walk_eligible & i_walk_scheduled;
   assign walk_best_effort = walk_eligible & ~i_walk_scheduled;
-  assign list_eligible = i_list_valid && !queue_hit(i_list_index, queue_valid_r, queue_index_r);
-  assign reclaim_eligible = i_reclaim_request && !queue_hit(
-      i_reclaim_index, queue_valid_r, queue_index_r
-  );
+  // A list access waits only for older chain writes of its entry, as a younger one waits for it
+  assign list_eligible = list_pending &&
+      !queue_hit(list_head.index, queue_valid_r & list_head.older, queue_index_r);
+  assign reclaim_eligible = i_reclaim_request &&
+      !queue_hit(i_reclaim_index, queue_valid_r, queue_index_r) &&
+      !list_write_hit(i_reclaim_index, list_entry_valid, list_entry_r);
 
   // Pick walkers round robin
   function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
@@ -204,17 +322,19 @@ module ism_link_bank
   logic   read_corrected;
   logic   scrub_eligible;
 
-  // Take one scrubber read at a time, so that its write-back always finds the slot free
-  assign scrub_eligible = i_scrub_request && !fix_ready && !read_scrub_r;
+  // Take one scrubber read at a time, so that its write-back always finds the slot free. A
+  // slotted null write may still be on its way to an entry below the bump pointer.
+  assign scrub_eligible = i_scrub_request && !fix_ready && !read_scrub_r && !list_pending;
 
   // Count idle cycles toward light sleep, by the data banks' rule
   logic sleep;
   logic activity;
   logic stay_awake;
 
-  assign activity = (i_walk_request != '0) || i_list_valid || i_reclaim_request || i_chain_push ||
-      (queue_valid_r != '0) || i_scrub_request || fix_valid_r || read_valid_r;
-  assign stay_awake = activity || !i_bank_on || i_reclaim_wake;
+  assign activity = (i_walk_request != '0) || list_pending || i_list_valid || i_reclaim_request ||
+      i_slot_busy || i_wake || i_chain_push || (queue_valid_r != '0) || i_scrub_request ||
+      fix_valid_r || read_valid_r;
+  assign stay_awake = activity || !i_bank_on;
 
   ism_light_sleep u_light_sleep (
       .i_clk         (i_clk),
@@ -237,7 +357,7 @@ module ism_link_bank
       grant = GRANT_RECLAIM;
     end else if (walk_scheduled != '0) begin
       grant = GRANT_WALK;
-    end else if (chain_pending) begin
+    end else if (chain_ready) begin
       grant = GRANT_CHAIN;
     end else if (walk_best_effort != '0) begin
       grant = GRANT_WALK;
@@ -255,7 +375,7 @@ module ism_link_bank
   assign o_walk_grant    = (grant == GRANT_WALK) ? walk_pick : '0;
   assign chain_pop       = (grant == GRANT_CHAIN);
   assign o_chain_write   = chain_pop;
-  assign o_list_ready    = (grant == GRANT_LIST);
+  assign list_pop        = (grant == GRANT_LIST);
   assign o_reclaim_grant = (grant == GRANT_RECLAIM);
   assign o_scrub_grant   = (grant == GRANT_SCRUB);
 
@@ -280,7 +400,7 @@ module ism_link_bank
   logic  [ ECC_W-1:0] list_check;
   logic  [LINK_W-1:0] list_code;
 
-  assign list_page = i_list_null ? LINK_NULL : i_list_wdata;
+  assign list_page = list_head.null_write ? LINK_NULL : list_head.wdata;
 
   ism_secded_encode #(
       .DATA_W(PAGE_W)
@@ -289,7 +409,7 @@ module ism_link_bank
       .o_check(list_check)
   );
 
-  assign list_code = {list_check, list_page} ^ LINK_W'(i_list_flip);
+  assign list_code = {list_check, list_page} ^ LINK_W'(list_head.flip);
 
   // Encode the scrubber write-back
   logic [ ECC_W-1:0] fix_check;
@@ -329,8 +449,8 @@ module ism_link_bank
         memory_index = queue_index_r[queue_head_r];
       end
       GRANT_LIST: begin
-        memory_write = i_list_write;
-        memory_index = i_list_index;
+        memory_write = list_head.write;
+        memory_index = list_head.index;
         memory_wdata = list_code;
       end
       GRANT_RECLAIM: begin
@@ -373,7 +493,7 @@ module ism_link_bank
       inject_written_r <= 1'b0;
     end else begin
       inject_written_r <= (chain_pop && queue_inject_r[queue_head_r]) ||
-          ((grant == GRANT_LIST) && i_list_write && (i_list_flip != '0));
+          (list_pop && list_head.write && (list_head.flip != '0));
     end
   end
 
@@ -398,9 +518,9 @@ module ism_link_bank
       GRANT_FIX:     access_kind_nxt = LINK_SCRUB_WRITE;
       GRANT_SCRUB:   access_kind_nxt = LINK_SCRUB_READ;
       GRANT_LIST: begin
-        if (!i_list_write) begin
+        if (!list_head.write) begin
           access_kind_nxt = LINK_LIST_POP;
-        end else if (i_list_null) begin
+        end else if (list_head.null_write) begin
           access_kind_nxt = LINK_NULL_WRITE;
         end else begin
           access_kind_nxt = LINK_LIST_PUSH;
@@ -423,7 +543,7 @@ module ism_link_bank
     end else begin
       read_valid_r   <= read_valid_nxt;
       read_walk_r    <= o_walk_grant;
-      read_list_r    <= o_list_ready && !i_list_write;
+      read_list_r    <= list_pop && !list_head.write;
       read_reclaim_r <= o_reclaim_grant;
       read_scrub_r   <= o_scrub_grant;
       access_valid_r <= memory_enable;
@@ -438,8 +558,10 @@ module ism_link_bank
 
   assign o_access_valid = access_valid_r;
 
-  assign o_busy = (i_walk_request != '0) || i_list_valid || i_reclaim_request || i_chain_push ||
-      (queue_valid_r != '0) || read_valid_r || (i_scrub_request && i_bank_on) || fix_valid_r;
+  // Report busy from registers only, so a request of this cycle shows in the next. A scrubber
+  // request that is not yet granted can be dropped at a shutdown, so it does not count.
+  assign o_busy = (i_walk_request != '0) || list_pending || i_reclaim_request || i_slot_busy ||
+      (queue_valid_r != '0) || read_valid_r || fix_valid_r;
   assign o_access_kind = access_kind_r;
 
   // Correct the read data
@@ -484,8 +606,9 @@ module ism_link_bank
   // Keep a corrected scrubber read for write-back
   assign fix_load = read_scrub_r && read_corrected;
 
+  // Free the slot with its write, so it adds no cycle before light sleep
   always_comb begin
-    fix_valid_nxt = fix_ready;
+    fix_valid_nxt = fix_ready && (grant != GRANT_FIX);
     if (fix_load) begin
       fix_valid_nxt = 1'b1;
     end
@@ -540,7 +663,7 @@ module ism_link_bank
   // One access per cycle
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      $onehot0({o_walk_grant, chain_pop, o_list_ready, o_reclaim_grant, o_scrub_grant,
+      $onehot0({o_walk_grant, chain_pop, list_pop, o_reclaim_grant, o_scrub_grant,
           grant == GRANT_FIX}))
   else $error("%m: more than one access granted");
 
@@ -569,7 +692,7 @@ module ism_link_bank
 
   a_list_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_list_ready |-> i_list_valid)
+      list_pop |-> list_pending)
   else $error("%m: list port granted without a request");
 
   a_reclaim_grant_requested :
@@ -586,7 +709,7 @@ module ism_link_bank
   a_scrub_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       (o_scrub_grant || grant == GRANT_FIX) |->
-          !chain_pending && (walk_eligible == '0) && !list_eligible && !reclaim_eligible)
+          !chain_ready && (walk_eligible == '0) && !list_eligible && !reclaim_eligible)
   else $error("%m: scrubber access took a cycle another requester could use");
 
   // The write-back slot is free whenever a corrected scrubber read arrives
@@ -615,10 +738,42 @@ module ism_link_bank
           (o_walk_grant & walk_scheduled) != '0)
   else $error("%m: scheduled walker read passed over");
 
-  // Reads never pass a queued write to the same entry
+  // The list slot never overruns, and takes and hands on one request at a time
+  a_list_slot_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (list_count_r != 2'd3) && (!list_push || (list_count_r != 2'd2)))
+  else $error("%m: list slot overrun");
+
+  // Expect an empty slot after a reset or shutdown cycle. A slot write offered during reset must
+  // not count, and an attempt that starts in the last reset cycle is not always disabled.
+  a_list_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      1'b1 |=> list_count_r == ($past(i_rst_n && i_bank_on) ?
+          $past(list_count_r + 2'(list_push) - 2'(list_pop)) : 2'd0))
+  else $error("%m: list slot lost or doubled a request");
+
+  a_list_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_bank_on && list_pending && !list_pop |=> $stable(list_head.index) &&
+          $stable(list_head.write) && $stable(list_head.wdata))
+  else $error("%m: list slot head changed before its grant");
+
+  // Writes of one entry keep their issue order across the chain queue and the list slot
+  a_chain_after_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      chain_pop |-> !chain_blocked)
+  else $error("%m: chain write passed an older list access of its entry");
+
+  a_list_after_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      list_pop |-> !queue_hit(list_head.index, queue_valid_r & list_head.older, queue_index_r))
+  else $error("%m: list access passed an older chain write of its entry");
+
+  // Reads never pass a queued or slotted write to the same entry
   logic walk_hazard;
 
-  assign walk_hazard = queue_hit(walk_index, queue_valid_r, queue_index_r);
+  assign walk_hazard = queue_hit(walk_index, queue_valid_r, queue_index_r) ||
+      list_write_hit(walk_index, list_entry_valid, list_entry_r);
 
   a_walk_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -44,6 +44,12 @@ INJECT_ARM = 1 << 31
 READ_LATENCY = 2
 LINK_NULL = 0
 
+# Grant codes of the bank arbiter
+GRANT_WALK = 1
+GRANT_CHAIN = 2
+GRANT_LIST = 3
+GRANT_RECLAIM = 4
+
 
 class CheckError(AssertionError):
     pass
@@ -51,7 +57,8 @@ class CheckError(AssertionError):
 
 @dataclass
 class Record:
-    """Everything the checkers need about one cycle."""
+    """Everything the checkers need about one cycle. The requests are those in the input slots,
+    which the bank arbiters see, and the readies are the slot acceptances of the driver's requests."""
 
     cycle: int
     bank_on: list
@@ -60,11 +67,13 @@ class Record:
     reclaim: object
     boost: bool
     pending: list
+    list_writes: list
     walk_ready: int
     list_ready: int
     reclaim_ready: bool
     asleep: list
     access: list
+    list_entries: list
     grants: dict = field(default_factory=dict)
 
 
@@ -126,6 +135,14 @@ class LinkBench:
         self.list_req = [None] * self.banks
         self.reclaim = None
         self.reclaim_busy = True
+
+        # Input slots of the model: walker (page, scheduled), list entries with their cycle, reclaim pages
+        self.walk_slot = [None] * self.ports
+        self.list_slot = [deque() for _ in range(self.banks)]
+        self.reclaim_slot = deque()
+        self.reclaim_taken = []
+        self.grant_log = []
+        self.chain_log = []
         self.chain = None
         self.bank_on = [True] * self.banks
         self.share = 8
@@ -255,6 +272,16 @@ class LinkBench:
         list_ready = self.get("o_list_ready")
         reclaim_ready = bool(self.get("o_reclaim_ready"))
 
+        # Slot acceptance comes from the slot contents alone
+        for port in range(self.ports):
+            if bool((walk_ready >> port) & 1) != (self.walk_slot[port] is None):
+                raise CheckError(f"cycle {cycle}: walker {port} ready {(walk_ready >> port) & 1} with slot {self.walk_slot[port]}")
+        for bank in range(self.banks):
+            if bool((list_ready >> bank) & 1) != (len(self.list_slot[bank]) < 2):
+                raise CheckError(f"cycle {cycle}: list port {bank} ready with {len(self.list_slot[bank])} slotted")
+        if reclaim_ready != (len(self.reclaim_slot) < 2):
+            raise CheckError(f"cycle {cycle}: reclaim ready {int(reclaim_ready)} with {len(self.reclaim_slot)} slotted")
+
         self.check_responses(cycle)
         if self.previous is not None:
             self.check_arbitration(self.previous)
@@ -272,100 +299,140 @@ class LinkBench:
             else:
                 access.append(None)
 
-        # Requests seen this cycle
-        snapshot = [set(index for index, *_ in queue) for queue in self.pending]
+        # Requests the arbiters see this cycle: the slot contents
+        snapshot = [list(queue) for queue in self.pending]
+        list_writes = [set(entry[2] for entry in slot if entry[0]) for slot in self.list_slot]
         boost = self.reclaim_wait + 1 >= self.share
         record = Record(
             cycle,
             list(self.bank_on),
-            list(self.walk),
-            list(self.list_req),
-            self.reclaim,
+            list(self.walk_slot),
+            [slot[0] if slot else None for slot in self.list_slot],
+            self.reclaim_slot[0] if self.reclaim_slot else None,
             boost,
             snapshot,
+            list_writes,
             walk_ready,
             list_ready,
             reclaim_ready,
             asleep,
             access,
+            [list(slot) for slot in self.list_slot],
         )
 
-        # Reads capture the model contents before this cycle's writes
-        for port in range(self.ports):
-            if (walk_ready >> port) & 1:
-                if self.walk[port] is None:
-                    raise CheckError(f"cycle {cycle}: walker {port} ready without a request")
-                bank, index = self.split(self.walk[port][0])
+        # Grants of this cycle, from the bank arbiters; reads see the model before this cycle's writes
+        reclaim_served = False
+        for bank in range(self.banks):
+            ram = self.dut.g_bank[bank].u_bank
+            grant = int(ram.grant.value)
+            if grant == GRANT_WALK:
+                picks = [port for port in range(self.ports) if (int(ram.o_walk_grant.value) >> port) & 1]
+                if len(picks) != 1 or self.walk_slot[picks[0]] is None:
+                    raise CheckError(f"cycle {cycle} bank {bank}: walker grant {picks} without a slotted request")
+                port = picks[0]
+                request_bank, index = self.split(self.walk_slot[port][0])
+                if request_bank != bank:
+                    raise CheckError(f"cycle {cycle}: bank {bank} served walker {port} of bank {request_bank}")
                 self.expect_read(cycle, ("walk", port), bank, index)
                 record.grants[bank] = ("walk", port)
-                self.walk[port] = None
-        for bank in range(self.banks):
-            if (list_ready >> bank) & 1:
-                request = self.list_req[bank]
-                if request is None:
-                    raise CheckError(f"cycle {cycle}: list port {bank} ready without a request")
+                self.walk_slot[port] = None
+            elif grant == GRANT_LIST:
+                if not self.list_slot[bank]:
+                    raise CheckError(f"cycle {cycle} bank {bank}: list grant with an empty slot")
+                entry = self.list_slot[bank].popleft()
                 record.grants[bank] = ("list", bank)
-                write, null, index, wdata = request
+                write, null, index, wdata, flip, _ = entry
                 if not write:
                     self.expect_read(cycle, ("list", bank), bank, index)
-                self.list_req[bank] = None
-        if reclaim_ready:
-            if self.reclaim is None:
-                raise CheckError(f"cycle {cycle}: reclaim ready without a request")
-            bank, index = self.split(self.reclaim)
-            self.expect_read(cycle, ("reclaim", 0), bank, index)
-            record.grants[bank] = ("reclaim", 0)
-            self.reclaim_waits.append(self.current_wait)
-            self.current_wait = 0
-            self.reclaim = None
-        elif self.reclaim is not None:
+                else:
+                    self.perform_write(cycle, bank, index, self.codeword(LINK_NULL if null else wdata) ^ flip, flip)
+            elif grant == GRANT_CHAIN:
+                # The arbitration check of the next cycle confirms that the chain write was due
+                if not self.pending[bank]:
+                    raise CheckError(f"cycle {cycle} bank {bank}: chain write with an empty queue")
+                index, next_page, flip, _ = self.pending[bank].popleft()
+                self.perform_write(cycle, bank, index, self.codeword(next_page) ^ flip, flip)
+                self.chain_log.append((cycle, bank, index))
+            elif grant == GRANT_RECLAIM:
+                if not self.reclaim_slot:
+                    raise CheckError(f"cycle {cycle} bank {bank}: reclaim grant with an empty slot")
+                request_bank, index = self.split(self.reclaim_slot[0])
+                if request_bank != bank:
+                    raise CheckError(f"cycle {cycle}: bank {bank} served reclaim of bank {request_bank}")
+                self.expect_read(cycle, ("reclaim", 0), bank, index)
+                record.grants[bank] = ("reclaim", 0)
+                self.reclaim_slot.popleft()
+                reclaim_served = True
+                self.reclaim_waits.append(self.current_wait)
+                self.current_wait = 0
+            self.grant_log.append((cycle, bank, record.grants.get(bank)))
+        if not reclaim_served and record.reclaim is not None:
             self.current_wait += 1
-        else:
-            self.current_wait = 0
 
-        # Writes accepted this cycle, with the one an armed injection corrupts
-        chain_flip, list_flip = self.inject_pick(record.list_req, list_ready)
-        for bank, request in enumerate(record.list_req):
-            if request is not None and (list_ready >> bank) & 1 and request[0]:
-                _, null, index, wdata = request
-                flip = list_flip if bank == self.inject_bank else 0
-                self.code[(bank, index)] = self.codeword(LINK_NULL if null else wdata) ^ flip
-                if flip:
-                    self.inject_done_due.append(cycle + 1)
-                    self.injected.append(("push" if not null else "null", bank, index, flip))
-                if null:
-                    self.bound[bank] = max(self.bound[bank], index + 1)
-                fix = self.fix[bank]
-                if fix is not None and fix[0] == index:
-                    self.fix[bank] = None
-        if self.chain is not None:
-            page, next_page, tag = self.chain
-            bank, index = self.split(page)
-            self.pending[bank].append((index, next_page, bool(chain_flip)))
-            self.order.append((bank, tag))
-            self.code[(bank, index)] = self.codeword(next_page) ^ chain_flip
-            if chain_flip:
-                self.injected.append(("chain", bank, index, chain_flip))
-            self.chain = None
-
-        # A shut-down bank loses its contents, its written bound and its write-back
-        for bank in range(self.banks):
-            if not self.bank_on[bank]:
-                self.bound[bank] = 0
-                self.fix[bank] = None
-
-        # Reclaim wait as seen by the share rule
-        if record.reclaim is not None and not reclaim_ready:
+        # Reclaim wait of the slot head as seen by the share rule
+        if record.reclaim is not None and not reclaim_served:
             self.reclaim_wait = min(self.reclaim_wait + 1, 255)
         else:
             self.reclaim_wait = 0
 
+        # Requests taken into the slots this cycle, with the list write an armed injection corrupts
+        chain_flip, list_flip = self.inject_pick(list(self.list_req), list_ready)
+        for port in range(self.ports):
+            if (walk_ready >> port) & 1 and self.walk[port] is not None:
+                self.walk_slot[port] = self.walk[port]
+                self.walk[port] = None
+        for bank in range(self.banks):
+            request = self.list_req[bank]
+            if request is not None and (list_ready >> bank) & 1:
+                write, null, index, wdata = request
+                flip = list_flip if bank == self.inject_bank else 0
+                if flip:
+                    self.injected.append(("push" if not null else "null", bank, index, flip))
+                if write and null:
+                    self.bound[bank] = max(self.bound[bank], index + 1)
+                if self.bank_on[bank]:
+                    self.list_slot[bank].append((write, null, index, wdata, flip, cycle))
+                self.list_req[bank] = None
+        if reclaim_ready and self.reclaim is not None:
+            self.reclaim_slot.append(self.reclaim)
+            self.reclaim_taken.append(cycle)
+            self.reclaim = None
+        if self.chain is not None:
+            page, next_page, tag = self.chain
+            bank, index = self.split(page)
+            self.pending[bank].append((index, next_page, chain_flip, cycle))
+            self.order.append((bank, tag))
+            if chain_flip:
+                self.injected.append(("chain", bank, index, chain_flip))
+            self.chain = None
+
+        # A shut-down bank loses its contents, its written bound, its write-back and its list slot
+        for bank in range(self.banks):
+            if not self.bank_on[bank]:
+                self.bound[bank] = 0
+                self.fix[bank] = None
+                self.list_slot[bank].clear()
+
         self.previous = record
+
+    def perform_write(self, cycle, bank, index, stored, flip):
+        """A chain or list write reaches the memory at the end of this cycle."""
+        self.code[(bank, index)] = stored
+        if flip:
+            self.inject_done_due.append(cycle + 1)
+        fix = self.fix[bank]
+        if fix is not None and fix[0] == index:
+            self.fix[bank] = None
 
     def expect_read(self, cycle, destination, bank, index):
         result = self.model_read(bank, index)
-        if result is not None:
-            _, corrected, uncorrectable = result
+        counted = result
+        if result is None:
+            # An entry the model does not know, such as one lost at a shutdown, still counts its errors
+            stored = int(self.sram(bank).mem[index].value)
+            counted = decode(stored & ((1 << self.page_w) - 1), stored >> self.page_w, self.page_w)
+        if counted is not None:
+            _, corrected, uncorrectable = counted
             self.corrected += corrected
             self.uncorrectable += uncorrectable
             if corrected or uncorrectable:
@@ -421,7 +488,31 @@ class LinkBench:
                 raise CheckError(f"cycle {self.cycle}: chain done for bank {bank} before its write was performed")
 
     def eligible(self, record, bank, index):
-        return index not in record.pending[bank]
+        """A read waits for every queued chain write and slotted list write of its entry."""
+        if any(entry[0] == index for entry in record.pending[bank]):
+            return False
+        return index not in record.list_writes[bank]
+
+    def list_eligible(self, record, bank):
+        """A slotted list access waits only for older chain writes of its entry, a chain write taken
+        in the same cycle counting as younger."""
+        request = record.list_req[bank]
+        if request is None:
+            return False
+        index, taken = request[2], request[5]
+        return not any(entry[0] == index and entry[3] < taken for entry in record.pending[bank])
+
+    def list_age_stale(self, record, bank):
+        """A chain write of the slotted list head's entry was taken in the cycle before."""
+        index = record.list_req[bank][2]
+        return any(entry[0] == index and entry[3] == record.cycle - 1 for entry in record.pending[bank])
+
+    def chain_blocked(self, record, bank):
+        """The oldest queued chain write waits for an older slotted list access of its entry."""
+        if not record.pending[bank]:
+            return False
+        index, _, _, taken = record.pending[bank][0]
+        return any(entry[2] == index and entry[5] <= taken for entry in record.list_entries[bank])
 
     def check_arbitration(self, record):
         """Check the access each bank made in the previous cycle against the priority rules."""
@@ -442,9 +533,9 @@ class LinkBench:
                 request_bank, index = self.split(page)
                 if request_bank == bank and self.eligible(record, bank, index):
                     (scheduled if is_scheduled else best_effort).append(port)
-            chain = bool(record.pending[bank])
+            chain = bool(record.pending[bank]) and not self.chain_blocked(record, bank)
             list_request = record.list_req[bank]
-            list_ok = list_request is not None and self.eligible(record, bank, list_request[2])
+            list_ok = self.list_eligible(record, bank)
             reclaim_ok = False
             if record.reclaim is not None:
                 request_bank, index = self.split(record.reclaim)
@@ -471,15 +562,14 @@ class LinkBench:
             else:
                 expected = None
 
+            # The bank clears the age of a performed chain write a cycle late, so a list access may
+            # wait one cycle for a younger chain write of its entry that took over the same queue entry
+            if expected == "list" and grant != ("list", bank) and self.list_age_stale(record, bank):
+                expected = "reclaim" if reclaim_ok else None
+
             if expected == "chain":
                 if grant is not None or kind != CHAIN_WRITE:
                     raise CheckError(f"{where}: expected a chain write, got grant {grant} kind {kind}")
-                index, _, injected = self.pending[bank].popleft()
-                if injected:
-                    self.inject_done_due.append(record.cycle + 1)
-                fix = self.fix[bank]
-                if fix is not None and fix[0] == index:
-                    self.fix[bank] = None
                 self.kinds[CHAIN_WRITE] += 1
                 continue
             if expected is None:
@@ -500,7 +590,7 @@ class LinkBench:
                 self.last_walk[bank] = winner
                 wanted = WALK_READ
             elif expected == "list":
-                write, null, _, _ = list_request
+                write, null, index, wdata, flip, _ = list_request
                 wanted = (NULL_WRITE if null else LIST_PUSH) if write else LIST_POP
             else:
                 wanted = RECLAIM_READ
@@ -518,9 +608,7 @@ class LinkBench:
             write, index, wdata, _ = record.access[bank]
             if not write or index != fix[0] or wdata != fix[1]:
                 raise CheckError(f"{where}: write-back of entry {index} data {wdata:#x}, expected entry {fix[0]} data {fix[1]:#x}")
-            # A chain write taken in the cycle of the write-back lands after it
-            if not any(entry[0] == index for entry in self.pending[bank]):
-                self.code[(bank, index)] = wdata
+            self.code[(bank, index)] = wdata
             self.fix[bank] = None
             self.scrub_writes += 1
             self.kinds[SCRUB_WRITE] += 1
@@ -608,13 +696,13 @@ class LinkBench:
         """Follow the light-sleep rule from the busy outputs and compare the sleep state."""
         asleep = self.bits("o_light_sleep", self.banks)
         busy = self.bits("o_bank_busy", self.banks)
+        scrub = self.bits("scrub_request", self.banks)
         for bank in range(self.banks):
             if bool(asleep[bank]) != self.sleep[bank]:
                 raise CheckError(f"cycle {cycle} bank {bank}: light sleep {asleep[bank]}, expected {int(self.sleep[bank])}")
             self.sleep_cycles[bank] += asleep[bank]
-            # Reclaim busy at a share of 1 keeps every bank awake
-            reclaim_wake = self.reclaim_busy and self.share <= 1
-            stay = busy[bank] or not self.bank_on[bank] or self.sleep_idle == 0 or reclaim_wake
+            # Busy comes from registers, and a request on its way into a slot wakes its bank as well
+            stay = busy[bank] or scrub[bank] or self.requested(bank) or not self.bank_on[bank] or self.sleep_idle == 0
             if stay:
                 self.idle_count[bank] = 0
                 self.sleep[bank] = False
@@ -623,6 +711,15 @@ class LinkBench:
                 if self.idle_count[bank] >= self.sleep_idle:
                     self.sleep[bank] = True
         return [bool(bit) for bit in asleep]
+
+    def requested(self, bank):
+        """A request of this cycle from the driver names the bank."""
+        pages = [request[0] for request in self.walk if request is not None]
+        if self.reclaim is not None:
+            pages.append(self.reclaim)
+        if self.chain is not None:
+            pages.append(self.chain[0])
+        return self.list_req[bank] is not None or any(self.split(page)[0] == bank for page in pages)
 
     def check_counters(self):
         corrected = self.counted_corrected
@@ -638,6 +735,8 @@ class LinkBench:
             raise CheckError(f"{len(self.order)} chain writes never reported done")
         if any(self.pending):
             raise CheckError("chain writes never performed")
+        if any(self.walk_slot) or any(self.list_slot) or self.reclaim_slot:
+            raise CheckError("requests left in the input slots")
         if self.expect:
             raise CheckError("read responses never arrived")
         if self.inject_done_due:

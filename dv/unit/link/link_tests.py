@@ -139,18 +139,113 @@ async def pending_write_order(dut):
     start = bench.cycle
     bench.chain = (target, value, 1)
     await bench.step(None)
-    accepted_at = None
     for _ in range(60):
         await bench.step(policy)
-        if accepted_at is None and bench.walk[bench.ports - 1] is None and bench.previous.cycle > start + 1:
-            accepted_at = bench.previous.cycle
     await bench.idle(10)
     bench.check_quiet()
     if bench.performed[0] < 1:
         raise CheckError("chain write never performed")
-    dut._log.info("scheduled read of the pending entry accepted at cycle %s", accepted_at)
-    if accepted_at is None or accepted_at < start + 12:
-        raise CheckError(f"scheduled read passed the queued write (accepted at {accepted_at}, blocking until {start + 12})")
+    last = bench.ports - 1
+    granted = [cycle for cycle, bank, grant in bench.grant_log if cycle > start and grant == ("walk", last)]
+    written = [cycle for cycle, bank, index in bench.chain_log if cycle >= start and (bank, index) == bench.split(target)]
+    dut._log.info("chain write performed at cycle %s, scheduled read of its entry granted at %s", written[:1], granted[:1])
+    if not granted or not written or granted[0] <= written[0]:
+        raise CheckError(f"scheduled read passed the queued write (granted at {granted[:1]}, written at {written[:1]})")
+
+
+async def grant_cycle(bench, grant, after, limit=80):
+    """Step until the grant appears in the log after the given cycle, and return its cycle."""
+    for _ in range(limit):
+        found = [cycle for cycle, _, logged in bench.grant_log if cycle > after and logged == grant]
+        if found:
+            return found[0]
+        await bench.step()
+    raise CheckError(f"{grant} never granted after cycle {after}")
+
+
+@cocotb.test()
+async def read_meets_slotted_write(dut):
+    """A read waits for a write of its entry that sits in another slot, and a chain write for an older list write."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 13)
+    await bench.start()
+    used = {bank: [0, 1, 2, 3] for bank in range(bench.banks)}
+    await fill(bench, used)
+    blocker = bench.page(0, 0)
+    value = 0x6 & ((1 << bench.page_w) - 1)
+    hold = {"cycles": 10}
+
+    # Hold bank 0 with scheduled reads, so that a list push of entry 2 stays in the list slot
+    def policy(bench):
+        if hold["cycles"] > 0:
+            hold["cycles"] -= 1
+            for port in range(bench.ports - 1):
+                if bench.walk[port] is None:
+                    bench.walk[port] = (blocker, 1)
+
+    start = bench.cycle
+    bench.list_req[0] = (1, 0, 2, value)
+    await bench.step(policy)
+    last = bench.ports - 1
+    bench.walk[last] = (bench.page(0, 2), 1)
+    bench.reclaim = bench.page(0, 2)
+    await bench.step(policy)
+    push = await grant_cycle(bench, ("list", 0), start)
+    read = await grant_cycle(bench, ("walk", last), start)
+    reclaim = await grant_cycle(bench, ("reclaim", 0), start)
+    dut._log.info("list push granted at cycle %d, walker read at %d, reclaim read at %d", push, read, reclaim)
+    if read < push or reclaim < push:
+        raise CheckError(f"read of entry 2 granted before the slotted push (push {push}, reads {read} {reclaim})")
+
+    # A null write of entry 3 waits in the slot, and a chain write of entry 3 taken after it lands last
+    hold["cycles"] = 10
+    start = bench.cycle
+    bench.list_req[0] = (1, 1, 3, 0)
+    await bench.step(policy)
+    chain_value = 0x9 & ((1 << bench.page_w) - 1)
+    while not bench.chain_ready & 1:
+        await bench.step(policy)
+    bench.chain = (bench.page(0, 3), chain_value, 0)
+    await bench.step(policy)
+    await bench.run(40, policy)
+    await bench.idle(10)
+    bench.check_quiet()
+    stored = int(bench.sram(0).mem[3].value) & ((1 << bench.page_w) - 1)
+    dut._log.info("entry 3 holds %#x after the null write and the chain write", stored)
+    if stored != chain_value:
+        raise CheckError(f"entry 3 holds {stored:#x}, the chain write of {chain_value:#x} landed before the older null write")
+
+
+@cocotb.test()
+async def slots_full_rate(dut):
+    """Each slot passes one request per cycle to an otherwise idle bank."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 14)
+    await bench.start()
+    used = {bank: list(range(min(8, bench.pages_per_bank))) for bank in range(bench.banks)}
+    await fill(bench, used)
+    cycles = 60
+
+    def list_every_cycle(bench):
+        if bench.list_req[1] is None:
+            bench.list_req[1] = (1, 0, bench.rng.choice(used[1]), bench.rng.getrandbits(bench.page_w))
+
+    def chain_every_cycle(bench):
+        if bench.chain_ready >> 2 & 1:
+            bench.chain = (bench.page(2, bench.rng.choice(used[2])), bench.rng.getrandbits(bench.page_w), 0)
+
+    def reclaim_every_cycle(bench):
+        if bench.reclaim is None:
+            bench.reclaim = bench.page(3, bench.rng.choice(used[3]))
+
+    for label, policy, kind in (("list", list_every_cycle, 3), ("chain", chain_every_cycle, CHAIN_WRITE),
+                                ("reclaim", reclaim_every_cycle, RECLAIM_READ)):
+        before = bench.kinds[kind]
+        await bench.run(cycles, policy)
+        await bench.idle(12)
+        served = bench.kinds[kind] - before
+        dut._log.info("%s requests every cycle: %d served in %d cycles", label, served, cycles)
+        if served < cycles - 2:
+            raise CheckError(f"{label} slot served {served} requests in {cycles} cycles")
+    bench.check_quiet()
 
 
 @cocotb.test()
@@ -209,7 +304,7 @@ async def reclaim_share(dut):
                 bench.reclaim = bench.page(0, 3)
 
         await bench.run(200, policy)
-        await bench.idle(8)
+        await bench.idle(16)
         bench.check_quiet()
         worst = max(bench.reclaim_waits)
         dut._log.info("share %d (scheduled walkers %d): %d reclaim grants, longest wait %d cycles", share, scheduled, len(bench.reclaim_waits), worst)
@@ -225,31 +320,42 @@ async def reclaim_share_one_sleep(dut):
     used = {bank: [0, 1] for bank in range(bench.banks)}
     await fill(bench, used)
 
-    # Share 1, light sleep after one idle cycle, reclaim idle
+    # Share 1, light sleep after one idle cycle, reclaim busy throughout
     bench.share = 1
     bench.sleep_idle = 1
-    bench.reclaim_busy = False
-    await bench.idle(1)
-    dut._log.info("bank 2 idle one cycle: light sleep %s", bench.bits("o_light_sleep", bench.banks))
-
-    # Reclaim takes a frame and shows itself busy, then reads a page of bank 2 with no other traffic
     bench.reclaim_busy = True
-    await bench.step()
-    if not bench.previous.asleep[2]:
-        raise CheckError("bank 2 was not in light sleep when reclaim became busy")
-    bench.reclaim = bench.page(2, 1)
-    await bench.step()
-    record = bench.previous
-    dut._log.info("reclaim read of bank 2: light sleep %d, taken %d", record.asleep[2], record.reclaim_ready)
-    if not record.reclaim_ready:
-        raise CheckError("reclaim read of a bank that was in light sleep waited with a share of 1")
+    await bench.idle(3)
+    asleep = bench.bits("o_light_sleep", bench.banks)
+    dut._log.info("idle banks with reclaim busy: light sleep %s", asleep)
+    if not all(asleep):
+        raise CheckError(f"busy reclaim with no read kept banks awake: light sleep {asleep}")
 
-    # Reclaim idle again lets the bank sleep
-    bench.reclaim_busy = False
+    # Reclaim reads a chain that moves between two banks, one read every other cycle
+    first, second = 1, bench.banks - 1
+    pages = [bench.page(first, 1), bench.page(second, 0), bench.page(first, 0), bench.page(second, 1)]
+    others = [bank for bank in range(bench.banks) if bank not in (first, second)]
+    for page in pages:
+        bench.reclaim = page
+        await bench.step()
+        record = bench.previous
+        if not record.reclaim_ready:
+            raise CheckError(f"reclaim read of page {page:#x} not taken in its first cycle")
+        await bench.step()
+        record = bench.previous
+        bank = bench.split(page)[0]
+        if record.grants.get(bank) != ("reclaim", 0):
+            raise CheckError(f"reclaim read of page {page:#x} not granted in the cycle after it was taken")
+        awake = [other for other in others if not record.asleep[other]]
+        if awake:
+            raise CheckError(f"banks {awake} left light sleep for reclaim reads of banks {first} and {second}")
+    dut._log.info("reclaim reads taken in their first cycle and granted in the next, waits %s", bench.reclaim_waits)
+    if any(bench.reclaim_waits):
+        raise CheckError(f"reclaim slot head waited {bench.reclaim_waits} with a share of 1")
+
+    # Reclaim still busy but not reading lets both banks sleep
     await bench.idle(8)
-    if not bench.bits("o_light_sleep", bench.banks)[2]:
-        raise CheckError("bank 2 stayed awake after reclaim went idle")
-    bench.reclaim_busy = True
+    if not all(bench.bits("o_light_sleep", bench.banks)):
+        raise CheckError("a bank stayed awake after the last reclaim read")
     bench.sleep_idle = 0
     bench.share = 8
     await bench.idle(4)
@@ -332,14 +438,17 @@ async def bank_off(dut):
     await bench.run(300, policy)
     if (bench.chain_ready >> off) & 1:
         raise CheckError("chain ready for a shut-down bank")
-    if bench.walk[0] is None:
-        raise CheckError("walker read of a shut-down bank was accepted")
+    waiting = bench.walk_slot[0]
+    if waiting is None or bench.split(waiting[0])[0] != off:
+        raise CheckError(f"walker slot 0 holds {waiting}, expected its read of the shut-down bank")
     await bench.idle(20)
-    bench.check_quiet()
+    if bench.walk_slot[0] != waiting:
+        raise CheckError("walker read of a shut-down bank left its slot")
 
-    # Wake the bank, write it again and use it
+    # Wake the bank, which serves the waiting read, then write it again and use it
     bench.bank_on[off] = True
-    await bench.idle(2)
+    await bench.idle(4)
+    bench.check_quiet()
     await fill(bench, {off: used[off]})
     await bench.run(300, random_policy(used))
     await bench.idle(20)
@@ -666,7 +775,11 @@ async def random_scrub_inject_sleep(dut):
         if rng.random() < 0.03:
             bank = rng.randrange(bench.banks)
             index = rng.randrange(size)
-            if bench.bank_on[bank] and not any(entry[0] == index for entry in bench.pending[bank]):
+            # Leave alone an entry with a write waiting or one just written, which the model may not show yet
+            slotted = any(entry[2] == index for entry in bench.list_slot[bank])
+            last = bench.previous.access[bank] if bench.previous is not None else None
+            written = last is not None and last[0] and last[1] == index
+            if bench.bank_on[bank] and not slotted and not written and not any(entry[0] == index for entry in bench.pending[bank]):
                 corrupt(bench, bank, index, 1 if rng.random() < 0.8 else 2)
 
     phases = [
@@ -709,14 +822,15 @@ async def light_sleep(dut):
     if not all(asleep):
         raise CheckError(f"banks asleep {asleep} after {idle + 2} idle cycles")
 
-    # A walker read of a sleeping bank is granted one cycle later than on an awake bank
+    # A walker read of a sleeping bank is taken into its slot at once and granted in the next cycle,
+    # as on an awake bank, because the request wakes the bank on its way into the slot
     bench.walk[0] = (bench.page(0, 1), 1)
     await bench.step()
-    if bench.previous.walk_ready & 1:
-        raise CheckError("read granted by a bank in light sleep")
+    if not bench.previous.walk_ready & 1 or not bench.previous.asleep[0]:
+        raise CheckError("read not taken into its slot, or the bank was awake")
     await bench.step()
-    if not bench.previous.walk_ready & 1:
-        raise CheckError("bank did not wake for a read in one cycle")
+    if bench.previous.grants.get(0) != ("walk", 0):
+        raise CheckError("bank did not wake for a slotted read in one cycle")
     await bench.idle(idle + 4)
 
     # No sleep with the idle time set to zero

@@ -3,8 +3,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 from sim import build as build_image, run as run_image
 
 HERE = Path(__file__).resolve().parent
@@ -13,11 +11,6 @@ sys.path.insert(0, str(HERE))
 from test_link import DEFINES, SOURCES  # noqa: E402
 
 
-@pytest.mark.xfail(
-    reason="known issue: the write-back slot stays valid for one cycle after its write, which the bank "
-    "counts as activity, so it enters light sleep one cycle later than after any other write",
-    strict=False,
-)
 def test_link_write_back_sleep():
     print("link: light sleep after a chain write and after a scrubber write-back", flush=True)
     image = build_image("ism_link", sources=SOURCES, defines=DEFINES["small"], build_dir="build/link")
