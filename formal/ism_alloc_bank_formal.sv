@@ -454,15 +454,21 @@ module ism_alloc_bank_formal
     end
   end
 
-  // Link reads in flight carry the next pointer of their list head
+  // Link reads in flight carry the next pointer of their list head. The bank keeps its pops in
+  // flight oldest first, and this link model answers each one a fixed delay after the pop.
   logic read_aligned;
+  logic oldest_stage;
+
+  assign oldest_stage = read_valid_r[1];
 
   always_comb begin
-    read_aligned = (read_valid_r == pipe_valid);
-    for (int stage = 0; stage < LINK_READ_LATENCY; stage++) begin
-      if (pipe_valid[stage]) begin
-        read_aligned &= read_data_r[stage] == link_r[list_head[pipe_list[stage]]];
-      end
+    read_aligned = (pipe_valid != 2'b10) &&
+        ((2'(read_valid_r[0]) + 2'(read_valid_r[1])) == (2'(pipe_valid[0]) + 2'(pipe_valid[1])));
+    if (pipe_valid[0]) begin
+      read_aligned &= read_data_r[oldest_stage] == link_r[list_head[pipe_list[0]]];
+    end
+    if (pipe_valid[1]) begin
+      read_aligned &= read_valid_r[0] && (read_data_r[0] == link_r[list_head[pipe_list[1]]]);
     end
   end
 

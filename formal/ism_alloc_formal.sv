@@ -526,14 +526,23 @@ module ism_alloc_formal
       end
     end
 
-    // Link reads in flight carry the next pointer of their list head
+    // Link reads in flight carry the next pointer of their list head. The bank keeps its pops in
+    // flight oldest first, and this link model answers each one a fixed delay after the pop.
+    logic oldest_stage;
+
+    assign oldest_stage = read_valid_r[bank][1];
+
     always_comb begin
-      read_aligned[bank] = (read_valid_r[bank] == pipe_valid);
-      for (int stage = 0; stage < LINK_READ_LATENCY; stage++) begin
-        if (pipe_valid[stage]) begin
-          read_aligned[bank] &= read_data_r[bank][stage] ==
-              link_r[bank][list_head[pipe_list[stage]]];
-        end
+      read_aligned[bank] = (pipe_valid != 2'b10) &&
+          ((2'(read_valid_r[bank][0]) + 2'(read_valid_r[bank][1])) ==
+           (2'(pipe_valid[0]) + 2'(pipe_valid[1])));
+      if (pipe_valid[0]) begin
+        read_aligned[bank] &= read_data_r[bank][oldest_stage] ==
+            link_r[bank][list_head[pipe_list[0]]];
+      end
+      if (pipe_valid[1]) begin
+        read_aligned[bank] &= read_valid_r[bank][0] &&
+            (read_data_r[bank][0] == link_r[bank][list_head[pipe_list[1]]]);
       end
     end
   end

@@ -130,13 +130,13 @@ module ism_alloc_bank
   logic                                push_select_r;
   logic                                push_select_nxt;
 
-  // Pops in flight, one stage per cycle of read latency; a cut drops them
-  logic        [LINK_READ_LATENCY-1:0] pop_pipe_valid_r;
-  logic        [LINK_READ_LATENCY-1:0] pop_pipe_valid_nxt;
-  logic        [LINK_READ_LATENCY-1:0] pop_pipe_list_r;
-  logic        [LINK_READ_LATENCY-1:0] pop_pipe_list_nxt;
-  logic        [LINK_READ_LATENCY-1:0] pop_pipe_drop_r;
-  logic        [LINK_READ_LATENCY-1:0] pop_pipe_drop_nxt;
+  // Pops in flight, oldest first, at most one per list; a cut drops them
+  logic        [        NUM_LISTS-1:0] pop_pipe_valid_r;
+  logic        [        NUM_LISTS-1:0] pop_pipe_valid_nxt;
+  logic        [        NUM_LISTS-1:0] pop_pipe_list_r;
+  logic        [        NUM_LISTS-1:0] pop_pipe_list_nxt;
+  logic        [        NUM_LISTS-1:0] pop_pipe_drop_r;
+  logic        [        NUM_LISTS-1:0] pop_pipe_drop_nxt;
 
   // Frees waiting for a list push
   index_t      [       PUSH_DEPTH-1:0] push_fifo_r;
@@ -257,10 +257,11 @@ module ism_alloc_bank
   assign pop_accept = do_pop && i_list_ready;
   assign push_accept = do_push && i_list_ready;
 
-  // Pop responses; a response dropped by an earlier cut changes nothing
-  assign response = i_awake && pop_pipe_valid_r[LINK_READ_LATENCY-1];
-  assign response_list = pop_pipe_list_r[LINK_READ_LATENCY-1];
-  assign response_live = response && !pop_pipe_drop_r[LINK_READ_LATENCY-1];
+  // Pop responses, in order after a wait in the link's input slot; a response dropped by an
+  // earlier cut changes nothing
+  assign response = i_awake && i_list_rvalid;
+  assign response_list = pop_pipe_list_r[0];
+  assign response_live = response && !pop_pipe_drop_r[0];
   assign cut = response_live && i_list_uncorrectable;
 
   // Free verdicts: a bank under rebuild takes only the frees the scan has passed
@@ -365,11 +366,25 @@ module ism_alloc_bank
     end
   end
 
-  // Pop pipeline
+  // Pops in flight
   always_comb begin
-    pop_pipe_valid_nxt = {pop_pipe_valid_r[LINK_READ_LATENCY-2:0], pop_accept};
-    pop_pipe_list_nxt  = {pop_pipe_list_r[LINK_READ_LATENCY-2:0], pop_list};
-    pop_pipe_drop_nxt  = {pop_pipe_drop_r[LINK_READ_LATENCY-2:0], 1'b0};
+    pop_pipe_valid_nxt = pop_pipe_valid_r;
+    pop_pipe_list_nxt  = pop_pipe_list_r;
+    pop_pipe_drop_nxt  = pop_pipe_drop_r;
+    if (response) begin
+      pop_pipe_valid_nxt = {1'b0, pop_pipe_valid_r[1]};
+      pop_pipe_list_nxt  = {pop_pipe_list_r[1], pop_pipe_list_r[1]};
+      pop_pipe_drop_nxt  = {1'b0, pop_pipe_drop_r[1]};
+    end
+    if (pop_accept && pop_pipe_valid_nxt[0]) begin
+      pop_pipe_valid_nxt[1] = 1'b1;
+      pop_pipe_list_nxt[1]  = pop_list;
+      pop_pipe_drop_nxt[1]  = 1'b0;
+    end else if (pop_accept) begin
+      pop_pipe_valid_nxt[0] = 1'b1;
+      pop_pipe_list_nxt[0]  = pop_list;
+      pop_pipe_drop_nxt[0]  = 1'b0;
+    end
     if (cut) begin
       pop_pipe_drop_nxt = '1;
     end
@@ -603,7 +618,7 @@ module ism_alloc_bank
 
   a_response_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_awake |-> i_list_rvalid == pop_pipe_valid_r[LINK_READ_LATENCY-1])
+      i_awake && i_list_rvalid |-> pop_pipe_valid_r[0])
   else $error("%m: list read response out of step with its pop");
 
   a_count_consistent :

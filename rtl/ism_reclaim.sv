@@ -40,13 +40,12 @@ module ism_reclaim
   localparam int FREE_DEPTH = 8;
   localparam int FREE_PTR_W = $clog2(FREE_DEPTH);
   localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
-  localparam int FLIGHT_W = $clog2(LINK_READ_LATENCY + 2);
+  localparam int FLIGHT_W = $clog2(NUM_WALKS + 1);
   localparam int BOOK_W = FREE_COUNT_W + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     WALK_IDLE,
     WALK_READ,
-    WALK_WAIT,
     WALK_LAST,
     WALK_HEAD
   } walk_state_e;
@@ -75,8 +74,8 @@ module ism_reclaim
   // Walk contexts
   walk_state_e [        NUM_WALKS-1:0] state_r;
   walk_state_e [        NUM_WALKS-1:0] state_nxt;
-  walk_state_e [        NUM_WALKS-1:0] state_step;
-  walk_state_e [        NUM_WALKS-1:0] state_read;
+  logic        [        NUM_WALKS-1:0] waiting_r;
+  logic        [        NUM_WALKS-1:0] waiting_nxt;
   page_t       [        NUM_WALKS-1:0] head_r;
   page_t       [        NUM_WALKS-1:0] head_nxt;
   page_t       [        NUM_WALKS-1:0] current_r;
@@ -93,10 +92,8 @@ module ism_reclaim
   // Read arbitration and reads in flight
   walk_mask_t                          read_mask_r;
   walk_mask_t                          read_mask_nxt;
-  logic        [LINK_READ_LATENCY-1:0] flight_valid_r;
-  logic        [LINK_READ_LATENCY-1:0] flight_valid_nxt;
-  walk_id_t    [LINK_READ_LATENCY-1:0] flight_walk_r;
-  walk_id_t    [LINK_READ_LATENCY-1:0] flight_walk_nxt;
+  walk_id_t    [        NUM_WALKS-1:0] flight_walk_r;
+  walk_id_t    [        NUM_WALKS-1:0] flight_walk_nxt;
   logic        [         FLIGHT_W-1:0] flight_count_r;
   logic        [         FLIGHT_W-1:0] flight_count_nxt;
 
@@ -122,6 +119,9 @@ module ism_reclaim
   walk_mask_t                          new_slot;
   walk_mask_t                          read_high;
   walk_mask_t                          read_grant;
+  walk_mask_t                          read_offer;
+  walk_mask_t                          read_take;
+  walk_mask_t                          response_walk;
   walk_mask_t                          end_grant;
   walk_id_t                            read_id;
   walk_id_t                            end_id;
@@ -142,7 +142,7 @@ module ism_reclaim
   always_comb begin
     for (int walk = 0; walk < NUM_WALKS; walk++) begin
       idle[walk] = (state_r[walk] == WALK_IDLE);
-      wants_read[walk] = (state_r[walk] == WALK_READ);
+      wants_read[walk] = (state_r[walk] == WALK_READ) && !waiting_r[walk];
       wants_end[walk] = (state_r[walk] == WALK_LAST) || (state_r[walk] == WALK_HEAD);
     end
   end
@@ -183,16 +183,22 @@ module ism_reclaim
     end
   end
 
-  // Response for the oldest read
-  assign response = flight_valid_r[LINK_READ_LATENCY-1];
-  assign response_id = flight_walk_r[LINK_READ_LATENCY-1];
+  // Response for the oldest read. The link answers in order, after a wait in its input slot.
+  assign response = i_link_rvalid;
+  assign response_id = flight_walk_r[0];
   assign response_put = response && !at_head_r[response_id];
 
   always_comb begin
-    flight_valid_nxt = {flight_valid_r[LINK_READ_LATENCY-2:0], read_accept};
-    flight_walk_nxt = {flight_walk_r[LINK_READ_LATENCY-2:0], read_id};
-    flight_count_nxt = read_accept ? flight_count_r - FLIGHT_W'(response) + FLIGHT_W'(1) :
-        flight_count_r - FLIGHT_W'(response);
+    flight_walk_nxt = flight_walk_r;
+    if (response) begin
+      for (int entry = 0; entry < NUM_WALKS - 1; entry++) begin
+        flight_walk_nxt[entry] = flight_walk_r[entry+1];
+      end
+    end
+    if (read_accept) begin
+      flight_walk_nxt[WALK_ID_W'(flight_count_r - FLIGHT_W'(response))] = read_id;
+    end
+    flight_count_nxt = flight_count_r + FLIGHT_W'(read_accept) - FLIGHT_W'(response);
   end
 
   // Last page and head, one walk per cycle
@@ -204,7 +210,7 @@ module ism_reclaim
 
   // Walk state
   always_comb begin
-    state_step = state_r;
+    state_nxt = state_r;
     head_nxt = head_r;
     current_nxt = current_r;
     left_nxt = left_r;
@@ -217,9 +223,9 @@ module ism_reclaim
       left_nxt[walk_id(new_slot)] = intake_frame.cells - cell_count_t'(1);
       at_head_nxt[walk_id(new_slot)] = 1'b1;
       if (intake_frame.head_only || intake_frame.cells <= cell_count_t'(1)) begin
-        state_step[walk_id(new_slot)] = WALK_HEAD;
+        state_nxt[walk_id(new_slot)] = WALK_HEAD;
       end else begin
-        state_step[walk_id(new_slot)] = WALK_READ;
+        state_nxt[walk_id(new_slot)] = WALK_READ;
       end
     end
 
@@ -229,25 +235,31 @@ module ism_reclaim
       current_nxt[response_id] = i_link_next;
       left_nxt[response_id] = left_r[response_id] - cell_count_t'(1);
       if (i_link_uncorrectable) begin
-        state_step[response_id] = WALK_HEAD;
+        state_nxt[response_id] = WALK_HEAD;
       end else if (left_r[response_id] == cell_count_t'(1)) begin
-        state_step[response_id] = WALK_LAST;
+        state_nxt[response_id] = WALK_LAST;
       end else begin
-        state_step[response_id] = WALK_READ;
+        state_nxt[response_id] = WALK_READ;
       end
     end
 
     if (end_put) begin
-      state_step[end_id] = (state_r[end_id] == WALK_LAST) ? WALK_HEAD : WALK_IDLE;
+      state_nxt[end_id] = (state_r[end_id] == WALK_LAST) ? WALK_HEAD : WALK_IDLE;
     end
   end
 
-  // Take the read with a last select on the link's ready, which arrives late from the bank
-  // arbiters. The read walk waits to read, so no other step changes its state.
-  always_comb begin
-    for (int walk = 0; walk < NUM_WALKS; walk++) begin
-      state_read[walk] = (read_grant[walk] && o_link_valid) ? WALK_WAIT : state_step[walk];
-      state_nxt[walk]  = i_link_ready ? state_read[walk] : state_step[walk];
+  // Mark the walk whose read is taken in a flag of its own, so that the link's ready meets one gate
+  // before its register. The walk keeps its read state until the response.
+  assign read_offer = o_link_valid ? read_grant : '0;
+  assign read_take = i_link_ready ? read_offer : '0;
+  assign response_walk = response ? (walk_mask_t'(1) << response_id) : '0;
+  assign waiting_nxt = read_take | (waiting_r & ~response_walk);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+    end else begin
+      waiting_r <= waiting_nxt;
     end
   end
 
@@ -281,7 +293,6 @@ module ism_reclaim
       state_r <= {NUM_WALKS{WALK_IDLE}};
       take_discard_r <= 1'b0;
       read_mask_r <= '0;
-      flight_valid_r <= '0;
       flight_count_r <= '0;
       free_read_r <= '0;
       free_write_r <= '0;
@@ -291,7 +302,6 @@ module ism_reclaim
       state_r <= state_nxt;
       take_discard_r <= take_discard_nxt;
       read_mask_r <= read_mask_nxt;
-      flight_valid_r <= flight_valid_nxt;
       flight_count_r <= flight_count_nxt;
       free_read_r <= free_read_nxt;
       free_write_r <= free_write_nxt;
@@ -332,13 +342,14 @@ module ism_reclaim
       .o_enable(checks_on)
   );
 
-  a_response_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_link_rvalid == response)
-  else $error("%m: link response out of step with its read");
+  a_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_link_rvalid |-> flight_count_r != '0)
+  else $error("%m: link response without a read in flight");
 
   a_response_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      response |-> state_r[response_id] == WALK_WAIT)
+      response |-> waiting_r[response_id] && (state_r[response_id] == WALK_READ))
   else $error("%m: link response for a walk that is not waiting");
 
   a_free_bound :
@@ -353,9 +364,8 @@ module ism_reclaim
   else $error("%m: free request dropped or changed before it was taken");
 
   a_flight_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) flight_count_r == FLIGHT_W'($countones(
-      flight_valid_r
-  )))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      flight_count_r <= FLIGHT_W'(NUM_WALKS))
   else $error("%m: reads in flight miscounted");
 
   a_pending_ahead :
@@ -363,6 +373,11 @@ module ism_reclaim
       o_pending
   ))
   else $error("%m: link read without pending raised in the cycle before");
+
+  a_waiting_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      FLIGHT_W'($countones(waiting_r)) == flight_count_r)
+  else $error("%m: waiting walks off the reads in flight");
 
   a_one_intake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

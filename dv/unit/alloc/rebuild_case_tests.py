@@ -232,7 +232,9 @@ async def ce5_pop_in_cut_cycle(dut):
                   f"list {cut_list}")
     assert second["pop"] and second["pop_list"] == other(cut_list), "no pop of the other list"
     third = await bench.tick()
-    flight = third["pipe_valid"] & 1 and ((third["pipe_list"] & 1) == other(cut_list))
+
+    # Look behind the answered pop, since pops in flight are kept oldest first and the cut answers the oldest
+    flight = (third["pipe_valid"] >> 1) & 1 and ((third["pipe_list"] >> 1) & 1) == other(cut_list)
     dut._log.info(f"cycle {third['cycle']}: cut {third['cut']} on list {third['response_list']}, pop of list "
                   f"{other(cut_list)} in flight {int(bool(flight))}")
     assert third["cut"] and third["response_list"] == cut_list, "the response was not uncorrectable"
