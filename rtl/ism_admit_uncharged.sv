@@ -59,12 +59,16 @@ module ism_admit_uncharged
   logic                        discard_taken_r;
   cell_count_t                 discard_pages_r;
   logic                        discard_seen_r;
-  cell_count_t [NUM_PORTS-1:0] held_r;
+  logic        [NUM_PORTS-1:0] held_valid_r;
+  cell_count_t [NUM_PORTS-1:0] held_pages_r;
   logic        [NUM_PORTS-1:0] held_free_r;
-  cell_count_t [NUM_PORTS-1:0] walker_left_r;
+  logic        [NUM_PORTS-1:0] walker_left_valid_r;
+  cell_count_t [NUM_PORTS-1:0] walker_left_pages_r;
   logic                        reclaim_free_r;
   cell_count_t                 reclaim_left_r;
   logic                        sweep_free_r;
+  cell_count_t [NUM_PORTS-1:0] held_pages;
+  cell_count_t [NUM_PORTS-1:0] walker_left_pages;
 
   // Sum registers
   page_count_t                 release_sum_r;
@@ -92,32 +96,41 @@ module ism_admit_uncharged
   // Register every event as it arrives, so that no path from another unit reaches the count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      release_r       <= '0;
-      discard_valid_r <= 1'b0;
-      discard_taken_r <= 1'b0;
-      held_r          <= '0;
-      held_free_r     <= '0;
-      walker_left_r   <= '0;
-      reclaim_free_r  <= 1'b0;
-      reclaim_left_r  <= '0;
-      sweep_free_r    <= 1'b0;
+      release_r           <= '0;
+      discard_valid_r     <= 1'b0;
+      discard_taken_r     <= 1'b0;
+      held_valid_r        <= '0;
+      held_free_r         <= '0;
+      walker_left_valid_r <= '0;
+      reclaim_free_r      <= 1'b0;
+      reclaim_left_r      <= '0;
+      sweep_free_r        <= 1'b0;
     end else begin
-      release_r       <= i_release_count_valid ? i_release_count_pages : '0;
-      discard_valid_r <= i_discard_valid;
-      discard_taken_r <= i_discard_valid && i_discard_ready;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        held_r[port]        <= i_held_valid[port] ? i_held_pages[port] : '0;
-        walker_left_r[port] <= i_walker_left_valid[port] ? i_walker_left_pages[port] : '0;
-      end
-      held_free_r    <= i_held_free;
-      reclaim_free_r <= i_reclaim_free_valid && i_reclaim_free_ready;
-      reclaim_left_r <= i_reclaim_left_valid ? i_reclaim_left_pages : '0;
-      sweep_free_r   <= i_sweep_free_valid && i_sweep_free_ready;
+      release_r           <= i_release_count_valid ? i_release_count_pages : '0;
+      discard_valid_r     <= i_discard_valid;
+      discard_taken_r     <= i_discard_valid && i_discard_ready;
+      held_valid_r        <= i_held_valid;
+      walker_left_valid_r <= i_walker_left_valid;
+      held_free_r         <= i_held_free;
+      reclaim_free_r      <= i_reclaim_free_valid && i_reclaim_free_ready;
+      reclaim_left_r      <= i_reclaim_left_valid ? i_reclaim_left_pages : '0;
+      sweep_free_r        <= i_sweep_free_valid && i_sweep_free_ready;
     end
   end
 
+  // Take the walkers' page counts with no gate and no reset in front, because they arrive late
+  // through the egress unit, and drop those without their valid behind the registers
   always_ff @(posedge i_clk) begin
-    discard_pages_r <= i_discard_pages;
+    discard_pages_r     <= i_discard_pages;
+    held_pages_r        <= i_held_pages;
+    walker_left_pages_r <= i_walker_left_pages;
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      held_pages[port]        = held_valid_r[port] ? held_pages_r[port] : '0;
+      walker_left_pages[port] = walker_left_valid_r[port] ? walker_left_pages_r[port] : '0;
+    end
   end
 
   // Count a discarded chain once, in the first cycle the write pipeline offers it
@@ -137,8 +150,8 @@ module ism_admit_uncharged
     walker_left_sum_nxt = '0;
     free_sum_nxt        = free_count_t'(reclaim_free_r);
     for (int port = 0; port < NUM_PORTS; port++) begin
-      held_sum_nxt        = held_sum_nxt + page_count_t'(held_r[port]);
-      walker_left_sum_nxt = walker_left_sum_nxt + page_count_t'(walker_left_r[port]);
+      held_sum_nxt        = held_sum_nxt + page_count_t'(held_pages[port]);
+      walker_left_sum_nxt = walker_left_sum_nxt + page_count_t'(walker_left_pages[port]);
       free_sum_nxt        = free_sum_nxt + free_count_t'(held_free_r[port]);
     end
   end
@@ -344,8 +357,8 @@ module ism_admit_uncharged
   // Nothing waits in the input and sum registers
   logic pipeline_empty;
 
-  assign pipeline_empty = (release_r == '0) && !discard_valid_r && (held_r == '0) &&
-      (held_free_r == '0) && (walker_left_r == '0) && !reclaim_free_r && (reclaim_left_r == '0) &&
+  assign pipeline_empty = (release_r == '0) && !discard_valid_r && (held_pages == '0) &&
+      (held_free_r == '0) && (walker_left_pages == '0) && !reclaim_free_r && (reclaim_left_r == '0) &&
       !sweep_free_r && (release_sum_r == '0) && (discard_sum_r == '0) && (held_sum_r == '0) &&
       (walker_left_sum_r == '0) && (free_sum_r == '0) && (reclaim_left_sum_r == '0) &&
       !sweep_free_sum_r;

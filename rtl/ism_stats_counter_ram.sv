@@ -34,9 +34,11 @@ module ism_stats_counter_ram #(
   logic     [ ADDR_W-1:0] load_addr_r;
   logic     [DELTA_W-1:0] load_delta_r;
   logic                   load_clear_r;
-  logic                   load_fresh_r;
   counter_t               memory_data;
   counter_t               load_value;
+  logic                   load_from_sum_r;
+  logic                   load_from_written_r;
+  logic                   load_from_memory_r;
 
   // Update stage, writes the new value
   logic                   update_valid_r;
@@ -44,24 +46,21 @@ module ism_stats_counter_ram #(
   logic     [DELTA_W-1:0] update_delta_r;
   logic                   update_clear_r;
   counter_t               update_old_r;
+  counter_t               update_sum;
   counter_t               update_new;
 
   // Written stage, the word the memory took at the last edge
-  logic                   written_valid_r;
-  logic     [ ADDR_W-1:0] written_addr_r;
   counter_t               written_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r    <= 1'b0;
-      load_valid_r    <= 1'b0;
-      update_valid_r  <= 1'b0;
-      written_valid_r <= 1'b0;
+      read_valid_r   <= 1'b0;
+      load_valid_r   <= 1'b0;
+      update_valid_r <= 1'b0;
     end else begin
-      read_valid_r    <= i_op_valid;
-      load_valid_r    <= read_valid_r;
-      update_valid_r  <= load_valid_r;
-      written_valid_r <= update_valid_r;
+      read_valid_r   <= i_op_valid;
+      load_valid_r   <= read_valid_r;
+      update_valid_r <= load_valid_r;
     end
   end
 
@@ -77,7 +76,6 @@ module ism_stats_counter_ram #(
       load_addr_r  <= read_addr_r;
       load_delta_r <= read_delta_r;
       load_clear_r <= read_clear_r;
-      load_fresh_r <= read_fresh_r;
     end
     if (load_valid_r) begin
       update_addr_r  <= load_addr_r;
@@ -86,7 +84,6 @@ module ism_stats_counter_ram #(
       update_old_r   <= load_value;
     end
     if (update_valid_r) begin
-      written_addr_r  <= update_addr_r;
       written_value_r <= update_new;
     end
   end
@@ -104,21 +101,26 @@ module ism_stats_counter_ram #(
       .i_write_data  (update_new)
   );
 
-  // Forward the two newer writes of the same word, which the memory read missed or met
-  always_comb begin
-    if (update_valid_r && (update_addr_r == load_addr_r)) begin
-      load_value = update_new;
-    end else if (written_valid_r && (written_addr_r == load_addr_r)) begin
-      load_value = written_value_r;
-    end else if (load_fresh_r) begin
-      load_value = '0;
-    end else begin
-      load_value = memory_data;
+  // Choose the source of the loaded value a cycle ahead, from the stages that the read stage and
+  // the two stages after it will reach, so that the sum of the update meets a single AND-OR
+  // before the register. A cleared word forwards as zero, which no source gives.
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r) begin
+      load_from_sum_r     <= load_valid_r && (load_addr_r == read_addr_r) && !load_clear_r;
+      load_from_written_r <= !(load_valid_r && (load_addr_r == read_addr_r)) && update_valid_r &&
+          (update_addr_r == read_addr_r);
+      load_from_memory_r  <= !(load_valid_r && (load_addr_r == read_addr_r)) &&
+          !(update_valid_r && (update_addr_r == read_addr_r)) && !read_fresh_r;
     end
   end
 
+  // Forward the two newer writes of the same word, which the memory read missed or met
+  assign load_value = (load_from_sum_r ? update_sum : '0) | (load_from_written_r ? written_value_r : '0) |
+      (load_from_memory_r ? memory_data : '0);
+
   // Add the delta; the counter wraps at 48 bits
-  assign update_new = update_clear_r ? '0 : update_old_r + COUNTER_W'(update_delta_r);
+  assign update_sum = update_old_r + COUNTER_W'(update_delta_r);
+  assign update_new = update_clear_r ? '0 : update_sum;
 
   assign o_value = update_old_r;
 
@@ -141,6 +143,13 @@ module ism_stats_counter_ram #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_op_valid |-> 32'(i_op_addr) < DEPTH)
   else $error("%m: operation on a word that does not exist");
+
+  a_forward_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      load_valid_r |-> $onehot0(
+      {load_from_sum_r, load_from_written_r, load_from_memory_r}
+  ))
+  else $error("%m: loaded value taken from two sources");
 
   a_old_value_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
