@@ -155,6 +155,7 @@ class Flush:
     copies: list
     in_flight: int
     opened: list = field(default_factory=list)
+    carried: list = field(default_factory=list)
     grants: int = 0
     removed: list = field(default_factory=list)
     done: int | None = None
@@ -753,7 +754,10 @@ class MmuModel:
         copies = [copy for copies in self.queues[queue].values() for copy in copies]
         flush = Flush(queue, start, cycle, copies, self.granted[queue] - self.sent[queue])
         for copy in copies:
-            if copy.enqueued >= start - ENQUEUE_LAG:
+            # A copy that an earlier flush may have removed is as open as one enqueued around the write
+            if copy.flush_open:
+                flush.carried.append(copy)
+            if copy.enqueued >= start - ENQUEUE_LAG or copy.flush_open:
                 copy.flush_open = True
                 flush.opened.append(copy)
 
@@ -810,7 +814,17 @@ class MmuModel:
         extra = removed - len(sure)
         for copy in ordered:
             copy.flush_open = False
-        if extra == len(unsure) or len(sources) == 1:
+        if flush.carried and not taken:
+            # Carried copies are gone after this flush whichever flush removed them, so only the copies enqueued
+            # around the write stay open when the count cannot tell
+            late = [copy for copy in unsure if copy not in flush.carried]
+            gone = sure + flush.carried
+            if extra - len(flush.carried) >= len(late):
+                gone += late
+            else:
+                for copy in late:
+                    copy.flush_open = extra > 0
+        elif extra == len(unsure) or len(sources) == 1:
             gone = sure + unsure[:extra]
         else:
             gone = sure

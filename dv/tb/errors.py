@@ -17,6 +17,9 @@ COUNTER_DELAY = 600
 SWEEP_LIMIT = 40_000
 SOURCE_HOLD = 200
 
+# The link value of a null link, which is also page 0
+NULL_PAGE = 0
+
 
 def irq_mask(*names):
     return sum(1 << IRQ_BITS.index(name) for name in names)
@@ -469,8 +472,10 @@ def list_paths(watch, links, bank):
 
     A free list is threaded through the link entries of its pages, so the longest such path runs down a list.
     Pages taken into a free-page cache keep the link they had on the list, so a path can start with them.
+    A null link reads as page 0, so page 0 is left out. Otherwise the null link at a list's tail would lead on
+    into the list that holds page 0, and a path would join two lists.
     """
-    free = {page for page in watch.ever - watch.live if watch.bank_of(page) == bank}
+    free = {page for page in watch.ever - watch.live if watch.bank_of(page) == bank and page != NULL_PAGE}
     following = {}
     for page in free:
         target, _, uncorrectable = links.read(page)

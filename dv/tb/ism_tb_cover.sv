@@ -334,7 +334,7 @@ bind ism_top ism_tb_cover u_cover (
   .i_flush_remove_shared(u_queue.flush_lookup_copy.shared),
   .i_release_taken     (release_valid && release_ready),
   .i_release_head_only (release_frame.head_only),
-  .i_finish_forward    (u_queue.u_frame_state.s1_near_r),
+  .i_finish_forward    (u_queue.u_frame_state.u_readers_part.near_r[0]),
   .i_link_access_valid (link_access_valid),
   .i_link_access_kind  (link_access_kind),
   .i_list_uncorrectable(list_uncorrectable),

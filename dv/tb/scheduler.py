@@ -51,9 +51,18 @@ class Scheduler:
         self.valid = 0
         self.classes = [0] * self.ports
         self.next_allowed = [0] * self.ports
+        self.bound_due = {}
+        env.tx_listeners.append(self._sent)
 
     def reset(self):
         self.next_allowed = [0] * self.ports
+        self.bound_due = {}
+
+    def _sent(self, delivery):
+        # Pace the port from the length sent once a bound frame has left
+        due = self.bound_due.pop(id(delivery.grant), None)
+        if due is not None:
+            self.next_allowed[delivery.copy.port] = due + line_cycles(delivery.length)
 
     def _choose(self, port, cycle, nonempty):
         # Raise a paced request early enough that its earliest grant falls on the due cycle
@@ -111,6 +120,11 @@ class Scheduler:
                     due = self.next_allowed[port]
                     base = due if cycle < due + 1 else cycle
                     self.next_allowed[port] = base + line_cycles(length)
+
+                    # A bound grant exports the port's maximum length, so the port waits until the frame has left
+                    if bound:
+                        self.next_allowed[port] = float("inf")
+                        self.bound_due[id(grant)] = base
                 for listener in self.listeners:
                     listener(grant)
 

@@ -8,16 +8,14 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model.geometry import LINK_SCRUB_KINDS, cells_of  # noqa: E402
+from model.geometry import cells_of  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
+from tb.rate import (  # noqa: E402
+    LINK_PER_CELL_LIMIT, access_counts, delivered_cells, log_links, rate_target, window_rates)
 from tb.scheduler import Gates, line_cycles  # noqa: E402
 
 FIRST_BEAT_LIMIT = 20
-LINK_PER_CELL_LIMIT = 2.0
-# Requirements with all 12 ports, scaled per port on the small build
-RATE_TARGETS = {64: 0.420, 65: 0.830}
-FULL_PORTS = 12
 WARMUP_FRAMES = 40
 MEASURED_FRAMES = 160
 
@@ -47,28 +45,21 @@ async def line_rate_run(dut, length):
     await env.drain(limit=50_000)
     end = env.counters()
 
-    # Rates over the measured window, which can cut one frame per port at each end
-    target = RATE_TARGETS[length] * ports / FULL_PORTS
-    cycles = window_end["cycles"] - window_start["cycles"]
+    # Rates over the measured window, which can cut one frame per port at each end, scaled per port on the
+    # small build
+    target = rate_target(length, ports)
+    cycles, write_rate, read_rate = window_rates(window_start, window_end)
     tolerance = ports * cells_of(length) / cycles
-    write_rate = (window_end["writes"] - window_start["writes"]) / cycles
-    read_rate = (sum(window_end["reads"]) - sum(window_start["reads"])) / cycles
     env.log.info("measured over %d cycles: %.3f data writes and %.3f data reads per cycle (target %.3f, "
                  "window tolerance %.3f)", cycles, write_rate, read_rate, target, tolerance)
 
     # Accesses per cell over the whole run
-    delivered = [0] * ports
-    for delivery in env.model.deliveries:
-        delivered[delivery.copy.port] += cells_of(len(delivery.copy.expected))
-    reads = [e - s for e, s in zip(end["reads"], start["reads"])]
-    writes = end["writes"] - start["writes"]
-    links = {kind: end["links"][kind] - start["links"][kind] for kind in end["links"]}
-    budget = sum(count for kind, count in links.items() if kind not in LINK_SCRUB_KINDS)
+    delivered = delivered_cells(env)
+    writes, reads, links, budget = access_counts(env, start, end)
     cells = sum(delivered)
     env.log.info("data writes %d for %d stored cells, data reads per port %s for cells sent %s", writes, cells,
                  reads, delivered)
-    env.log.info("link accesses per delivered cell %.3f: %s", budget / cells,
-                 {kind: round(count / cells, 3) for kind, count in links.items()})
+    log_links(env, links, budget, cells)
 
     assert lost == 0, f"{lost} frames lost to MAC FIFO overflow"
     assert writes == cells, f"{writes} data writes for {cells} stored cells"
