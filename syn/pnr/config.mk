@@ -19,6 +19,23 @@ export ADDITIONAL_LIBS = \
 	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY = fake.*
 
+# Settings of single units, chosen by the design name, ahead of the defaults below. A value on the
+# make line still wins.
+# ism_queue routes between its 96 macros only at 30% utilization with a halo of 20 um, because global
+# routing failed at the defaults with congestion up to 427% between the copy-store macros.
+ifeq ($(DESIGN_NAME),ism_queue)
+export CORE_UTILIZATION ?= 30
+export MACRO_PLACE_HALO ?= 20 20
+endif
+# ism_bank_slice fits its 14 macros with their halos only at 30% utilization.
+ifeq ($(DESIGN_NAME),ism_bank_slice)
+export CORE_UTILIZATION ?= 30
+endif
+# ism_link misses hold at the fast corner by 1.5 ps with the default margin of 20 ps.
+ifeq ($(DESIGN_NAME),ism_link)
+export HOLD_SLACK_MARGIN ?= 50
+endif
+
 # Leave a channel on the pin side of each macro for the wires that leave its pins on M4. The
 # register files have 210 pins on one 34 um edge.
 export MACRO_PLACE_HALO ?= 10 10
@@ -29,10 +46,7 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement. The make line may set the utilization, the macro halo and the hold
-# margin for one unit: ism_queue needs CORE_UTILIZATION=30 and MACRO_PLACE_HALO="20 20" to route
-# between its 96 macros, ism_bank_slice CORE_UTILIZATION=30 to fit its 14 macros with their halos,
-# and ism_link HOLD_SLACK_MARGIN=50 to meet hold at the fast corner.
+# Floorplan and placement
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
