@@ -6,10 +6,11 @@ cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the budgets recomputed. Every case below broke
 the plan as it then stood, and the design now carries the fix. Rows DR-1 to
 DR-14 come from the first pass, rows R2-1 to R2-6 from a second reading of the
-plan against the requirements, and rows R3-1 to R3-5 from a review of the rule
+plan against the requirements, rows R3-1 to R3-5 from a review of the rule
 that returns a copy's charges when it ends, made when the third invariant was
 seen to fail with more than the commit margin of released scheduled pages
-waiting for reclaim. Nothing was simulated to find them, except row R4-1,
+waiting for reclaim, and rows R5-1 to R5-6 from a review of the frame state
+split into two parts and of the registers added between units. Nothing was simulated to find them, except row R4-1,
 which a top-level test written from the specification found and which was
 then worked through in the same way.
 
@@ -52,9 +53,9 @@ that test is in the suite and passes.
    * - DR-4
      - Eleven broadcast walkers finished on consecutive cycles. Their read-modify-writes of one reference count overlapped and one decrement was lost. Setting the abort flag could also overwrite the count.
      - Loss, hang
-     - The frame state is one array, changed only through one serialized read-modify-write pipeline that forwards updates of the same entry.
-     - Broadcast test with copies finishing on consecutive cycles, and a unit test of the frame-state pipeline
-     - ``test_top_review_broadcast_back_to_back`` and ``test_top_broadcast``, and the frame-state unit test with back-to-back updates of one entry
+     - The frame state is split into a writer's part and a readers' part. Each part is written only by its own port, through a read-modify-write pipeline that forwards the updates of the same word, and the readers' part counts ended copies instead of decrementing a count that the writer also changes. The writer's port also sees the readers' decision of its own cycle, so exactly one of the two releases a frame.
+     - Broadcast test with copies finishing on consecutive cycles, and a unit test of the frame state against a model of its ports
+     - ``test_top_review_broadcast_back_to_back`` and ``test_top_broadcast``, and the frame-state unit tests ``one_entry_back_to_back`` and ``writer_end_meets_last_copy``
 
    * - DR-5
      - An ingress port at its limit on best-effort cells had its next scheduled cell refused, although the scheduled queue was within its reservation.
@@ -129,7 +130,7 @@ that test is in the suite and passes.
    * - R2-1
      - Walkers A and B read one multicast frame. B finishes while A is past the second page, so A is now the only reader and starts freeing the pages after it. The first pages were not freed, so the release sends the whole frame to reclaim. One of the freed pages has meanwhile been given to another frame, and reclaim follows the chain into that frame and frees its live pages. A lone walker that frees some pages and then meets an uncorrectable link causes the same.
      - Data corruption
-     - Whether a walker frees pages behind it is decided once at the grant and recorded in the frame state. Releasing such a frame frees only the head page, also after a link error, and the sweep recovers the rest.
+     - Whether a walker frees pages behind it is decided once at the grant. The walker hands the decision back with its finish, which records it in the frame state. Releasing such a frame frees only the head page, also after a link error, and the sweep recovers the rest.
      - Multicast test with staggered walkers and immediate page reuse, and a lone walker with an injected double-bit link error
      - ``test_top_review_staggered_multicast`` and ``test_top_review_link_error_walker``
 
@@ -209,3 +210,45 @@ that test is in the suite and passes.
      - A commit that lowers ``SHARED_SIZE`` or any reservation is held pending until the shared use, recomputed with the new reservations, fits in the new pool. Meanwhile each queue takes reserved cells only below the smaller of its old and new reservation.
      - Reservation moved off a full queue with the pool size kept, third invariant checked, then the moved queue filled
      - ``test_top_reservation_moved`` and ``test_top_copy_pool_kept`` (small build)
+
+   * - R5-1
+     - 65-byte cut-through frames on every port at line rate offer 0.42 a cycle each of enqueue, writer end, grant and finish (1.68), and a two-way multicast at the egress line rate offers 1.05, against one frame-state operation a cycle. Finishes wait, released frames reach the shared use late, and the backlog grows without limit. The line-rate tests sent unicast store-and-forward frames only, which never touch the frame state.
+     - Line rate missed, reservation guarantee broken
+     - The frame state is kept in a writer's part and a readers' part, each written at most once a cycle by its own port, and grants read both without writing. Each source's wait is bounded as the specification gives.
+     - Line-rate tests with cut-through frames, with two-way and broadcast multicast, and with a flush running; the queue unit's saturated release case and the top-level release backlog test
+     - ``test_top_line_rate_shared`` (large build: 65-byte cut-through on every port, two-way multicast, broadcast, and cut-through multicast with flushes), the queue unit's ``release_backlog_saturated`` case on the large build, and ``test_top_released_under_reclaim_backlog``
+
+   * - R5-2
+     - A flush removes the only copy of a cut-through frame and writes its ended count one cycle after the writer end writes ``writing`` 0 and reads the ended count from before the flush. Neither side releases, the frame's epoch never drains and every later sweep ends blocked. With write-through reads on both sides both release.
+     - Pages lost, or double release
+     - Each update reads the other part in the cycle it writes its own, decisions of earlier cycles are forwarded to both sides, and only the writer's side sees a same-cycle decision of the readers' side for the same entry.
+     - Murphi model of the new frame-state pipeline, and a unit test of a writer end meeting a finish, a flush and a drop in the same and adjacent cycles
+     - ``make model`` (``pipeline_frame_state`` and ``pipeline_frame_state_pair``, with the deliberate bugs ``no_bypass``, ``bypass_both_sides``, ``no_near_across`` and ``no_far_across`` caught), the frame-state unit case ``writer_end_meets_last_copy`` (a finish, a flush and a drop two cycles before to two cycles after the writer end), and ``test_top_flush_around_writer_end`` (small build)
+
+   * - R5-3
+     - A walker granted lone behind an active cut-through writer frees pages behind it and finishes when its copy is refused. The writer end later releases the whole frame, and reclaim follows links into pages that were already used again.
+     - Data corruption
+     - A lone walker's finish records that it was lone in the readers' part, and a writer end that releases such a frame frees the head page only.
+     - Cut-through frame with a lone walker and its copy refused mid-frame, pages and chain checked after reuse
+     - The frame-state unit case ``lone_finish_before_writer_end`` and ``test_top_refused_lone_walker`` (small build)
+
+   * - R5-4
+     - A frame released by its writer end leaves the readers' ended count at 1, and after a core reset it is undefined. The next two-copy frame on that head page sees one copy left at its first grant and frees pages that the other copy reads. Clearing the count at the enqueue would need more readers'-part writes than one a cycle.
+     - Data corruption
+     - No update relies on an earlier frame's or the reset's value in the readers' part. The enqueue reads the ended count as a base, and decisions use the difference.
+     - Test from random initial memory state, and a head page reused by frames released by a writer end and then by a finish
+     - The frame-state unit case ``head_reused_from_random_contents``, ``test_top_head_page_reuse`` (small build), and ``make model`` with the deliberate bugs ``init_without_base`` and ``no_written_flag``
+
+   * - R5-5
+     - The write path selects from an available set registered a cycle earlier and pops a page of bank 3 in the cycle in which the power manager starts draining it. The power manager sees bank 3 all free with nothing pending and shuts it down, so the page's data is lost and the page is handed out again after the wake.
+     - Data corruption
+     - The allocator refuses a pop that its own current bank state forbids and the cell retries, and the power manager shuts a bank down only after its drain flag has reached the allocator and every granted pop of the bank has been written.
+     - The corner case of a drain while a cut-through frame writes into the bank, with the drain started in the cycle of a pop
+     - ``test_top_drain_at_pop`` (small build) and the allocator and power manager unit cases of a pop refused at a drain and a shutdown that waits for a granted page's write
+
+   * - R5-6
+     - With both parts in single-port macros with no write mask, every copy takes every write, so the writer's part needs 2.85 accesses a cycle and the readers' part 3.09, against 2.
+     - Line rate missed
+     - Each part is kept in three copies of two-port register files, one for each port that reads it. Every copy takes every write of its part, and the read that a write into a word of several entries costs is the read that the writing port already makes in its own copy.
+     - The line-rate tests of R5-1, with frame-state accesses counted per memory copy
+     - ``test_top_line_rate_shared`` (accesses counted per memory copy) and the frame-state unit case ``macro_accesses``

@@ -168,22 +168,22 @@ Link reclaim share
 ``formal/ism_reclaim_share_formal.sv`` instantiates ``ism_link`` with its banks,
 the scrubber and error injection, and watches reclaim reads of one page chosen
 freely at reset (``i_watched_page``). It counts the cycles a read of that page
-has waited, and ``a_reclaim_share`` states that the read is taken within
-``RECLAIM_SHARE`` cycles, that is, after at most ``RECLAIM_SHARE`` − 1 cycles
-of waiting. A share of 0 acts as 1.
+has waited at the head of reclaim's input slot, and ``a_reclaim_share`` states
+that the read is granted within ``RECLAIM_SHARE`` cycles, that is, after at
+most ``RECLAIM_SHARE`` − 1 cycles of waiting. A share of 0 acts as 1.
 
 The environment is assumed to behave as follows:
 
 * a reclaim read is held, with its page, until it is taken, as reclaim does,
 * ``RECLAIM_SHARE`` and ``LIGHT_SLEEP_IDLE`` do not change after reset, and
   ``RECLAIM_SHARE`` is not 0, because the commit check refuses 0,
-* no chain write names the watched page. A queued chain write to the page
-  holds a reclaim read of it back, and scheduled walks can hold that write off
-  without bound, so the bound is proved only for pages that no chain write
-  names. That reclaim never reads a page with a chain write still queued is
-  not checked here,
-* the bank of the watched page stays on while the read waits, because a
-  shut-down bank holds no allocated page,
+* no chain write and no free-list write names the watched page. A queued
+  chain write or a slotted list write to the page holds a reclaim read of it
+  back, and scheduled walks can hold that write off without bound, so the
+  bound is proved only for pages that no write names. That reclaim never reads
+  a page with a write still pending is not checked here,
+* the bank of the watched page stays on, because a shut-down bank holds no
+  allocated page,
 * a reclaim read is presented only when the reclaim busy input was high in
   the cycle before, as reclaim raises it in the cycle in which it takes a
   frame. The link checks this rule in simulation (``a_reclaim_busy_ahead``),
@@ -196,10 +196,12 @@ The environment is assumed to behave as follows:
 in ``make formal``.
 
 Walks, list accesses, other reclaim reads, scrubber reads, error injection and
-the settings of the scrubber are free. The induction is strengthened by three
-further assertions, which read the link's wait count and chain queues through
-the hierarchy: the harness count equals the link's own, the bank of a waiting
-read is out of light sleep after one cycle, and no queued chain write names the
+the settings of the scrubber are free. The induction is strengthened by four
+further assertions, which read the link's wait count, reclaim slot, chain
+queues and list slots through the hierarchy: the harness count equals the
+link's own, the reclaim slot holds at most two reads, the bank of every
+slotted reclaim read is out of light sleep, and every list slot holds at most
+two accesses while no queued chain write or slotted list write names the
 watched page.
 
 Page audit
@@ -268,6 +270,8 @@ The environment is assumed to behave as follows:
 * frames are store-and-forward with at least one destination, and no writer
   end arrives. Cut-through copies, writer ends and aborted finishes are not
   checked,
+* a walker hands back its finish with the lone flag low, so no release frees
+  the head page only,
 * a frame's head page is not the head of a frame that is live or being walked,
   because the write pipeline takes a fresh page for every frame,
 * a frame is enqueued only while every queue it goes to holds fewer than 4

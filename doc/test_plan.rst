@@ -143,6 +143,82 @@ Tests
      - DR-13 (partly)
      - large
      - 469535
+   * - ``test_top_line_rate_shared[cut_through_65]``
+     - 65-byte cut-through frames at line rate on every port, each to its
+       own egress port, grants paced at line rate and ``i_tx_tready`` high.
+       The rates are taken over 12,000 cycles after 1,500 cycles of
+       warm-up, which keeps each case of this test within about 4 minutes.
+       Every case checks that no MAC FIFO overflows, that every frame
+       leaves as the model predicts, the cell rate each way against the
+       requirement scaled to the sending ports and the copies delivered, one
+       data write per stored cell, one data read per cell sent on each port,
+       and at most 2 link accesses per delivered cell. It counts the reads
+       and writes of each copy of the frame state on
+       ``u_queue.u_frame_state.access_read`` and ``access_write``, and fails
+       while these nets are missing. With the frame state of one update a
+       cycle: 0.500 cells per cycle each way against 0.830, 1,847 frames
+       lost, and 1.000 frame-state operations per cycle taken of the 1.661
+       offered. With the frame state of three ports: 0.832 in and 0.831 out,
+       1.662 operations per cycle, 3.32 reads and 3.74 writes per cycle over
+       the six copies, and 1.058 link accesses per delivered cell.
+     - DR-11 (partly)
+     - large
+     - 194681
+   * - ``test_top_line_rate_shared[multicast_64]``
+     - 64-byte store-and-forward frames to two egress ports each from 6
+       ports at line rate, the pairs drawn afresh every round so that each
+       egress port is offered its line rate. With the frame state of one
+       update a cycle: 0.211 cells per cycle in (target 0.210) and 0.395 out
+       (target 0.420), 1.000 frame-state operations per cycle taken of the
+       1.050 offered. With the frame state of three ports: 0.420 out and
+       1.051 operations per cycle.
+     - DR-11 (partly)
+     - large
+     - 911752
+   * - ``test_top_line_rate_shared[multicast_65_cut_through]``
+     - As above with 65-byte cut-through frames. With the frame state of
+       one update a cycle: 0.351 cells per cycle in (target 0.415) and 0.646
+       out (target 0.830), 232 frames lost. With the frame state of three
+       ports, the design's assertion on the release count bound failed
+       (14 cycles) near cycle 2,011.
+     - DR-11 (partly)
+     - large
+     - 792943
+   * - ``test_top_line_rate_shared[broadcast_64]``
+     - 64-byte store-and-forward broadcast frames from one port at line
+       rate, so that every egress port is offered its line rate. Measured
+       with either frame state: 0.420 cells per cycle out (target 0.420) and
+       0.875 frame-state operations per cycle.
+     - DR-11 (partly)
+     - large
+     - 290138
+   * - ``test_top_line_rate_shared[broadcast_65_cut_through]``
+     - As above with 65-byte cut-through frames. Measured with either frame
+       state: 0.831 cells per cycle out (target 0.830) and 0.900 frame-state
+       operations per cycle.
+     - DR-11 (partly)
+     - large
+     - 105262
+   * - ``test_top_line_rate_shared[flush_mix]``
+     - 65-byte cut-through frames from 6 ports at line rate, each round
+       split into unicast, two-, three- and four-port groups that name every
+       egress port once. Queue (0, 3) is held and takes about half of port
+       0's copies, all of them multicast, and it is flushed every 600 cycles
+       of the window. Each flush must remove a count that the model allows,
+       and ``FLUSHED`` must equal the copies removed. The rates are taken
+       outside the flushes, in which grants may keep only one cycle in three.
+       With the frame state of one update a cycle, the fifth flush removed 9
+       copies where the model allows 10 or 11. In a run of the same traffic
+       with a status read before each flush, the copy left behind had
+       reached the model 65 cycles before the flush's register access, so
+       it reached the design's queue more than the model's 64 cycles after
+       its first cell. With the frame state of three ports: 17 flushes
+       removed 184 copies, 0.417 cells per cycle in and 0.803 out outside
+       the flushes (targets 0.415 and 0.801), 0.726 out during them, and
+       1.228 frame-state operations per cycle.
+     - DR-11 (partly)
+     - large
+     - 366924
    * - ``test_top_first_beat_latency``
      - Three scheduled frames per port, then the class 7 gate opens on every
        port in one cycle, with best-effort traffic behind it in two of four
@@ -370,6 +446,99 @@ Tests
      - R2-1
      - small
      - 400727
+   * - ``test_top_flush_around_writer_end``
+     - A flush removes the only copy of a six-cell cut-through frame whose
+       last beats are held back and then released, so that the flush write
+       completes from 56 cycles before to 56 cycles after the frame's last
+       beat. The offsets are repeated, up to ten passes, until every write
+       offset in that range has been hit and all but at most two removal
+       offsets (the fall of the queue's ``o_q_nonempty``) from 40 cycles
+       before to 40 cycles after the last beat have been seen, because a
+       removal can wait a cycle behind another update of its frame. Every
+       page of each frame must be free within 4,000 cycles, the page ledger
+       must see no page freed twice, and at the end ``PAGE_FAULTS``,
+       ``AUDIT_STATUS``, ``AUDIT_ALLOCATED``, ``SHARED_USE`` and
+       ``UNCHARGED_PAGES`` must read zero, a leak sweep must end done with no
+       page freed, and ``FLUSHED`` must count every flush. Its run (a test
+       of ``make test``) took 240 flushes, and the removal showed 6 or 7
+       cycles before the APB transfer of the write completed. No removal
+       showed 5 cycles after the last beat, because writes aimed there gave
+       removals at 4 and at 6 cycles.
+     - R5-2
+     - small
+     - 993970
+   * - ``test_top_refused_lone_walker``
+     - A 60-cell cut-through frame is the only copy on a best-effort queue
+       with the shared pool committed to 64 pages, so that its own cells fill
+       the queue's share. The copy is granted with the bound flag and is cut
+       by admission after its grant, with a fast writer and a slow reader, a
+       slow writer and a fast reader, and both at full rate. The walker must
+       free only pages it read, the head page must be freed at the release,
+       and pages that the walker never read must stay allocated and show in
+       ``UNCHARGED_PAGES``, ``SHARED_USE`` and ``AUDIT_ALLOCATED`` until a
+       leak sweep frees exactly those. Then 80 random frames must arrive
+       whole and take pages that the walkers freed. In its run (a test of
+       ``make test``) each copy was cut at cell 32, each walker freed 31
+       pages, the writer stored no page after the cut, so no page was left
+       for the sweep, and 8 of the 22 pages the walkers freed were taken
+       again.
+     - R5-3
+     - small
+     - 152075
+   * - ``test_top_head_page_reuse``
+     - Pairs of frames from one port. Frame A is a cut-through frame with a
+       ``tkeep`` hole in cell 2, whose one copy (lone) or two copies end with
+       ``abort`` long before its last beat, so that its writer's end releases
+       it. Zero to seven one-cell frames follow, and then frame B, a two-copy
+       multicast frame granted on both ports at once or one after the other
+       and released by the later finish. The head pages are taken from
+       ``alloc_valid``, ``alloc_bank``, ``alloc_index`` and ``walk``. The
+       test counts the pairs in which B's head page is A's head page and
+       needs three for each of the four kinds of pair. Every frame must
+       arrive as the model predicts, every page must be free after each pair,
+       and a leak sweep at the end frees nothing. Its run (a test of
+       ``make test``) took 40 pairs for 12 head pages taken again, all with
+       seven one-cell frames between A and B.
+     - R5-4
+     - small
+     - 723042
+   * - ``test_top_drain_at_pop``
+     - Power settings that wake a third bank on any bank-slot pressure (limit
+       4 in a 32-cycle window, wake latency 8) and drain it after a 32-cycle
+       dwell, with every port writing 2- to 12-cell cut-through frames back
+       to back. The bank monitor checks its rules at every edge. The test
+       counts the drain starts whose bank gave a page at the edge before its
+       ``bank_draining`` bit rose and needs four. Every copy must arrive
+       whole, and the page totals, the audit and the page faults must be
+       clean at the end. Its run (a test of ``make test``) saw 38 drain
+       starts of bank 2, 5 of them at such a pop, 4 wakes and 3 shutdowns
+       in 6,000 cycles.
+     - R5-5
+     - small
+     - 759474
+   * - ``test_top_reclaim_share_one_light_sleep``
+     - ``RECLAIM_SHARE`` 1 and ``LIGHT_SLEEP_IDLE`` 8. Forty-four 50-cell
+       multicast frames to two ports are stored with four banks awake, and
+       then every bank is woken, so that banks 4 to 7 hold no page. A flush
+       of the first port's copies and then of the second port's hands the
+       frames to reclaim as fast as it takes them. While the second flush
+       waits on reclaim, ``CYCLES_LINK_LIGHT_SLEEP`` of every link bank is
+       read twice. The idle link banks must sleep through the window less the
+       counter latency, because only the banks that hold reclaim's slotted
+       reads are held awake. A bank in use that sees no access before the
+       window ends is bounded the same way, and the other banks in use must
+       sleep no longer than their accesses allow. Reclaim follows the frames
+       in release order, so banks 2 and 3, which hold only the last frames,
+       see no reclaim read in the window.
+       Reclaim must free at least one page in four cycles (its share, the link
+       read latency and one cycle) in every 64-cycle window. The idle banks
+       are measured again with reclaim idle. Its run (a test of
+       ``make test``) measured 0.995 reclaim frees per cycle and 63 in the
+       slowest window, and banks 2 to 7 slept 992 to 1,000 cycles of the
+       window.
+     - none
+     - small
+     - 702549
    * - ``test_top_model_cases``
      - A store-and-forward frame followed at once by a cut-through frame from
        the same port to the same queue leave in that order (model
@@ -1032,16 +1201,13 @@ cannot hide a later regression of the same point.
 Known issues
 ------------
 
-Two top-level test cases are marked as expected failures. The first shows a
-miss of the design, the second a case that the ports do not reach.
+Four test cases are marked as expected failures: two cases that the tests do
+not reach, and two that show the released-frame count bound missed.
 
-* ``test_top_released_under_reclaim_backlog``: during flushes under a reclaim
-  backlog, 3 of 314 reads of ``SHARED_USE`` fell 3 to 23 pages below the
-  model's bound, which lets a frame's pages stay out of ``U`` for 16 cycles
-  after its last copy ends. The likely cause, not confirmed at the top, is
-  that the frame state takes one update a cycle, so that a last finish waiting
-  for its slot behind grants and other finishes can pass the bound, which the
-  queue unit's ``release_backlog_saturated`` case shows.
+* ``test_top_list_cut_rebuild``: the third cut's corrupted push lands at the
+  bottom of a list in a bank that still has never-used pages, which refills
+  its cache from them and pops no list, so the cut is not reached. The first
+  two cuts pass.
 
 * ``test_top_page_faults_in_one_cycle``: the counts of double frees and
   refused allocations are exact, but no two page faults fall in one cycle.
@@ -1049,6 +1215,14 @@ miss of the design, the second a case that the ports do not reach.
   require, and a refused allocation shows at no port, so neither several
   faults in one cycle nor a double allocation ahead of a double free can be
   made from the ports. The register file's unit test drives both cases.
+* ``test_top_line_rate_shared[multicast_65_cut_through]``: 65-byte
+  cut-through frames to two egress ports each at line rate. A released frame
+  reached the count output 14 cycles after its last finish was raised, and
+  the design's assertion of 13 cycles (16 with admission's delay to ``U``)
+  stopped the run.
+* The queue unit's ``test_queue_large_distinct_last_finish_burst``: twelve
+  frames whose last finishes are raised in one cycle, the last counted 17
+  cycles after its request.
 
 Limits of the model and the tests
 ---------------------------------
@@ -1096,6 +1270,10 @@ No test measures the order in which reclaim serves its chains. The flush tests
 learn that a flush is done from ``FLUSH_STATUS``, read about every 32 cycles,
 so the check that no grant comes while a flush runs covers the time from 16
 cycles after the write to that read.
+A copy that reached its queue around a flush's write may or may not be
+removed, and when the count does not tell, the model keeps it open. The next
+flush of the queue counts such a copy as open too, and once that flush is done
+on a queue with no grant the copy is gone whichever flush removed it.
 
 The third invariant is checked in the form that needs only the model. Because
 every queued copy pays for every page of its frame, the stored cells of the
@@ -1117,10 +1295,38 @@ saw before the end showed. The specification gives no bound from a frame's
 last beat at the port to its writer's end, so the tests read the returned
 charges no earlier than the decision lag and 2 cycles after that beat.
 
+The line-rate tests through the frame state count its operations from the
+ingress and egress streams and the flush status rather than from the frame
+state: a grant and a finish for each delivered copy of a multicast or
+cut-through frame, one enqueue for each such frame, one writer end for each
+cut-through frame, and one operation for each removed copy. The count in the
+window is of the operations that the design took, which stays below what the
+sources offer where the traffic is held back, and the log gives both. The
+access nets have one bit per copy of the frame state, so the limit of one
+read and one write per copy per cycle can only fail on an unknown value or a
+missing net. The tests take bit 0 of each net as the W-writer copy. The
+``walk`` net is 72 bits per port on the large build, not the 63 of the
+specification's table, so the tests find the cut-through and shared flags by
+counting from the top. A bound grant exports the port's maximum length, so
+the scheduler stand-in holds a paced port until the frame of a bound grant
+has left and then paces it from the length sent.
+
 In ``test_top_flush_reserved_queue`` reclaim frees the flushed pages before
 the refill needs them, and the lowest ``free_count`` of the run was 894. No
 reserved cell waited for a page, so the bound of ``4 × RECLAIM_SHARE + 64``
 cycles on such a wait is not reached by this test.
+
+In ``test_top_refused_lone_walker`` the writer stored no page after admission
+cut its only copy, so the pages that a lone walker leaves to the sweep behind
+its final count were never there, and that part of the rule is not reached.
+``test_top_flush_around_writer_end`` uses frames of one shape from one port
+with nothing else in the block, so the writer's end passes an idle pipeline.
+In ``test_top_drain_at_pop`` 35 of the 38 drains ended without a shutdown and
+the bank gave pages again afterwards, which the specification does not
+describe. The bank monitor accepts it. The model's count of the copies that a
+flush may remove takes a copy with an open admission decision as sure, so a
+flush of a queue near its shared threshold can fail the model although the
+design is right. The tests keep flushed queues away from their thresholds.
 
 Planned cases
 -------------

@@ -6,11 +6,14 @@ ECC-protected link memory, queues frames as copies on 96 egress queues, and hand
 time-aware scheduler that sits outside the block. Everything runs in one core clock (425 MHz target
 on ASAP7) except the APB register slave.
 
-This is release 1.0. Every feature of the requirements is in the RTL and tested at the top level,
-and the known issues at the end hold no data corruption or hang. The layout of `ism_queue` misses
-setup at the slow corner, the layout of `ism_bank_return` with the release's constraints did not
-finish, and `make synth` of the whole block misses the clock before repair, as the known issues
-give.
+Release 1.0 is not reached. Every feature of the requirements is in the RTL and tested at the top
+level, and the known issues at the end hold no data corruption or hang, but these release criteria
+are not met: `make synth` of the whole block misses the clock before repair and was not run again on
+this RTL, the allocator, power manager, audit and write path still have paths that pass the in-to-out
+logic of two units, the units whose RTL changed with the frame state and the registers between
+units were not laid out again (`ism_queue` and `ism_bank_return` did not pass their last layouts), and
+a released frame can be counted in the shared use later than the specification's 16 cycles when the
+last finishes of many frames are raised together. The known issues give each with its figure.
 
 ```
         ingress AXI4-Stream x12                                      egress AXI4-Stream x12
@@ -80,6 +83,15 @@ give.
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority, with
   the read data registered at each bank and again at each port.
 - Egress chain walkers that free pages behind a lone copy and release frames with the head page last.
+- A frame state kept in two parts at the head page: a writer's part (copies enqueued and the writer's
+  flag) written by the enqueue and the writer end, and a readers' part (copies ended and the lone
+  flag) written by finishes, flushes and drops, each in three copies of two-port register files so
+  that grants, the writer's port and the readers' port read their own. It takes a grant, a writer
+  operation and a readers' operation every cycle, so line-rate cut-through and multicast traffic
+  (about 1.7 operations a cycle) pass through it, and it never waits for reclaim: the sources that
+  could add releases are held while reclaim's backlog is at its mark.
+- Input slots before the data-bank and link-bank arbiters, so the readies and busy flags of the bank
+  and link units come from registers.
 - APB4 register file with shadow and active settings, a checked commit that waits while the shared
   use, recomputed with a smaller pool or smaller reservations, does not fit, interrupts, and 48-bit
   per-queue and per-bank counters kept by the statistics unit.
@@ -186,6 +198,11 @@ layout of the whole small build were not run for this release.
 | Step from 20% to 100% load on every port | no frame lost to wake latency | no loss, 0 cycles with no bank able to give a page | `make test` (`test_top_idle_power`) |
 | Link accesses per delivered cell | at most 2 | 1.92 at 20% load, 1.78 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
 | 65-byte frames from two awake banks | 0.830 per cycle, no loss | passes, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
+| Line rate through the frame state, large build: 65-byte cut-through frames on every port | 0.830 cells a cycle each way, no loss, at most 2 link accesses a delivered cell | 0.832 in, 0.830 out, no loss, 1.07 link accesses a cell, 1.66 frame-state operations a cycle | `make test` (`test_top_line_rate_shared[cut_through_65]`) |
+| Line rate through the frame state, large build: 64-byte frames to two egress ports, and broadcast | 0.420 cells a cycle out | 0.420 out for both, 1.05 and 0.88 frame-state operations a cycle | `make test` (`test_top_line_rate_shared[multicast_64]`, `[broadcast_64]`) |
+| Line rate through the frame state, large build: 65-byte cut-through broadcast, and cut-through multicast with a busy queue flushed every 600 cycles | 0.830 out, scaled to the copies delivered | 0.831 out; 0.416 in and 0.803 out against 0.415 and 0.801 outside the flushes | `make test` (`test_top_line_rate_shared[broadcast_65_cut_through]`, `[flush_mix]`) |
+| Frame-state accesses per memory copy per cycle in those tests | at most 1 read and 1 write | at most 1 and 1 in every copy | `make test` (`test_top_line_rate_shared`) |
+| 65-byte cut-through frames to two egress ports each at line rate, large build | 0.830 out, every released frame counted within 16 cycles | stopped by the design's count-bound assertion (14 cycles against 13), a known issue | `make test` (`test_top_line_rate_shared[multicast_65_cut_through]`) |
 | Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -243.0 ps (allocator bump pointer, from the walkers through the link); per unit below | `make synth` |
 | Setup slack at 425 MHz estimated after repair | 0 ps or better | +37 ps, met | `make synth` |
 | Cells, registers, memory macros | | 760,309 cells, 161,645 registers, 442 macros | `make synth` |
@@ -194,10 +211,10 @@ layout of the whole small build were not run for this release.
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.360 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, none waived, row 35 proved equivalent again on the merged admission unit | `make mutants` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, none waived; three link rows whose lines the input slots removed and two queue rows whose lines the frame state removed left the table, and five new queue rows were drawn | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.3% of lines, 97.6% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | 32.8 minutes with layouts running beside it: lint 89 s, test with coverage 27.8 minutes (296 passed, 4 skipped by size, 4 expected failures that are listed known issues), coverage 8 s, elab 4 s, formal beside the tests (1,071 s for 17 proofs and the harness simulation), mutants 181 s, which failed on the stale proof digest of row 35; after the proof was repeated, `make mutants` alone on a clean clone passed | `.ci/run` |
-| Page ownership models, eight runs | no error, no deadlock | not run for this release; the last run found no error in 14.8 minutes and caught 12 of 12 deliberate model bugs | `make model` |
+| CI on a clean clone, 8 jobs | about half an hour | not run whole on this RTL. `make test` on the merged RTL before its last fixes ran 325 cases in 63 minutes on a loaded machine (312 passed, 4 skipped by size, 2 expected failures, 7 failed; the seven were then fixed in the tests, the link's response check and the four-bank allocator harness, or marked as listed expected failures), `make lint` and `make elab` passed, `make formal` proved all 17 tasks (the harness simulation failed and passed after the fixes) | `.ci/run` |
+| Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error: on the final models `make -C model pipeline` took 5.1 minutes on a loaded machine (frame state 446,944 and 1,206,604 states, free list 102,835), every deliberate model bug caught, the 11 of the frame state run again one by one; the whole `make model` passed in 24.0 minutes on the models before their last two changes | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
@@ -253,58 +270,67 @@ shared machine.
 
 `ism_ingress` and `ism_write_pipe` were laid out before the macro halo and pin-access settings were
 committed, which act on macros only, and neither has any. `ism_link` misses hold at the fast corner
-by 1.5 ps with the committed hold margin of 20 ps, and `ism_queue` fails global routing with the
-committed utilization and halo, and the macros of `ism_bank_slice` with their halos do not fit the
-core of the committed utilization, so those rows give the values set on the make line. The first
-layout of `ism_queue` in this release, with the committed configuration, stopped in global routing
-after 57 minutes with congestion up to 427% between its copy-store macros.
+by 1.5 ps with the default hold margin of 20 ps, `ism_queue` fails global routing with the default
+utilization and halo, and the macros of `ism_bank_slice` with their halos do not fit the core of the
+default utilization. Those three rows were laid out with the values given in the table on the make
+line. The layout configuration now sets the same values for these units by their design name, so
+`make pnr` needs nothing on the make line for any unit (checked with the flow's variable printout,
+no layout was run with it). The first layout of `ism_queue` in this release, with the default
+settings, stopped in global routing after 57 minutes with congestion up to 427% between its
+copy-store macros.
 
 ## Known issues
 
 None of the issues below corrupts data or hangs the block.
 
-- `make synth` of the whole large build does not meet 425 MHz before repair: the worst setup slack
-  is -243.0 ps, and synthesis estimates that the layout meets the clock with 37 ps to spare (table
-  above). The paths that fail run through the in-to-out logic of two or more units in one cycle:
-  from the walkers' link and read requests through a link bank's arbitration or a data bank's
-  write-ready, then through the write path's allocation, into the allocator's bump pointer and
-  cache, and from the walkers' held pages into the uncharged-page count. Every unit meets the clock
-  in its own layout, which leaves 30% of the period on each side of a unit. The chains that still
-  pass the in-to-out logic of two units are: the bank's write-ready from the walkers' read requests
-  into the write path's allocation, the allocator's available banks (from the power manager's
-  awake and draining banks) into the write path and, through the power manager's write waits, into
-  the bank, the allocator's list requests into the link arbitration, the link's chain-write ready
-  and the queue unit's writer-end ready into the write path, the write path's bank and chain
-  writes into the bank and link busy flags, the write path's chosen bank through the allocator's
-  choice of the allocated page into the audit, the allocator's free ready into a walker's held-page
-  free, and a walker's cut-through end into the queue unit's finish. Each
-  needs a register on one side and a change of the handshake, which has not been made.
+- `make synth` of the whole large build did not meet 425 MHz before repair when last run, on the RTL
+  before the frame state was split and before the bank and link units took their requests into input
+  slots (-243.6 ps at the allocator's bank cache, from a walker's issued count through the link
+  arbitration and the write path). It was not run again on this RTL. The data banks and the link
+  memory now take every request into an input slot and form their readies and busy flags from
+  registers, and the queue unit answers the writer end and the walkers' finishes from registers, so
+  none of the three has an in-to-out path left (`ism_queue` keeps the scheduler port's). The chains
+  that still pass the in-to-out logic of two units run through the allocator, the power manager, the
+  audit and the write path: the allocator's available banks (from the power manager's awake and
+  draining banks) into the write path and, through the power manager's write waits, into the bank,
+  the allocator's list requests, free ready, rebuild signals and allocated page, and the audit's
+  rebuild status. A version with these registered, the allocator refusing a pop that its current
+  bank state forbids and the power manager waiting for the drain flag to reach the allocator, was
+  built and tested at unit level, but it lowered the 65-byte line rate of the large build to 0.821
+  cells a cycle (the write waits a cycle when a priority read reaches its bank after the pop) and
+  its four-bank allocator proof did not finish within its limit, so it is not in this release.
 - `ism_queue` does not pass `make pnr`. With the committed configuration it failed global routing
-  (congestion up to 427% between the copy-store macros). Laid out again with `CORE_UTILIZATION=30`
-  and `MACRO_PLACE_HALO="20 20"` on the make line, every net routes with no DRC or antenna
+  (congestion up to 427% between the copy-store macros), before the configuration held settings of
+  its own for the unit. Laid out again with `CORE_UTILIZATION=30` and `MACRO_PLACE_HALO="20 20"`,
+  which the configuration now sets for it, every net routes with no DRC or antenna
   violation and hold is met at both corners, but setup misses at the slow corner by 184.6 ps, from
   the flush read pointer through the charge-return choice to the output `o_charge_return`, and by
   64.9 ps inside the unit, from a fetched head (`u_heads.f4_copy_r`) through the cut-through
   lookup of its length into the installed head copy. The routed netlist of that run was compared
-  with the RTL by `make equivalence` (see the layout table). Registering the charge return and
-  adding a stage to the head install are the next steps.
+  with the RTL by `make equivalence` (see the layout table). Since that layout the fetched head is
+  installed a cycle after its lookup, and the queue unit was not laid out again. Registering the
+  charge return is the next step.
 - `ism_bank_return` passed `make pnr` and `make equivalence` on the release RTL with the constraints
   of before the port delays were given at the registers (table above). With the release's
   constraints, which add hold buffers on its data inputs, two runs did not finish detailed
   routing: the second still had 1,639 violations after 55 minutes on 6 cores, and the release was
   made while it ran.
-- `ism_link` passes `make pnr` only with `HOLD_SLACK_MARGIN=50` on the make line. With the
-  committed margin of 20 ps it misses hold at the fast corner by 1.5 ps.
+- `ism_link` passes `make pnr` only with a hold margin of 50 ps, which the layout configuration
+  sets for it. With the default margin of 20 ps it misses hold at the fast corner by 1.5 ps.
 - The small build was not laid out whole, and equivalence is proved unit by unit only (a run on the
   whole small build used more than 11 GB within three minutes and was stopped). The netlist tests
   run on the synthesized netlist, not on a routed one.
-- Under a reclaim backlog with flushes running, `test_top_released_under_reclaim_backlog` (an
-  expected failure) saw `SHARED_USE` fall 3 to 23 pages below the model's bound in 3 of 314 reads,
-  so a released frame's pages can stay out of `U` for more than the specification's 16 cycles.
-  The queue unit's `release_backlog_saturated` case (an expected failure) shows the likely cause:
-  the frame state takes one update a cycle, and when grants and finishes of multicast copies ask for
-  about one a cycle, the last finish of a frame waits for its slot for up to 20 cycles. The other
-  releases are counted within 8 cycles of the frame state's decision, which the design asserts.
+- A released frame can be counted in `U` later than the specification's 16 cycles after its last
+  copy's charges return. The frame state's readers' port takes one frame a cycle, and it ends every
+  waiting copy of that frame in the same operation, but when the last finishes of several frames are
+  raised together the last of them waits for the others. The design asserts 13 cycles from a finish
+  request to the count output, which with admission's 3 cycles gives the 16 cycles. Twelve frames
+  whose last finishes are raised in one cycle are counted up to 17 cycles after the request
+  (`test_queue_large_distinct_last_finish_burst`, an expected failure), and 65-byte cut-through
+  frames to two egress ports each at line rate reached 14 cycles
+  (`test_top_line_rate_shared[multicast_65_cut_through]`, an expected failure). Serving the oldest
+  request first and counting at the frame state's decision, with the page count carried by each
+  operation instead of read from the descriptor, would shorten it.
 - A commit that lowers nothing applies at once, also when the shared use is above the new
   `SHARED_SIZE` by the overshoot that the delayed shared use allows. A pending commit can be applied
   by a recompute pass that started two cycles before the commit went pending, so cells admitted to
@@ -322,12 +348,16 @@ None of the issues below corrupts data or hangs the block.
 - A flush removal and a copy-pool drop in the same cycle both take effect by design (the cut queue),
   but no top-level test reaches it, because settings that a commit accepts never run the copy pool
   dry. The cover point `c_copy_pool_drop` is reached by the queue unit's `pool_exhaustion` case.
-- At `RECLAIM_SHARE` 1 every link bank stays out of light sleep while reclaim is busy or a frame
-  waits for it, also banks that reclaim will not read, so that each reclaim read is taken in its
-  first cycle. No top-level test runs a share of 1 with light sleep on.
-- After a scrubber write-back a link bank enters light sleep one cycle later than after any other
-  write, because the write-back slot stays valid for one cycle after its write
-  (`test_link_write_back_sleep`, an expected failure).
+- The units whose RTL changed with the frame state and the input slots (`ism_queue`, `ism_bank`,
+  `ism_link`, `ism_admit`, `ism_reclaim`, `ism_stats` and the walker's finish port in `ism_egress`)
+  were not laid out or proved equal again, and the netlist tests were not run on this RTL. The layout
+  table gives the results of the previous RTL. The frame state takes 192 register-file macros in
+  `ism_queue` (three copies of each part, 32 macros a copy), where the single record took 28.
+- While reclaim's backlog is at its mark, grants of shared copies, flush removals, enqueues that need
+  the frame state and writer ends wait, so multicast egress slows to reclaim's pace then.
+- The released-frame tests leave out of their low bound on `SHARED_USE` the pages that only the
+  copies of a running flush (and of one done in the last 16 cycles) pay for, because the 16 cycles
+  run from each removal, which the testbench cannot see.
 - A data bank takes a write in its first cycle out of light sleep, which assumes the macro allows an
   access in that cycle. A light-sleep setting of 0 also wakes a sleeping bank on the next edge.
 - `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
@@ -351,6 +381,13 @@ None of the issues below corrupts data or hangs the block.
   and no proof covers the audit's rebuild and sweep, cut-through copies and writer ends in the
   queue, or a flush finishing within its bound (the harness simulation checks it). The four-bank
   allocator proof with lists (`make -C formal open`) is not in CI.
+- `test_top_list_cut_rebuild` is an expected failure. Its third cut arms a double-bit error on the
+  next free-list push, and on this RTL that push lands at the bottom of a list in a bank that still
+  has never-used pages. Such a bank refills its cache from them and pops no list, so the corrupted
+  entry is never read and the cut is not reached within the test's three rounds (a monitor showed no
+  access to the entry, no allocation of its page and the list growing above it). No fault of the
+  design was found. Arming the error on a page at the top of a list in a bank with no never-used
+  pages left would reach the case again. The first two cuts pass.
 - `test_top_page_faults_in_one_cycle` is an expected failure: the design takes one free a cycle,
   which the specification does not require, and a refused allocation shows at no port, so two page
   faults in one cycle cannot be made from the ports. The register file's unit test drives that case.
