@@ -162,9 +162,9 @@ module ism_bank
     end
   end
 
-  // Read pipeline: grant, macro access, macro output, bank register, port register
+  // Read pipeline: grant, macro access, macro output, bank register, group copy, port register
   localparam int SLICE_READ_LATENCY = 3;
-  localparam int RETURN_LATENCY = 1;
+  localparam int RETURN_LATENCY = 2;
 
   if (BANK_READ_LATENCY != SLICE_READ_LATENCY + RETURN_LATENCY) begin : g_latency_check
     $error(

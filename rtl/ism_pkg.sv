@@ -63,7 +63,7 @@ package ism_pkg;
   localparam int LINK_W = PAGE_W + ECC_W;
 
   // Memory read latencies seen by requesters, in cycles from grant to data
-  localparam int BANK_READ_LATENCY = 4;
+  localparam int BANK_READ_LATENCY = 5;
   localparam int LINK_READ_LATENCY = 2;
 
   // Allocator free-page cache per bank

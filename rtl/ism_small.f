@@ -16,6 +16,7 @@ rtl/ism_alloc_bank.sv
 rtl/ism_bank.sv
 rtl/ism_bank_arbiter.sv
 rtl/ism_bank_return.sv
+rtl/ism_bank_return_group.sv
 rtl/ism_bank_slice.sv
 rtl/ism_check_enable.sv
 rtl/ism_clock_gate.sv

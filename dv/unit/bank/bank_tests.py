@@ -13,7 +13,7 @@ CELL_W = 512
 PRIO_W = 2
 BEST_EFFORT, SCHEDULED, FIRST = 0, 1, 2
 # Cycles from grant to data, from the parameter table of the specification
-BANK_READ_LATENCY = 4
+BANK_READ_LATENCY = 5
 # Pages used per bank, so that reads often meet recent writes
 PAGES_USED = 8
 

@@ -17,6 +17,7 @@ SOURCES = [
     "rtl/ism_sram_1rw.sv",
     "rtl/ism_bank_arbiter.sv",
     "rtl/ism_bank_slice.sv",
+    "rtl/ism_bank_return_group.sv",
     "rtl/ism_bank_return.sv",
     "rtl/ism_bank.sv",
 ]
