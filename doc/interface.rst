@@ -60,7 +60,7 @@ Maximum frame length        16,383 B Largest value of a port's maximum length
 Maximum cells per frame     256      Cells of a 16,383-byte frame
 Stream ID width             12       Carried through, not interpreted
 ``INIT_CYCLES``             16       Post-reset initialization, core cycles
-``BANK_READ_LATENCY``       4        Data bank read, cycles from grant to data
+``BANK_READ_LATENCY``       5        Data bank read, cycles from grant to data
 ``LINK_READ_LATENCY``       2        Link memory read, cycles from grant to data
 Commit margin               512      Pages kept free of pools by the commit check
 =========================== ======== =========================================
@@ -941,17 +941,18 @@ Grant register (the walker takes the copy)                  1
 Head-cell read issue, taken by the port's read slot         1
 Read slot, granted with first-cell priority in its bank     1
 Light-sleep exit of the bank, during the read slot cycle    0
-Bank read (``BANK_READ_LATENCY``)                           4
+Bank read (``BANK_READ_LATENCY``)                           5
 Cell buffer write                                           1
 Beat register (``o_tx_tdata``)                              1
-Total                                                       9
+Total                                                       10
 =========================================================== ======
 
 A read that enters its slot also wakes its bank from light sleep, so the exit
 costs no cycle of its own. The bank read takes the macro address register, the
-macro read, a register at the bank and a register at the port after the
-routing from every bank to every port. The remaining 11 cycles cover waiting
-for earlier first-cell reads in the same bank. Because only one grant happens per cycle and first-cell reads have top
+macro read, a register at the bank, a copy of every bank register for each
+group of three ports, and a register at the port after the group's routing.
+The remaining 10 cycles cover waiting for earlier first-cell reads in the same
+bank. Because only one grant happens per cycle and first-cell reads have top
 priority, at most one such read is ahead in normal operation. The head-cell
 read is issued from the copy's cached head page and does not wait for any
 other memory. A cut-through copy has its first cell stored before it is

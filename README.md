@@ -160,10 +160,11 @@ same module equal to the RTL, and only a proof passes. A layout takes every core
 you set `PNR_CORES`.
 
 The release layout runs unit by unit at the large build, one unit under the top level at a time, and
-the top level holds no logic of its own. `ism_bank` is laid out by its two modules, one bank slice
-(`ism_bank_slice`, a bank with its arbiter and 14 macros, of which the unit holds 16 alike) and the
-read return from every bank to every port (`ism_bank_return`), because the whole unit was 316,453
-cells with 224 macros and did not finish within an hour. The small build is 515,295 cells after
+the top level holds no logic of its own. `ism_bank` is laid out by one bank slice
+(`ism_bank_slice`, a bank with its arbiter and 14 macros, of which the unit holds 16 alike) and one
+port group of the read return (`ism_bank_return_group`, a copy of every bank register routed to three
+ports, of which the unit holds 4 alike), because the whole unit was 316,453 cells with 224 macros
+and did not finish within an hour. The small build is 515,295 cells after
 synthesis (152 data-memory macros), far past the 40,000 cells up to which a block is laid out whole,
 and was not laid out whole for this release.
 
