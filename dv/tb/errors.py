@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import First, RisingEdge, Timer
 
 from model.geometry import BEATS_PER_CELL, CELL_BYTES
-from model.pages import Injection
+from model.pages import KIND_NULL_WRITE, Injection
 from unit.secded.secded_model import decode, encode
 
 from .admission import hold_ports, register, registers
@@ -431,6 +431,64 @@ class FaultWatch:
                             self.live.discard(page)
                         else:
                             self.double_frees.append((cycle, source, page))
+
+
+class BumpWatch:
+    """Counts the pages that leave each bank's bump region, from its null link writes, since the bank last woke.
+
+    A bank starts with every page in its bump region after a core reset and after a wake, so the count starts
+    again at either. A bank that gives more pages from its bump region than it has is recorded as an error.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.banks = env.geometry.num_banks
+        self.pages_per_bank = env.geometry.pages_per_bank
+        self.taken = [0] * self.banks
+        self.wakes = [0] * self.banks
+        self.excess = []
+        self.awake = 0
+        cocotb.start_soon(self._run())
+
+    def never_used(self, bank):
+        """Pages of the bank still in its bump region."""
+        return self.pages_per_bank - self.taken[bank] if self.awake >> bank & 1 else self.pages_per_bank
+
+    def banks_with_never_used(self):
+        return {bank: self.never_used(bank) for bank in range(self.banks) if self.never_used(bank)}
+
+    async def _run(self):
+        env = self.env
+        top = env.top
+        kind_mask = (1 << 3) - 1
+        while True:
+            await env.edge
+            awake = top.bank_awake.value
+            valid = top.link_access_valid.value
+            if not env.core_running() or not (awake.is_resolvable and valid.is_resolvable):
+                self.taken = [0] * self.banks
+                self.awake = 0
+                continue
+
+            # Start again at a wake
+            awake = int(awake)
+            woke = awake & ~self.awake
+            for bank in range(self.banks):
+                if woke >> bank & 1:
+                    self.taken[bank] = 0
+                    self.wakes[bank] += 1
+            self.awake = awake
+
+            # Count null writes
+            valid = int(valid)
+            if not valid:
+                continue
+            kinds = int(top.link_access_kind.value)
+            for bank in range(self.banks):
+                if valid >> bank & 1 and kinds >> (3 * bank) & kind_mask == KIND_NULL_WRITE:
+                    self.taken[bank] += 1
+                    if self.taken[bank] > self.pages_per_bank:
+                        self.excess.append((env.cycle(), bank))
 
 
 class LinkEntries:

@@ -12,12 +12,21 @@ from model import ClassProfile, queue_of  # noqa: E402
 from model.pages import KIND_LIST_POP, KIND_SCRUB_READ, KIND_WALK_READ, Injection  # noqa: E402
 from tb.admission import apply_settings, hold_ports, settings_with  # noqa: E402
 from tb.bench import run_top  # noqa: E402
-from tb.errors import COUNTER_DELAY, ErrorsEnv, irq_mask  # noqa: E402
+from tb.errors import COUNTER_DELAY, BumpWatch, ErrorsEnv, irq_mask  # noqa: E402
+from tb.power import commit_settings  # noqa: E402
 
 SCHEDULED = 7
 BURST_LENGTH = 1500
 NEAR_CUT = 12
 IRQ_DELAY = 4
+FILL_ROUNDS = 4
+FILL_FRAMES = 56
+FILL_CLASSES = 2
+CUT_LIMIT = 20_000
+WAKE_LIMIT = 20_000
+
+# A dwell longer than the test, so that no bank drains
+NO_DRAIN = 0xFFFFFF
 
 
 async def trigger_push(env, injection, src, dst):
@@ -33,10 +42,52 @@ async def trigger_push(env, injection, src, dst):
     await env.wait_fired(injection)
 
 
-async def cut_list(env, variant, held):
+async def use_every_page(env, watch):
+    """Wake every bank, keep it awake, and fill the buffer until no bank has a page left in its bump region.
+
+    A bank with pages in its bump region takes them before it pops a list, so a corrupted entry low on its list
+    can stay unread however long the held queues allocate.
+    """
+    geometry = env.geometry
+    ports = geometry.num_ports
+    everyone = (1 << geometry.num_banks) - 1
+    await commit_settings(env, MIN_AWAKE=geometry.num_banks, DWELL=NO_DRAIN)
+    start = env.cycle()
+    while (awake := await env.read("BANK_AWAKE")) != everyone:
+        if env.cycle() - start > WAKE_LIMIT:
+            env.fail(f"BANK_AWAKE 0x{awake:x} {WAKE_LIMIT} cycles after MIN_AWAKE was set to {geometry.num_banks}")
+        await env.cycles(128)
+    env.log.info("every bank awake by cycle %d", env.cycle())
+
+    # Held frames on two classes of every port, with alpha 8, take nearly all pages, then leave
+    saved = env.model.settings.copy()
+    eager = {class_id: ClassProfile(green_shift=3) for class_id in range(FILL_CLASSES)}
+    await apply_settings(env, settings_with(env, profiles=eager))
+    for round_number in range(FILL_ROUNDS):
+        left = watch.banks_with_never_used()
+        env.log.info("fill round %d: never-used pages by bank %s", round_number, left)
+        if not left:
+            break
+        hold_ports(env, range(ports))
+        for number in range(FILL_FRAMES * ports):
+            env.send(env.forwarding.unicast(number % ports, number // ports % ports, BURST_LENGTH,
+                                            class_id=number // (ports * ports) % FILL_CLASSES))
+        await env.wait_for(env.sources_idle, 100_000, "fill frames sent")
+        await env.cycles(500)
+        env.log.info("fill round %d: free_count %d with every port held", round_number, env.free_count())
+        hold_ports(env, [])
+        await env.drain(limit=100_000)
+    left = watch.banks_with_never_used()
+    if left:
+        env.fail(f"never-used pages left after {FILL_ROUNDS} fill rounds: {left}")
+    await apply_settings(env, saved)
+
+
+async def cut_list(env, variant, held, watch):
     """Allocate from held queues until a pop meets the corrupted entry, and return the cycle o_irq showed it."""
     rng = env.rng
     ports = env.geometry.num_ports
+    start = env.cycle()
     hold_ports(env, held)
     await env.write("IRQ_ENABLE", irq_mask("LIST_UNCORRECTABLE"))
     for round_number in range(3):
@@ -47,16 +98,21 @@ async def cut_list(env, variant, held):
                 await env.cycles(8)
                 if env._irq_high():
                     return env.cycle()
+            if env.cycle() - start > CUT_LIMIT:
+                env.fail(f"{variant}: the corrupted free-list entry was not popped within {CUT_LIMIT} cycles, "
+                         f"never-used pages by bank {watch.banks_with_never_used()}")
         env.log.info("%s: no cut after round %d, draining the held queues and trying again", variant, round_number)
         hold_ports(env, [])
-        await env.wait_settled(60_000)
+        await env.wait_settled(max(0, CUT_LIMIT - (env.cycle() - start)))
         hold_ports(env, held)
-    env.fail(f"{variant}: the corrupted free-list entry was never popped")
+    env.fail(f"{variant}: the corrupted free-list entry was never popped, never-used pages by bank "
+             f"{watch.banks_with_never_used()}")
 
 
 @cocotb.test()
 async def list_cut_rebuild(dut):
-    env = ErrorsEnv(dut, watchdog=1_500_000)
+    env = ErrorsEnv(dut, watchdog=150_000)
+    watch = BumpWatch(env)
     await env.start()
     geometry = env.geometry
     ports = geometry.num_ports
@@ -73,6 +129,8 @@ async def list_cut_rebuild(dut):
     variants = ("allocations only", "frees into the bank", "pops on both lists")
     for number, variant in enumerate(variants, 1):
         env.log.info("cut %d (%s): a double-bit error on the next free-list push", number, variant)
+        if variant == "pops on both lists":
+            await use_every_page(env, watch)
         await env.clear_irqs()
         stop = None
         if variant != "allocations only":
@@ -91,7 +149,7 @@ async def list_cut_rebuild(dut):
         # Pops of held allocations reach the corrupted entry, which cuts the bank's lists
         mark_free = len(env.pages.free_log)
         mark_alloc = len(env.pages.alloc_log)
-        seen = await cut_list(env, variant, held)
+        seen = await cut_list(env, variant, held, watch)
         rebuilding = await env.read("BANK_REBUILD")
         status = await env.fields("STATUS")
         banks = [bank for bank in range(geometry.num_banks) if rebuilding >> bank & 1]
@@ -99,6 +157,12 @@ async def list_cut_rebuild(dut):
         if len(banks) != 1 or not status["REBUILD"]:
             env.fail(f"cut {number}: BANK_REBUILD 0x{rebuilding:x} and STATUS.REBUILD {status['REBUILD']} after a cut")
         bank = banks[0]
+        never_used = watch.never_used(bank)
+        env.log.info("cut %d: %d never-used pages in bank %d, BANK_AWAKE 0x%x", number, never_used, bank,
+                     await env.read("BANK_AWAKE"))
+        if variant == "pops on both lists" and never_used:
+            env.fail(f"cut {number}: bank {bank} has {never_used} never-used pages, which every bank had used up "
+                     "before the arming")
 
         # The rebuild ends with its own interrupt, which may already be set when it is enabled
         await env.write("IRQ_ENABLE", irq_mask("REBUILD_DONE"))
@@ -145,6 +209,8 @@ async def list_cut_rebuild(dut):
 
     for variant, bank, near, during in env.cut_report:
         env.log.info("%s: bank %d, %d frees just before the cut, %d during the rebuild", variant, bank, near, during)
+    if watch.excess:
+        env.fail(f"banks gave more pages from their bump region than they hold, first (cycle, bank) {watch.excess[0]}")
     env.finish()
 
 
@@ -415,10 +481,6 @@ async def scrub_random_state(dut):
     env.finish()
 
 
-# Known issue: the third cut's corrupted push can land at the bottom of a list in a bank that still has
-# never-used pages, and such a bank refills its cache from them and pops no list, so the cut is not reached
-@pytest.mark.xfail(reason="known issue: the corrupted push of the third cut lands in a bank with never-used "
-                   "pages left, which pops no list, so the cut is not reached", strict=False)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_list_cut_rebuild(which):
     run_top(which, __file__, "list_cut_rebuild")
