@@ -697,7 +697,11 @@ Tests
        allocations only, with walkers freeing into every bank, and under
        traffic on every port. The last two aim at CE-6 and CE-7 of the
        model document, and the log counts the frees into the bank in the 12
-       cycles before the cut and during the rebuild. The top level shows
+       cycles before the cut and during the rebuild. Before the third
+       cut every bank is kept awake and the buffer is filled and drained
+       until no bank has a never-used page left (counted from the null link
+       writes of each bank), because a bank with never-used pages pops no
+       list and would never read the corrupted entry. The top level shows
        neither the scan index nor pops per list, so a free in the cycle the
        scan reads its index (CE-7) and a pop in flight on the other list
        (CE-5) are reached here only by chance. The allocator unit forces
@@ -1201,13 +1205,8 @@ cannot hide a later regression of the same point.
 Known issues
 ------------
 
-Four test cases are marked as expected failures: two cases that the tests do
+Three test cases are marked as expected failures: one case that the tests do
 not reach, and two that show the released-frame count bound missed.
-
-* ``test_top_list_cut_rebuild``: the third cut's corrupted push lands at the
-  bottom of a list in a bank that still has never-used pages, which refills
-  its cache from them and pops no list, so the cut is not reached. The first
-  two cuts pass.
 
 * ``test_top_page_faults_in_one_cycle``: the counts of double frees and
   refused allocations are exact, but no two page faults fall in one cycle.

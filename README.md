@@ -382,13 +382,6 @@ None of the issues below corrupts data or hangs the block.
   and no proof covers the audit's rebuild and sweep, cut-through copies and writer ends in the
   queue, or a flush finishing within its bound (the harness simulation checks it). The four-bank
   allocator proof with lists (`make -C formal open`) is not in CI.
-- `test_top_list_cut_rebuild` is an expected failure. Its third cut arms a double-bit error on the
-  next free-list push, and on this RTL that push lands at the bottom of a list in a bank that still
-  has never-used pages. Such a bank refills its cache from them and pops no list, so the corrupted
-  entry is never read and the cut is not reached within the test's three rounds (a monitor showed no
-  access to the entry, no allocation of its page and the list growing above it). No fault of the
-  design was found. Arming the error on a page at the top of a list in a bank with no never-used
-  pages left would reach the case again. The first two cuts pass.
 - `test_top_page_faults_in_one_cycle` is an expected failure: the design takes one free a cycle,
   which the specification does not require, and a refused allocation shows at no port, so two page
   faults in one cycle cannot be made from the ports. The register file's unit test drives that case.
