@@ -44,8 +44,10 @@ module ism_bank
   logic       [NUM_PORTS-1:0]                read_pop;
   logic       [NUM_PORTS-1:0]                head_valid_r;
   logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] head_hit_r;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] head_hit_nxt;
   index_t     [NUM_PORTS-1:0]                head_index_r;
   read_prio_e [NUM_PORTS-1:0]                head_prio_r;
+  read_prio_e [NUM_PORTS-1:0]                head_prio_nxt;
   logic       [NUM_PORTS-1:0]                spare_valid_r;
   page_t      [NUM_PORTS-1:0]                spare_page_r;
   read_prio_e [NUM_PORTS-1:0]                spare_prio_r;
@@ -65,6 +67,25 @@ module ism_bank
     assign head_load       = !head_valid_r[port] || read_pop[port];
     assign head_from_spare = head_load && spare_valid_r[port];
 
+    // Name the next head's bank and priority, which the slices also take for their write ready
+    logic       [NUM_BANKS-1:0] hit_nxt;
+    read_prio_e                 prio_nxt;
+
+    always_comb begin
+      hit_nxt  = head_hit_r[port];
+      prio_nxt = head_prio_r[port];
+      if (head_from_spare) begin
+        hit_nxt  = bank_select(spare_page_r[port]);
+        prio_nxt = spare_prio_r[port];
+      end else if (head_load) begin
+        hit_nxt  = read_accept[port] ? bank_select(i_read_page[port]) : '0;
+        prio_nxt = i_read_prio[port];
+      end
+    end
+
+    assign head_hit_nxt[port]  = hit_nxt;
+    assign head_prio_nxt[port] = prio_nxt;
+
     // A read is taken only while the spare is empty, so it goes to the head if that moves on and to
     // the spare otherwise
     always_ff @(posedge i_clk) begin
@@ -75,11 +96,10 @@ module ism_bank
       end else begin
         if (head_from_spare) begin
           head_valid_r[port] <= 1'b1;
-          head_hit_r[port]   <= bank_select(spare_page_r[port]);
         end else if (head_load) begin
           head_valid_r[port] <= read_accept[port];
-          head_hit_r[port]   <= read_accept[port] ? bank_select(i_read_page[port]) : '0;
         end
+        head_hit_r[port] <= hit_nxt;
         spare_valid_r[port] <= (read_accept[port] || spare_valid_r[port]) && !head_load;
       end
     end
@@ -87,11 +107,10 @@ module ism_bank
     always_ff @(posedge i_clk) begin
       if (head_from_spare) begin
         head_index_r[port] <= page_index(spare_page_r[port]);
-        head_prio_r[port]  <= spare_prio_r[port];
       end else if (head_load) begin
         head_index_r[port] <= page_index(i_read_page[port]);
-        head_prio_r[port]  <= i_read_prio[port];
       end
+      head_prio_r[port] <= prio_nxt;
       if (read_accept[port] && !head_load) begin
         spare_page_r[port] <= i_read_page[port];
         spare_prio_r[port] <= i_read_prio[port];
@@ -101,6 +120,7 @@ module ism_bank
 
   // Steer the slot heads to their banks
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_request;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] next_read_request;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_arrival;
   logic [NUM_BANKS-1:0]                spare_busy;
 
@@ -115,6 +135,15 @@ module ism_bank
     end
   end
 
+  // Steer the next heads apart, as they follow the grants that the present heads receive
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        next_read_request[bank][port] = head_hit_nxt[port][bank];
+      end
+    end
+  end
+
   // Bank slices: arbiter, macros and bank read register
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] read_grant;
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] data_port;
@@ -125,25 +154,27 @@ module ism_bank
     ism_bank_slice #(
         .BANK(bank)
     ) u_slice (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_shutdown        (i_shutdown[bank]),
-        .i_write_wait      (i_write_wait[bank]),
-        .i_light_sleep_idle(i_light_sleep_idle),
-        .o_write_ready     (o_write_ready[bank]),
-        .i_write_valid     (i_write_valid),
-        .i_write_page      (i_write_page),
-        .i_write_data      (write_data_r),
-        .i_read_request    (read_request[bank]),
-        .i_read_index      (head_index_r),
-        .i_read_prio       (head_prio_r),
-        .i_read_arrival    (read_arrival[bank] != '0),
-        .o_read_grant      (read_grant[bank]),
-        .o_data_port       (data_port[bank]),
-        .o_data            (bank_data[bank]),
-        .o_light_sleep     (o_light_sleep[bank]),
-        .o_access          (o_access[bank]),
-        .o_busy            (slice_busy[bank])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_shutdown         (i_shutdown[bank]),
+        .i_write_wait       (i_write_wait[bank]),
+        .i_light_sleep_idle (i_light_sleep_idle),
+        .o_write_ready      (o_write_ready[bank]),
+        .i_write_valid      (i_write_valid),
+        .i_write_page       (i_write_page),
+        .i_write_data       (write_data_r),
+        .i_read_request     (read_request[bank]),
+        .i_read_index       (head_index_r),
+        .i_read_prio        (head_prio_r),
+        .i_next_read_request(next_read_request[bank]),
+        .i_next_read_prio   (head_prio_nxt),
+        .i_read_arrival     (read_arrival[bank] != '0),
+        .o_read_grant       (read_grant[bank]),
+        .o_data_port        (data_port[bank]),
+        .o_data             (bank_data[bank]),
+        .o_light_sleep      (o_light_sleep[bank]),
+        .o_access           (o_access[bank]),
+        .o_busy             (slice_busy[bank])
     );
   end
 

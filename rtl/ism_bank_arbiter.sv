@@ -7,6 +7,8 @@ module ism_bank_arbiter
     input logic        i_rst_n,
     input logic        i_shutdown,
     input logic        i_write_wait,
+    input logic        i_next_shutdown,
+    input logic        i_next_write_wait,
     input logic        i_keep_awake,
     input logic [15:0] i_light_sleep_idle,
 
@@ -14,6 +16,9 @@ module ism_bank_arbiter
     input  logic   [NUM_PORTS-1:0] i_first_request,
     input  logic   [NUM_PORTS-1:0] i_scheduled_request,
     input  logic   [NUM_PORTS-1:0] i_best_effort_request,
+    input  logic                   i_next_first_any,
+    input  logic                   i_next_scheduled_any,
+    input  logic                   i_next_best_effort_any,
     input  index_t [NUM_PORTS-1:0] i_read_index,
     output logic   [NUM_PORTS-1:0] o_read_grant,
     input  logic                   i_write_hit,
@@ -71,10 +76,11 @@ module ism_bank_arbiter
 
   // Take a write in light sleep as well. The bank leaves light sleep on the next edge, which is
   // where the registered write reaches the memory, so writes never wait for the exit.
-  assign write_turn = (turn_r == TURN_WRITE) && i_write_wait;
-  assign o_write_ready = !i_shutdown && !first_any && !scheduled_any &&
-      (!best_effort_any || write_turn);
-  assign write_go = i_write_hit && o_write_ready;
+  logic  write_ready_r;
+
+  assign write_turn    = (turn_r == TURN_WRITE) && i_write_wait;
+  assign o_write_ready = write_ready_r;
+  assign write_go      = i_write_hit && o_write_ready;
 
   // Pick reads round robin within the winning priority
   function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
@@ -132,13 +138,22 @@ module ism_bank_arbiter
     end
   end
 
+  // Register the write ready from the next slot heads, controls and turn. It is the same function
+  // of those as the ready of the present state, so it takes the same value one edge later.
+  logic write_ready_nxt;
+
+  assign write_ready_nxt = !i_next_shutdown && !i_next_first_any && !i_next_scheduled_any &&
+      (!i_next_best_effort_any || ((turn_nxt == TURN_WRITE) && i_next_write_wait));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r <= '0;
-      turn_r    <= TURN_WRITE;
+      rr_mask_r     <= '0;
+      turn_r        <= TURN_WRITE;
+      write_ready_r <= 1'b0;
     end else begin
-      rr_mask_r <= rr_mask_nxt;
-      turn_r    <= turn_nxt;
+      rr_mask_r     <= rr_mask_nxt;
+      turn_r        <= turn_nxt;
+      write_ready_r <= write_ready_nxt;
     end
   end
 
@@ -170,6 +185,20 @@ module ism_bank_arbiter
 `endif
 
   // verilog_format: off
+`ifndef SYNTHESIS
+  // The registered write ready equals the function of the present state that it replaces
+  logic write_ready_state;
+
+  assign write_ready_state = !i_shutdown && !first_any && !scheduled_any &&
+      (!best_effort_any || write_turn);
+
+  a_write_ready_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_write_ready == write_ready_state)
+  else $error("%m: registered write ready %b, present state gives %b", o_write_ready,
+              write_ready_state);
+`endif
+
   // The write ready already leaves out every cycle with a read grant
   a_write_ready_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

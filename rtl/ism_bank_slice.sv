@@ -22,6 +22,8 @@ module ism_bank_slice
     input  index_t     [NUM_PORTS-1:0] i_read_index,
     input  read_prio_e [NUM_PORTS-1:0] i_read_prio,
     input  logic                       i_read_arrival,
+    input  logic       [NUM_PORTS-1:0] i_next_read_request,
+    input  read_prio_e [NUM_PORTS-1:0] i_next_read_prio,
     output logic       [NUM_PORTS-1:0] o_read_grant,
 
     // Registered read data and the port it returns to
@@ -38,23 +40,41 @@ module ism_bank_slice
   localparam int SLICE_READ_LATENCY = 3;
 
   // Sort the slot heads of this bank by priority
+  function automatic logic [NUM_PORTS-1:0] requests_at(
+      logic [NUM_PORTS-1:0] requests, read_prio_e [NUM_PORTS-1:0] prio, read_prio_e level);
+    logic [NUM_PORTS-1:0] selected;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      selected[port] = requests[port] && (prio[port] == level);
+    end
+    return selected;
+  endfunction
+
   logic [NUM_PORTS-1:0] first_request;
   logic [NUM_PORTS-1:0] scheduled_request;
   logic [NUM_PORTS-1:0] best_effort_request;
   logic                 write_hit;
 
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      first_request[port] = i_read_request[port] && (i_read_prio[port] == READ_PRIO_FIRST);
-      scheduled_request[port] = i_read_request[port] && (i_read_prio[port] == READ_PRIO_SCHEDULED);
-      best_effort_request[port] = i_read_request[port] && (i_read_prio[port] == READ_PRIO_BEST_EFFORT);
-    end
-  end
+  assign first_request       = requests_at(i_read_request, i_read_prio, READ_PRIO_FIRST);
+  assign scheduled_request   = requests_at(i_read_request, i_read_prio, READ_PRIO_SCHEDULED);
+  assign best_effort_request = requests_at(i_read_request, i_read_prio, READ_PRIO_BEST_EFFORT);
+
+  // Sort the next cycle's slot heads the same way, for the registered write ready
+  logic [NUM_PORTS-1:0] next_first_request;
+  logic [NUM_PORTS-1:0] next_scheduled_request;
+  logic [NUM_PORTS-1:0] next_best_effort_request;
+
+  assign next_first_request = requests_at(i_next_read_request, i_next_read_prio, READ_PRIO_FIRST);
+  assign next_scheduled_request = requests_at(
+      i_next_read_request, i_next_read_prio, READ_PRIO_SCHEDULED
+  );
+  assign next_best_effort_request = requests_at(
+      i_next_read_request, i_next_read_prio, READ_PRIO_BEST_EFFORT
+  );
 
   assign write_hit = i_write_valid && (page_bank(i_write_page) == BANK_W'(BANK));
 
-  // Register the power controls for the arbiter, so the write ready comes from flops only. The
-  // macro and the light-sleep counter still take them at once.
+  // Register the power controls for the arbiter, which registers the write ready from their inputs.
+  // The macro and the light-sleep counter still take them at once.
   logic shutdown_r;
   logic write_wait_r;
 
@@ -75,24 +95,29 @@ module ism_bank_slice
   logic   light_sleep;
 
   ism_bank_arbiter u_arbiter (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_shutdown           (shutdown_r),
-      .i_write_wait         (write_wait_r),
-      .i_keep_awake         (i_read_arrival || i_write_wait || i_shutdown),
-      .i_light_sleep_idle   (i_light_sleep_idle),
-      .i_first_request      (first_request),
-      .i_scheduled_request  (scheduled_request),
-      .i_best_effort_request(best_effort_request),
-      .i_read_index         (i_read_index),
-      .o_read_grant         (o_read_grant),
-      .i_write_hit          (write_hit),
-      .i_write_index        (page_index(i_write_page)),
-      .o_write_ready        (o_write_ready),
-      .o_memory_enable      (memory_enable),
-      .o_memory_write       (memory_write),
-      .o_memory_index       (memory_index),
-      .o_light_sleep        (light_sleep)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_shutdown            (shutdown_r),
+      .i_write_wait          (write_wait_r),
+      .i_next_shutdown       (i_shutdown),
+      .i_next_write_wait     (i_write_wait),
+      .i_keep_awake          (i_read_arrival || i_write_wait || i_shutdown),
+      .i_light_sleep_idle    (i_light_sleep_idle),
+      .i_first_request       (first_request),
+      .i_scheduled_request   (scheduled_request),
+      .i_best_effort_request (best_effort_request),
+      .i_next_first_any      (next_first_request != '0),
+      .i_next_scheduled_any  (next_scheduled_request != '0),
+      .i_next_best_effort_any(next_best_effort_request != '0),
+      .i_read_index          (i_read_index),
+      .o_read_grant          (o_read_grant),
+      .i_write_hit           (write_hit),
+      .i_write_index         (page_index(i_write_page)),
+      .o_write_ready         (o_write_ready),
+      .o_memory_enable       (memory_enable),
+      .o_memory_write        (memory_write),
+      .o_memory_index        (memory_index),
+      .o_light_sleep         (light_sleep)
   );
 
   assign o_light_sleep = light_sleep;
