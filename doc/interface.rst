@@ -637,12 +637,11 @@ in the units.
 ============ ============================ =========================================
 Unit         Output                       Combinational from
 ============ ============================ =========================================
-``ism_bank`` None                         The read ready, write ready and busy
-                                          flags come from flops: the read slots,
-                                          the bank state and the bank's own
-                                          registers of the shutdown and write-wait
-                                          controls. A write goes from its inputs
-                                          into the macro registers only.
+``ism_bank`` None                         The write ready and busy flags of each
+                                          bank come from their own registers, and
+                                          the read readies from the read slots. A
+                                          write goes from its inputs into the
+                                          macro registers only.
 ``ism_link`` None                         Every request waits in an input slot,
                                           and the readies, read responses,
                                           chain-write completions, busy flags and

@@ -51,6 +51,8 @@ module ism_bank
   logic       [NUM_PORTS-1:0]                spare_valid_r;
   page_t      [NUM_PORTS-1:0]                spare_page_r;
   read_prio_e [NUM_PORTS-1:0]                spare_prio_r;
+  logic       [NUM_PORTS-1:0]                spare_valid_nxt;
+  bank_t      [NUM_PORTS-1:0]                spare_bank_nxt;
 
   function automatic logic [NUM_BANKS-1:0] bank_select(page_t page);
     return NUM_BANKS'(1) << page_bank(page);
@@ -86,6 +88,14 @@ module ism_bank
     assign head_hit_nxt[port]  = hit_nxt;
     assign head_prio_nxt[port] = prio_nxt;
 
+    // Name the next spare's bank, for the registered busy flags. A spare that stays keeps its page,
+    // and a new one takes the read of this cycle.
+    page_t next_spare_page;
+
+    assign next_spare_page       = spare_valid_r[port] ? spare_page_r[port] : i_read_page[port];
+    assign spare_valid_nxt[port] = (read_accept[port] || spare_valid_r[port]) && !head_load;
+    assign spare_bank_nxt[port]  = page_bank(next_spare_page);
+
     // A read is taken only while the spare is empty, so it goes to the head if that moves on and to
     // the spare otherwise
     always_ff @(posedge i_clk) begin
@@ -100,7 +110,7 @@ module ism_bank
           head_valid_r[port] <= read_accept[port];
         end
         head_hit_r[port] <= hit_nxt;
-        spare_valid_r[port] <= (read_accept[port] || spare_valid_r[port]) && !head_load;
+        spare_valid_r[port] <= spare_valid_nxt[port];
       end
     end
 
@@ -135,11 +145,15 @@ module ism_bank
     end
   end
 
-  // Steer the next heads apart, as they follow the grants that the present heads receive
+  // Steer the next heads and spares apart, as they follow the grants that the present heads receive
+  logic [NUM_BANKS-1:0] next_spare_busy;
+
   always_comb begin
+    next_spare_busy = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         next_read_request[bank][port] = head_hit_nxt[port][bank];
+        next_spare_busy[bank] |= spare_valid_nxt[port] && (spare_bank_nxt[port] == BANK_W'(bank));
       end
     end
   end
@@ -149,6 +163,7 @@ module ism_bank
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] data_port;
   cell_data_t [NUM_BANKS-1:0]                bank_data;
   logic       [NUM_BANKS-1:0]                slice_busy;
+  logic       [NUM_BANKS-1:0]                slice_next_busy;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     ism_bank_slice #(
@@ -174,12 +189,24 @@ module ism_bank
         .o_data             (bank_data[bank]),
         .o_light_sleep      (o_light_sleep[bank]),
         .o_access           (o_access[bank]),
-        .o_busy             (slice_busy[bank])
+        .o_busy             (slice_busy[bank]),
+        .o_next_busy        (slice_next_busy[bank])
     );
   end
 
-  // Count a read waiting in a spare slot as pending in its bank
-  assign o_busy = slice_busy | spare_busy;
+  // Register the busy flags from the next cycle's slices and spares. A read waiting in a spare slot
+  // counts as pending in its bank.
+  logic [NUM_BANKS-1:0] busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= slice_next_busy | next_spare_busy;
+    end
+  end
+
+  assign o_busy = busy_r;
 
   // Grant at most one read per port, and free its slot head
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_bank;
@@ -233,6 +260,14 @@ module ism_bank
   bank_t write_bank;
 
   assign write_bank = page_bank(i_write_page);
+
+`ifndef SYNTHESIS
+  // The registered busy flags equal the function of the present state that they replace
+  a_busy_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_busy == (slice_busy | spare_busy))
+  else $error("%m: registered busy %b, present state gives %b", o_busy, slice_busy | spare_busy);
+`endif
 
   // Writes only go to ready banks
   a_write_ready :

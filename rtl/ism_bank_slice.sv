@@ -33,7 +33,8 @@ module ism_bank_slice
     // Status
     output logic o_light_sleep,
     output logic o_access,
-    output logic o_busy
+    output logic o_busy,
+    output logic o_next_busy
 );
 
   // Cycles from the grant to the registered data
@@ -73,8 +74,8 @@ module ism_bank_slice
 
   assign write_hit = i_write_valid && (page_bank(i_write_page) == BANK_W'(BANK));
 
-  // Register the power controls for the arbiter, which registers the write ready from their inputs.
-  // The macro and the light-sleep counter still take them at once.
+  // Register the power controls for the arbiter's reads and turn. Its write-ready register takes
+  // the inputs as the next controls, and the macro and the light-sleep counter take them at once.
   logic shutdown_r;
   logic write_wait_r;
 
@@ -208,6 +209,10 @@ module ism_bank_slice
   // no longer needs the macro, so it does not hold the bank. A write of this cycle is left out,
   // as its page is allocated and keeps the bank from shutdown anyway.
   assign o_busy = (i_read_request != '0) || memory_enable_r || output_valid_r;
+
+  // Give the same flag for the next cycle, which the bank unit registers
+  assign o_next_busy = (i_next_read_request != '0) || memory_enable ||
+      (memory_enable_r && !memory_write_r);
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;
