@@ -52,6 +52,7 @@ class Bench:
         self.request = [None] * self.ports
         self.in_flight = [[] for _ in range(self.ports)]
         self.write_wait = 0
+        self.shutdown = 0
 
     def page(self, bank, index):
         return (bank << self.index_w) | index
@@ -96,6 +97,7 @@ class Bench:
         dut.i_read_page.value = pack([r[0] if r else 0 for r in self.request], self.page_w)
         dut.i_read_prio.value = pack([r[1] if r else 0 for r in self.request], PRIO_W)
         dut.i_write_wait.value = self.write_wait
+        dut.i_shutdown.value = self.shutdown
         dut.i_write_valid.value = 0
         await Timer(SETTLE_NS, unit="ns")
 
@@ -155,13 +157,29 @@ class Bench:
         assert not any(self.request), f"reads never accepted: {self.request}"
         assert not any(self.in_flight), f"reads never returned: {self.in_flight}"
 
-    async def prefill(self):
-        for bank in range(self.banks):
+    async def prefill(self, banks=None):
+        for bank in range(self.banks) if banks is None else banks:
             for index in range(PAGES_USED):
                 page = self.page(bank, index)
                 while not await self.step((page, self.random_data())):
                     pass
         self.dut._log.info("bank: %d pages written before the reads", self.writes)
+
+    def offer_reads(self, closed=()):
+        """Give every idle port a random read of an open bank."""
+        open_banks = [bank for bank in range(self.banks) if bank not in closed]
+        for port in range(self.ports):
+            if self.request[port] is None and self.rng.random() < 0.6:
+                page = self.page(self.rng.choice(open_banks), self.rng.randrange(PAGES_USED))
+                prio = self.rng.choice([BEST_EFFORT, BEST_EFFORT, SCHEDULED, FIRST])
+                self.request[port] = (page, prio)
+
+    def random_write(self, banks):
+        page = self.page(self.rng.choice(banks), self.rng.randrange(PAGES_USED))
+        return page, self.random_data()
+
+    def bank_of(self, page):
+        return page >> self.index_w
 
 
 @cocotb.test()
@@ -172,14 +190,9 @@ async def random_traffic(dut):
 
     write = None
     for _ in range(4000):
-        for port in range(bench.ports):
-            if bench.request[port] is None and bench.rng.random() < 0.6:
-                page = bench.page(bench.rng.randrange(bench.banks), bench.rng.randrange(PAGES_USED))
-                prio = bench.rng.choice([BEST_EFFORT, BEST_EFFORT, SCHEDULED, FIRST])
-                bench.request[port] = (page, prio)
+        bench.offer_reads()
         if write is None and bench.rng.random() < 0.5:
-            page = bench.page(bench.rng.randrange(bench.banks), bench.rng.randrange(PAGES_USED))
-            write = (page, bench.random_data())
+            write = bench.random_write(range(bench.banks))
         if await bench.step(write):
             write = None
         # Quiet spells let the banks enter light sleep. Held reads stay held until taken.
@@ -267,3 +280,62 @@ async def sleep_exit(dut):
         waits = bench.slot_cycles[start:]
         assert waits and set(waits) == {1}, f"cycle {bench.cycle}: reads of sleeping banks waited {waits} in the slot"
     dut._log.info("bank: %d reads of sleeping banks, each granted in the cycle after its slot took it", checked)
+
+
+@cocotb.test()
+async def shutdown(dut):
+    bench = Bench(dut)
+    await bench.start(light_sleep_idle=6)
+    await bench.prefill()
+
+    # Drain one bank at a time under random traffic to the others, shut it down while writes wait for
+    # it, then wake it, write its pages again and open it to reads
+    rounds = 24
+    refused = 0
+    write = None
+    for _ in range(rounds):
+        bank = bench.rng.randrange(bench.banks)
+        others = [other for other in range(bench.banks) if other != bank]
+        if write is not None and bench.bank_of(write[0]) == bank:
+            write = None
+
+        # Wait until no read for the bank is held and the bank reports idle
+        for _ in range(200):
+            held = any(request is not None and bench.bank_of(request[0]) == bank for request in bench.request)
+            if not held and not (int(dut.o_busy.value) >> bank) & 1:
+                break
+            bench.offer_reads(closed=(bank,))
+            if write is None and bench.rng.random() < 0.5:
+                write = bench.random_write(others)
+            if await bench.step(write):
+                write = None
+        assert not (int(dut.o_busy.value) >> bank) & 1, f"cycle {bench.cycle}: bank {bank} never went idle"
+
+        # Shut the bank down, and offer it writes from the cycle after
+        bench.shutdown = 1 << bank
+        for index in range(PAGES_USED):
+            bench.history.setdefault(bench.page(bank, index), []).append((bench.cycle, None))
+        for cycle in range(bench.rng.randint(4, 12)):
+            bench.offer_reads(closed=(bank,))
+            if cycle > 0 and bench.rng.random() < 0.5:
+                assert not await bench.step(bench.random_write([bank])), \
+                    f"cycle {bench.cycle}: write taken by shut-down bank {bank}"
+                refused += 1
+                continue
+            if write is None and bench.rng.random() < 0.5:
+                write = bench.random_write(others)
+            if await bench.step(write):
+                write = None
+
+        # Wake the bank, which must take a write in the next cycle
+        bench.shutdown = 0
+        await bench.step()
+        assert (int(dut.o_write_ready.value) >> bank) & 1, \
+            f"cycle {bench.cycle}: bank {bank} not ready in the cycle after its shutdown"
+        await bench.prefill([bank])
+    await bench.drain()
+
+    dut._log.info("bank: %d shutdowns, %d writes refused by shut-down banks, %d reads returned", rounds, refused,
+                  bench.returned)
+    assert bench.returned == bench.accepted
+    assert refused > rounds

@@ -26,8 +26,10 @@ CASES = [
     ("small", "full_rate", 502),
     ("small", "read_after_write", 503),
     ("small", "sleep_exit", 504),
+    ("small", "shutdown", 505),
     ("large", "random_traffic", 601),
     ("large", "full_rate", 602),
+    ("large", "shutdown", 603),
 ]
 
 
