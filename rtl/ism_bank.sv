@@ -43,11 +43,12 @@ module ism_bank
   logic       [NUM_PORTS-1:0]                read_accept;
   logic       [NUM_PORTS-1:0]                read_pop;
   logic       [NUM_PORTS-1:0]                head_valid_r;
+  logic       [NUM_PORTS-1:0]                head_load;
   logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] head_hit_r;
-  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] head_hit_nxt;
   index_t     [NUM_PORTS-1:0]                head_index_r;
   read_prio_e [NUM_PORTS-1:0]                head_prio_r;
-  read_prio_e [NUM_PORTS-1:0]                head_prio_nxt;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] load_hit;
+  read_prio_e [NUM_PORTS-1:0]                load_prio;
   logic       [NUM_PORTS-1:0]                spare_valid_r;
   page_t      [NUM_PORTS-1:0]                spare_page_r;
   read_prio_e [NUM_PORTS-1:0]                spare_prio_r;
@@ -62,38 +63,36 @@ module ism_bank
   assign read_accept  = i_read_valid & o_read_ready;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slot
-    logic head_load;
     logic head_from_spare;
 
     // Refill the head from the spare first, so reads leave in the order they came
-    assign head_load       = !head_valid_r[port] || read_pop[port];
-    assign head_from_spare = head_load && spare_valid_r[port];
+    assign head_load[port] = !head_valid_r[port] || read_pop[port];
+    assign head_from_spare = head_load[port] && spare_valid_r[port];
 
-    // Name the next head's bank and priority, which the slices also take for their write ready
+    // Name the bank and priority that a refill takes, which the slices also sort for their write
+    // ready. The late refill choice then selects between these and the present head.
     logic       [NUM_BANKS-1:0] hit_nxt;
     read_prio_e                 prio_nxt;
 
     always_comb begin
-      hit_nxt  = head_hit_r[port];
-      prio_nxt = head_prio_r[port];
-      if (head_from_spare) begin
-        hit_nxt  = bank_select(spare_page_r[port]);
-        prio_nxt = spare_prio_r[port];
-      end else if (head_load) begin
-        hit_nxt  = read_accept[port] ? bank_select(i_read_page[port]) : '0;
-        prio_nxt = i_read_prio[port];
+      if (spare_valid_r[port]) begin
+        load_hit[port]  = bank_select(spare_page_r[port]);
+        load_prio[port] = spare_prio_r[port];
+      end else begin
+        load_hit[port]  = read_accept[port] ? bank_select(i_read_page[port]) : '0;
+        load_prio[port] = i_read_prio[port];
       end
     end
 
-    assign head_hit_nxt[port]  = hit_nxt;
-    assign head_prio_nxt[port] = prio_nxt;
+    assign hit_nxt  = head_load[port] ? load_hit[port] : head_hit_r[port];
+    assign prio_nxt = head_load[port] ? load_prio[port] : head_prio_r[port];
 
     // Name the next spare's bank, for the registered busy flags. A spare that stays keeps its page,
     // and a new one takes the read of this cycle.
     page_t next_spare_page;
 
     assign next_spare_page       = spare_valid_r[port] ? spare_page_r[port] : i_read_page[port];
-    assign spare_valid_nxt[port] = (read_accept[port] || spare_valid_r[port]) && !head_load;
+    assign spare_valid_nxt[port] = (read_accept[port] || spare_valid_r[port]) && !head_load[port];
     assign spare_bank_nxt[port]  = page_bank(next_spare_page);
 
     // A read is taken only while the spare is empty, so it goes to the head if that moves on and to
@@ -106,7 +105,7 @@ module ism_bank
       end else begin
         if (head_from_spare) begin
           head_valid_r[port] <= 1'b1;
-        end else if (head_load) begin
+        end else if (head_load[port]) begin
           head_valid_r[port] <= read_accept[port];
         end
         head_hit_r[port] <= hit_nxt;
@@ -117,11 +116,11 @@ module ism_bank
     always_ff @(posedge i_clk) begin
       if (head_from_spare) begin
         head_index_r[port] <= page_index(spare_page_r[port]);
-      end else if (head_load) begin
+      end else if (head_load[port]) begin
         head_index_r[port] <= page_index(i_read_page[port]);
       end
       head_prio_r[port] <= prio_nxt;
-      if (read_accept[port] && !head_load) begin
+      if (read_accept[port] && !head_load[port]) begin
         spare_page_r[port] <= i_read_page[port];
         spare_prio_r[port] <= i_read_prio[port];
       end
@@ -130,7 +129,7 @@ module ism_bank
 
   // Steer the slot heads to their banks
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_request;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] next_read_request;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] load_request;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_arrival;
   logic [NUM_BANKS-1:0]                spare_busy;
 
@@ -145,14 +144,15 @@ module ism_bank
     end
   end
 
-  // Steer the next heads and spares apart, as they follow the grants that the present heads receive
+  // Steer the refills and next spares apart, as the refill choice follows the grants of the present
+  // heads
   logic [NUM_BANKS-1:0] next_spare_busy;
 
   always_comb begin
     next_spare_busy = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        next_read_request[bank][port] = head_hit_nxt[port][bank];
+        load_request[bank][port] = load_hit[port][bank];
         next_spare_busy[bank] |= spare_valid_nxt[port] && (spare_bank_nxt[port] == BANK_W'(bank));
       end
     end
@@ -169,28 +169,29 @@ module ism_bank
     ism_bank_slice #(
         .BANK(bank)
     ) u_slice (
-        .i_clk              (i_clk),
-        .i_rst_n            (i_rst_n),
-        .i_shutdown         (i_shutdown[bank]),
-        .i_write_wait       (i_write_wait[bank]),
-        .i_light_sleep_idle (i_light_sleep_idle),
-        .o_write_ready      (o_write_ready[bank]),
-        .i_write_valid      (i_write_valid),
-        .i_write_page       (i_write_page),
-        .i_write_data       (write_data_r),
-        .i_read_request     (read_request[bank]),
-        .i_read_index       (head_index_r),
-        .i_read_prio        (head_prio_r),
-        .i_next_read_request(next_read_request[bank]),
-        .i_next_read_prio   (head_prio_nxt),
-        .i_read_arrival     (read_arrival[bank] != '0),
-        .o_read_grant       (read_grant[bank]),
-        .o_data_port        (data_port[bank]),
-        .o_data             (bank_data[bank]),
-        .o_light_sleep      (o_light_sleep[bank]),
-        .o_access           (o_access[bank]),
-        .o_busy             (slice_busy[bank]),
-        .o_next_busy        (slice_next_busy[bank])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_shutdown        (i_shutdown[bank]),
+        .i_write_wait      (i_write_wait[bank]),
+        .i_light_sleep_idle(i_light_sleep_idle),
+        .o_write_ready     (o_write_ready[bank]),
+        .i_write_valid     (i_write_valid),
+        .i_write_page      (i_write_page),
+        .i_write_data      (write_data_r),
+        .i_read_request    (read_request[bank]),
+        .i_read_index      (head_index_r),
+        .i_read_prio       (head_prio_r),
+        .i_head_load       (head_load),
+        .i_load_request    (load_request[bank]),
+        .i_load_prio       (load_prio),
+        .i_read_arrival    (read_arrival[bank] != '0),
+        .o_read_grant      (read_grant[bank]),
+        .o_data_port       (data_port[bank]),
+        .o_data            (bank_data[bank]),
+        .o_light_sleep     (o_light_sleep[bank]),
+        .o_access          (o_access[bank]),
+        .o_busy            (slice_busy[bank]),
+        .o_next_busy       (slice_next_busy[bank])
     );
   end
 

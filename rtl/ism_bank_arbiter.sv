@@ -16,9 +16,10 @@ module ism_bank_arbiter
     input  logic   [NUM_PORTS-1:0] i_first_request,
     input  logic   [NUM_PORTS-1:0] i_scheduled_request,
     input  logic   [NUM_PORTS-1:0] i_best_effort_request,
-    input  logic                   i_next_first_any,
-    input  logic                   i_next_scheduled_any,
-    input  logic                   i_next_best_effort_any,
+    input  logic   [NUM_PORTS-1:0] i_head_load,
+    input  logic   [NUM_PORTS-1:0] i_load_first_request,
+    input  logic   [NUM_PORTS-1:0] i_load_scheduled_request,
+    input  logic   [NUM_PORTS-1:0] i_load_best_effort_request,
     input  index_t [NUM_PORTS-1:0] i_read_index,
     output logic   [NUM_PORTS-1:0] o_read_grant,
     input  logic                   i_write_hit,
@@ -82,15 +83,14 @@ module ism_bank_arbiter
   assign o_write_ready = write_ready_r;
   assign write_go      = i_write_hit && o_write_ready;
 
-  // Pick reads round robin within the winning priority
+  // Pick reads round robin within the winning priority. Each port checks the ports below it
+  // directly rather than through a chain, as the grants feed the slot refill and the write ready.
   function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
     logic [NUM_PORTS-1:0] first;
-    logic                 found;
-    first = '0;
-    found = 1'b0;
+    logic [NUM_PORTS-1:0] below;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      first[port] = requests[port] && !found;
-      found |= requests[port];
+      below       = (NUM_PORTS'(1) << port) - NUM_PORTS'(1);
+      first[port] = requests[port] && ((requests & below) == '0);
     end
     return first;
   endfunction
@@ -139,11 +139,22 @@ module ism_bank_arbiter
   end
 
   // Register the write ready from the next slot heads, controls and turn. It is the same function
-  // of those as the ready of the present state, so it takes the same value one edge later.
-  logic write_ready_nxt;
+  // of those as the ready of the present state, so it takes the same value one edge later. Each
+  // port's hold on writes is found for its present head and for its refill, and the refill choice,
+  // which follows the grants of every bank, selects between them last.
+  logic                 next_write_turn;
+  logic [NUM_PORTS-1:0] head_block;
+  logic [NUM_PORTS-1:0] load_block;
+  logic [NUM_PORTS-1:0] next_block;
+  logic                 write_ready_nxt;
 
-  assign write_ready_nxt = !i_next_shutdown && !i_next_first_any && !i_next_scheduled_any &&
-      (!i_next_best_effort_any || ((turn_nxt == TURN_WRITE) && i_next_write_wait));
+  assign next_write_turn = (turn_nxt == TURN_WRITE) && i_next_write_wait;
+  assign head_block = i_first_request | i_scheduled_request |
+      (next_write_turn ? '0 : i_best_effort_request);
+  assign load_block = i_load_first_request | i_load_scheduled_request |
+      (next_write_turn ? '0 : i_load_best_effort_request);
+  assign next_block = (head_block & ~i_head_load) | (load_block & i_head_load);
+  assign write_ready_nxt = !i_next_shutdown && (next_block == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

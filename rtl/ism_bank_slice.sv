@@ -22,8 +22,9 @@ module ism_bank_slice
     input  index_t     [NUM_PORTS-1:0] i_read_index,
     input  read_prio_e [NUM_PORTS-1:0] i_read_prio,
     input  logic                       i_read_arrival,
-    input  logic       [NUM_PORTS-1:0] i_next_read_request,
-    input  read_prio_e [NUM_PORTS-1:0] i_next_read_prio,
+    input  logic       [NUM_PORTS-1:0] i_head_load,
+    input  logic       [NUM_PORTS-1:0] i_load_request,
+    input  read_prio_e [NUM_PORTS-1:0] i_load_prio,
     output logic       [NUM_PORTS-1:0] o_read_grant,
 
     // Registered read data and the port it returns to
@@ -59,18 +60,14 @@ module ism_bank_slice
   assign scheduled_request   = requests_at(i_read_request, i_read_prio, READ_PRIO_SCHEDULED);
   assign best_effort_request = requests_at(i_read_request, i_read_prio, READ_PRIO_BEST_EFFORT);
 
-  // Sort the next cycle's slot heads the same way, for the registered write ready
-  logic [NUM_PORTS-1:0] next_first_request;
-  logic [NUM_PORTS-1:0] next_scheduled_request;
-  logic [NUM_PORTS-1:0] next_best_effort_request;
+  // Sort the heads that the refilling slots take, for the registered write ready
+  logic [NUM_PORTS-1:0] load_first_request;
+  logic [NUM_PORTS-1:0] load_scheduled_request;
+  logic [NUM_PORTS-1:0] load_best_effort_request;
 
-  assign next_first_request = requests_at(i_next_read_request, i_next_read_prio, READ_PRIO_FIRST);
-  assign next_scheduled_request = requests_at(
-      i_next_read_request, i_next_read_prio, READ_PRIO_SCHEDULED
-  );
-  assign next_best_effort_request = requests_at(
-      i_next_read_request, i_next_read_prio, READ_PRIO_BEST_EFFORT
-  );
+  assign load_first_request = requests_at(i_load_request, i_load_prio, READ_PRIO_FIRST);
+  assign load_scheduled_request = requests_at(i_load_request, i_load_prio, READ_PRIO_SCHEDULED);
+  assign load_best_effort_request = requests_at(i_load_request, i_load_prio, READ_PRIO_BEST_EFFORT);
 
   assign write_hit = i_write_valid && (page_bank(i_write_page) == BANK_W'(BANK));
 
@@ -96,29 +93,30 @@ module ism_bank_slice
   logic   light_sleep;
 
   ism_bank_arbiter u_arbiter (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_shutdown            (shutdown_r),
-      .i_write_wait          (write_wait_r),
-      .i_next_shutdown       (i_shutdown),
-      .i_next_write_wait     (i_write_wait),
-      .i_keep_awake          (i_read_arrival || i_write_wait || i_shutdown),
-      .i_light_sleep_idle    (i_light_sleep_idle),
-      .i_first_request       (first_request),
-      .i_scheduled_request   (scheduled_request),
-      .i_best_effort_request (best_effort_request),
-      .i_next_first_any      (next_first_request != '0),
-      .i_next_scheduled_any  (next_scheduled_request != '0),
-      .i_next_best_effort_any(next_best_effort_request != '0),
-      .i_read_index          (i_read_index),
-      .o_read_grant          (o_read_grant),
-      .i_write_hit           (write_hit),
-      .i_write_index         (page_index(i_write_page)),
-      .o_write_ready         (o_write_ready),
-      .o_memory_enable       (memory_enable),
-      .o_memory_write        (memory_write),
-      .o_memory_index        (memory_index),
-      .o_light_sleep         (light_sleep)
+      .i_clk                     (i_clk),
+      .i_rst_n                   (i_rst_n),
+      .i_shutdown                (shutdown_r),
+      .i_write_wait              (write_wait_r),
+      .i_next_shutdown           (i_shutdown),
+      .i_next_write_wait         (i_write_wait),
+      .i_keep_awake              (i_read_arrival || i_write_wait || i_shutdown),
+      .i_light_sleep_idle        (i_light_sleep_idle),
+      .i_first_request           (first_request),
+      .i_scheduled_request       (scheduled_request),
+      .i_best_effort_request     (best_effort_request),
+      .i_head_load               (i_head_load),
+      .i_load_first_request      (load_first_request),
+      .i_load_scheduled_request  (load_scheduled_request),
+      .i_load_best_effort_request(load_best_effort_request),
+      .i_read_index              (i_read_index),
+      .o_read_grant              (o_read_grant),
+      .i_write_hit               (write_hit),
+      .i_write_index             (page_index(i_write_page)),
+      .o_write_ready             (o_write_ready),
+      .o_memory_enable           (memory_enable),
+      .o_memory_write            (memory_write),
+      .o_memory_index            (memory_index),
+      .o_light_sleep             (light_sleep)
   );
 
   assign o_light_sleep = light_sleep;
@@ -211,8 +209,8 @@ module ism_bank_slice
   assign o_busy = (i_read_request != '0) || memory_enable_r || output_valid_r;
 
   // Give the same flag for the next cycle, which the bank unit registers
-  assign o_next_busy = (i_next_read_request != '0) || memory_enable ||
-      (memory_enable_r && !memory_write_r);
+  assign o_next_busy = (((i_read_request & ~i_head_load) | (i_load_request & i_head_load)) != '0) ||
+      memory_enable || (memory_enable_r && !memory_write_r);
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;
