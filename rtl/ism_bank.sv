@@ -43,12 +43,17 @@ module ism_bank
   logic       [NUM_PORTS-1:0]                read_accept;
   logic       [NUM_PORTS-1:0]                read_pop;
   logic       [NUM_PORTS-1:0]                head_valid_r;
+  logic       [NUM_PORTS-1:0]                head_load;
   logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] head_hit_r;
   index_t     [NUM_PORTS-1:0]                head_index_r;
   read_prio_e [NUM_PORTS-1:0]                head_prio_r;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] load_hit;
+  read_prio_e [NUM_PORTS-1:0]                load_prio;
   logic       [NUM_PORTS-1:0]                spare_valid_r;
   page_t      [NUM_PORTS-1:0]                spare_page_r;
   read_prio_e [NUM_PORTS-1:0]                spare_prio_r;
+  logic       [NUM_PORTS-1:0]                spare_valid_nxt;
+  bank_t      [NUM_PORTS-1:0]                spare_bank_nxt;
 
   function automatic logic [NUM_BANKS-1:0] bank_select(page_t page);
     return NUM_BANKS'(1) << page_bank(page);
@@ -58,12 +63,37 @@ module ism_bank
   assign read_accept  = i_read_valid & o_read_ready;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slot
-    logic head_load;
     logic head_from_spare;
 
     // Refill the head from the spare first, so reads leave in the order they came
-    assign head_load       = !head_valid_r[port] || read_pop[port];
-    assign head_from_spare = head_load && spare_valid_r[port];
+    assign head_load[port] = !head_valid_r[port] || read_pop[port];
+    assign head_from_spare = head_load[port] && spare_valid_r[port];
+
+    // Name the bank and priority that a refill takes, which the slices also sort for their write
+    // ready. The late refill choice then selects between these and the present head.
+    logic       [NUM_BANKS-1:0] hit_nxt;
+    read_prio_e                 prio_nxt;
+
+    always_comb begin
+      if (spare_valid_r[port]) begin
+        load_hit[port]  = bank_select(spare_page_r[port]);
+        load_prio[port] = spare_prio_r[port];
+      end else begin
+        load_hit[port]  = read_accept[port] ? bank_select(i_read_page[port]) : '0;
+        load_prio[port] = i_read_prio[port];
+      end
+    end
+
+    assign hit_nxt  = head_load[port] ? load_hit[port] : head_hit_r[port];
+    assign prio_nxt = head_load[port] ? load_prio[port] : head_prio_r[port];
+
+    // Name the next spare's bank, for the registered busy flags. A spare that stays keeps its page,
+    // and a new one takes the read of this cycle.
+    page_t next_spare_page;
+
+    assign next_spare_page       = spare_valid_r[port] ? spare_page_r[port] : i_read_page[port];
+    assign spare_valid_nxt[port] = (read_accept[port] || spare_valid_r[port]) && !head_load[port];
+    assign spare_bank_nxt[port]  = page_bank(next_spare_page);
 
     // A read is taken only while the spare is empty, so it goes to the head if that moves on and to
     // the spare otherwise
@@ -75,24 +105,22 @@ module ism_bank
       end else begin
         if (head_from_spare) begin
           head_valid_r[port] <= 1'b1;
-          head_hit_r[port]   <= bank_select(spare_page_r[port]);
-        end else if (head_load) begin
+        end else if (head_load[port]) begin
           head_valid_r[port] <= read_accept[port];
-          head_hit_r[port]   <= read_accept[port] ? bank_select(i_read_page[port]) : '0;
         end
-        spare_valid_r[port] <= (read_accept[port] || spare_valid_r[port]) && !head_load;
+        head_hit_r[port] <= hit_nxt;
+        spare_valid_r[port] <= spare_valid_nxt[port];
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (head_from_spare) begin
         head_index_r[port] <= page_index(spare_page_r[port]);
-        head_prio_r[port]  <= spare_prio_r[port];
-      end else if (head_load) begin
+      end else if (head_load[port]) begin
         head_index_r[port] <= page_index(i_read_page[port]);
-        head_prio_r[port]  <= i_read_prio[port];
       end
-      if (read_accept[port] && !head_load) begin
+      head_prio_r[port] <= prio_nxt;
+      if (read_accept[port] && !head_load[port]) begin
         spare_page_r[port] <= i_read_page[port];
         spare_prio_r[port] <= i_read_prio[port];
       end
@@ -101,6 +129,7 @@ module ism_bank
 
   // Steer the slot heads to their banks
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_request;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] load_request;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] read_arrival;
   logic [NUM_BANKS-1:0]                spare_busy;
 
@@ -115,11 +144,26 @@ module ism_bank
     end
   end
 
+  // Steer the refills and next spares apart, as the refill choice follows the grants of the present
+  // heads
+  logic [NUM_BANKS-1:0] next_spare_busy;
+
+  always_comb begin
+    next_spare_busy = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        load_request[bank][port] = load_hit[port][bank];
+        next_spare_busy[bank] |= spare_valid_nxt[port] && (spare_bank_nxt[port] == BANK_W'(bank));
+      end
+    end
+  end
+
   // Bank slices: arbiter, macros and bank read register
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] read_grant;
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] data_port;
   cell_data_t [NUM_BANKS-1:0]                bank_data;
   logic       [NUM_BANKS-1:0]                slice_busy;
+  logic       [NUM_BANKS-1:0]                slice_next_busy;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     ism_bank_slice #(
@@ -137,18 +181,33 @@ module ism_bank
         .i_read_request    (read_request[bank]),
         .i_read_index      (head_index_r),
         .i_read_prio       (head_prio_r),
+        .i_head_load       (head_load),
+        .i_load_request    (load_request[bank]),
+        .i_load_prio       (load_prio),
         .i_read_arrival    (read_arrival[bank] != '0),
         .o_read_grant      (read_grant[bank]),
         .o_data_port       (data_port[bank]),
         .o_data            (bank_data[bank]),
         .o_light_sleep     (o_light_sleep[bank]),
         .o_access          (o_access[bank]),
-        .o_busy            (slice_busy[bank])
+        .o_busy            (slice_busy[bank]),
+        .o_next_busy       (slice_next_busy[bank])
     );
   end
 
-  // Count a read waiting in a spare slot as pending in its bank
-  assign o_busy = slice_busy | spare_busy;
+  // Register the busy flags from the next cycle's slices and spares. A read waiting in a spare slot
+  // counts as pending in its bank.
+  logic [NUM_BANKS-1:0] busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= slice_next_busy | next_spare_busy;
+    end
+  end
+
+  assign o_busy = busy_r;
 
   // Grant at most one read per port, and free its slot head
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_bank;
@@ -202,6 +261,14 @@ module ism_bank
   bank_t write_bank;
 
   assign write_bank = page_bank(i_write_page);
+
+`ifndef SYNTHESIS
+  // The registered busy flags equal the function of the present state that they replace
+  a_busy_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_busy == (slice_busy | spare_busy))
+  else $error("%m: registered busy %b, present state gives %b", o_busy, slice_busy | spare_busy);
+`endif
 
   // Writes only go to ready banks
   a_write_ready :

@@ -7,6 +7,8 @@ module ism_bank_arbiter
     input logic        i_rst_n,
     input logic        i_shutdown,
     input logic        i_write_wait,
+    input logic        i_next_shutdown,
+    input logic        i_next_write_wait,
     input logic        i_keep_awake,
     input logic [15:0] i_light_sleep_idle,
 
@@ -14,6 +16,10 @@ module ism_bank_arbiter
     input  logic   [NUM_PORTS-1:0] i_first_request,
     input  logic   [NUM_PORTS-1:0] i_scheduled_request,
     input  logic   [NUM_PORTS-1:0] i_best_effort_request,
+    input  logic   [NUM_PORTS-1:0] i_head_load,
+    input  logic   [NUM_PORTS-1:0] i_load_first_request,
+    input  logic   [NUM_PORTS-1:0] i_load_scheduled_request,
+    input  logic   [NUM_PORTS-1:0] i_load_best_effort_request,
     input  index_t [NUM_PORTS-1:0] i_read_index,
     output logic   [NUM_PORTS-1:0] o_read_grant,
     input  logic                   i_write_hit,
@@ -71,20 +77,20 @@ module ism_bank_arbiter
 
   // Take a write in light sleep as well. The bank leaves light sleep on the next edge, which is
   // where the registered write reaches the memory, so writes never wait for the exit.
-  assign write_turn = (turn_r == TURN_WRITE) && i_write_wait;
-  assign o_write_ready = !i_shutdown && !first_any && !scheduled_any &&
-      (!best_effort_any || write_turn);
-  assign write_go = i_write_hit && o_write_ready;
+  logic  write_ready_r;
 
-  // Pick reads round robin within the winning priority
+  assign write_turn    = (turn_r == TURN_WRITE) && i_write_wait;
+  assign o_write_ready = write_ready_r;
+  assign write_go      = i_write_hit && o_write_ready;
+
+  // Pick reads round robin within the winning priority. Each port checks the ports below it
+  // directly rather than through a chain, as the grants feed the slot refill and the write ready.
   function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
     logic [NUM_PORTS-1:0] first;
-    logic                 found;
-    first = '0;
-    found = 1'b0;
+    logic [NUM_PORTS-1:0] below;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      first[port] = requests[port] && !found;
-      found |= requests[port];
+      below       = (NUM_PORTS'(1) << port) - NUM_PORTS'(1);
+      first[port] = requests[port] && ((requests & below) == '0);
     end
     return first;
   endfunction
@@ -132,13 +138,33 @@ module ism_bank_arbiter
     end
   end
 
+  // Register the write ready from the next slot heads, controls and turn. It is the same function
+  // of those as the ready of the present state, so it takes the same value one edge later. Each
+  // port's hold on writes is found for its present head and for its refill, and the refill choice,
+  // which follows the grants of every bank, selects between them last.
+  logic                 next_write_turn;
+  logic [NUM_PORTS-1:0] head_block;
+  logic [NUM_PORTS-1:0] load_block;
+  logic [NUM_PORTS-1:0] next_block;
+  logic                 write_ready_nxt;
+
+  assign next_write_turn = (turn_nxt == TURN_WRITE) && i_next_write_wait;
+  assign head_block = i_first_request | i_scheduled_request |
+      (next_write_turn ? '0 : i_best_effort_request);
+  assign load_block = i_load_first_request | i_load_scheduled_request |
+      (next_write_turn ? '0 : i_load_best_effort_request);
+  assign next_block = (head_block & ~i_head_load) | (load_block & i_head_load);
+  assign write_ready_nxt = !i_next_shutdown && (next_block == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r <= '0;
-      turn_r    <= TURN_WRITE;
+      rr_mask_r     <= '0;
+      turn_r        <= TURN_WRITE;
+      write_ready_r <= 1'b0;
     end else begin
-      rr_mask_r <= rr_mask_nxt;
-      turn_r    <= turn_nxt;
+      rr_mask_r     <= rr_mask_nxt;
+      turn_r        <= turn_nxt;
+      write_ready_r <= write_ready_nxt;
     end
   end
 
@@ -170,6 +196,20 @@ module ism_bank_arbiter
 `endif
 
   // verilog_format: off
+`ifndef SYNTHESIS
+  // The registered write ready equals the function of the present state that it replaces
+  logic write_ready_state;
+
+  assign write_ready_state = !i_shutdown && !first_any && !scheduled_any &&
+      (!best_effort_any || write_turn);
+
+  a_write_ready_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_write_ready == write_ready_state)
+  else $error("%m: registered write ready %b, present state gives %b", o_write_ready,
+              write_ready_state);
+`endif
+
   // The write ready already leaves out every cycle with a read grant
   a_write_ready_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
