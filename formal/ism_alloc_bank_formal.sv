@@ -95,13 +95,28 @@ module ism_alloc_bank_formal
   logic                           list_accept;
   logic                           chain_write;
 
+  // Drains as the power manager starts them: announced for one cycle, then shown as draining
+  logic draining_r;
+  logic drain_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      draining_r <= 1'b0;
+    end else begin
+      draining_r <= i_draining;
+    end
+  end
+
+  assign drain_start = i_draining && !draining_r;
+
   ism_alloc_bank #(
       .BANK(0)
   ) u_bank (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_awake             (1'b1),
-      .i_draining          (i_draining),
+      .i_draining          (draining_r),
+      .i_drain_start       (drain_start),
       .i_restart           (1'b0),
       .o_available         (available),
       .o_level             (level_out),
@@ -447,7 +462,8 @@ module ism_alloc_bank_formal
         ((BANK_COUNT_W + 1)'(list_count[0]) + (BANK_COUNT_W + 1)'(list_count[1]) <=
          (BANK_COUNT_W + 1)'(PAGES_PER_BANK)) &&
         (reserved == 2'(pipe_valid[0]) + 2'(pipe_valid[1])) &&
-        (!(pipe_valid[0] && pipe_valid[1]) || pipe_list[0] != pipe_list[1]);
+        (!(pipe_valid[0] && pipe_valid[1]) || pipe_list[0] != pipe_list[1]) &&
+        (!available || ((level != '0) && !draining_r));
     for (int list = 0; list < NUM_LISTS; list++) begin
       shape_ok &= list_pending[list] ==
           ((pipe_valid[0] && pipe_list[0] == list[0]) || (pipe_valid[1] && pipe_list[1] == list[0]));

@@ -25,6 +25,7 @@ module ism_power_formal
   // Power manager ports
   logic        [NUM_BANKS-1:0]              awake;
   logic        [NUM_BANKS-1:0]              draining;
+  logic        [NUM_BANKS-1:0]              drain_start;
   logic        [NUM_BANKS-1:0]              waking;
   logic        [NUM_BANKS-1:0]              shutdown;
   logic        [NUM_BANKS-1:0]              restart;
@@ -33,27 +34,29 @@ module ism_power_formal
   bank_count_t [NUM_BANKS-1:0]              free_count_r;
 
   ism_power u_power (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_settings       (i_settings),
-      .i_bank_free_count(free_count_r),
-      .i_data_busy      (i_busy),
-      .i_link_busy      ('0),
-      .i_list_busy      ('0),
-      .i_alloc_stall    (i_alloc_stall),
-      .i_alloc_available(i_alloc_available),
-      .o_bank_awake     (awake),
-      .o_bank_draining  (draining),
-      .o_bank_waking    (waking),
-      .o_bank_shutdown  (shutdown),
-      .o_bank_on        (),
-      .o_bank_restart   (restart),
-      .o_bank_state     (state),
-      .o_bank_write_wait(write_wait)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_settings        (i_settings),
+      .i_bank_free_count (free_count_r),
+      .i_data_busy       (i_busy),
+      .i_link_busy       ('0),
+      .i_list_busy       ('0),
+      .i_alloc_stall     (i_alloc_stall),
+      .i_alloc_available (i_alloc_available),
+      .o_bank_awake      (awake),
+      .o_bank_draining   (draining),
+      .o_bank_drain_start(drain_start),
+      .o_bank_waking     (waking),
+      .o_bank_shutdown   (shutdown),
+      .o_bank_on         (),
+      .o_bank_restart    (restart),
+      .o_bank_state      (state),
+      .o_bank_write_wait (write_wait)
   );
 
-  // Allocation set, as the allocator takes it
+  // Allocation set, and the allocator's registered offer taken from it a cycle earlier
   logic [NUM_BANKS-1:0] alloc_set;
+  logic [NUM_BANKS-1:0] offer_r;
   logic [NUM_BANKS-1:0] powered;
   logic [NUM_BANKS-1:0] alloc;
   logic [NUM_BANKS-1:0] free;
@@ -61,10 +64,18 @@ module ism_power_formal
   assign alloc_set = awake & ~draining;
   assign powered   = ~shutdown;
 
-  // Allocate from the allocation set only, and free allocated pages of powered banks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= '0;
+    end else begin
+      offer_r <= alloc_set & ~drain_start;
+    end
+  end
+
+  // Allocate from the registered offer only, and free allocated pages of powered banks
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      alloc[bank] = i_alloc_want[bank] && alloc_set[bank] && (free_count_r[bank] != '0);
+      alloc[bank] = i_alloc_want[bank] && offer_r[bank] && (free_count_r[bank] != '0);
       free[bank] = i_free_want[bank] && !alloc[bank] &&
           (free_count_r[bank] != bank_count_t'(PAGES_PER_BANK));
     end
@@ -200,6 +211,7 @@ module ism_power_formal
       a_power_shutdown_empty : assert (shutdown_empty);
       a_power_off_free : assert (off_free);
       a_power_write_wait_set : assert ((write_wait & ~alloc_set) == '0);
+      a_power_offer_in_set : assert ((offer_r & ~alloc_set) == '0);
     end
   end
 `else
@@ -227,6 +239,10 @@ module ism_power_formal
   a_power_shutdown_empty_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) shutdown_empty)
   else $error("%m: bank shut down with pages allocated or an access pending");
+
+  a_power_offer_in_set_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) (offer_r & ~alloc_set) == '0)
+  else $error("%m: registered offer %b outside the allocation set %b", offer_r, alloc_set);
 
   a_power_off_free_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on) off_free)

@@ -9,6 +9,7 @@ module ism_alloc_bank
     input logic i_rst_n,
     input logic i_awake,
     input logic i_draining,
+    input logic i_drain_start,
     input logic i_restart,
 
     // Allocation
@@ -172,6 +173,12 @@ module ism_alloc_bank
   logic                                rebuild_r;
   logic                                rebuild_nxt;
 
+  // Offer to the write pipeline, and the power state that list requests take, all registered
+  logic                                available_r;
+  logic                                available_nxt;
+  logic                                refill_allowed_r;
+  logic                                push_allowed_r;
+
   // Counts
   bank_count_t                         free_count_r;
   bank_count_t                         free_count_nxt;
@@ -216,8 +223,11 @@ module ism_alloc_bank
   assign entry_checking = entry_flight_r - entry_drop_r;
   assign occupancy = OCCUPANCY_W'(level_r) + OCCUPANCY_W'(reserved_r) +
       OCCUPANCY_W'(entry_count_r) + OCCUPANCY_W'(entry_checking);
-  assign refill_want = i_awake && !i_draining && !rebuild_r &&
-      (occupancy < OCCUPANCY_W'(REFILL_MARK));
+
+  // Take the power state for list requests from registers. Refills stop at the drain start, a
+  // cycle ahead of the drain, and a push a cycle late at a shutdown finds its FIFO empty, as the
+  // power manager shuts down only an idle bank.
+  assign refill_want = refill_allowed_r && !rebuild_r && (occupancy < OCCUPANCY_W'(REFILL_MARK));
   assign bump_left = (bump_r != bank_count_t'(PAGES_PER_BANK));
 
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_poppable
@@ -231,7 +241,8 @@ module ism_alloc_bank
   // Refill from the bump region first, then by list pops; pushes take the idle slots
   assign do_bump = refill_want && bump_left && (entry_count_r != ENTRY_COUNT_W'(ENTRY_DEPTH));
   assign do_pop = refill_want && !bump_left && (list_poppable != '0);
-  assign do_push = i_awake && !do_bump && !do_pop && (push_count_r != '0) && (list_pending_r != '1);
+  assign do_push = push_allowed_r && !do_bump && !do_pop && (push_count_r != '0) &&
+      (list_pending_r != '1);
 
   assign o_list_valid = do_bump || do_pop || do_push;
   assign o_list_write = !do_pop;
@@ -507,6 +518,9 @@ module ism_alloc_bank
       entry_flight_r <= '0;
       entry_drop_r <= '0;
       rebuild_r <= 1'b0;
+      available_r <= 1'b0;
+      refill_allowed_r <= 1'b0;
+      push_allowed_r <= 1'b0;
       lost_r <= '0;
       free_count_r <= bank_count_t'(PAGES_PER_BANK);
     end else begin
@@ -531,6 +545,9 @@ module ism_alloc_bank
       entry_flight_r <= entry_flight_nxt;
       entry_drop_r <= entry_drop_nxt;
       rebuild_r <= rebuild_nxt;
+      available_r <= available_nxt;
+      refill_allowed_r <= i_awake && !i_draining && !i_drain_start;
+      push_allowed_r <= i_awake;
       lost_r <= lost_nxt;
       free_count_r <= free_count_nxt;
     end
@@ -545,7 +562,12 @@ module ism_alloc_bank
     entry_fifo_r <= entry_fifo_nxt;
   end
 
-  assign o_available = i_awake && !i_draining && !rebuild_r && (level_r != '0);
+  // Offer the bank from a register. A drain start withdraws the offer before the power manager
+  // shows the bank draining, so a pop never meets a drain that the offer did not see.
+  assign available_nxt = i_awake && !i_draining && !i_drain_start && !rebuild_nxt &&
+      (level_nxt != '0);
+
+  assign o_available = available_r;
   assign o_level = level_r;
   assign o_index = cache_r[cache_head_r];
   assign o_free_dropped = verdict_drop;
@@ -585,6 +607,11 @@ module ism_alloc_bank
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_pop |-> o_available)
   else $error("%m: pop of an empty or unavailable cache");
+
+  a_available_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_available |-> i_awake && !i_draining && !rebuild_r && (level_r != '0))
+  else $error("%m: bank offered while asleep, draining, rebuilt or empty");
 
   a_cache_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

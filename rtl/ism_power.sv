@@ -23,6 +23,7 @@ module ism_power
     // Power state
     output logic [NUM_BANKS-1:0] o_bank_awake,
     output logic [NUM_BANKS-1:0] o_bank_draining,
+    output logic [NUM_BANKS-1:0] o_bank_drain_start,
     output logic [NUM_BANKS-1:0] o_bank_waking,
     output logic [NUM_BANKS-1:0] o_bank_shutdown,
     output logic [NUM_BANKS-1:0] o_bank_on,
@@ -358,15 +359,20 @@ module ism_power
   end
 
   // Outputs
-  assign o_bank_awake      = awake_r;
-  assign o_bank_draining   = draining_r;
-  assign o_bank_waking     = waking_r;
-  assign o_bank_shutdown   = shutdown_r;
-  assign o_bank_on         = ~shutdown_r;
-  assign o_bank_restart    = restart_r;
+  assign o_bank_awake       = awake_r;
+  assign o_bank_draining    = draining_r;
+  assign o_bank_waking      = waking_r;
+  assign o_bank_shutdown    = shutdown_r;
+  assign o_bank_on          = ~shutdown_r;
+  assign o_bank_restart     = restart_r;
+
+  // Announce a drain in the cycle it is decided, one cycle ahead of the draining flag, so that
+  // the allocator withdraws the bank's registered offer before the bank drains. The decision
+  // depends on this unit's registers and the settings only.
+  assign o_bank_drain_start = drain_start ? top_bank : '0;
 
   // Hold the data writes of the allocation set while a cell waits for a bank slot
-  assign o_bank_write_wait = i_alloc_available & alloc_mask & {NUM_BANKS{write_wait_r}};
+  assign o_bank_write_wait  = i_alloc_available & alloc_mask & {NUM_BANKS{write_wait_r}};
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -477,6 +483,21 @@ module ism_power
       restart_r
   ))
   else $error("%m: restart pulse without a shutdown");
+
+  // The drain flag follows its announcement, so every pop granted from the bank's last offer
+  // is in the free counts before the bank can shut down
+  a_drain_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (draining_r & ~$past(
+      draining_r
+  ) & ~$past(
+      o_bank_drain_start
+  )) == '0)
+  else $error("%m: bank drains without an announced drain start");
+
+  a_drain_start_awake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (o_bank_drain_start & (draining_r | ~awake_r)) == '0)
+  else $error("%m: drain announced for a bank that drains or sleeps");
 
   a_wake_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

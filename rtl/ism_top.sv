@@ -152,6 +152,7 @@ module ism_top
   logic          [          NUM_BANKS-1:0]                    bank_awake;
   logic          [          NUM_BANKS-1:0]                    bank_waking;
   logic          [          NUM_BANKS-1:0]                    bank_draining;
+  logic          [          NUM_BANKS-1:0]                    bank_drain_start;
   logic          [          NUM_BANKS-1:0]                    bank_shutdown;
   logic          [          NUM_BANKS-1:0]                    bank_restart;
   logic          [          NUM_BANKS-1:0]                    bank_powered_up;
@@ -199,7 +200,6 @@ module ism_top
   logic          [          NUM_BANKS-1:0]                    alloc_available;
   logic          [          NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
   index_t        [          NUM_BANKS-1:0]                    alloc_index;
-  page_t                                                      alloc_page;
   logic                                                       alloc_valid;
   bank_t                                                      alloc_bank;
 
@@ -423,11 +423,11 @@ module ism_top
       .i_rst_n             (core_rst_n),
       .i_bank_awake        (bank_powered_up),
       .i_bank_draining     (bank_draining),
+      .i_bank_drain_start  (bank_drain_start),
       .i_bank_restart      (bank_restart),
       .o_alloc_available   (alloc_available),
       .o_alloc_level       (alloc_level),
       .o_alloc_index       (alloc_index),
-      .o_alloc_page        (alloc_page),
       .i_alloc_valid       (alloc_valid),
       .i_alloc_bank        (alloc_bank),
       .i_free_valid        (free_valid),
@@ -482,7 +482,7 @@ module ism_top
       .i_bank_awake      (bank_powered_up),
       .i_bump            (bank_bump),
       .i_alloc_valid     (alloc_valid),
-      .i_alloc_page      (alloc_page),
+      .i_alloc_page      (bank_write_page),
       .i_alloc_epoch     (current_epoch),
       .i_alloc_chained   (chain_valid),
       .i_free_valid      (check_valid),
@@ -531,23 +531,24 @@ module ism_top
 
   // Bank power manager
   ism_power u_power (
-      .i_clk            (i_clk),
-      .i_rst_n          (core_rst_n),
-      .i_settings       (power_settings),
-      .i_bank_free_count(bank_free_count),
-      .i_data_busy      (data_busy),
-      .i_link_busy      (link_busy),
-      .i_list_busy      (list_busy),
-      .i_alloc_stall    (alloc_stall),
-      .i_alloc_available(alloc_available),
-      .o_bank_awake     (bank_powered_up),
-      .o_bank_draining  (bank_draining),
-      .o_bank_waking    (bank_waking),
-      .o_bank_shutdown  (bank_shutdown),
-      .o_bank_on        (bank_awake),
-      .o_bank_restart   (bank_restart),
-      .o_bank_state     (bank_state),
-      .o_bank_write_wait(bank_write_wait)
+      .i_clk             (i_clk),
+      .i_rst_n           (core_rst_n),
+      .i_settings        (power_settings),
+      .i_bank_free_count (bank_free_count),
+      .i_data_busy       (data_busy),
+      .i_link_busy       (link_busy),
+      .i_list_busy       (list_busy),
+      .i_alloc_stall     (alloc_stall),
+      .i_alloc_available (alloc_available),
+      .o_bank_awake      (bank_powered_up),
+      .o_bank_draining   (bank_draining),
+      .o_bank_drain_start(bank_drain_start),
+      .o_bank_waking     (bank_waking),
+      .o_bank_shutdown   (bank_shutdown),
+      .o_bank_on         (bank_awake),
+      .o_bank_restart    (bank_restart),
+      .o_bank_state      (bank_state),
+      .o_bank_write_wait (bank_write_wait)
   );
 
   // Allocate only from the allocation set, and access no waking or shut-down bank

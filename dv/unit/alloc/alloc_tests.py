@@ -54,9 +54,13 @@ class Bench:
         self.awake = [1] * self.banks
         self.draining = [0] * self.banks
         self.restart = [0] * self.banks
+        self.drain_start = [0] * self.banks
+        self.power_pending = None
         self.cut_seen = 0
         self.refused_at = -10
         self.swept = set()
+        self.slotted = {}
+        self.slotted_per_bank = [0] * self.banks
         self.rebuild_pushes = 0
         self.refusals = 0
 
@@ -88,6 +92,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
         dut.i_bank_awake.value = pack(self.awake, 1)
         dut.i_bank_draining.value = pack(self.draining, 1)
+        dut.i_bank_drain_start.value = 0
         dut.i_bank_restart.value = 0
         dut.i_alloc_valid.value = 0
         dut.i_alloc_bank.value = 0
@@ -103,6 +108,18 @@ class Bench:
         dut.i_rst_n.value = 1
 
     def set_power(self, awake, draining):
+        """Change the power masks. A bank that leaves the allocation set is announced by a drain start in
+        the next cycle, and the masks change in the cycle after, as the power manager does."""
+        before = [self.awake[b] and not self.draining[b] for b in range(self.banks)]
+        after = [awake[b] and not draining[b] for b in range(self.banks)]
+        leaving = [int(before[b] and not after[b]) for b in range(self.banks)]
+        if any(leaving):
+            self.drain_start = leaving
+            self.power_pending = (list(awake), list(draining))
+        else:
+            self.apply_power(awake, draining)
+
+    def apply_power(self, awake, draining):
         for bank in range(self.banks):
             if self.awake[bank] and not awake[bank]:
                 # A bank sleeps only with every page free, and wakes with a fresh bump region
@@ -136,8 +153,14 @@ class Bench:
         await FallingEdge(dut.i_clk)
         self.cycle += 1
         assert self.cycle < self.max_cycles, f"watchdog: {self.cycle} cycles"
+        # Change the masks in the cycle after their drain start
+        if self.power_pending is not None and not any(self.drain_start):
+            self.apply_power(*self.power_pending)
+            self.power_pending = None
         dut.i_bank_awake.value = pack(self.awake, 1)
         dut.i_bank_draining.value = pack(self.draining, 1)
+        dut.i_bank_drain_start.value = pack(self.drain_start, 1)
+        self.drain_start = [0] * self.banks
         # Pulse the restart with the shutdown, as the power manager does
         dut.i_bank_restart.value = pack(self.restart, 1)
         self.restart = [0] * self.banks
@@ -152,14 +175,17 @@ class Bench:
 
         # Free counts add up, except while a bank is rebuilt or a refused free is in flight
         rebuilding = dut.o_rebuilding.value.to_unsigned()
-        if rebuilding == 0 and self.cycle - self.refused_at > 5:
+        refused_slotted = not all(self.slotted.values())
+        if rebuilding == 0 and not refused_slotted and self.cycle - self.refused_at > 5:
             assert free_count + len(self.live) == self.num_pages, (
                 f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} != {self.num_pages}"
             )
             for bank in range(self.banks):
                 count = field(bank_counts, bank, self.count_w)
-                assert count + self.live_per_bank[bank] == self.pages_per_bank, (
-                    f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live"
+                slotted = self.slotted_per_bank[bank]
+                assert count + self.live_per_bank[bank] + slotted == self.pages_per_bank, (
+                    f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live "
+                    f"and {slotted} in free slots"
                 )
         elif rebuilding:
             assert free_count + len(self.live) <= self.num_pages
@@ -230,20 +256,30 @@ class Bench:
             assert page not in self.free_pending.values(), f"cycle {self.cycle}: sweep frees page {page:#x} twice"
             self.live.remove(page)
             self.live_per_bank[self.bank_of(page)] -= 1
+            self.slotted[page] = True
+            self.slotted_per_bank[self.bank_of(page)] += 1
             self.swept.add(page)
 
-        # Free handshakes
+        # Free handshakes: a ready means the source's input slot has room, and every source can hand over a
+        # free in the same cycle. The allocator grants one a cycle from the slots to the bank and the audit.
         ready_mask = dut.o_free_ready.value.to_unsigned()
         taken = [s for s in sources if (ready_mask >> s) & 1]
-        assert ready_mask & ~pack([int(s in self.free_pending) for s in range(self.sources)], 1) == 0
-        assert len(taken) <= 1, f"cycle {self.cycle}: {len(taken)} frees taken"
-        for source in taken:
-            page = self.free_pending.pop(source)
-            if page in self.live:
-                self.live.remove(page)
-                self.live_per_bank[self.bank_of(page)] -= 1
+        if int(dut.o_free_check_valid.value):
+            page = int(dut.o_free_check_page.value)
+            assert page in self.slotted, f"cycle {self.cycle}: free of page {page:#x} granted without a slot"
+            if self.slotted.pop(page):
+                self.slotted_per_bank[self.bank_of(page)] -= 1
             else:
                 self.refused_at = self.cycle
+        for source in taken:
+            page = self.free_pending.pop(source)
+            live = page in self.live
+            if live:
+                self.live.remove(page)
+                self.live_per_bank[self.bank_of(page)] -= 1
+                self.slotted_per_bank[self.bank_of(page)] += 1
+            assert page not in self.slotted, f"cycle {self.cycle}: page {page:#x} in two free slots"
+            self.slotted[page] = live
             self.frees += 1
 
         # Link accesses
@@ -290,13 +326,13 @@ class Bench:
             await self.step(alloc_policy=None)
 
     async def free_all(self, limit):
-        """Free every live page and wait until all are taken."""
+        """Free every live page and wait until all are taken and granted out of the free slots."""
         start = self.cycle
-        while self.live and self.cycle - start < limit:
+        while (self.live or self.slotted) and self.cycle - start < limit:
             while len(self.free_pending) < self.sources and self.freeable():
                 self.free(self.rng.choice(self.freeable()))
             await self.step(alloc_policy=None)
-        assert not self.live and not self.free_pending, "frees not all taken"
+        assert not self.live and not self.free_pending and not self.slotted, "frees not all taken"
 
     async def drain(self, limit):
         """Allocate until no page is left, then check that every page came back."""
@@ -400,10 +436,11 @@ async def power_masks(dut):
 
     await run(300, {0, 1})
 
-    # Drain bank 1: no new pages from it, its frees still come back
+    # Drain bank 1: no new pages from it once the drain has started, its frees still come back. A page
+    # may still be taken from it in the cycle of the drain start.
     bench.set_power(bench.awake, [int(b == 1) for b in range(bench.banks)])
-    live_before = {p for p in bench.live if bench.bank_of(p) == 1}
     await run(4, {0, 1})
+    live_before = {p for p in bench.live if bench.bank_of(p) == 1}
     for _ in range(400):
         if not any(bench.bank_of(p) == 1 for p in bench.live):
             break

@@ -8,6 +8,7 @@ module ism_alloc_unit
 
     input logic [NUM_BANKS-1:0] i_bank_awake,
     input logic [NUM_BANKS-1:0] i_bank_draining,
+    input logic [NUM_BANKS-1:0] i_bank_drain_start,
     input logic [NUM_BANKS-1:0] i_bank_restart,
 
     output logic   [NUM_BANKS-1:0]                    o_alloc_available,
@@ -19,6 +20,8 @@ module ism_alloc_unit
     input  logic  [NUM_FREE_SOURCES-1:0] i_free_valid,
     input  page_t [NUM_FREE_SOURCES-1:0] i_free_page,
     output logic  [NUM_FREE_SOURCES-1:0] o_free_ready,
+    output logic                         o_free_check_valid,
+    output page_t                        o_free_check_page,
 
     output logic   [NUM_BANKS-1:0] o_list_valid,
     output logic   [NUM_BANKS-1:0] o_list_write,
@@ -92,19 +95,24 @@ module ism_alloc_unit
   assign free_valid[NUM_FREE_SOURCES-1:0] = i_free_valid;
   assign free_page[NUM_FREE_SOURCES-1:0]  = i_free_page;
   assign o_free_ready                     = free_ready[NUM_FREE_SOURCES-1:0];
+  assign o_free_check_valid               = check_valid;
+  assign o_free_check_page                = check_page;
 
+  // Page of an allocation, as the write pipeline gives it to the audit
   page_t alloc_page;
+
+  assign alloc_page = {i_alloc_bank, o_alloc_index[i_alloc_bank]};
 
   ism_alloc u_alloc (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_bank_awake        (i_bank_awake),
       .i_bank_draining     (i_bank_draining),
+      .i_bank_drain_start  (i_bank_drain_start),
       .i_bank_restart      (i_bank_restart),
       .o_alloc_available   (o_alloc_available),
       .o_alloc_level       (o_alloc_level),
       .o_alloc_index       (o_alloc_index),
-      .o_alloc_page        (alloc_page),
       .i_alloc_valid       (i_alloc_valid),
       .i_alloc_bank        (i_alloc_bank),
       .i_free_valid        (free_valid),

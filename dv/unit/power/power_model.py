@@ -78,6 +78,7 @@ class PowerModel:
         self.count = self.min_awake(settings)
         self.waking = False
         self.draining = False
+        self.drain_start = 0
         self.timer = 0
         self.restart = 0
         self.settle = SUM_STAGES
@@ -181,6 +182,8 @@ class PowerModel:
             causes = [name for name, on in (("floor", floor), ("low", low), ("request", asked),
                                             ("pressure", self.pending)) if on]
             self.events.append((self.cycle, "undrain" if undrain else "wake", self.count, causes))
+        # The drain start is announced in its own cycle, ahead of the draining flag
+        self.drain_start = (1 << top) if drain_start else 0
         if drain_start:
             self.events.append((self.cycle, "drain", top, []))
         if bank_off:

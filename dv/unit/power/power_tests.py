@@ -70,6 +70,8 @@ class Bench:
         self.previous_inputs = None
         self.wake_started = {}
         self.page_wait = (0, 0, 0)
+        self.offer = 0
+        self.offer_pops = []
 
     def log(self, message):
         self.dut._log.info(f"cycle {self.cycle}: {message}")
@@ -106,6 +108,9 @@ class Bench:
         self.previous_inputs = None
         self.wake_started = {}
         self.page_wait = (0, 0, 0)
+        # Start with the reset allocation set on offer, as the bench leaves out the allocator's cache fill
+        self.offer = (1 << self.model.min_awake(self.settings)) - 1
+        self.offer_pops = []
         # The next step releases the reset and checks the reset state
         for _ in range(cycles):
             await FallingEdge(self.dut.i_clk)
@@ -197,6 +202,9 @@ class Bench:
         got = self.dut.o_bank_write_wait.value.to_unsigned()
         assert got == expected, f"cycle {self.cycle}: bank write wait {got:#x}, expected {expected:#x}"
 
+    def allocation_mask(self, seen):
+        return seen["awake"] & ~seen["draining"]
+
     def allocation_banks(self, seen):
         return [b for b in range(self.banks) if (seen["awake"] >> b) & 1 and not (seen["draining"] >> b) & 1]
 
@@ -217,10 +225,12 @@ class Bench:
             else:
                 self.lost += 1
 
-        # Place the oldest waiting cell like the write pipeline
+        # Place the oldest waiting cell like the write pipeline, from the allocator's offer, which
+        # it registers from the allocation set and the drain start of the cycle before
         wait = 0
         request = int(self.forced_request)
-        allocation = self.allocation_banks(seen)
+        allocation = bits(self.offer)
+        assert self.offer & ~self.allocation_mask(seen) == 0, f"cycle {self.cycle}: offer outside the set"
         choice = None
         if self.waiting:
             candidates = [b for b in allocation if self.free[b] > 0]
@@ -235,6 +245,8 @@ class Bench:
                     choice = max(candidates, key=lambda b: (self.free[b], -b))
                 elif self.policy == "lowest":
                     choice = min(candidates)
+                elif self.policy == "highest":
+                    choice = max(candidates)
                 else:
                     choice = self.rng.choice(candidates)
                 self.waiting -= 1
@@ -267,9 +279,17 @@ class Bench:
         dut.i_list_busy.value = 0
         dut.i_alloc_stall.value = int(bool(wait or request))
         dut.i_alloc_available.value = available
+        await Timer(1, unit="ns")
+        drain_start = dut.o_bank_drain_start.value.to_unsigned()
         _, last_wait, last_request = self.page_wait
         self.model.step(free, busy, last_wait, last_request, self.settings)
         self.page_wait = (available, wait, request)
+        assert drain_start == self.model.drain_start, (
+            f"cycle {self.cycle}: drain start {drain_start:#x}, model {self.model.drain_start:#x}"
+        )
+        if choice is not None and (drain_start >> choice) & 1:
+            self.offer_pops.append((self.cycle, choice))
+        self.offer = self.allocation_mask(seen) & ~drain_start
 
         # Counts seen from the next cycle on
         if choice is not None:
@@ -424,6 +444,27 @@ async def drain_waits_for_pages(dut):
     await bench.run_until(lambda s: (s["shutdown"] >> 2) & 1, 50, "shutdown")
     bench.log(f"bank 2 held {held} pages at the drain start")
     bench.summary("drain_waits_for_pages")
+
+
+@cocotb.test()
+async def drain_start_pop(dut):
+    """A page taken from the drained bank in the cycle of its drain start delays the shutdown until it is free."""
+    bench = Bench(dut)
+    await bench.start(quick(bench, min_awake=3))
+    bench.policy = "highest"
+    bench.load, bench.hold = 1.0, (20, 40)
+    await bench.run(200)
+    bench.apply(quick(bench))
+    seen = await bench.run_until(lambda s: s["draining"] != 0, 2000, "drain start")
+    assert bench.offer_pops, "no page taken from the bank in its drain start cycle"
+    cycle, bank = bench.offer_pops[-1]
+    assert seen["draining"] == 1 << bank
+    live = bench.live_per_bank[bank]
+    bench.log(f"cycle {cycle}: page of bank {bank} taken at its drain start, {live} pages of the bank live")
+    assert live > 0
+    await bench.run_until(lambda s: (s["shutdown"] >> bank) & 1, 1000, "shutdown")
+    assert bench.live_per_bank[bank] == 0
+    bench.summary("drain_start_pop")
 
 
 @cocotb.test()
