@@ -634,20 +634,83 @@ period on each side of its ports, so a path may pass the input-to-output logic
 of one unit only. The table below gives the input-to-output paths that remain
 in the units.
 
-============ ============================ =========================================
-Unit         Output                       Combinational from
-============ ============================ =========================================
-``ism_bank`` None                         The read ready, write ready and busy
-                                          flags come from flops: the read slots,
-                                          the bank state and the bank's own
-                                          registers of the shutdown and write-wait
-                                          controls. A write goes from its inputs
-                                          into the macro registers only.
-``ism_link`` None                         Every request waits in an input slot,
-                                          and the readies, read responses,
-                                          chain-write completions, busy flags and
-                                          reports come from registers.
-============ ============================ =========================================
+================== ============================ =========================================
+Unit               Output                       Combinational from
+================== ============================ =========================================
+``ism_bank``       None                         The read ready, write ready and busy
+                                                flags come from flops: the read slots,
+                                                the bank state and the bank's own
+                                                registers of the shutdown and write-wait
+                                                controls. A write goes from its inputs
+                                                into the macro registers only.
+``ism_link``       None                         Every request waits in an input slot,
+                                                and the readies, read responses,
+                                                chain-write completions, busy flags and
+                                                reports come from registers.
+``ism_alloc``      ``o_rebuild_start``          ``i_list_rvalid``,
+                                                ``i_list_uncorrectable`` and
+                                                ``i_bank_awake``, because a cut starts
+                                                the rebuild in the cycle of the pop
+                                                response
+``ism_alloc``      ``o_rebuild_push_ready``     ``i_verdict_valid``, ``i_verdict_page``
+                                                and ``i_rebuild_push_page``, because a
+                                                rebuild push gives way to a free verdict
+                                                of its bank
+``ism_power``      ``o_bank_write_wait``        ``i_alloc_available``, masked with the
+                                                allocation set and the registered write
+                                                wait
+``ism_power``      ``o_bank_drain_start``       ``i_settings`` (the dwell, the minimum
+                                                awake count and the pressure limit),
+                                                because a drain is announced in the cycle
+                                                it is decided
+``ism_audit``      ``o_rebuild_done``           ``i_bump`` and ``i_bank_awake``, because
+                                                the scan ends at the bump pointer of an
+                                                awake bank
+``ism_write_pipe`` ``o_alloc_valid``,           ``i_alloc_available``,
+                   ``o_alloc_bank``,            ``i_bank_write_ready``,
+                   ``o_alloc_stall``,           ``i_alloc_index``, ``i_chain_ready``
+                   ``o_bank_write_valid``,      and ``i_writer_end_ready``, because the
+                   ``o_bank_write_page``,       bank of a cell is chosen in the cycle of
+                   ``o_chain_valid``,           its write
+                   ``o_chain_next``
+``ism_write_pipe`` ``o_cell_ready``             ``i_cell_valid`` and ``i_cell_info``
+================== ============================ =========================================
+
+Each of these paths starts at registers of the unit that drives the input and
+ends in registers of the unit that takes the output, so no path passes the
+input-to-output logic of two units. The allocator's offer
+(``o_alloc_available``, ``o_alloc_level``, ``o_alloc_index``), its free
+readies and its checks to the audit come from registers. The audit takes the
+allocated page from the write pipeline's ``o_bank_write_page``.
+
+The allocator registers each bank's offer from the power state, the rebuild
+state and the cache level that the bank will have in the next cycle. The
+power manager announces a drain on ``o_bank_drain_start`` in the cycle it
+decides it, and shows the bank draining from the next cycle on. The offer is
+withdrawn at the announcement, so a cell can take a page of the bank in the
+cycle of the announcement but never once the bank drains, and that page is in
+the bank's free count before the power manager first tests the bank for its
+shutdown. A bank that wakes or returns from a drain is offered one cycle after
+its state changes. The list requests of a bank take the power state from
+registers as well.
+
+The allocator takes frees into these input slots:
+
+========================== =========================================== ======
+Requester                  Input slot                                  Depth
+========================== =========================================== ======
+Walker free                One slot per egress port                    2
+Reclaim free               One slot                                    2
+Sweep free                 One slot                                    2
+========================== =========================================== ======
+
+A free ready means that the source's slot has room, so every source can hand
+over a free in the same cycle. The allocator grants one free a cycle from the
+slots, round robin, to a slot whose bank has room for it, and the check to the
+audit goes out with the grant. The total free count (``o_free_count``) counts
+a free when its slot takes it, and the bank counts count it at its grant. A
+sweep's drain waits for every free that a source had handed over or offered
+at the drain point to be granted.
 
 The link memory unit takes requests into these input slots:
 

@@ -421,6 +421,35 @@ async def steady_stream(dut):
 
 
 @cocotb.test()
+async def drain_start_pop(dut):
+    """A pop in the cycle of a drain start is taken and counted, and the bank is offered no more after it."""
+    bench = Bench(dut, ready_chance=0.7)
+    await bench.reset()
+    await bench.settle(40)
+
+    def prefer(candidates):
+        return 1 if 1 in candidates else candidates[0]
+
+    # Drain bank 1 while its cache holds pages, and pop from it in the cycle of the drain start
+    assert (dut.o_alloc_available.value.to_unsigned() >> 1) & 1, "bank 1 offers no page before the drain"
+    bench.set_power(bench.awake, [int(b == 1) for b in range(bench.banks)])
+    before = {p for p in bench.live if bench.bank_of(p) == 1}
+    await bench.step(alloc_policy=prefer)
+    taken = {p for p in bench.live if bench.bank_of(p) == 1} - before
+    dut._log.info(f"pages of bank 1 taken in the cycle of its drain start: {sorted(taken)}")
+    assert len(taken) == 1, "no page taken from bank 1 in the cycle of its drain start"
+    for _ in range(60):
+        await bench.step(alloc_policy=prefer)
+        assert (dut.o_alloc_available.value.to_unsigned() >> 1) & 1 == 0, "draining bank 1 offered"
+        assert {p for p in bench.live if bench.bank_of(p) == 1} <= taken, "page allocated from draining bank 1"
+    count = field(dut.o_bank_free_count.value.to_unsigned(), 1, bench.count_w)
+    assert count == bench.pages_per_bank - 1, f"bank 1 counts {count} free pages with one taken at its drain start"
+    await bench.free_all(limit=bench.num_pages * 4)
+    await bench.settle(8)
+    count = field(dut.o_bank_free_count.value.to_unsigned(), 1, bench.count_w)
+    assert count == bench.pages_per_bank, f"drained bank counts {count} free pages"
+
+@cocotb.test()
 async def power_masks(dut):
     """Sleeping and draining banks give no pages, and a woken bank starts a fresh bump region."""
     bench = Bench(dut, ready_chance=0.7)

@@ -34,7 +34,7 @@ def run(variant, testcase, seed, env=None):
     print(f"alloc: {testcase} passed", flush=True)
 
 
-@pytest.mark.parametrize("testcase", ["random_traffic", "steady_stream", "power_masks"])
+@pytest.mark.parametrize("testcase", ["random_traffic", "steady_stream", "power_masks", "drain_start_pop"])
 def test_formal_size(testcase):
     run("formal", testcase, seed=11)
 
@@ -69,6 +69,10 @@ def test_small_rebuild_free_push():
 
 def test_small_sweep_smoke():
     run("small", "sweep_smoke", seed=67)
+
+
+def test_small_drain_start_pop():
+    run("small", "drain_start_pop", seed=71)
 
 
 def test_large_random_traffic():
