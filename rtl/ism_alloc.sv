@@ -77,13 +77,10 @@ module ism_alloc
   localparam int FREE_SLOT_DEPTH = 2;
   localparam int FREE_SLOT_COUNT_W = $clog2(FREE_SLOT_DEPTH + 1);
   localparam int TAKE_SUM_W = $clog2(NUM_FREE_REQUESTERS + 1);
-  // Frees of a source ahead of a drain point: its slots and the one waiting at its input
-  localparam int DRAIN_COUNT_W = $clog2(FREE_SLOT_DEPTH + 2);
 
   typedef logic [NUM_FREE_REQUESTERS-1:0] source_mask_t;
   typedef logic [BANK_COUNT_W-1:0] bank_count_t;
   typedef logic [FREE_SLOT_COUNT_W-1:0] free_slot_count_t;
-  typedef logic [DRAIN_COUNT_W-1:0] drain_count_t;
 
   // Free input slots, two per source
   page_t            [NUM_FREE_REQUESTERS-1:0][FREE_SLOT_DEPTH-1:0] slot_page_r;
@@ -110,8 +107,10 @@ module ism_alloc
   page_t                                                           grant_page;
   logic                                                            grant_head;
   logic                                                            free_take;
-  drain_count_t     [NUM_FREE_REQUESTERS-1:0]                      drain_count_r;
-  drain_count_t     [NUM_FREE_REQUESTERS-1:0]                      drain_count_nxt;
+  free_slot_count_t [NUM_FREE_REQUESTERS-1:0]                      drain_count_r;
+  free_slot_count_t [NUM_FREE_REQUESTERS-1:0]                      drain_count_nxt;
+  source_mask_t                                                    drain_wait_r;
+  source_mask_t                                                    drain_wait_nxt;
 
   // Bank signals
   logic             [          NUM_BANKS-1:0]                      bank_pop;
@@ -226,21 +225,24 @@ module ism_alloc
   assign o_check_page  = grant_page;
   assign o_check_head  = grant_head;
 
-  // At the drain point, count each source's frees not yet granted, in its slots or waiting at its
-  // input; the source stays busy until the grants have taken them all
+  // At the drain point, count each source's frees in its slots and mark a free waiting at its
+  // input. The source stays busy until the grants have taken the counted frees and the marked
+  // one, which the count takes on when the slot does.
   always_comb begin
     for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
       drain_count_nxt[source] = drain_count_r[source] -
-          drain_count_t'(grant[source] && (drain_count_r[source] != '0));
+          free_slot_count_t'(grant[source] && (drain_count_r[source] != '0)) +
+          free_slot_count_t'(drain_wait_r[source] && take[source]);
+      drain_wait_nxt[source] = drain_wait_r[source] && i_free_valid[source] && !take[source];
       if (i_free_drain) begin
-        drain_count_nxt[source] = drain_count_t'(slot_count_r[source]) -
-            drain_count_t'(grant[source]) + drain_count_t'(i_free_valid[source]);
+        drain_count_nxt[source] = slot_count_nxt[source];
+        drain_wait_nxt[source]  = i_free_valid[source] && !take[source];
       end
     end
   end
 
   always_comb begin
-    o_free_busy = 1'b0;
+    o_free_busy = (drain_wait_r != '0);
     for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
       o_free_busy |= (drain_count_r[source] != '0);
     end
@@ -367,6 +369,7 @@ module ism_alloc
     if (!i_rst_n) begin
       priority_mask_r <= '0;
       drain_count_r <= '0;
+      drain_wait_r <= '0;
       slot_read_r <= '0;
       slot_write_r <= '0;
       slot_count_r <= '0;
@@ -378,6 +381,7 @@ module ism_alloc
     end else begin
       priority_mask_r <= priority_mask_nxt;
       drain_count_r <= drain_count_nxt;
+      drain_wait_r <= drain_wait_nxt;
       slot_read_r <= slot_read_nxt;
       slot_write_r <= slot_write_nxt;
       slot_count_r <= slot_count_nxt;
@@ -447,9 +451,8 @@ module ism_alloc
 
     a_drain_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-        drain_count_r[source] <= drain_count_t'(slot_count_r[source]) +
-        drain_count_t'(i_free_valid[source]))
-    else $error("%m: source %0d counted busy for more frees than it holds", source);
+        drain_count_r[source] <= slot_count_r[source])
+    else $error("%m: source %0d counted busy for more frees than its slots hold", source);
   end
 
   // Match every grant with the oldest free its source's slots took, so that none is lost or
