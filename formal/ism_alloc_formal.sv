@@ -291,30 +291,6 @@ module ism_alloc_formal
     return to - from;
   endfunction
 
-  // Frees waiting in the allocator's input slots, oldest at the read pointer
-  localparam int FREE_SLOT_DEPTH = 2;
-
-  page_t [NUM_FREE_REQUESTERS-1:0][FREE_SLOT_DEPTH-1:0] free_slot_page;
-  logic  [NUM_FREE_REQUESTERS-1:0][FREE_SLOT_DEPTH-1:0] free_slot_held;
-  logic  [NUM_FREE_REQUESTERS-1:0]                      free_slot_shape_ok;
-  page_count_t                                          free_slot_sum;
-
-  assign free_slot_page = u_alloc.slot_page_r;
-
-  always_comb begin
-    free_slot_sum = '0;
-    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-      for (int entry = 0; entry < FREE_SLOT_DEPTH; entry++) begin
-        free_slot_held[source][entry] = 2'(entry[0] ^ u_alloc.slot_read_r[source]) <
-            u_alloc.slot_count_r[source];
-      end
-      free_slot_shape_ok[source] = (u_alloc.slot_count_r[source] <= 2'(FREE_SLOT_DEPTH)) &&
-          ((u_alloc.slot_write_r[source] ^ u_alloc.slot_read_r[source]) ==
-           u_alloc.slot_count_r[source][0]);
-      free_slot_sum += page_count_t'(u_alloc.slot_count_r[source]);
-    end
-  end
-
   logic          [NUM_BANKS-1:0]                     bank_shape_ok;
   logic          [NUM_BANKS-1:0]                     read_aligned;
   bank_count_t   [NUM_BANKS-1:0]                     bank_live;
@@ -422,8 +398,7 @@ module ism_alloc_formal
     localparam int VERDICT_BASE = CHAIN_BASE + NUM_LISTS * CHAIN_SLOTS;
     localparam int ENTRY_BASE = VERDICT_BASE + VERDICT_LATENCY;
     localparam int AUDIT_BASE = ENTRY_BASE + ENTRY_DEPTH;
-    localparam int FREE_SLOT_BASE = AUDIT_BASE + AUDIT_DEPTH;
-    localparam int NUM_SLOTS = FREE_SLOT_BASE + NUM_FREE_REQUESTERS * FREE_SLOT_DEPTH;
+    localparam int NUM_SLOTS = AUDIT_BASE + AUDIT_DEPTH;
 
     logic   [NUM_SLOTS-1:0] slot_valid;
     index_t [NUM_SLOTS-1:0] slot_index;
@@ -463,28 +438,6 @@ module ism_alloc_formal
       for (int slot = 0; slot < AUDIT_DEPTH; slot++) begin
         slot_valid[AUDIT_BASE+slot] = 3'(slot) < audit_count_r[bank];
         slot_index[AUDIT_BASE+slot] = audit_index_r[bank][slot];
-      end
-      for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-        for (int entry = 0; entry < FREE_SLOT_DEPTH; entry++) begin
-          slot_valid[FREE_SLOT_BASE+source*FREE_SLOT_DEPTH+entry] =
-              free_slot_held[source][entry] &&
-              (page_bank(free_slot_page[source][entry]) == bank_t'(bank));
-          slot_index[FREE_SLOT_BASE+source*FREE_SLOT_DEPTH+entry] =
-              page_index(free_slot_page[source][entry]);
-        end
-      end
-    end
-
-    // Count the pages of the bank waiting in the free slots, taken from their sources but not yet
-    // granted to the bank
-    bank_count_t slotted;
-
-    always_comb begin
-      slotted = '0;
-      for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-        for (int entry = 0; entry < FREE_SLOT_DEPTH; entry++) begin
-          slotted += bank_count_t'(slot_valid[FREE_SLOT_BASE+source*FREE_SLOT_DEPTH+entry]);
-        end
       end
     end
 
@@ -655,8 +608,7 @@ module ism_alloc_formal
   always_comb begin
     if (checks_on) begin
       a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
-      a_bank_sum : assert (free_count == bank_sum + free_slot_sum);
-      a_free_slot_shape : assert (free_slot_shape_ok == '1);
+      a_bank_sum : assert (free_count == bank_sum);
       a_no_uncount : assert (u_alloc.uncount_r == '0 && u_alloc.unchecked_r == '0);
     end
   end
@@ -688,8 +640,7 @@ module ism_alloc_formal
           a_pop_not_live : assert (!live_r[pop_page]);
         end
         a_bank_total :
-        assert (bank_free_count[bank] ==
-                bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live - g_owner[bank].slotted);
+        assert (bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live);
         a_bank_held : assert (holder_count_t'(bank_free_count[bank]) == g_owner[bank].held);
         a_bank_shape : assert (bank_shape_ok[bank]);
         a_read_aligned : assert (read_aligned[bank]);
@@ -718,17 +669,8 @@ module ism_alloc_formal
   else $error("%m: free count %0d with %0d live pages", free_count, live_count);
 
   a_bank_sum_sim :
-  assert property (@(posedge i_clk) disable iff (!checks_on) free_count == bank_sum + free_slot_sum)
-  else
-    $error(
-        "%m: free count %0d differs from the bank and free slot sum %0d",
-        free_count,
-        bank_sum + free_slot_sum
-    );
-
-  a_free_slot_shape_sim :
-  assert property (@(posedge i_clk) disable iff (!checks_on) free_slot_shape_ok == '1)
-  else $error("%m: free slot pointers disagree with their counts");
+  assert property (@(posedge i_clk) disable iff (!checks_on) free_count == bank_sum)
+  else $error("%m: free count %0d differs from the bank sum %0d", free_count, bank_sum);
 
   a_no_uncount_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on)
@@ -743,8 +685,7 @@ module ism_alloc_formal
 
     a_bank_total_sim :
     assert property (@(posedge i_clk) disable iff (!checks_on)
-        bank_free_count[bank] ==
-        bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live - g_owner[bank].slotted)
+        bank_free_count[bank] == bank_count_t'(PAGES_PER_BANK) - g_owner[bank].live)
     else $error("%m: bank free count %0d with %0d live pages", bank_free_count[bank],
                 g_owner[bank].live);
 

@@ -59,8 +59,6 @@ class Bench:
         self.cut_seen = 0
         self.refused_at = -10
         self.swept = set()
-        self.slotted = {}
-        self.slotted_per_bank = [0] * self.banks
         self.rebuild_pushes = 0
         self.refusals = 0
 
@@ -175,17 +173,14 @@ class Bench:
 
         # Free counts add up, except while a bank is rebuilt or a refused free is in flight
         rebuilding = dut.o_rebuilding.value.to_unsigned()
-        refused_slotted = not all(self.slotted.values())
-        if rebuilding == 0 and not refused_slotted and self.cycle - self.refused_at > 5:
+        if rebuilding == 0 and self.cycle - self.refused_at > 5:
             assert free_count + len(self.live) == self.num_pages, (
                 f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} != {self.num_pages}"
             )
             for bank in range(self.banks):
                 count = field(bank_counts, bank, self.count_w)
-                slotted = self.slotted_per_bank[bank]
-                assert count + self.live_per_bank[bank] + slotted == self.pages_per_bank, (
-                    f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live "
-                    f"and {slotted} in free slots"
+                assert count + self.live_per_bank[bank] == self.pages_per_bank, (
+                    f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live"
                 )
         elif rebuilding:
             assert free_count + len(self.live) <= self.num_pages
@@ -256,30 +251,20 @@ class Bench:
             assert page not in self.free_pending.values(), f"cycle {self.cycle}: sweep frees page {page:#x} twice"
             self.live.remove(page)
             self.live_per_bank[self.bank_of(page)] -= 1
-            self.slotted[page] = True
-            self.slotted_per_bank[self.bank_of(page)] += 1
             self.swept.add(page)
 
-        # Free handshakes: a ready means the source's input slot has room, and every source can hand over a
-        # free in the same cycle. The allocator grants one a cycle from the slots to the bank and the audit.
+        # Free handshakes
         ready_mask = dut.o_free_ready.value.to_unsigned()
         taken = [s for s in sources if (ready_mask >> s) & 1]
-        if int(dut.o_free_check_valid.value):
-            page = int(dut.o_free_check_page.value)
-            assert page in self.slotted, f"cycle {self.cycle}: free of page {page:#x} granted without a slot"
-            if self.slotted.pop(page):
-                self.slotted_per_bank[self.bank_of(page)] -= 1
-            else:
-                self.refused_at = self.cycle
+        assert ready_mask & ~pack([int(s in self.free_pending) for s in range(self.sources)], 1) == 0
+        assert len(taken) <= 1, f"cycle {self.cycle}: {len(taken)} frees taken"
         for source in taken:
             page = self.free_pending.pop(source)
-            live = page in self.live
-            if live:
+            if page in self.live:
                 self.live.remove(page)
                 self.live_per_bank[self.bank_of(page)] -= 1
-                self.slotted_per_bank[self.bank_of(page)] += 1
-            assert page not in self.slotted, f"cycle {self.cycle}: page {page:#x} in two free slots"
-            self.slotted[page] = live
+            else:
+                self.refused_at = self.cycle
             self.frees += 1
 
         # Link accesses
@@ -326,13 +311,13 @@ class Bench:
             await self.step(alloc_policy=None)
 
     async def free_all(self, limit):
-        """Free every live page and wait until all are taken and granted out of the free slots."""
+        """Free every live page and wait until all are taken."""
         start = self.cycle
-        while (self.live or self.slotted) and self.cycle - start < limit:
+        while self.live and self.cycle - start < limit:
             while len(self.free_pending) < self.sources and self.freeable():
                 self.free(self.rng.choice(self.freeable()))
             await self.step(alloc_policy=None)
-        assert not self.live and not self.free_pending and not self.slotted, "frees not all taken"
+        assert not self.live and not self.free_pending, "frees not all taken"
 
     async def drain(self, limit):
         """Allocate until no page is left, then check that every page came back."""
