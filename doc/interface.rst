@@ -634,7 +634,6 @@ period on each side of its ports, so a path may pass the input-to-output logic
 of one unit only. The table below gives the input-to-output paths that remain
 in the units.
 
-============ ============================ =========================================
 Unit         Output                       Combinational from
 ============ ============================ =========================================
 ``ism_bank`` None                         The write ready and busy flags of each
@@ -647,6 +646,74 @@ Unit         Output                       Combinational from
                                           chain-write completions, busy flags and
                                           reports come from registers.
 ============ ============================ =========================================
+=======
+================== ============================ =========================================
+Unit               Output                       Combinational from
+================== ============================ =========================================
+``ism_bank``       None                         The write ready and busy flags of each
+                                                bank come from their own registers, and
+                                                the read readies from the read slots. A
+                                                write goes from its inputs into the
+                                                macro registers only.
+``ism_link``       None                         Every request waits in an input slot,
+                                                and the readies, read responses,
+                                                chain-write completions, busy flags and
+                                                reports come from registers.
+``ism_alloc``      ``o_free_ready``,            ``i_free_valid``, ``i_free_page`` and
+                   ``o_check_valid``,           ``i_free_head``, because a free is
+                   ``o_check_page``,            granted and checked in the cycle it is
+                   ``o_check_head``             offered
+``ism_alloc``      ``o_rebuild_start``          ``i_list_rvalid``,
+                                                ``i_list_uncorrectable`` and
+                                                ``i_bank_awake``, because a cut starts
+                                                the rebuild in the cycle of the pop
+                                                response
+``ism_alloc``      ``o_rebuild_push_ready``     ``i_verdict_valid``, ``i_verdict_page``
+                                                and ``i_rebuild_push_page``, because a
+                                                rebuild push gives way to a free verdict
+                                                of its bank
+``ism_power``      ``o_bank_write_wait``        ``i_alloc_available``, masked with the
+                                                allocation set and the registered write
+                                                wait
+``ism_power``      ``o_bank_drain_start``       ``i_settings`` (the dwell, the minimum
+                                                awake count and the pressure limit),
+                                                because a drain is announced in the cycle
+                                                it is decided
+``ism_audit``      ``o_rebuild_done``           ``i_bump`` and ``i_bank_awake``, because
+                                                the scan ends at the bump pointer of an
+                                                awake bank
+``ism_write_pipe`` ``o_alloc_valid``,           ``i_alloc_available``,
+                   ``o_alloc_bank``,            ``i_bank_write_ready``,
+                   ``o_alloc_stall``,           ``i_alloc_index``, ``i_chain_ready``
+                   ``o_bank_write_valid``,      and ``i_writer_end_ready``, because the
+                   ``o_bank_write_page``,       bank of a cell is chosen in the cycle of
+                   ``o_chain_valid``,           its write
+                   ``o_chain_next``
+``ism_write_pipe`` ``o_cell_ready``             ``i_cell_valid`` and ``i_cell_info``
+================== ============================ =========================================
+
+Except for the free handshake, each of these paths starts at registers of the
+unit that drives the input and ends in registers of the unit that takes the
+output. The allocator's offer (``o_alloc_available``, ``o_alloc_level``,
+``o_alloc_index``) comes from registers, and the audit takes the allocated page
+from the write pipeline's ``o_bank_write_page``.
+
+The free handshake is the exception. The free sources' requests come from
+their registers, but the allocator's grant drives ``o_free_ready``, and a
+walker's held-page free (``o_held_free`` of ``ism_egress_walk``) follows it in
+the same cycle into the admission unit's registers. That path passes the
+input-to-output logic of the allocator and of the walker.
+
+The allocator registers each bank's offer from the power state, the rebuild
+state and the cache level that the bank will have in the next cycle. The
+power manager announces a drain on ``o_bank_drain_start`` in the cycle it
+decides it, and shows the bank draining from the next cycle on. The offer is
+withdrawn at the announcement, so a cell can take a page of the bank in the
+cycle of the announcement but never once the bank drains, and that page is in
+the bank's free count before the power manager first tests the bank for its
+shutdown. A bank that wakes or returns from a drain is offered one cycle after
+its state changes. The list requests of a bank take the power state from
+registers as well.
 
 The link memory unit takes requests into these input slots:
 

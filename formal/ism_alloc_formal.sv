@@ -82,11 +82,26 @@ module ism_alloc_formal
   logic   [       NUM_BANKS-1:0]                    list_accept;
   logic   [       NUM_BANKS-1:0]                    chain_write;
 
+  // Drains as the power manager starts them: announced for one cycle, then shown as draining
+  logic [NUM_BANKS-1:0] draining_r;
+  logic [NUM_BANKS-1:0] drain_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      draining_r <= '0;
+    end else begin
+      draining_r <= i_draining;
+    end
+  end
+
+  assign drain_start = i_draining & ~draining_r;
+
   ism_alloc u_alloc (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_bank_awake        ('1),
-      .i_bank_draining     (i_draining),
+      .i_bank_draining     (draining_r),
+      .i_bank_drain_start  (drain_start),
       .i_bank_restart      ('0),
       .o_alloc_available   (alloc_available),
       .o_alloc_level       (alloc_level),
@@ -519,7 +534,8 @@ module ism_alloc_formal
           ((BANK_COUNT_W+1)'(list_count[0]) + (BANK_COUNT_W+1)'(list_count[1]) <=
               (BANK_COUNT_W+1)'(PAGES_PER_BANK)) &&
           (reserved == 2'(pipe_valid[0]) + 2'(pipe_valid[1])) &&
-          (!(pipe_valid[0] && pipe_valid[1]) || pipe_list[0] != pipe_list[1]);
+          (!(pipe_valid[0] && pipe_valid[1]) || pipe_list[0] != pipe_list[1]) &&
+          (!alloc_available[bank] || ((level != '0) && !draining_r[bank]));
       for (int list = 0; list < NUM_LISTS; list++) begin
         bank_shape_ok[bank] &= list_pending[list] ==
             ((pipe_valid[0] && pipe_list[0] == list[0]) || (pipe_valid[1] && pipe_list[1] == list[0]));

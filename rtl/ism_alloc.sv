@@ -9,13 +9,13 @@ module ism_alloc
     // Power state
     input logic [NUM_BANKS-1:0] i_bank_awake,
     input logic [NUM_BANKS-1:0] i_bank_draining,
+    input logic [NUM_BANKS-1:0] i_bank_drain_start,
     input logic [NUM_BANKS-1:0] i_bank_restart,
 
     // Allocation
     output logic   [NUM_BANKS-1:0]                    o_alloc_available,
     output logic   [NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] o_alloc_level,
     output index_t [NUM_BANKS-1:0]                    o_alloc_index,
-    output page_t                                     o_alloc_page,
     input  logic                                      i_alloc_valid,
     input  bank_t                                     i_alloc_bank,
 
@@ -196,9 +196,6 @@ module ism_alloc
     end
   end
 
-  // Name the page that an allocation takes, for the page audit
-  assign o_alloc_page = {i_alloc_bank, o_alloc_index[i_alloc_bank]};
-
   // Retire lost pages of one bank per cycle, lowest bank first
   // The pick is registered to keep it off the count adders. A bank picked again after its
   // retirement gives up whatever it holds by then, which may be nothing.
@@ -225,6 +222,7 @@ module ism_alloc
         .i_rst_n             (i_rst_n),
         .i_awake             (i_bank_awake[bank]),
         .i_draining          (i_bank_draining[bank]),
+        .i_drain_start       (i_bank_drain_start[bank]),
         .i_restart           (bank_restart[bank]),
         .o_available         (o_alloc_available[bank]),
         .o_level             (o_alloc_level[bank]),

@@ -54,6 +54,8 @@ class Bench:
         self.awake = [1] * self.banks
         self.draining = [0] * self.banks
         self.restart = [0] * self.banks
+        self.drain_start = [0] * self.banks
+        self.power_pending = None
         self.cut_seen = 0
         self.refused_at = -10
         self.swept = set()
@@ -88,6 +90,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
         dut.i_bank_awake.value = pack(self.awake, 1)
         dut.i_bank_draining.value = pack(self.draining, 1)
+        dut.i_bank_drain_start.value = 0
         dut.i_bank_restart.value = 0
         dut.i_alloc_valid.value = 0
         dut.i_alloc_bank.value = 0
@@ -103,6 +106,18 @@ class Bench:
         dut.i_rst_n.value = 1
 
     def set_power(self, awake, draining):
+        """Change the power masks. A bank that leaves the allocation set is announced by a drain start in
+        the next cycle, and the masks change in the cycle after, as the power manager does."""
+        before = [self.awake[b] and not self.draining[b] for b in range(self.banks)]
+        after = [awake[b] and not draining[b] for b in range(self.banks)]
+        leaving = [int(before[b] and not after[b]) for b in range(self.banks)]
+        if any(leaving):
+            self.drain_start = leaving
+            self.power_pending = (list(awake), list(draining))
+        else:
+            self.apply_power(awake, draining)
+
+    def apply_power(self, awake, draining):
         for bank in range(self.banks):
             if self.awake[bank] and not awake[bank]:
                 # A bank sleeps only with every page free, and wakes with a fresh bump region
@@ -136,8 +151,14 @@ class Bench:
         await FallingEdge(dut.i_clk)
         self.cycle += 1
         assert self.cycle < self.max_cycles, f"watchdog: {self.cycle} cycles"
+        # Change the masks in the cycle after their drain start
+        if self.power_pending is not None and not any(self.drain_start):
+            self.apply_power(*self.power_pending)
+            self.power_pending = None
         dut.i_bank_awake.value = pack(self.awake, 1)
         dut.i_bank_draining.value = pack(self.draining, 1)
+        dut.i_bank_drain_start.value = pack(self.drain_start, 1)
+        self.drain_start = [0] * self.banks
         # Pulse the restart with the shutdown, as the power manager does
         dut.i_bank_restart.value = pack(self.restart, 1)
         self.restart = [0] * self.banks
@@ -385,6 +406,35 @@ async def steady_stream(dut):
 
 
 @cocotb.test()
+async def drain_start_pop(dut):
+    """A pop in the cycle of a drain start is taken and counted, and the bank is offered no more after it."""
+    bench = Bench(dut, ready_chance=0.7)
+    await bench.reset()
+    await bench.settle(40)
+
+    def prefer(candidates):
+        return 1 if 1 in candidates else candidates[0]
+
+    # Drain bank 1 while its cache holds pages, and pop from it in the cycle of the drain start
+    assert (dut.o_alloc_available.value.to_unsigned() >> 1) & 1, "bank 1 offers no page before the drain"
+    bench.set_power(bench.awake, [int(b == 1) for b in range(bench.banks)])
+    before = {p for p in bench.live if bench.bank_of(p) == 1}
+    await bench.step(alloc_policy=prefer)
+    taken = {p for p in bench.live if bench.bank_of(p) == 1} - before
+    dut._log.info(f"pages of bank 1 taken in the cycle of its drain start: {sorted(taken)}")
+    assert len(taken) == 1, "no page taken from bank 1 in the cycle of its drain start"
+    for _ in range(60):
+        await bench.step(alloc_policy=prefer)
+        assert (dut.o_alloc_available.value.to_unsigned() >> 1) & 1 == 0, "draining bank 1 offered"
+        assert {p for p in bench.live if bench.bank_of(p) == 1} <= taken, "page allocated from draining bank 1"
+    count = field(dut.o_bank_free_count.value.to_unsigned(), 1, bench.count_w)
+    assert count == bench.pages_per_bank - 1, f"bank 1 counts {count} free pages with one taken at its drain start"
+    await bench.free_all(limit=bench.num_pages * 4)
+    await bench.settle(8)
+    count = field(dut.o_bank_free_count.value.to_unsigned(), 1, bench.count_w)
+    assert count == bench.pages_per_bank, f"drained bank counts {count} free pages"
+
+@cocotb.test()
 async def power_masks(dut):
     """Sleeping and draining banks give no pages, and a woken bank starts a fresh bump region."""
     bench = Bench(dut, ready_chance=0.7)
@@ -400,10 +450,11 @@ async def power_masks(dut):
 
     await run(300, {0, 1})
 
-    # Drain bank 1: no new pages from it, its frees still come back
+    # Drain bank 1: no new pages from it once the drain has started, its frees still come back. A page
+    # may still be taken from it in the cycle of the drain start.
     bench.set_power(bench.awake, [int(b == 1) for b in range(bench.banks)])
-    live_before = {p for p in bench.live if bench.bank_of(p) == 1}
     await run(4, {0, 1})
+    live_before = {p for p in bench.live if bench.bank_of(p) == 1}
     for _ in range(400):
         if not any(bench.bank_of(p) == 1 for p in bench.live):
             break
