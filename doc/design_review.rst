@@ -242,9 +242,9 @@ that test is in the suite and passes.
    * - R5-5
      - The write path selects from an available set registered a cycle earlier and pops a page of bank 3 in the cycle in which the power manager starts draining it. The power manager sees bank 3 all free with nothing pending and shuts it down, so the page's data is lost and the page is handed out again after the wake.
      - Data corruption
-     - The allocator refuses a pop that its own current bank state forbids and the cell retries, and the power manager shuts a bank down only after its drain flag has reached the allocator and every granted pop of the bank has been written.
+     - The power manager announces a drain in the cycle it decides it and shows the bank draining from the next cycle. The allocator withdraws the bank's registered offer at the announcement, so a pop of the bank can only fall in the announcement cycle, and that page is in the bank's free count before the power manager first tests the bank for its shutdown. No pop has to be refused.
      - The corner case of a drain while a cut-through frame writes into the bank, with the drain started in the cycle of a pop
-     - ``test_top_drain_at_pop`` (small build) and the allocator and power manager unit cases of a pop refused at a drain and a shutdown that waits for a granted page's write
+     - ``test_top_drain_at_pop`` (small build) and the allocator and power manager unit cases ``drain_start_pop`` of a pop in the cycle of a drain announcement
 
    * - R5-6
      - With both parts in single-port macros with no write mask, every copy takes every write, so the writer's part needs 2.85 accesses a cycle and the readers' part 3.09, against 2.

@@ -348,8 +348,8 @@ machine shared with other jobs, and include the time to read the design.
 Make target                     Harness   Cache Engine           Kind          Run     Result
                                           depth                                time
 =============================== ========= ===== ================ ============= ======= ==============================
-``alloc_prove``                 4 banks   8     smtbmc bitwuzla  unbounded,    128 s   PASS
-                                                                 k = 1
+``alloc_prove``                 4 banks   8     smtbmc bitwuzla  unbounded,    253 s   PASS, measured alone under
+                                                                 k = 1                 load
 ``alloc_bank_lists_prove``      1 bank    4     smtbmc bitwuzla  unbounded,    112 s   PASS
                                                                  k = 1
 ``alloc_bank_prove``            1 bank    8     smtbmc bitwuzla  unbounded,    25 s    PASS
