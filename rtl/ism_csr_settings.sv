@@ -396,7 +396,24 @@ module ism_csr_settings
   end
 
   // Admit shared cells under the smaller size while a commit that lowers it is pending
-  assign o_shared_limit = pending_r && lowers_shared ? shadow_r.admit.shared_size : active_r.admit.shared_size;
+  // The limit is formed from the next state of both copies and sent from a register, so the
+  // admission threshold's subtraction starts at a register. It changes in the same cycle as
+  // the copies and the pending flag.
+  setting_t shared_limit_r;
+  setting_t shared_limit_nxt;
+
+  assign shared_limit_nxt = pending_nxt && (shadow_nxt.admit.shared_size < active_nxt.admit.shared_size) ?
+      shadow_nxt.admit.shared_size : active_nxt.admit.shared_size;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shared_limit_r <= reset_csr_settings().admit.shared_size;
+    end else begin
+      shared_limit_r <= shared_limit_nxt;
+    end
+  end
+
+  assign o_shared_limit = shared_limit_r;
 
   // Hold each queue to the smaller of its two reservations while a commit is pending. A queue that
   // kept its old, larger reservation would go on taking cells that are shared use under the new one,
@@ -458,6 +475,11 @@ module ism_csr_settings
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       apply |-> check_reasons == '0)
   else $error("%m: commit applied with a failed check");
+
+  a_shared_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_shared_limit == (pending_r && lowers_shared ? shadow_r.admit.shared_size : active_r.admit.shared_size))
+  else $error("%m: registered shared limit differs from the pending and active sizes");
 `endif
 
 endmodule
