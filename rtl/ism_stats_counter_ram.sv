@@ -20,7 +20,12 @@ module ism_stats_counter_ram #(
     output logic [COUNTER_W-1:0] o_value
 );
 
+  localparam int SECTION_W = 16;
+  localparam int SECTIONS = (COUNTER_W + SECTION_W - 1) / SECTION_W;
+  localparam int WIDE_W = SECTIONS * SECTION_W;
+
   typedef logic [COUNTER_W-1:0] counter_t;
+  typedef logic [SECTION_W-1:0] section_t;
 
   // Read stage
   logic                   read_valid_r;
@@ -48,6 +53,9 @@ module ism_stats_counter_ram #(
   counter_t               update_old_r;
   counter_t               update_sum;
   counter_t               update_new;
+  logic     [ WIDE_W-1:0] update_wide;
+  logic     [ WIDE_W-1:0] sum_wide;
+  logic     [SECTION_W:0] low_sum;
 
   // Written stage, the word the memory took at the last edge
   counter_t               written_value_r;
@@ -119,7 +127,25 @@ module ism_stats_counter_ram #(
       (load_from_memory_r ? memory_data : '0);
 
   // Add the delta; the counter wraps at 48 bits
-  assign update_sum = update_old_r + COUNTER_W'(update_delta_r);
+  // The delta reaches the low section only. Each higher section takes its own increment when the
+  // carry runs through every section below, which keeps the 48-bit carry chain off the
+  // read-modify-write loop.
+  assign update_wide = WIDE_W'(update_old_r);
+  assign low_sum = {1'b0, update_wide[SECTION_W-1:0]} + (SECTION_W + 1)'(update_delta_r);
+
+  always_comb begin
+    logic     carry;
+    section_t section;
+    sum_wide[SECTION_W-1:0] = low_sum[SECTION_W-1:0];
+    carry = low_sum[SECTION_W];
+    for (int index = 1; index < SECTIONS; index++) begin
+      section = update_wide[index*SECTION_W+:SECTION_W];
+      sum_wide[index*SECTION_W+:SECTION_W] = carry ? section + section_t'(1) : section;
+      carry = carry && (section == '1);
+    end
+  end
+
+  assign update_sum = counter_t'(sum_wide);
   assign update_new = update_clear_r ? '0 : update_sum;
 
   assign o_value = update_old_r;
@@ -133,6 +159,16 @@ module ism_stats_counter_ram #(
       .i_rst_n (i_rst_n),
       .o_enable(checks_on)
   );
+
+  initial begin
+    assert (DELTA_W <= SECTION_W)
+    else $error("%m: delta of %0d bits wider than the low section", DELTA_W);
+  end
+
+  a_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      update_valid_r |-> update_sum == update_old_r + COUNTER_W'(update_delta_r))
+  else $error("%m: sectioned sum differs from the counter plus its delta");
 
   a_clear_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
