@@ -112,7 +112,8 @@ module ism_admit_charge
   port_map_t                                    last_shared_r;
   port_map_t                                    last_refund_r;
   cell_count_t  [ NUM_PORTS-1:0]                last_prior_r;
-  ingress_t                                     last_before;
+  ingress_t                                     last_before_r;
+  ingress_t                                     last_before_nxt;
   setting_t                                     last_limit;
   ingress_t                                     last_charged;
   ingress_t                                     last_refunded;
@@ -173,13 +174,22 @@ module ism_admit_charge
 
   // Sum the last cell's ingress change from registers. The decisions of this cycle see it through
   // the account and open bit of its port, which keeps the late sum out of the decision's cycle.
+  // The account of the last cell's port is selected a cycle ahead, from the next state of the
+  // accounts, so the sum starts at a register.
   always_comb begin
-    last_before = '0;
-    last_limit  = '0;
+    last_before_nxt = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_cell_port == PORT_W'(port)) begin
+        last_before_nxt = shared_nxt[port];
+      end
+    end
+  end
+
+  always_comb begin
+    last_limit = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (last_port_r == PORT_W'(port)) begin
-        last_before = shared_r[port];
-        last_limit  = i_ingress_limit[port];
+        last_limit = i_ingress_limit[port];
       end
     end
     last_charged  = '0;
@@ -188,7 +198,7 @@ module ism_admit_charge
       last_charged  = last_charged + ingress_t'(last_shared_r[copy]);
       last_refunded = last_refunded + (last_refund_r[copy] ? ingress_t'(last_prior_r[copy]) : '0);
     end
-    last_after = last_before + last_charged - last_refunded;
+    last_after = last_before_r + last_charged - last_refunded;
     last_open  = last_after < ingress_t'(last_limit);
   end
 
@@ -440,6 +450,7 @@ module ism_admit_charge
       shared_r <= '0;
       last_valid_r <= 1'b0;
       last_port_r <= '0;
+      last_before_r <= '0;
       last_shared_r <= '0;
       last_refund_r <= '0;
       last_prior_r <= '0;
@@ -468,6 +479,7 @@ module ism_admit_charge
       shared_r <= shared_nxt;
       last_valid_r <= i_cell_valid;
       last_port_r <= i_cell_port;
+      last_before_r <= last_before_nxt;
       last_shared_r <= shared_charge;
       last_refund_r <= refund;
       last_prior_r <= prior_ingress_cells;
@@ -538,6 +550,11 @@ module ism_admit_charge
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_cell_valid |-> int'(i_cell_port) < NUM_PORTS)
   else $error("%m: cell from a port outside the build");
+
+  a_last_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      last_valid_r |-> last_before_r == shared_r[last_port_r])
+  else $error("%m: account of the last cell's port selected ahead differs from the account");
 
   a_depth_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) depth_underflow == '0)
