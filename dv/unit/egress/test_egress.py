@@ -167,8 +167,10 @@ class Writer:
         env = self.env
         frame = self.frame
         waiting = self.hold_after_first and frame.grant_cycle is None and self.committed >= 1
+        # Admission cuts a copy at its refused cell, so the cut is shown before any later cell
+        # is committed
         if frame.cut_at is not None and self.cut_cycle is None and self.committed >= 1 \
-                and env.rng.random() < 0.1:
+                and (env.rng.random() < 0.1 or self.committed >= frame.cut_at):
             self.cut_cycle = env.cycle
         if self.state == "writing" and env.cycle >= self.next_commit and not waiting:
             if self.committed == self.target:
