@@ -93,6 +93,8 @@ module ism_egress_walk
     WALK_FINISH    = 2'd3
   } walk_state_e;
 
+  typedef logic [LEN_W-CELL_SHIFT-1:0] cell_index_t;
+
   function automatic cell_count_t last_cell_of(length_t length_m1);
     return cell_count_t'(length_m1 >> CELL_SHIFT);
   endfunction
@@ -185,6 +187,13 @@ module ism_egress_walk
   logic          link_ok;
   logic          free_accept;
   logic          run_free_valid;
+  logic          free_offer;
+  page_t         free_offer_page;
+  logic          free_offer_head;
+  logic          free_load;
+  logic          free_slot_valid_r;
+  page_t         free_slot_page_r;
+  logic          free_slot_head_r;
   logic          reads_done;
   logic          frees_done;
   logic          walk_done;
@@ -205,11 +214,15 @@ module ism_egress_walk
   logic          left_arm;
   logic          left_hit_now;
   logic          left_hit_later;
+  logic          left_run_hit;
+  cell_count_t   left_run_top;
+  cell_count_t   left_later_pages;
+  logic          left_valid_r;
+  cell_count_t   left_pages_r;
   logic          left_watch_r;
   page_t         left_watch_head_r;
   port_t         left_watch_src_r;
   cell_count_t   left_watch_counted_r;
-  cell_count_t   left_hit_counted;
 
   // Walk control
 
@@ -267,8 +280,11 @@ module ism_egress_walk
 
   // Keep the length itself and subtract one from the register, because the granted length
   // arrives late in the grant cycle and has no time left for the subtraction
+  // The last cell steps down only the cell part of the length, below it a zero test, which
+  // keeps the full-width subtraction off the count paths
   assign last_byte = length_r - LEN_W'(1);
-  assign last_cell = last_cell_of(last_byte);
+  assign last_cell = cell_count_t'(cell_index_t'(length_r[LEN_W-1:CELL_SHIFT])
+                                   - cell_index_t'(length_r[CELL_SHIFT-1:0] == '0));
   assign final_cells = error_r ? known_r : last_cell + cell_count_t'(1);
   assign free_end = error_r ? known_r - cell_count_t'(1) : last_cell + cell_count_t'(1);
 
@@ -307,21 +323,48 @@ module ism_egress_walk
                         && ((freed_r + cell_count_t'(1) < known_r)
                             || (end_known_r && !error_r && (freed_r == last_cell)));
 
-  assign o_free_valid = ((walk_state_r == WALK_RUN) && run_free_valid)
-                      || (walk_state_r == WALK_FREE_HEAD);
-  assign o_free_page = (walk_state_r == WALK_FREE_HEAD) ? head_r : ring_r[freed_r[RING_PTR_W-1:0]];
-  assign o_free_head = (walk_state_r == WALK_FREE_HEAD);
+  assign free_offer = ((walk_state_r == WALK_RUN) && run_free_valid)
+                    || (walk_state_r == WALK_FREE_HEAD);
+  assign free_offer_page = (walk_state_r == WALK_FREE_HEAD) ? head_r : ring_r[freed_r[RING_PTR_W-1:0]];
+  assign free_offer_head = (walk_state_r == WALK_FREE_HEAD);
+
+  // Send every free from a one-entry slot, so the allocator's arbitration starts at a register.
+  // The walk counts a page as freed once the slot takes it, and the slot refills in the cycle
+  // the allocator takes its page, so a walker can still free a page every cycle.
+  assign free_load = free_offer && (!free_slot_valid_r || i_free_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_slot_valid_r <= 1'b0;
+    end else begin
+      free_slot_valid_r <= free_load || (free_slot_valid_r && !i_free_ready);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (free_load) begin
+      free_slot_page_r <= free_offer_page;
+      free_slot_head_r <= free_offer_head;
+    end
+  end
+
+  assign o_free_valid = free_slot_valid_r;
+  assign o_free_page  = free_slot_page_r;
+  assign o_free_head  = free_slot_head_r;
 
   // Count the pages after the last one freed. While the writer is live only its committed cells
   // are known, so the rest is counted from its end notice.
-  assign left_run       = (walk_state_r == WALK_RUN) && walk_done && error_r && lone_r;
+  // A walk ends this way only after an uncorrectable link, where the reads stop at the known
+  // cells and the frees one short of them. The done terms are written out for that case, so the
+  // length takes no part in it.
+  assign left_run       = (walk_state_r == WALK_RUN) && error_r && lone_r && lone_known_r
+                        && (issued_r == known_r) && (returned_r == issued_r) && !link_busy_r
+                        && (freed_r >= known_r - cell_count_t'(1)) && !free_slot_valid_r && !left_watch_r;
   assign left_counted   = end_known_r ? last_cell + cell_count_t'(1) : commit_r;
-  assign left_run_pages = left_counted - freed_r;
   assign left_arm       = left_run && writer_live_r;
   assign left_hit_now   = left_arm && notice_match;
   assign left_hit_later = left_watch_r && i_writer_end_notify && (i_writer_end_notice.head == left_watch_head_r)
                         && (i_writer_end_notice.src_port == left_watch_src_r);
-  assign left_hit_counted = left_hit_now ? left_counted : left_watch_counted_r;
 
   // Length of this copy from a writer end
   assign notice_length = i_writer_end_notice.cut[PORT] ?
@@ -331,13 +374,35 @@ module ism_egress_walk
   assign notice_cells = (i_writer_end_notice.length == '0) ? '0
                       : last_cell_of(i_writer_end_notice.length - LEN_W'(1)) + cell_count_t'(1);
 
-  always_comb begin
-    o_left_valid = left_run || left_hit_later;
-    o_left_pages = left_run ? left_run_pages : '0;
-    if ((left_hit_now || left_hit_later) && (notice_cells > left_hit_counted)) begin
-      o_left_pages = o_left_pages + (notice_cells - left_hit_counted);
+  // Form both counts ahead of the end of the walk, which only picks one. An end notice in the
+  // last cycle of the walk raises the top of the count to its cells, and a later one adds the
+  // cells past those counted then.
+  assign left_run_hit = writer_live_r && notice_match && (notice_cells > left_counted);
+  assign left_run_top = left_run_hit ? notice_cells : left_counted;
+  assign left_run_pages = left_run_top - freed_r;
+  assign left_later_pages = (notice_cells > left_watch_counted_r) ? notice_cells - left_watch_counted_r : '0;
+
+  // Report the count from a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      left_valid_r <= 1'b0;
+    end else begin
+      left_valid_r <= left_run || left_hit_later;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (left_run) begin
+      left_pages_r <= left_run_pages;
+    end else if (left_hit_later) begin
+      left_pages_r <= left_later_pages;
+    end else begin
+      left_pages_r <= '0;
+    end
+  end
+
+  assign o_left_valid = left_valid_r;
+  assign o_left_pages = left_pages_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -358,14 +423,22 @@ module ism_egress_walk
   end
 
   // Count the pages a lone walker has not freed when its copy's charges return. A shared
-  // frame's head is counted when its release is read, and a broken chain at its end.
+  // frame's head is counted when its release is read, and a broken chain at its end. The page
+  // in the free slot counts as held until the allocator takes it.
+  // Add the terms from registers first, so that the last cell meets one adder
+  logic [1:0] held_extra;
+
+  assign held_extra = 2'(1) + 2'(!shared_r) + 2'(free_slot_valid_r);
+
   always_comb begin
     held_pages = '0;
     if (lone_known_r && lone_r && !error_r) begin
       if (walk_state_r == WALK_RUN) begin
-        held_pages = last_cell + cell_count_t'(1) - freed_r + cell_count_t'(!shared_r);
+        held_pages = last_cell + (cell_count_t'(held_extra) - freed_r);
       end else if (walk_state_r == WALK_FREE_HEAD) begin
-        held_pages = cell_count_t'(1);
+        held_pages = cell_count_t'(1) + cell_count_t'(free_slot_valid_r);
+      end else begin
+        held_pages = cell_count_t'(free_slot_valid_r);
       end
     end
   end
@@ -400,11 +473,12 @@ module ism_egress_walk
   assign read_accept = o_read_valid && i_read_ready;
   assign link_accept = o_link_valid && i_link_ready;
   assign link_ok = i_link_rvalid && !i_link_uncorrectable;
-  assign free_accept = o_free_valid && i_free_ready;
+  assign free_accept = free_slot_valid_r && i_free_ready;
 
   assign reads_done = (end_known_r || error_r) && (issued_r == final_cells)
                     && (returned_r == issued_r) && !link_busy_r;
-  assign frees_done = !lone_r || (freed_r >= free_end);
+  // The last page must leave the free slot before the head is freed or the finish is sent
+  assign frees_done = !lone_r || ((freed_r >= free_end) && !free_slot_valid_r);
   // A second lone walk over a broken chain waits until the first one's writer has ended
   assign walk_done = lone_known_r && reads_done && frees_done && !(left_watch_r && error_r && lone_r);
 
@@ -489,7 +563,7 @@ module ism_egress_walk
         if (i_read_rvalid) begin
           returned_nxt = returned_r + cell_count_t'(1);
         end
-        if (free_accept) begin
+        if (free_load) begin
           freed_nxt = freed_r + cell_count_t'(1);
         end
 
@@ -556,7 +630,7 @@ module ism_egress_walk
       end
 
       WALK_FREE_HEAD: begin
-        if (i_free_ready) begin
+        if (free_load) begin
           walk_state_nxt = WALK_IDLE;
         end
       end
@@ -671,8 +745,8 @@ module ism_egress_walk
     end
   end
 
-  // A new walk needs the previous frame's information slot to be free
-  assign o_idle           = (walk_state_r == WALK_IDLE) && i_stream_room;
+  // A new walk needs the previous frame's information slot and the free slot to be empty
+  assign o_idle           = (walk_state_r == WALK_IDLE) && i_stream_room && !free_slot_valid_r;
 
   assign o_walk_start     = walk_start;
   assign o_tag            = tag_r;
@@ -688,6 +762,7 @@ module ism_egress_walk
   assign o_charge_cut     = charge_cut_r;
   assign o_charged_cells  = charged_r;
   assign o_owed           = owed_r;
+
 
   // Assertions
 `ifndef SYNTHESIS
@@ -798,26 +873,73 @@ module ism_egress_walk
   // Frees
   a_free_shared_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_free_valid |-> !shared_r || (walk_state_r == WALK_RUN))
+    free_offer |-> !shared_r || (walk_state_r == WALK_RUN))
   else $error("%m: head page of a shared frame sent to the free port");
+
+  a_free_slot_shared_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_free_valid && o_free_head |-> !shared_r)
+  else $error("%m: head page of a shared frame waiting in the free slot");
 
   a_free_not_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_free_valid && (walk_state_r == WALK_RUN) |-> o_free_page != head_r)
+    free_offer && (walk_state_r == WALK_RUN) |-> free_offer_page != head_r)
   else $error("%m: head page freed before the rest of the frame");
+
+  a_free_slot_not_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_free_valid && !o_free_head |-> o_free_page != head_r)
+  else $error("%m: head page in the free slot marked as a chain page");
 
   a_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    free_accept && (walk_state_r == WALK_RUN)
+    free_load && (walk_state_r == WALK_RUN)
     |-> freed_r != '0 && freed_r < returned_r && freed_r < known_r)
   else $error("%m: free of a page that was freed or not read");
 
   a_free_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    free_accept && (walk_state_r == WALK_RUN) |=> freed_r == $past(
+    free_load && (walk_state_r == WALK_RUN) |=> freed_r == $past(
       freed_r
   ) + cell_count_t'(1))
   else $error("%m: free pointer did not step by one");
+
+  // Free slot flow control
+  logic [1:0] free_slot_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_slot_count_r <= '0;
+    end else begin
+      free_slot_count_r <= free_slot_count_r + 2'(free_load) - 2'(free_accept);
+    end
+  end
+
+  a_last_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) last_cell == last_cell_of(last_byte))
+  else $error("%m: last cell differs from the length less one");
+
+  a_free_slot_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    free_load |-> !free_slot_valid_r || i_free_ready)
+  else $error("%m: free slot loaded over a page not yet taken");
+
+  a_free_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    free_slot_count_r == 2'(free_slot_valid_r))
+  else $error("%m: free slot holds %0d pages loaded and not taken", free_slot_count_r);
+
+  a_free_slot_not_doubled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    free_accept |=> !free_accept || !$stable(
+      o_free_page
+  ))
+  else $error("%m: one page taken twice from the free slot");
+
+  a_free_slot_empty_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    walk_start |-> !free_slot_valid_r)
+  else $error("%m: walk started with a free of the last walk still waiting");
 
 
   a_held_freed :
