@@ -634,20 +634,28 @@ period on each side of its ports, so a path may pass the input-to-output logic
 of one unit only. The table below gives the input-to-output paths that remain
 in the units.
 
-============ ============================ =========================================
-Unit         Output                       Combinational from
-============ ============================ =========================================
-``ism_bank`` None                         The read ready, write ready and busy
-                                          flags come from flops: the read slots,
-                                          the bank state and the bank's own
-                                          registers of the shutdown and write-wait
-                                          controls. A write goes from its inputs
-                                          into the macro registers only.
-``ism_link`` None                         Every request waits in an input slot,
-                                          and the readies, read responses,
-                                          chain-write completions, busy flags and
-                                          reports come from registers.
-============ ============================ =========================================
+============== ============================ =========================================
+Unit           Output                       Combinational from
+============== ============================ =========================================
+``ism_bank``   None                         The read ready, write ready and busy
+                                            flags come from flops: the read slots,
+                                            the bank state and the bank's own
+                                            registers of the shutdown and write-wait
+                                            controls. A write goes from its inputs
+                                            into the macro registers only.
+``ism_link``   None                         Every request waits in an input slot,
+                                            and the readies, read responses,
+                                            chain-write completions, busy flags and
+                                            reports come from registers.
+``ism_egress`` ``o_held_free``              ``i_free_ready``, because a held page
+                                            counts as freed in the cycle the
+                                            allocator takes it, and ``i_tx_tready``
+``ism_egress`` ``o_held_valid``,            ``i_tx_tready``, because a copy's charges
+               ``o_return_valid``           return with the last beat taken
+``ism_egress`` ``o_finish_cut``             ``i_writer_end_notify`` and
+                                            ``i_writer_end_notice``, because a writer
+                                            end in the finish cycle clears the cut
+============== ============================ =========================================
 
 The link memory unit takes requests into these input slots:
 
