@@ -125,6 +125,7 @@ module ism_egress_walk
   length_t       length_r;
   length_t       length_nxt;
   length_t       last_byte;
+  cell_index_t   last_index;
   logic          writer_aborted_r;
   logic          writer_aborted_nxt;
   logic          error_r;
@@ -279,12 +280,13 @@ module ism_egress_walk
   assign cut_length = length_t'(writer_r.cut_cells[PORT]) << CELL_SHIFT;
 
   // Keep the length itself and subtract one from the register, because the granted length
-  // arrives late in the grant cycle and has no time left for the subtraction
-  // The last cell steps down only the cell part of the length, below it a zero test, which
-  // keeps the full-width subtraction off the count paths
+  // arrives late in the grant cycle and has no time left for the subtraction. The last cell
+  // steps down only the cell part of the length, after a zero test of the bytes below it, which
+  // keeps the full-width subtraction off the count paths. The step is taken at the width of the
+  // cell part, so that a zero length wraps to the same last cell as the full subtraction.
   assign last_byte = length_r - LEN_W'(1);
-  assign last_cell = cell_count_t'(cell_index_t'(length_r[LEN_W-1:CELL_SHIFT])
-                                   - cell_index_t'(length_r[CELL_SHIFT-1:0] == '0));
+  assign last_index = cell_index_t'(length_r[LEN_W-1:CELL_SHIFT]) - cell_index_t'(length_r[CELL_SHIFT-1:0] == '0);
+  assign last_cell = cell_count_t'(last_index);
   assign final_cells = error_r ? known_r : last_cell + cell_count_t'(1);
   assign free_end = error_r ? known_r - cell_count_t'(1) : last_cell + cell_count_t'(1);
 
