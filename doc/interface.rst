@@ -634,19 +634,6 @@ period on each side of its ports, so a path may pass the input-to-output logic
 of one unit only. The table below gives the input-to-output paths that remain
 in the units.
 
-Unit         Output                       Combinational from
-============ ============================ =========================================
-``ism_bank`` None                         The write ready and busy flags of each
-                                          bank come from their own registers, and
-                                          the read readies from the read slots. A
-                                          write goes from its inputs into the
-                                          macro registers only.
-``ism_link`` None                         Every request waits in an input slot,
-                                          and the readies, read responses,
-                                          chain-write completions, busy flags and
-                                          reports come from registers.
-============ ============================ =========================================
-=======
 ================== ============================ =========================================
 Unit               Output                       Combinational from
 ================== ============================ =========================================
@@ -690,6 +677,14 @@ Unit               Output                       Combinational from
                    ``o_chain_valid``,           its write
                    ``o_chain_next``
 ``ism_write_pipe`` ``o_cell_ready``             ``i_cell_valid`` and ``i_cell_info``
+``ism_egress``     ``o_held_free``              ``i_free_ready``, because a held page
+                                                counts as freed in the cycle the
+                                                allocator takes it, and ``i_tx_tready``
+``ism_egress``     ``o_held_valid``,            ``i_tx_tready``, because a copy's charges
+                   ``o_return_valid``           return with the last beat taken
+``ism_egress``     ``o_finish_cut``             ``i_writer_end_notify`` and
+                                                ``i_writer_end_notice``, because a writer
+                                                end in the finish cycle clears the cut
 ================== ============================ =========================================
 
 Except for the free handshake, each of these paths starts at registers of the
