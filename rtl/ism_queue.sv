@@ -242,6 +242,10 @@ module ism_queue
   logic                           owed_valid;
   charge_t                        owed;
   logic                           owed_ready;
+  logic                           charge_return_valid_nxt;
+  charge_t                        charge_return_nxt;
+  logic                           charge_return_valid_r;
+  charge_t                        charge_return_r;
 
   // Cuts of ended copies, queued for the writer one a cycle
   localparam int CUT_DEPTH = 4;
@@ -852,17 +856,34 @@ module ism_queue
   // Return charges one a cycle: drops first, then owed charges, then flush removals
   assign owed_ready = !drop_return_valid_r;
   assign flush_return_ready = !drop_return_valid_r && !owed_valid;
-  assign o_charge_return_valid = drop_return_valid_r || owed_valid || flush_return_valid;
+  assign charge_return_valid_nxt = drop_return_valid_r || owed_valid || flush_return_valid;
 
   always_comb begin
     if (drop_return_valid_r) begin
-      o_charge_return = drop_return_r;
+      charge_return_nxt = drop_return_r;
     end else if (owed_valid) begin
-      o_charge_return = owed;
+      charge_return_nxt = owed;
     end else begin
-      o_charge_return = flush_return;
+      charge_return_nxt = flush_return;
     end
   end
+
+  // Register the chosen return, because the flush's record lookup leaves no time for the logic
+  // outside the port. Admission takes a return in every cycle, so the register never holds one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_return_valid_r <= 1'b0;
+    end else begin
+      charge_return_valid_r <= charge_return_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    charge_return_r <= charge_return_nxt;
+  end
+
+  assign o_charge_return_valid = charge_return_valid_r;
+  assign o_charge_return       = charge_return_r;
 
   // Hold back registered finishes that end a copy under its writer while the cut queue is
   // short of room, which keeps one slot free for a flush removal in every cycle
