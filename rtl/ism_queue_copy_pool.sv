@@ -80,7 +80,6 @@ module ism_queue_copy_pool
   // Cycle decisions
   logic                     take_cache;
   logic                     spill_want;
-  logic                     spill_from_free;
   page_t                    spill_entry;
   logic                     spill_do;
   logic                     refill_want;
@@ -109,10 +108,10 @@ module ism_queue_copy_pool
   assign o_alloc_entry = (count_r != '0) ? cache_r[head_ptr_r] : bump_r[PAGE_W-1:0];
   assign o_empty = empty_r;
 
-  // Spill the arriving free, else the newest cached entry
+  // Spill the newest cached entry. An arriving free takes its place in the cache, because the
+  // flush's free comes from its removal, too late to choose the copy store's slots.
   assign spill_want = (count_r > COUNT_W'(SPILL_MARK)) && !return_valid_r;
-  assign spill_from_free = i_free_valid;
-  assign spill_entry = spill_from_free ? i_free_entry : cache_r[last_ptr];
+  assign spill_entry = cache_r[last_ptr];
 
   // Refill from the list that is not returning this cycle. The lists' empty flags are kept in
   // registers, because the request decides the copy store's slots and so the enqueue fire.
@@ -136,7 +135,7 @@ module ism_queue_copy_pool
   assign spill_do = spill_want && i_mem_grant;
   assign refill_do = refill_want && i_mem_grant;
 
-  assign push_free = i_free_valid && !(spill_do && spill_from_free);
+  assign push_free = i_free_valid;
   assign push_return = return_valid_r;
   assign write_ptr_second = push_free ? after_ptr : tail_ptr_r;
 
@@ -171,7 +170,9 @@ module ism_queue_copy_pool
     if (i_alloc_take && (count_r == '0)) begin
       bump_nxt = bump_r + PAGE_COUNT_W'(1);
     end
-    if (spill_do && !spill_from_free) begin
+    if (spill_do && push_free) begin
+      tail_ptr_nxt = tail_ptr_r;
+    end else if (spill_do) begin
       tail_ptr_nxt = last_ptr;
       count_nxt    = count_nxt - COUNT_W'(1);
     end else begin
@@ -231,7 +232,7 @@ module ism_queue_copy_pool
       return_entry_r <= list_head_r[refill_pick];
     end
     if (push_free) begin
-      cache_r[tail_ptr_r] <= i_free_entry;
+      cache_r[spill_do ? last_ptr : tail_ptr_r] <= i_free_entry;
     end
     if (push_return) begin
       cache_r[write_ptr_second] <= return_entry_r;

@@ -114,6 +114,7 @@ module ism_queue_heads
   logic   [NUM_QUEUES-1:0] bound_r;
   logic   [NUM_QUEUES-1:0] bound_nxt;
   logic   [NUM_QUEUES-1:0] installing;
+  logic   [NUM_QUEUES-1:0] flush_select;
   logic   [NUM_QUEUES-1:0] detach;
 
   // Head fetch pipeline
@@ -201,24 +202,24 @@ module ism_queue_heads
 
   assign installing = f5_valid_r ? f5_queues_r : '0;
 
-  // Decode the detached queue
+  // Decode the flushed queue and the detach
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      detach[queue] = i_flush_detach && (i_flush_queue == QUEUE_W'(queue));
+      flush_select[queue] = (i_flush_queue == QUEUE_W'(queue));
+      detach[queue]       = i_flush_detach && flush_select[queue];
     end
   end
 
-  // Hand the detached queue's state to the flush
+  // Hand the detached queue's state to the flush. Merge the selected queue with an OR of
+  // one-hot terms, so that the select of every queue forms a tree rather than a chain.
   always_comb begin
     o_flush_count = '0;
     o_flush_head  = '0;
     o_flush_copy  = '0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (i_flush_queue == QUEUE_W'(queue)) begin
-        o_flush_count = count[queue];
-        o_flush_head  = head_r[queue];
-        o_flush_copy  = head_copy_r[queue];
-      end
+      o_flush_count |= flush_select[queue] ? count[queue] : '0;
+      o_flush_head  |= flush_select[queue] ? head_r[queue] : '0;
+      o_flush_copy  |= flush_select[queue] ? head_copy_r[queue] : '0;
     end
   end
 
