@@ -214,7 +214,7 @@ module ism_queue
   copy_t                          flush_lookup_copy;
   port_t                          flush_lookup_port;
   logic                           flush_lookup_bound;
-  length_t                        flush_lookup_length;
+  cell_count_t                    flush_lookup_cells;
   cell_count_t                    flush_lookup_ingress_cells;
   logic                           flush_remove;
   logic                           flush_free_valid;
@@ -498,7 +498,7 @@ module ism_queue
       .o_lookup_copy         (flush_lookup_copy),
       .o_lookup_port         (flush_lookup_port),
       .i_lookup_bound        (flush_lookup_bound),
-      .i_lookup_length       (flush_lookup_length),
+      .i_lookup_cells        (flush_lookup_cells),
       .i_lookup_ingress_cells(flush_lookup_ingress_cells),
       .o_remove              (flush_remove),
       .o_free_valid          (flush_free_valid),
@@ -619,7 +619,7 @@ module ism_queue
       .i_flush_copy           (flush_lookup_copy),
       .i_flush_port           (flush_lookup_port),
       .o_flush_bound          (flush_lookup_bound),
-      .o_flush_length         (flush_lookup_length),
+      .o_flush_cells          (flush_lookup_cells),
       .o_flush_ingress_cells  (flush_lookup_ingress_cells),
       .i_walker_cut_valid     (walker_cut_valid),
       .i_walker_cut_src       (walker_cut.src),

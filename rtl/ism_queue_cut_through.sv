@@ -70,7 +70,7 @@ module ism_queue_cut_through
     /* verilator lint_on UNUSEDSIGNAL */
     input  port_t       i_flush_port,
     output logic        o_flush_bound,
-    output length_t     o_flush_length,
+    output cell_count_t o_flush_cells,
     output cell_count_t o_flush_ingress_cells,
 
     // Copy that its walker ended while the writer is still active
@@ -88,15 +88,13 @@ module ism_queue_cut_through
 
   localparam int CELL_SHIFT = $clog2(CELL_BYTES);
 
-  function automatic length_t length_of_cells(cell_count_t cells);
-    cell_count_t before_last;
-    before_last = cells - cell_count_t'(1);
-    return (cells == '0) ? '0 : (length_t'(before_last) << CELL_SHIFT) + length_t'(1);
-  endfunction
-
   // Records, one per ingress port
   logic        [NUM_PORTS-1:0]                record_valid_r;
   logic        [NUM_PORTS-1:0]                record_valid_nxt;
+  logic        [NUM_PORTS-1:0]                record_free;
+  logic        [NUM_PORTS-1:0]                free_plain;
+  logic        [NUM_PORTS-1:0]                free_removed;
+  logic        [NUM_PORTS-1:0]                copy_block;
   logic        [NUM_PORTS-1:0]                record_complete_r;
   logic        [NUM_PORTS-1:0]                record_complete_nxt;
   logic        [NUM_PORTS-1:0]                record_ended_r;
@@ -144,7 +142,8 @@ module ism_queue_cut_through
   cell_count_t                                flush_ingress;
   logic                                       flush_dest_cut;
   cell_count_t                                flush_charged;
-  logic                                       flush_cut;
+  cell_count_t                                flush_copy_cells;
+  cell_count_t                                flush_record_cells;
 
   // Owed charges
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] owed_candidate;
@@ -310,26 +309,21 @@ module ism_queue_cut_through
   end
 
   // Look up the record of a copy that the flush removes. A bound copy owes its
-  // charges until the writer ends, and any other copy returns them now. The flush
-  // returns the cells of the length given here, so a cut copy gets a length of its
-  // charged cells. It ends one byte into its last cell, because the full length of
-  // the largest frame's cells does not fit a length field.
+  // charges until the writer ends, and any other copy returns them now: the cells of
+  // its length, or the cells it was charged if it was cut.
   assign flush_match = i_flush_copy.cut_through && flush_record && (flush_head == i_flush_copy.head);
-  assign flush_cut = flush_match && flush_ended && flush_dest_cut;
   assign o_flush_bound = flush_match && !flush_ended;
 
+  // Count the cells of both candidates ahead of the record match, which arrives last
+  assign flush_copy_cells = i_flush_copy.cut ? i_flush_copy.charged_cells : cells_of(i_flush_copy.length);
+  assign flush_record_cells = flush_dest_cut ? flush_charged : cells_of(flush_length);
+
   always_comb begin
-    o_flush_length        = i_flush_copy.length;
+    o_flush_cells         = flush_copy_cells;
     o_flush_ingress_cells = i_flush_copy.ingress_cells;
-    if (i_flush_copy.cut) begin
-      o_flush_length = length_of_cells(i_flush_copy.charged_cells);
-    end
     if (flush_match && flush_ended) begin
-      o_flush_length        = flush_length;
+      o_flush_cells         = flush_record_cells;
       o_flush_ingress_cells = flush_ingress;
-    end
-    if (flush_cut) begin
-      o_flush_length = length_of_cells(flush_charged);
     end
   end
 
@@ -524,7 +518,6 @@ module ism_queue_cut_through
 
   // Update records
   always_comb begin
-    record_valid_nxt    = record_valid_r;
     record_complete_nxt = record_complete_r;
     record_ended_nxt    = record_ended_r;
     record_mask_nxt     = record_mask_r;
@@ -540,7 +533,6 @@ module ism_queue_cut_through
 
     if (i_copy_valid) begin
       if (i_copy_first) begin
-        record_valid_nxt[i_copy_frame.src_port]    = 1'b1;
         record_complete_nxt[i_copy_frame.src_port] = 1'b0;
         record_ended_nxt[i_copy_frame.src_port]    = 1'b0;
         record_mask_nxt[i_copy_frame.src_port]     = '0;
@@ -591,13 +583,43 @@ module ism_queue_cut_through
     if (owed_taken) begin
       record_owed_nxt[owed_src_r][owed_dest_r] = 1'b0;
     end
+  end
 
-    // Free a record once every queued copy has its length and every owed charge is paid
+  // Free a record once every queued copy has its length and every owed charge is paid. The
+  // placement and the flush removal are decided late in the cycle, so their terms enter last.
+  // A walker's cut and a removal owe nothing on an ended record, and a placement only blocks
+  // the free, because it adds a copy of its own.
+  always_comb begin
     for (int src = 0; src < NUM_PORTS; src++) begin
-      if (record_valid_r[src] && record_ended_r[src] && (record_mask_nxt[src] == '0) &&
-          (record_owed_nxt[src] == '0) && !record_pin_nxt[src]) begin
-        record_valid_nxt[src] = 1'b0;
+      port_map_t mask_early;
+      port_map_t owed_early;
+      logic      free_early;
+
+      // Clear the bits that settle early in the cycle
+      mask_early = record_mask_r[src];
+      owed_early = record_owed_r[src];
+      if (i_install_valid && install_match && (install_src == PORT_W'(src))) begin
+        mask_early[i_install_port] = 1'b0;
       end
+      if (fix_valid_r && i_fix_grant && (fix_src_r == PORT_W'(src))) begin
+        mask_early[fix_dest_r] = 1'b0;
+      end
+      if (owed_taken && (owed_src_r == PORT_W'(src))) begin
+        owed_early[owed_dest_r] = 1'b0;
+      end
+
+      // Free with and without the removal offered now
+      free_early = record_valid_r[src] && record_ended_r[src] && (owed_early == '0);
+      free_plain[src] = free_early && (mask_early == '0) && !(record_pin_r[src] || pin_match[src]);
+      free_removed[src] = free_early && flush_match && (flush_src == PORT_W'(src)) &&
+          ((mask_early & ~(port_map_t'(1) << i_flush_port)) == '0);
+      copy_block[src] = i_copy_valid && (i_copy_frame.src_port == PORT_W'(src)) &&
+          (i_copy_first || i_copy_tracked || i_copy_owed);
+
+      // Apply the late terms
+      record_free[src] = (free_plain[src] || (i_flush_valid && free_removed[src])) && !copy_block[src];
+      record_valid_nxt[src] = (record_valid_r[src] && !record_free[src]) ||
+          (i_copy_valid && i_copy_first && (i_copy_frame.src_port == PORT_W'(src)));
     end
   end
 
@@ -725,6 +747,20 @@ module ism_queue_cut_through
   a_notify_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) notify_r |=> !notify_r)
   else $error("%m: writer-end notice longer than one cycle");
+
+  // Check the split free against the updated record as a whole
+  logic [NUM_PORTS-1:0] free_whole;
+
+  always_comb begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      free_whole[src] = record_valid_r[src] && record_ended_r[src] && (record_mask_nxt[src] == '0) &&
+          (record_owed_nxt[src] == '0) && !record_pin_nxt[src];
+    end
+  end
+
+  a_free_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) record_free == free_whole)
+  else $error("%m: record free %b differs from the updated records %b", record_free, free_whole);
 `endif
 
 endmodule

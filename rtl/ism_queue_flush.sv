@@ -47,7 +47,7 @@ module ism_queue_flush
     output copy_t       o_lookup_copy,
     output port_t       o_lookup_port,
     input  logic        i_lookup_bound,
-    input  length_t     i_lookup_length,
+    input  cell_count_t i_lookup_cells,
     input  cell_count_t i_lookup_ingress_cells,
 
     // Removal of one copy
@@ -202,7 +202,7 @@ module ism_queue_flush
   assign o_return = '{
           queue_id: queue_r,
           src_port: head_item.copy.src_port,
-          cells: cells_of(i_lookup_length),
+          cells: i_lookup_cells,
           ingress_cells: i_lookup_ingress_cells
       };
 
