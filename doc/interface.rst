@@ -634,20 +634,25 @@ period on each side of its ports, so a path may pass the input-to-output logic
 of one unit only. The table below gives the input-to-output paths that remain
 in the units.
 
-============ ============================ =========================================
-Unit         Output                       Combinational from
-============ ============================ =========================================
-``ism_bank`` None                         The read ready, write ready and busy
-                                          flags come from flops: the read slots,
-                                          the bank state and the bank's own
-                                          registers of the shutdown and write-wait
-                                          controls. A write goes from its inputs
-                                          into the macro registers only.
-``ism_link`` None                         Every request waits in an input slot,
-                                          and the readies, read responses,
-                                          chain-write completions, busy flags and
-                                          reports come from registers.
-============ ============================ =========================================
+============= ============================ =========================================
+Unit          Output                       Combinational from
+============= ============================ =========================================
+``ism_bank``  None                         The read ready, write ready and busy
+                                           flags come from flops: the read slots,
+                                           the bank state and the bank's own
+                                           registers of the shutdown and write-wait
+                                           controls. A write goes from its inputs
+                                           into the macro registers only.
+``ism_link``  None                         Every request waits in an input slot,
+                                           and the readies, read responses,
+                                           chain-write completions, busy flags and
+                                           reports come from registers.
+``ism_queue`` ``o_deq_ready``,             ``i_deq_valid``, ``i_deq_class``,
+              ``o_walk_valid``, ``o_walk`` ``i_walker_idle``, ``i_open`` and the
+                                           class settings, because a grant answers
+                                           the class requested in the same cycle.
+                                           The charge returns come from a register.
+============= ============================ =========================================
 
 The link memory unit takes requests into these input slots:
 
