@@ -685,6 +685,11 @@ Unit               Output                       Combinational from
 ``ism_egress``     ``o_finish_cut``             ``i_writer_end_notify`` and
                                                 ``i_writer_end_notice``, because a writer
                                                 end in the finish cycle clears the cut
+``ism_queue``      ``o_deq_ready``,             ``i_deq_valid``, ``i_deq_class``,
+                   ``o_walk_valid``, ``o_walk`` ``i_walker_idle``, ``i_open`` and the
+                                                class settings, because a grant answers
+                                                the class requested in the same cycle.
+                                                The charge returns come from a register.
 ================== ============================ =========================================
 
 Except for the free handshake, each of these paths starts at registers of the
