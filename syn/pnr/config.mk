@@ -21,7 +21,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Settings of single units, chosen by the design name, ahead of the defaults below. A value on the
 # make line still wins.
-# ism_queue routes between its 96 macros only at 30% utilization with a halo of 20 um, because global
+# ism_queue is laid out at 30% utilization with a halo of 20 um around its 256 macros, because global
 # routing failed at the defaults with congestion up to 427% between the copy-store macros.
 ifeq ($(DESIGN_NAME),ism_queue)
 export CORE_UTILIZATION ?= 30
