@@ -7,13 +7,14 @@ time-aware scheduler that sits outside the block. Everything runs in one core cl
 on ASAP7) except the APB register slave.
 
 Release 1.0 is not reached. Every feature of the requirements is in the RTL and tested at the top
-level, and the known issues at the end hold no data corruption or hang, but these release criteria
-are not met: `make synth` of the whole block misses the clock before repair and was not run again on
-this RTL, the allocator, power manager, audit and write path still have paths that pass the in-to-out
-logic of two units, the units whose RTL changed with the frame state and the registers between
-units were not laid out again (`ism_queue` and `ism_bank_return` did not pass their last layouts), and
-a released frame can be counted in the shared use later than the specification's 16 cycles when the
-last finishes of many frames are raised together. The known issues give each with its figure.
+level, every unit passes its layout with the committed configuration and is proved equal to its
+routed netlist, and the known issues at the end hold no data corruption or hang, but these release
+criteria are not met: `make synth` of the whole block misses the clock before repair in four units
+(by 80.7 ps at most), one chain still passes the input-to-output logic of two units (the allocator's
+free grant into a walker's held-page free), and a released frame can be counted in the shared use
+later than the specification's 16 cycles when the last finishes of many frames are raised together.
+`make model` and a layout of the whole small build were not run on this release. The known issues
+give each with its figure.
 
 ```
         ingress AXI4-Stream x12                                      egress AXI4-Stream x12
@@ -180,11 +181,10 @@ The tool-specific recipes and their settings are described in `tools/README.rst`
 ## Results
 
 Every figure below was measured on the large build unless the row says otherwise. The make target
-names the run that measured it. For this release `.ci/run` (lint, tests with coverage, coverage,
-elab, formal and mutants), `make synth`, `make pnr` and `make equivalence` of every unit, and the two
-netlist tests were run on the release RTL, except that `make synth` ran before the last moves of
-logic out of the top level and the walker's idle flag change, as its table says. `make model` and a
-layout of the whole small build were not run for this release.
+names the run that measured it. For this release `.ci/run`, `make synth`, `make pnr` and
+`make equivalence` of every unit but `ism_ingress`, and the two netlist tests were run on the release
+RTL. `.ci/run` ran on the RTL before the last change to the mutant table, as its row says. `make
+model` ran only in part, and a layout of the whole small build was not run.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
@@ -193,131 +193,112 @@ layout of the whole small build were not run for this release.
 | Data writes per stored cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Data reads per delivered copy of a cell | 1 | 1 | `make test` (`test_top_line_rate_64`) |
 | Scheduled loss within reservation, best effort 4:1 over, 20,000 cycles | none | 0 of 279 scheduled frames lost | `make test` (`test_top_scheduled_under_overload`) |
-| Scheduled first beat after a grant at an idle port | at most 20 cycles | 8 cycles worst over 275 grants under overload, 8 over 144 grants with gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
+| Scheduled first beat after a grant at an idle port | at most 20 cycles | 9 cycles worst over 277 grants under overload, 9 over 144 grants with gates opening on every port at once | `make test` (`test_top_scheduled_under_overload`, `test_top_first_beat_latency`) |
 | Best-effort share with N = 1, 2, 4, 8 congested queues, alpha 1 and 1/4 | within 2% of `alpha × S / (1 + N × alpha)` | worst 0.17% over the 8 cases (8 queues, alpha 1) | `make test` (`test_top_best_effort_share_*`) |
 | Awake banks at 20% load, 256-byte frames | at most 4 of 16 on average | 2.00 of 16 | `make test` (`test_top_idle_power`) |
 | Step from 20% to 100% load on every port | no frame lost to wake latency | no loss, 0 cycles with no bank able to give a page | `make test` (`test_top_idle_power`) |
-| Link accesses per delivered cell | at most 2 | 1.92 at 20% load, 1.78 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
-| 65-byte frames from two awake banks | 0.830 per cycle, no loss | passes, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
+| Link accesses per delivered cell | at most 2 | 1.995 at 20% load, 1.775 in the step (scrub accesses counted apart) | `make test` (`test_top_idle_power`) |
+| 65-byte frames from two awake banks | 0.830 per cycle, no loss | 0.835 written, 0.830 read, no loss | `make test` (`test_top_two_bank_line_rate_65`) |
 | Line rate through the frame state, large build: 65-byte cut-through frames on every port | 0.830 cells a cycle each way, no loss, at most 2 link accesses a delivered cell | 0.832 in, 0.830 out, no loss, 1.07 link accesses a cell, 1.66 frame-state operations a cycle | `make test` (`test_top_line_rate_shared[cut_through_65]`) |
 | Line rate through the frame state, large build: 64-byte frames to two egress ports, and broadcast | 0.420 cells a cycle out | 0.420 out for both, 1.05 and 0.88 frame-state operations a cycle | `make test` (`test_top_line_rate_shared[multicast_64]`, `[broadcast_64]`) |
 | Line rate through the frame state, large build: 65-byte cut-through broadcast, and cut-through multicast with a busy queue flushed every 600 cycles | 0.830 out, scaled to the copies delivered | 0.831 out; 0.416 in and 0.803 out against 0.415 and 0.801 outside the flushes | `make test` (`test_top_line_rate_shared[broadcast_65_cut_through]`, `[flush_mix]`) |
 | Frame-state accesses per memory copy per cycle in those tests | at most 1 read and 1 write | at most 1 and 1 in every copy | `make test` (`test_top_line_rate_shared`) |
 | 65-byte cut-through frames to two egress ports each at line rate, large build | 0.830 out, every released frame counted within 16 cycles | stopped by the design's count-bound assertion (14 cycles against 13), a known issue | `make test` (`test_top_line_rate_shared[multicast_65_cut_through]`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -243.0 ps (allocator bump pointer, from the walkers through the link); per unit below | `make synth` |
-| Setup slack at 425 MHz estimated after repair | 0 ps or better | +37 ps, met | `make synth` |
-| Cells, registers, memory macros | | 760,309 cells, 161,645 registers, 442 macros | `make synth` |
-| Area | | 1,154,356 um2, memory macros included | `make synth` |
-| Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 8 cycles over 454 grants | `make test` (`test_top_multicast_under_overload`) |
+| Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -80.7 ps (a bank slice's registered write ready); four units miss, per unit below | `make synth` |
+| Setup slack at 425 MHz estimated after repair | 0 ps or better | +25 ps, met | `make synth` |
+| Cells, registers, memory macros | | 811,516 cells, 177,718 registers, 602 macros | `make synth` |
+| Area | | 1,207,149 um2, memory macros included | `make synth` |
+| Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 9 cycles over 458 grants | `make test` (`test_top_multicast_under_overload`) |
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
-| Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.360 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, none waived; three link rows whose lines the input slots removed and two queue rows whose lines the frame state removed left the table, and five new queue rows were drawn | `make mutants` |
-| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.3% of lines, 97.6% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | not run whole on this RTL. `make test` on the merged RTL before its last fixes ran 325 cases in 63 minutes on a loaded machine (312 passed, 4 skipped by size, 2 expected failures, 7 failed; the seven were then fixed in the tests, the link's response check and the four-bank allocator harness, or marked as listed expected failures), `make lint` and `make elab` passed, `make formal` proved all 17 tasks (the harness simulation failed and passed after the fixes) | `.ci/run` |
+| Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.275 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 rows run and killed, row 35 proved equivalent again on this RTL, none waived; row 63, whose line the split of the cut-through record free removed, left the table and row 66 was drawn in its place | `make mutants` |
+| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.4% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
+| CI on a clean clone, 8 jobs | about half an hour | 2,084 s on the RTL before the last mutant-table change: lint 41 s, test 1,828 s (324 passed, 4 skipped by size, 3 expected failures that are listed known issues), coverage 10 s, elab 5 s, formal 1,884 s beside the tests, mutants failed on row 35's stale proof and row 63's removed line, which the table then took; row 66 alone and the proof of row 35 were run after it | `.ci/run` |
 | Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error: on the final models `make -C model pipeline` took 5.1 minutes on a loaded machine (frame state 446,944 and 1,206,604 states, free list 102,835), every deliberate model bug caught, the 11 of the frame state run again one by one; the whole `make model` passed in 24.0 minutes on the models before their last two changes | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
-| Layout of each unit at the large build (table below), `ism_bank` by its two modules | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 12 of 14 modules pass with the release's constraints; `ism_queue` misses setup at WC by 184.6 ps, and `ism_bank_return`, which passed with the earlier constraints, was still in detailed routing with 1,639 violations after 55 minutes at the release | `make pnr` |
+| Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 14 modules pass with the committed configuration, 13 laid out on this RTL and `ism_ingress`, whose RTL is unchanged, in the previous release | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
-| Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table, `ism_queue` included, that of `ism_bank_return` from its earlier constraints | `make equivalence` |
-| Synthesized small build from unknown values through reset | every control output known after the initialization | known from the first open edge for 400 cycles, `ID` read back | `make netlist-reset` |
-| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | passes | `make netlist-test` |
+| Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table | `make equivalence` |
+| Synthesized small build from unknown values through reset | every control output known after the initialization | known in every cycle from cycle 36, when the checks start after the reset's release, to the end at cycle 466, `ID` read back | `make netlist-reset` |
+| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | both copies of the multicast frame received whole, the flush removed one copy, the frame through the flushed queue received, passed at cycle 248 | `make netlist-test` |
 
 Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires),
-measured on the RTL before the frame start and end, the reclaim wake, the rebuild status and the
-page choice of an allocation moved out of the top level, and before the walker's idle flag stopped
-reading the open state. Those changes were not synthesized as a whole block again.
-Synthesis estimates that the layout would meet the clock with 37 ps to spare.
+measured on the RTL of this release in 864 s at two threads on a loaded machine. Synthesis estimates
+that the layout would meet the clock with 25 ps to spare. The slack before repair of a path that
+synthesis does not see as critical moves from run to run by up to about 150 ps (the admission charge
+loop gave -27.7, -166.6, -140.0 and +64.1 ps in four runs of nearly the same RTL).
 
 | Unit | Worst slack (ps) | Worst endpoint |
 |---|---|---|
-| `ism_alloc` | -243.0 | bump pointer of a bank, from a walker's free request |
-| `ism_egress` | -174.8 | walker's held-page count, from another walker's state through the free port |
-| `ism_link` | -167.6 | bank arbitration, from a walker's free request; scrubber +3.9 |
-| `ism_queue` | -76.7 | head copy of a queue (`u_heads`), then the placement (-6.1) and the frame state (-1.4) |
-| `ism_admit` | -47.1 | uncharged-page count of the pages walkers leave; charge loop +43.8, charge returns +42.6 |
-| `ism_reclaim` | -38.7 | count of link reads in flight |
-| `ism_stats` | +65.1 | counter read-modify-write |
-| `ism_bank` | +140.4 | read arbitration of a bank slice; read return +1,527.5 |
-| `ism_power` | +141.9 | draining banks |
-| `ism_audit` | +150.1 | sweep scan |
-| `ism_csr` | +152.1 | stall counter |
-| `ism_write_pipe` | +198.5 | admission stage |
-| `ism_ingress` | +379.6 | cell FIFO |
+| `ism_bank` | -80.7 | registered write ready of a bank slice, from the read-slot priorities; busy flags -59.2; read return +1,620.3 |
+| `ism_alloc` | -76.3 | free count of a bank, from reclaim's free request; lost count from the write path's allocation -43.1 |
+| `ism_audit` | -61.6 | live-page count, from the write path's allocation |
+| `ism_queue` | -1.6 | owed flags of a cut-through record |
+| `ism_egress` | +13.0 | walker's held-page count |
+| `ism_csr` | +40.5 | uncorrectable link error count, from the core reset |
+| `ism_admit` | +64.1 | charge loop |
+| `ism_link` | +103.2 | coded request queue of a bank |
+| `ism_stats` | +136.4 | counter read-modify-write |
+| `ism_ingress` | +398.6 | cell FIFO |
+| `ism_write_pipe` | +401.4 | admission stage |
+| `ism_power` | +476.8 | allocation set |
+| `ism_reclaim` | +579.4 | free count |
 
 Layout of each unit at the large build from `make pnr`, and equivalence of its routed netlist from
-`make equivalence`, on the RTL of this release. Cells count tap cells and hold buffers and leave out
-fill cells. Slack is in ps, setup / hold. Run time is synthesis plus layout, on 4 to 8 cores of a
-shared machine.
+`make equivalence`, with the committed configuration and nothing on the make line. Every row was laid
+out on the RTL of this release, except `ism_ingress`, whose RTL is unchanged since its layout in the
+previous release. Cells count tap cells and hold buffers and leave out fill cells. Slack is in ps,
+setup / hold. Run time is synthesis plus layout, on 2 or 3 cores of a shared machine.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Antenna | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ism_admit` | 87,405 | 0 | 11,418 | 57.8% | 0 | 0 | 0 | 35.3 / 59.4 | 870.6 / 21.1 | 13 + 166 s | pass | proved |
-| `ism_alloc` | 37,355 | 0 | 4,441 | 62.1% | 0 | 0 | 0 | 49.4 / 53.5 | 508.3 / 18.2 | 17 + 357 s | pass | proved |
-| `ism_audit` | 70,293 | 96 | 21,198 | 53.6% | 0 | 0 | 0 | 145.1 / 58.2 | 558.0 / 17.7 | 23 + 581 s | pass | proved |
-| `ism_bank_slice` (one of 16) | 34,675 | 14 | 49,161 | 30.9% | 0 | 0 | 0 | 201.9 / 41.6 | 557.8 / 27.9 | 1 + 194 s | pass, `CORE_UTILIZATION=30` | proved |
-| `ism_bank_return` | 91,394 | 0 | 11,367 | 64.8% | 0 | 0 | 0 | 1,048.5 / 46.1 | 1,376.3 / 45.8 | 45 + 2,923 s | pass with the constraints of before the port delays at the registers; with the release's, stopped in detailed routing | proved (earlier constraints) |
-| `ism_csr` | 64,738 | 0 | 7,528 | 69.5% | 0 | 0 | 0 | 232.6 / 57.4 | 703.9 / 16.8 | 26 + 519 s | pass | proved |
-| `ism_egress` (one of 12) | 13,995 | 0 | 1,764 | 59.8% | 0 | 0 | 0 | 62.4 / 63.9 | 515.5 / 20.8 | 5 + 202 s | pass | proved |
-| `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass | proved |
-| `ism_link` | 79,196 | 16 | 61,606 | 51.8% | 0 | 0 | 0 | 1.6 / 58.3 | 448.5 / 16.0 | 29 + 298 s | pass, `HOLD_SLACK_MARGIN=50` | proved |
-| `ism_power` | 3,573 | 0 | 395 | 66.1% | 0 | 0 | 0 | 680.1 / 65.6 | 895.2 / 21.4 | 2 + 133 s | pass | proved |
-| `ism_queue` | 322,268 | 96 | 254,100 | 31.1% | 0 | 0 | 0 | -184.6 / 63.8 | 387.4 / 18.8 | 49 + 877 s | fail, `CORE_UTILIZATION=30`, `MACRO_PLACE_HALO="20 20"` | proved |
-| `ism_reclaim` | 2,123 | 0 | 256 | 60.6% | 0 | 0 | 0 | 829.5 / 58.1 | 888.4 / 20.3 | 2 + 139 s | pass | proved |
-| `ism_stats` | 67,477 | 10 | 11,030 | 52.8% | 0 | 0 | 0 | 334.0 / 57.3 | 1,145.9 / 11.6 | 19 + 319 s | pass | proved |
-| `ism_write_pipe` | 89,202 | 0 | 9,928 | 74.8% | 0 | 0 | 0 | 244.9 / 69.8 | 606.7 / 17.8 | 26 + 1,055 s | pass | proved |
+| `ism_admit` | 87,606 | 0 | 11,405 | 57.7% | 0 | 0 | 0 | 58.7 / 68.5 | 891.2 / 15.9 | 18 + 626 s | pass | proved |
+| `ism_alloc` | 36,726 | 0 | 4,410 | 61.9% | 0 | 0 | 0 | 23.8 / 70.2 | 498.1 / 16.3 | 7 + 124 s | pass | proved |
+| `ism_audit` | 70,293 | 96 | 21,198 | 53.6% | 0 | 0 | 0 | 145.1 / 58.2 | 558.0 / 17.7 | 13 + 244 s | pass | proved |
+| `ism_bank_slice` (one of 16) | 34,366 | 14 | 49,170 | 30.9% | 0 | 0 | 0 | 114.8 / 48.3 | 535.2 / 30.4 | 1 + 108 s | pass | proved |
+| `ism_bank_return_group` (one of 4) | 47,520 | 0 | 6,409 | 69.3% | 0 | 0 | 0 | 1,243.5 / 87.7 | 1,455.2 / 12.8 | 17 + 684 s | pass | proved |
+| `ism_csr` | 76,215 | 0 | 8,638 | 67.1% | 0 | 0 | 0 | 301.4 / 59.6 | 782.8 / 13.5 | 21 + 416 s | pass | proved |
+| `ism_egress` (one of 12) | 14,136 | 0 | 1,781 | 60.1% | 0 | 0 | 0 | 418.2 / 59.8 | 690.8 / 20.4 | 4 + 118 s | pass | proved |
+| `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass (previous release) | proved (previous release) |
+| `ism_link` | 90,164 | 16 | 62,934 | 51.8% | 0 | 0 | 0 | 442.5 / 105.5 | 1,019.2 / 28.1 | 13 + 499 s | pass | proved |
+| `ism_power` | 3,621 | 0 | 398 | 66.6% | 0 | 0 | 0 | 72.0 / 65.2 | 503.6 / 20.7 | 1 + 51 s | pass | proved |
+| `ism_queue` | 403,807 | 256 | 304,792 | 31.1% | 0 | 0 | 0 | 94.5 / 56.4 | 453.3 / 18.9 | 187 + 3,392 s | pass | proved |
+| `ism_reclaim` | 2,153 | 0 | 259 | 60.8% | 0 | 0 | 0 | 825.9 / 57.1 | 885.9 / 21.2 | 2 + 137 s | pass | proved |
+| `ism_stats` | 67,157 | 10 | 11,066 | 52.8% | 0 | 0 | 0 | 822.4 / 51.6 | 1,254.2 / 19.4 | 21 + 256 s | pass | proved |
+| `ism_write_pipe` | 89,202 | 0 | 9,928 | 74.8% | 0 | 0 | 0 | 244.9 / 69.8 | 606.7 / 17.8 | 11 + 221 s | pass | proved |
 
-`ism_ingress` and `ism_write_pipe` were laid out before the macro halo and pin-access settings were
-committed, which act on macros only, and neither has any. `ism_link` misses hold at the fast corner
-by 1.5 ps with the default hold margin of 20 ps, `ism_queue` fails global routing with the default
-utilization and halo, and the macros of `ism_bank_slice` with their halos do not fit the core of the
-default utilization. Those three rows were laid out with the values given in the table on the make
-line. The layout configuration now sets the same values for these units by their design name, so
-`make pnr` needs nothing on the make line for any unit (checked with the flow's variable printout,
-no layout was run with it). The first layout of `ism_queue` in this release, with the default
-settings, stopped in global routing after 57 minutes with congestion up to 427% between its
-copy-store macros.
+The layout configuration sets utilization and halo for `ism_queue`, utilization for
+`ism_bank_slice` and the hold margin of 50 ps for `ism_link` by the design name. With the defaults,
+`ism_queue` failed global routing (congestion up to 427% between its copy-store macros, when it held
+96 macros), the macros of `ism_bank_slice` with their halos did not fit the core, and `ism_link`
+missed hold at the fast corner by 1.5 ps. The read return of `ism_bank` is split into four groups of
+three ports, each with its own register of every bank's read data, because the whole return did not
+finish detailed routing with the port delays given at the registers (1,639 violations after 55
+minutes). The first layout of `ism_queue` in this release was stopped during its clock tree to read a
+path, and the second, on the same RTL and settings, passed. The router reported M5 shorts that it
+did not count in the layout of `ism_link` (3) and in one of `ism_stats` on the RTL before its last
+change (1), each between a supply stripe and a temporary routing blockage over a macro pin, which
+the flow deletes before the final DEF. The later `ism_stats` layout was not read for them.
 
 ## Known issues
 
 None of the issues below corrupts data or hangs the block.
 
-- `make synth` of the whole large build did not meet 425 MHz before repair when last run, on the RTL
-  before the frame state was split and before the bank and link units took their requests into input
-  slots (-243.6 ps at the allocator's bank cache, from a walker's issued count through the link
-  arbitration and the write path). It was not run again on this RTL. The data banks and the link
-  memory now take every request into an input slot and form their readies and busy flags from
-  registers, and the queue unit answers the writer end and the walkers' finishes from registers, so
-  none of the three has an in-to-out path left (`ism_queue` keeps the scheduler port's). The chains
-  that still pass the in-to-out logic of two units run through the allocator, the power manager, the
-  audit and the write path: the allocator's available banks (from the power manager's awake and
-  draining banks) into the write path and, through the power manager's write waits, into the bank,
-  the allocator's list requests, free ready, rebuild signals and allocated page, and the audit's
-  rebuild status. A version with these registered, the allocator refusing a pop that its current
-  bank state forbids and the power manager waiting for the drain flag to reach the allocator, was
-  built and tested at unit level, but it lowered the 65-byte line rate of the large build to 0.821
-  cells a cycle (the write waits a cycle when a priority read reaches its bank after the pop) and
-  its four-bank allocator proof did not finish within its limit, so it is not in this release.
-- `ism_queue` does not pass `make pnr`. With the committed configuration it failed global routing
-  (congestion up to 427% between the copy-store macros), before the configuration held settings of
-  its own for the unit. Laid out again with `CORE_UTILIZATION=30` and `MACRO_PLACE_HALO="20 20"`,
-  which the configuration now sets for it, every net routes with no DRC or antenna
-  violation and hold is met at both corners, but setup misses at the slow corner by 184.6 ps, from
-  the flush read pointer through the charge-return choice to the output `o_charge_return`, and by
-  64.9 ps inside the unit, from a fetched head (`u_heads.f4_copy_r`) through the cut-through
-  lookup of its length into the installed head copy. The routed netlist of that run was compared
-  with the RTL by `make equivalence` (see the layout table). Since that layout the fetched head is
-  installed a cycle after its lookup, and the queue unit was not laid out again. Registering the
-  charge return is the next step.
-- `ism_bank_return` passed `make pnr` and `make equivalence` on the release RTL with the constraints
-  of before the port delays were given at the registers (table above). With the release's
-  constraints, which add hold buffers on its data inputs, two runs did not finish detailed
-  routing: the second still had 1,639 violations after 55 minutes on 6 cores, and the release was
-  made while it ran.
-- `ism_link` passes `make pnr` only with a hold margin of 50 ps, which the layout configuration
-  sets for it. With the default margin of 20 ps it misses hold at the fast corner by 1.5 ps.
+- `make synth` of the whole large build misses 425 MHz before repair in four units, by 80.7 ps at
+  most, and its estimate after repair meets the clock with 25 ps to spare (per-unit table above). The
+  failing paths are the registered write ready and busy flags of a bank slice, whose next value is
+  formed from the read slots' next heads, reclaim's free request into the allocator's bank free
+  count, and the write path's allocation into the audit's live count and the allocator's lost count.
+  The slack before repair of such paths moves by up to about 150 ps from run to run.
+- One chain still passes the input-to-output logic of two units: the allocator grants a free
+  (`o_free_ready`, combinational from the free requests) and a walker's held-page free
+  (`o_held_free`, one gate from that ready) follows into the admission unit's registers in the same
+  cycle. Free-request slots in the allocator remove it and passed the allocator's unit tests and
+  harness simulation, but the four-bank allocator proof did not finish within its 1,200 s limit with
+  them in two runs, so they are not in this release.
 - The small build was not laid out whole, and equivalence is proved unit by unit only (a run on the
   whole small build used more than 11 GB within three minutes and was stopped). The netlist tests
   run on the synthesized netlist, not on a routed one.
@@ -349,11 +330,19 @@ None of the issues below corrupts data or hangs the block.
 - A flush removal and a copy-pool drop in the same cycle both take effect by design (the cut queue),
   but no top-level test reaches it, because settings that a commit accepts never run the copy pool
   dry. The cover point `c_copy_pool_drop` is reached by the queue unit's `pool_exhaustion` case.
-- The units whose RTL changed with the frame state and the input slots (`ism_queue`, `ism_bank`,
-  `ism_link`, `ism_admit`, `ism_reclaim`, `ism_stats` and the walker's finish port in `ism_egress`)
-  were not laid out or proved equal again, and the netlist tests were not run on this RTL. The layout
-  table gives the results of the previous RTL. The frame state takes 192 register-file macros in
-  `ism_queue` (three copies of each part, 32 macros a copy), where the single record took 28.
+- The frame state takes 192 register-file macros in `ism_queue` (three copies of each part, 32
+  macros a copy), where the single record took 28, and the unit now holds 256 macros.
+- Each read-return group of `ism_bank` keeps its own copy of every bank's read register (8,192
+  flops a group, 32,768 in the large build), clocked in every cycle with no load enable or clock
+  gate.
+- The layout of `ism_bank` is proved unit by unit: the wires from each bank's read register to the
+  four return groups are timed only by the port budgets of the two modules, and the wrapper that
+  holds the groups was not laid out.
+- Equivalence of `ism_admit`, `ism_egress`, `ism_queue` and `ism_write_pipe` lets an unknown value of
+  the RTL reference take any value, because the reference of each holds one (an index that can pass
+  the end of an array in admission and the queue unit, an unknown constant or default in the walker,
+  the queue unit and the write pipeline). Only the walker's was traced, to a multiplexer default of
+  the next state of `left_watch_r`.
 - While reclaim's backlog is at its mark, grants of shared copies, flush removals, enqueues that need
   the frame state and writer ends wait, so multicast egress slows to reclaim's pace then.
 - The released-frame tests leave out of their low bound on `SHARED_USE` the pages that only the
