@@ -82,7 +82,7 @@ give each with its figure.
 - Link memory with SECDED, inline correction, error counters and capture, a background scrubber that
   writes corrected entries back, and single- and double-bit error injection for test.
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority, with
-  the read data registered at each bank and again at each port.
+  the read data registered at each bank, again in each group of three ports, and at each port.
 - Egress chain walkers that free pages behind a lone copy and release frames with the head page last.
 - A frame state kept in two parts at the head page: a writer's part (copies enqueued and the writer's
   flag) written by the enqueue and the writer end, and a readers' part (copies ended and the lone
@@ -183,8 +183,7 @@ The tool-specific recipes and their settings are described in `tools/README.rst`
 Every figure below was measured on the large build unless the row says otherwise. The make target
 names the run that measured it. For this release `.ci/run`, `make synth`, `make pnr` and
 `make equivalence` of every unit but `ism_ingress`, and the two netlist tests were run on the release
-RTL. `.ci/run` ran on the RTL before the last change to the mutant table, as its row says. `make
-model` ran only in part, and a layout of the whole small build was not run.
+RTL. `make model` ran only in part, and a layout of the whole small build was not run.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
@@ -212,10 +211,10 @@ model` ran only in part, and a layout of the whole small build was not run.
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.275 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 rows run and killed, row 35 proved equivalent again on this RTL, none waived; row 63, whose line the split of the cut-through record free removed, left the table and row 66 was drawn in its place | `make mutants` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, row 35 proved equivalent again on this RTL, none waived; row 63, whose line the split of the cut-through record free removed, left the table and row 66 was drawn in its place | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.4% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | 2,084 s on the RTL before the last mutant-table change: lint 41 s, test 1,828 s (324 passed, 4 skipped by size, 3 expected failures that are listed known issues), coverage 10 s, elab 5 s, formal 1,884 s beside the tests, mutants failed on row 35's stale proof and row 63's removed line, which the table then took; row 66 alone and the proof of row 35 were run after it | `.ci/run` |
-| Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error: on the final models `make -C model pipeline` took 5.1 minutes on a loaded machine (frame state 446,944 and 1,206,604 states, free list 102,835), every deliberate model bug caught, the 11 of the frame state run again one by one; the whole `make model` passed in 24.0 minutes on the models before their last two changes | `make model` |
+| CI on a clean clone, 8 jobs | about half an hour | passed in 1,687 s: lint 36 s, test 1,405 s (324 passed, 4 skipped by size, 3 expected failures that are listed known issues), coverage 7 s, elab 3 s, formal 1,451 s beside the tests, mutants 230 s | `.ci/run` |
+| Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error: on the final models `make -C model pipeline` took 5.1 minutes on a loaded machine (frame state 446,944 and 1,206,604 states, free list 102,835), every deliberate model bug caught, the 11 of the frame state run again one by one; the whole `make model` passed in 24.0 minutes on the models before their last two changes; on this release only `ownership_abort_flush` (2,482,164 states, 287 s) and `ownership_link_sweep` (4,814,799 states, 257 s) were run again, both passed, and the run was stopped for the CI run | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
