@@ -74,87 +74,143 @@ module ism_alloc
 );
 
   localparam int BANK_SUM_W = $clog2(NUM_BANKS + 1);
+  localparam int FREE_SLOT_DEPTH = 2;
+  localparam int FREE_SLOT_COUNT_W = $clog2(FREE_SLOT_DEPTH + 1);
+  localparam int TAKE_SUM_W = $clog2(NUM_FREE_REQUESTERS + 1);
 
   typedef logic [NUM_FREE_REQUESTERS-1:0] source_mask_t;
   typedef logic [BANK_COUNT_W-1:0] bank_count_t;
+  typedef logic [FREE_SLOT_COUNT_W-1:0] free_slot_count_t;
+
+  // Free input slots, two per source
+  page_t            [NUM_FREE_REQUESTERS-1:0][FREE_SLOT_DEPTH-1:0] slot_page_r;
+  logic             [NUM_FREE_REQUESTERS-1:0][FREE_SLOT_DEPTH-1:0] slot_head_r;
+  logic             [NUM_FREE_REQUESTERS-1:0]                      slot_read_r;
+  logic             [NUM_FREE_REQUESTERS-1:0]                      slot_read_nxt;
+  logic             [NUM_FREE_REQUESTERS-1:0]                      slot_write_r;
+  logic             [NUM_FREE_REQUESTERS-1:0]                      slot_write_nxt;
+  free_slot_count_t [NUM_FREE_REQUESTERS-1:0]                      slot_count_r;
+  free_slot_count_t [NUM_FREE_REQUESTERS-1:0]                      slot_count_nxt;
+  source_mask_t                                                    slot_valid;
+  page_t            [NUM_FREE_REQUESTERS-1:0]                      slot_page;
+  source_mask_t                                                    take;
+  logic             [         TAKE_SUM_W-1:0]                      take_sum;
 
   // Free source arbitration
-  source_mask_t                    priority_mask_r;
-  source_mask_t                    priority_mask_nxt;
-  source_mask_t                    source_room;
-  source_mask_t                    request;
-  source_mask_t                    request_high;
-  source_mask_t                    request_pick;
-  source_mask_t                    grant;
-  page_t                           grant_page;
-  logic                            grant_head;
-  logic                            free_take;
-  source_mask_t                    drain_r;
-  source_mask_t                    drain_nxt;
+  source_mask_t                                                    priority_mask_r;
+  source_mask_t                                                    priority_mask_nxt;
+  source_mask_t                                                    source_room;
+  source_mask_t                                                    request;
+  source_mask_t                                                    request_high;
+  source_mask_t                                                    request_pick;
+  source_mask_t                                                    grant;
+  page_t                                                           grant_page;
+  logic                                                            grant_head;
+  logic                                                            free_take;
+  free_slot_count_t [NUM_FREE_REQUESTERS-1:0]                      drain_count_r;
+  free_slot_count_t [NUM_FREE_REQUESTERS-1:0]                      drain_count_nxt;
+  source_mask_t                                                    drain_wait_r;
+  source_mask_t                                                    drain_wait_nxt;
 
   // Bank signals
-  logic         [   NUM_BANKS-1:0] bank_pop;
-  logic         [   NUM_BANKS-1:0] bank_free_room;
-  logic         [   NUM_BANKS-1:0] bank_free_taken;
-  logic         [   NUM_BANKS-1:0] bank_verdict;
-  logic         [   NUM_BANKS-1:0] bank_free_dropped;
-  logic         [   NUM_BANKS-1:0] bank_entry_refused;
-  logic         [   NUM_BANKS-1:0] bank_rebuild_push;
-  logic         [   NUM_BANKS-1:0] bank_rebuild_ready;
-  bank_count_t  [   NUM_BANKS-1:0] bank_lost;
-  logic         [   NUM_BANKS-1:0] bank_lost_pending;
-  logic         [   NUM_BANKS-1:0] bank_lost_ack_r;
-  logic         [   NUM_BANKS-1:0] bank_lost_ack_nxt;
-  logic         [   NUM_BANKS-1:0] bank_cut;
-  bank_count_t                     lost_pick;
+  logic             [          NUM_BANKS-1:0]                      bank_pop;
+  logic             [          NUM_BANKS-1:0]                      bank_free_room;
+  logic             [          NUM_BANKS-1:0]                      bank_free_taken;
+  logic             [          NUM_BANKS-1:0]                      bank_verdict;
+  logic             [          NUM_BANKS-1:0]                      bank_free_dropped;
+  logic             [          NUM_BANKS-1:0]                      bank_entry_refused;
+  logic             [          NUM_BANKS-1:0]                      bank_rebuild_push;
+  logic             [          NUM_BANKS-1:0]                      bank_rebuild_ready;
+  bank_count_t      [          NUM_BANKS-1:0]                      bank_lost;
+  logic             [          NUM_BANKS-1:0]                      bank_lost_pending;
+  logic             [          NUM_BANKS-1:0]                      bank_lost_ack_r;
+  logic             [          NUM_BANKS-1:0]                      bank_lost_ack_nxt;
+  logic             [          NUM_BANKS-1:0]                      bank_cut;
+  bank_count_t                                                     lost_pick;
 
   // Totals
-  logic         [PAGE_COUNT_W-1:0] free_count_r;
-  logic         [PAGE_COUNT_W-1:0] free_count_nxt;
-  logic         [PAGE_COUNT_W-1:0] checked_count_r;
-  logic         [PAGE_COUNT_W-1:0] checked_count_nxt;
-  logic         [  BANK_SUM_W-1:0] dropped_sum;
-  logic         [  BANK_SUM_W-1:0] entry_refused_sum;
-  logic                            verdict_refused;
-  logic                            verdict_kept;
-  logic                            rebuild_take;
-  logic         [    BANK_SUM_W:0] uncount_r;
-  logic         [    BANK_SUM_W:0] uncount_nxt;
-  logic         [  BANK_SUM_W-1:0] unchecked_r;
-  logic         [  BANK_SUM_W-1:0] unchecked_nxt;
+  logic             [       PAGE_COUNT_W-1:0]                      free_count_r;
+  logic             [       PAGE_COUNT_W-1:0]                      free_count_nxt;
+  logic             [       PAGE_COUNT_W-1:0]                      checked_count_r;
+  logic             [       PAGE_COUNT_W-1:0]                      checked_count_nxt;
+  logic             [         BANK_SUM_W-1:0]                      dropped_sum;
+  logic             [         BANK_SUM_W-1:0]                      entry_refused_sum;
+  logic                                                            verdict_refused;
+  logic                                                            verdict_kept;
+  logic                                                            rebuild_take;
+  logic             [           BANK_SUM_W:0]                      uncount_r;
+  logic             [           BANK_SUM_W:0]                      uncount_nxt;
+  logic             [         BANK_SUM_W-1:0]                      unchecked_r;
+  logic             [         BANK_SUM_W-1:0]                      unchecked_nxt;
 
-  // Decode the bank of every source's page ahead of the grant
+  // Take a free into its source's slot whenever the slot has room, so the ready comes from the
+  // slot count alone
+  always_comb begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      o_free_ready[source] = (slot_count_r[source] != free_slot_count_t'(FREE_SLOT_DEPTH));
+      slot_valid[source] = (slot_count_r[source] != '0);
+      slot_page[source] = slot_page_r[source][slot_read_r[source]];
+    end
+  end
+
+  assign take = i_free_valid & o_free_ready;
+
+  always_comb begin
+    take_sum = '0;
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      take_sum += TAKE_SUM_W'(take[source]);
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      slot_write_nxt[source] = slot_write_r[source] ^ take[source];
+      slot_read_nxt[source] = slot_read_r[source] ^ grant[source];
+      slot_count_nxt[source] = slot_count_r[source] + free_slot_count_t'(take[source]) -
+          free_slot_count_t'(grant[source]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      if (take[source]) begin
+        slot_page_r[source][slot_write_r[source]] <= i_free_page[source];
+        slot_head_r[source][slot_write_r[source]] <= i_free_head[source];
+      end
+    end
+  end
+
+  // Decode the bank of every slot's page ahead of the grant
   logic [NUM_BANKS-1:0][NUM_FREE_REQUESTERS-1:0] source_bank;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-        source_bank[bank][source] = (page_bank(i_free_page[source]) == bank_t'(bank));
+        source_bank[bank][source] = (page_bank(slot_page[source]) == bank_t'(bank));
       end
     end
   end
 
-  // Take a free only when its bank keeps a push slot for it
+  // Grant a free only when its bank keeps a push slot for it
   always_comb begin
     for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-      source_room[source] = bank_free_room[page_bank(i_free_page[source])];
+      source_room[source] = bank_free_room[page_bank(slot_page[source])];
     end
   end
 
   // Round robin: lowest requester above the last grant, else the lowest
-  assign request = i_free_valid & source_room;
+  assign request = slot_valid & source_room;
   assign request_high = request & priority_mask_r;
   assign request_pick = (request_high != '0) ? request_high : request;
   assign grant = request_pick & (~request_pick + source_mask_t'(1));
   assign free_take = (grant != '0);
-  assign o_free_ready = grant;
 
   always_comb begin
     grant_page = '0;
     grant_head = 1'b0;
     for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-      grant_page |= grant[source] ? i_free_page[source] : '0;
-      grant_head |= grant[source] && i_free_head[source];
+      grant_page |= grant[source] ? slot_page[source] : '0;
+      grant_head |= grant[source] && slot_head_r[source][slot_read_r[source]];
     end
   end
 
@@ -169,15 +225,28 @@ module ism_alloc
   assign o_check_page  = grant_page;
   assign o_check_head  = grant_head;
 
-  // Sources with a free waiting at the drain point stay busy until it is taken
+  // At the drain point, count each source's frees in its slots and mark a free waiting at its
+  // input. The source stays busy until the grants have taken the counted frees and the marked
+  // one, which the count takes on when the slot does.
   always_comb begin
-    drain_nxt = drain_r & i_free_valid & ~grant;
-    if (i_free_drain) begin
-      drain_nxt = i_free_valid & ~grant;
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      drain_count_nxt[source] = drain_count_r[source] -
+          free_slot_count_t'(grant[source] && (drain_count_r[source] != '0)) +
+          free_slot_count_t'(drain_wait_r[source] && take[source]);
+      drain_wait_nxt[source] = drain_wait_r[source] && i_free_valid[source] && !take[source];
+      if (i_free_drain) begin
+        drain_count_nxt[source] = slot_count_nxt[source];
+        drain_wait_nxt[source]  = i_free_valid[source] && !take[source];
+      end
     end
   end
 
-  assign o_free_busy = (drain_r != '0);
+  always_comb begin
+    o_free_busy = (drain_wait_r != '0);
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      o_free_busy |= (drain_count_r[source] != '0);
+    end
+  end
 
   // Per-bank strobes
   assign verdict_refused = i_verdict_valid && i_verdict_refused;
@@ -282,14 +351,15 @@ module ism_alloc
   assign unchecked_nxt = dropped_sum + entry_refused_sum;
   assign uncount_nxt   = (BANK_SUM_W + 1)'(unchecked_nxt) + (BANK_SUM_W + 1)'(verdict_refused);
 
-  // Select the total with the free taken now last, as the take arrives late
+  // Count a free when its slot takes it, as the source sees it leave; the banks count it at its
+  // grant
   logic [PAGE_COUNT_W-1:0] free_count_held;
 
   assign free_count_held = free_count_r - PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) -
       PAGE_COUNT_W'(uncount_r) + PAGE_COUNT_W'(rebuild_take);
 
   always_comb begin
-    free_count_nxt = free_take ? free_count_held + PAGE_COUNT_W'(1) : free_count_held;
+    free_count_nxt = free_count_held + PAGE_COUNT_W'(take_sum);
     checked_count_nxt = checked_count_r + PAGE_COUNT_W'(verdict_kept) -
         PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(unchecked_r) +
         PAGE_COUNT_W'(rebuild_take);
@@ -298,7 +368,11 @@ module ism_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       priority_mask_r <= '0;
-      drain_r <= '0;
+      drain_count_r <= '0;
+      drain_wait_r <= '0;
+      slot_read_r <= '0;
+      slot_write_r <= '0;
+      slot_count_r <= '0;
       uncount_r <= '0;
       unchecked_r <= '0;
       bank_lost_ack_r <= '0;
@@ -306,7 +380,11 @@ module ism_alloc
       checked_count_r <= PAGE_COUNT_W'(NUM_PAGES);
     end else begin
       priority_mask_r <= priority_mask_nxt;
-      drain_r <= drain_nxt;
+      drain_count_r <= drain_count_nxt;
+      drain_wait_r <= drain_wait_nxt;
+      slot_read_r <= slot_read_nxt;
+      slot_write_r <= slot_write_nxt;
+      slot_count_r <= slot_count_nxt;
       uncount_r <= uncount_nxt;
       unchecked_r <= unchecked_nxt;
       bank_lost_ack_r <= bank_lost_ack_nxt;
@@ -337,15 +415,81 @@ module ism_alloc
     end
   end
 
-  a_one_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
-      o_free_ready & i_free_valid
-  ))
-  else $error("%m: more than one free accepted in a cycle");
+  logic [PAGE_COUNT_W-1:0] slot_sum;
 
-  a_ready_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (o_free_ready & ~i_free_valid) == '0)
-  else $error("%m: free ready without a request");
+  always_comb begin
+    slot_sum = '0;
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      slot_sum += PAGE_COUNT_W'(slot_count_r[source]);
+    end
+  end
+
+  a_one_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(grant))
+  else $error("%m: more than one free granted in a cycle");
+
+  a_grant_from_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (grant & ~slot_valid) == '0)
+  else $error("%m: free granted from an empty slot");
+
+  a_ready_from_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      ((take & ~i_free_valid) == '0) && ((take & ~o_free_ready) == '0))
+  else $error("%m: free taken without a request or slot room");
+
+  for (genvar source = 0; source < NUM_FREE_REQUESTERS; source++) begin : g_slot_checks
+    a_slot_no_overrun :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        take[source] |-> slot_count_r[source] != free_slot_count_t'(FREE_SLOT_DEPTH))
+    else $error("%m: free slot of source %0d overrun", source);
+
+    a_slot_pointers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        slot_count_r[source] <= free_slot_count_t'(FREE_SLOT_DEPTH) &&
+        (slot_write_r[source] ^ slot_read_r[source]) == slot_count_r[source][0])
+    else $error("%m: free slot pointers of source %0d disagree with the count", source);
+
+    a_drain_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        drain_count_r[source] <= slot_count_r[source])
+    else $error("%m: source %0d counted busy for more frees than its slots hold", source);
+  end
+
+  // Match every grant with the oldest free its source's slots took, so that none is lost or
+  // granted twice
+  page_t expected_page[NUM_FREE_REQUESTERS][$];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !checks_on) begin
+      for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+        expected_page[source].delete();
+      end
+    end else begin
+      for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+        a_slot_count :
+        assert (expected_page[source].size() == int'(slot_count_r[source]))
+        else
+          $error(
+              "%m: source %0d slot count %0d against %0d frees held",
+              source,
+              slot_count_r[source],
+              expected_page[source].size()
+          );
+        if (grant[source]) begin
+          a_slot_order :
+          assert (expected_page[source].size() != 0 && expected_page[source][0] == grant_page)
+          else
+            $error("%m: source %0d granted page 0x%0h out of its slot order", source, grant_page);
+          if (expected_page[source].size() != 0) begin
+            void'(expected_page[source].pop_front());
+          end
+        end
+        if (take[source]) begin
+          expected_page[source].push_back(i_free_page[source]);
+        end
+      end
+    end
+  end
 
   a_alloc_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -373,9 +517,13 @@ module ism_alloc
 
   a_total_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      free_count_r - PAGE_COUNT_W'(uncount_r) == bank_count_sum)
+      free_count_r - PAGE_COUNT_W'(uncount_r) == bank_count_sum + slot_sum)
   else
-    $error("%m: total free count %0d differs from the bank sum %0d", free_count_r, bank_count_sum);
+    $error(
+        "%m: total free count %0d differs from the bank and slot sum %0d",
+        free_count_r,
+        bank_count_sum + slot_sum
+    );
 
   a_total_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
