@@ -184,7 +184,7 @@ module ism_alloc_bank
   bank_count_t                         free_count_nxt;
   bank_count_t                         lost_r;
   bank_count_t                         lost_nxt;
-  bank_count_t                         free_less_pending;
+  logic                                cut_r;
   bank_count_t                         lost_at_cut;
   bank_count_t                         free_count_held;
   bank_count_t                         free_count_freed;
@@ -468,12 +468,10 @@ module ism_alloc_bank
     end
   end
 
-  // Count the pages a cut loses without the free taken now, which adds to the free count and
-  // to the pending frees alike. This keeps the late free handshake off the lost count.
-  assign free_less_pending = free_count_r - bank_count_t'(pending_r);
-  assign lost_at_cut = free_less_pending - bank_count_t'(i_pop) - (i_lost_ack ? lost_r : '0) -
-      bank_count_t'(i_verdict_valid && i_verdict_refused) - bank_count_t'(verdict_drop) -
-      bank_count_t'(entry_refused) + bank_count_t'(rebuild_put) + bank_count_t'(i_verdict_valid);
+  // Count the pages a cut loses in the cycle after it, from registers, so that no input reaches
+  // the lost count. The cut has emptied every place but the bump region, which a pop leaves
+  // used up, and the frees awaiting a verdict, so the other free pages are lost.
+  assign lost_at_cut = free_count_r - bank_count_t'(pending_r) - (i_lost_ack ? lost_r : '0);
 
   // Sum the free count without the free taken now, and select the count with it last, as the
   // take arrives late from the free arbiter
@@ -486,7 +484,7 @@ module ism_alloc_bank
   always_comb begin
     lost_nxt = i_lost_ack ? '0 : lost_r;
     free_count_nxt = i_free_taken ? free_count_freed : free_count_held;
-    if (cut) begin
+    if (cut_r) begin
       lost_nxt = lost_at_cut;
     end
     if (i_restart) begin
@@ -518,6 +516,7 @@ module ism_alloc_bank
       entry_flight_r <= '0;
       entry_drop_r <= '0;
       rebuild_r <= 1'b0;
+      cut_r <= 1'b0;
       available_r <= 1'b0;
       refill_allowed_r <= 1'b0;
       push_allowed_r <= 1'b0;
@@ -545,6 +544,7 @@ module ism_alloc_bank
       entry_flight_r <= entry_flight_nxt;
       entry_drop_r <= entry_drop_nxt;
       rebuild_r <= rebuild_nxt;
+      cut_r <= cut;
       available_r <= available_nxt;
       refill_allowed_r <= i_awake && !i_draining && !i_drain_start;
       push_allowed_r <= i_awake;
@@ -601,8 +601,9 @@ module ism_alloc_bank
 
   a_lost_at_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      cut |-> lost_at_cut == free_count_nxt - bank_count_t'(pending_nxt))
-  else $error("%m: lost count at a cut off the held pages");
+      cut_r |-> bump_r == bank_count_t'(PAGES_PER_BANK) && list_count_r == '0 && level_r == '0 &&
+      reserved_r == '0 && push_count_r == '0 && entry_count_r == '0 && entry_checking == '0)
+  else $error("%m: free pages other than pending frees kept past a cut");
 
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_pop |-> o_available)
@@ -649,7 +650,8 @@ module ism_alloc_bank
   else $error("%m: list read response out of step with its pop");
 
   a_count_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_awake |-> free_count_r == held_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || cut_r)
+      i_awake |-> free_count_r == held_count)
   else $error("%m: free count %0d does not match held pages %0d", free_count_r, held_count);
 
   a_next_in_bank :
