@@ -207,6 +207,8 @@ module ism_egress_walk
   cell_count_t   held_pages;
   cell_count_t   held_r;
   logic          held_add;
+  logic          held_free;
+  logic          held_free_r;
 
   // Pages left behind a broken chain whose writer was still active, completed at its end
   logic          left_run;
@@ -446,17 +448,29 @@ module ism_egress_walk
   end
 
   assign held_add     = i_return_taken && end_known_r && (held_pages != '0);
+  assign held_free    = free_accept && ((held_r != '0) || held_add);
   assign o_held_valid = held_add;
   assign o_held_pages = held_pages;
-  assign o_held_free  = free_accept && ((held_r != '0) || held_add);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || walk_start) begin
       held_r <= '0;
     end else begin
-      held_r <= held_r + (held_add ? held_pages : '0) - cell_count_t'(o_held_free);
+      held_r <= held_r + (held_add ? held_pages : '0) - cell_count_t'(held_free);
     end
   end
+
+  // Report a held page's free in the cycle after the allocator takes it, from a register, so that
+  // the allocator's ready does not pass through to admission. The walker stays busy until then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_free_r <= 1'b0;
+    end else begin
+      held_free_r <= held_free;
+    end
+  end
+
+  assign o_held_free = held_free_r;
 
   assign o_finish_valid = (walk_state_r == WALK_FINISH);
   assign o_finish_head = head_r;
@@ -747,8 +761,10 @@ module ism_egress_walk
     end
   end
 
-  // A new walk needs the previous frame's information slot and the free slot to be empty
-  assign o_idle           = (walk_state_r == WALK_IDLE) && i_stream_room && !free_slot_valid_r;
+  // A new walk needs the previous frame's information slot and the free slot to be empty, and
+  // its last held free reported
+  assign o_idle           = (walk_state_r == WALK_IDLE) && i_stream_room && !free_slot_valid_r &&
+                            !held_free_r;
 
   assign o_walk_start     = walk_start;
   assign o_tag            = tag_r;
