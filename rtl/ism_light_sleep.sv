@@ -1,7 +1,8 @@
 // Light-sleep idle counter
 
 module ism_light_sleep #(
-    parameter int IDLE_W = 16
+    parameter int IDLE_W      = 16,
+    parameter int AWAKE_LEAST = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -9,10 +10,16 @@ module ism_light_sleep #(
     // Any access or request of this cycle, or a reason to stay awake
     input  logic              i_stay_awake,
     input  logic [IDLE_W-1:0] i_idle_setting,
-    output logic              o_light_sleep
+    output logic              o_light_sleep,
+
+    // Out of light sleep for at least AWAKE_LEAST cycles, this one included, and the same for the
+    // next cycle
+    output logic o_awake,
+    output logic o_awake_next
 );
 
   localparam int IDLE_SUM_W = IDLE_W + 1;
+  localparam int AWAKE_W = $clog2(AWAKE_LEAST + 1);
 
   logic              sleep_r;
   logic              sleep_nxt;
@@ -48,17 +55,36 @@ module ism_light_sleep #(
     end
   end
 
+  // Count the cycles out of light sleep up to AWAKE_LEAST. Reset leaves the macro awake, so the
+  // count starts full.
+  logic [AWAKE_W-1:0] awake_count_r;
+  logic [AWAKE_W-1:0] awake_count_nxt;
+
+  always_comb begin
+    if (sleep_nxt) begin
+      awake_count_nxt = '0;
+    end else if (awake_count_r == AWAKE_W'(AWAKE_LEAST)) begin
+      awake_count_nxt = awake_count_r;
+    end else begin
+      awake_count_nxt = awake_count_r + AWAKE_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sleep_r      <= 1'b0;
-      idle_count_r <= '0;
+      sleep_r       <= 1'b0;
+      idle_count_r  <= '0;
+      awake_count_r <= AWAKE_W'(AWAKE_LEAST);
     end else begin
-      sleep_r      <= sleep_nxt;
-      idle_count_r <= idle_count_nxt;
+      sleep_r       <= sleep_nxt;
+      idle_count_r  <= idle_count_nxt;
+      awake_count_r <= awake_count_nxt;
     end
   end
 
   assign o_light_sleep = sleep_r;
+  assign o_awake       = (awake_count_r == AWAKE_W'(AWAKE_LEAST));
+  assign o_awake_next  = (awake_count_nxt == AWAKE_W'(AWAKE_LEAST));
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;
@@ -91,6 +117,29 @@ module ism_light_sleep #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_stay_awake |=> !sleep_r)
   else $error("%m: light-sleep exit took more than one cycle");
+
+  // Raise the awake flag exactly after AWAKE_LEAST cycles out of light sleep
+  for (genvar back = 1; back < AWAKE_LEAST; back++) begin : g_awake_checks
+    a_awake_after_exit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        o_awake |-> !$past(sleep_r, back))
+    else $error("%m: awake flag raised %0d cycles after light sleep", back);
+  end
+
+  a_awake_reached :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !sleep_r [* AWAKE_LEAST] |-> o_awake)
+  else $error("%m: awake flag low after %0d cycles out of light sleep", AWAKE_LEAST);
+
+  a_awake_in_sleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      sleep_r |-> !o_awake)
+  else $error("%m: awake flag raised in light sleep");
+
+  a_awake_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      1'b1 |=> (o_awake == $past(o_awake_next)))
+  else $error("%m: awake flag differs from the one given for it a cycle earlier");
 
   // Restart the count on a request
   a_count_follows :

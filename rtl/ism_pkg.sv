@@ -66,6 +66,14 @@ package ism_pkg;
   localparam int BANK_READ_LATENCY = 5;
   localparam int LINK_READ_LATENCY = 2;
 
+  // Cycles a data or link macro needs after light sleep ends before it takes an access. A build
+  // for macros that need longer sets ISM_LIGHT_SLEEP_WAKE.
+`ifdef ISM_LIGHT_SLEEP_WAKE
+  localparam int LIGHT_SLEEP_WAKE = `ISM_LIGHT_SLEEP_WAKE;
+`else
+  localparam int LIGHT_SLEEP_WAKE = 1;
+`endif
+
   // Allocator free-page cache per bank
   localparam int FREE_CACHE_DEPTH = 8;
   localparam int CACHE_LEVEL_W = $clog2(FREE_CACHE_DEPTH + 1);

@@ -1,9 +1,11 @@
 // Single-port SRAM wrapper
 
 module ism_sram_1rw #(
-    parameter  int DEPTH  = 2048,
-    parameter  int WIDTH  = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH       = 2048,
+    parameter  int WIDTH       = 64,
+    // Cycles after light sleep ends in which the macro takes no access
+    parameter  int WAKE_CYCLES = 1,
+    localparam int ADDR_W      = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_enable,
@@ -73,6 +75,28 @@ module ism_sram_1rw #(
   assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)
     i_enable |-> !i_light_sleep)
   else $error("%m: access while in light sleep");
+
+  // Count the cycles out of light sleep before this one, up to the wake time. The macro starts
+  // awake.
+  int awake_cycles;
+
+  initial awake_cycles = WAKE_CYCLES;
+
+  always @(posedge i_clk) begin
+    if (i_light_sleep) begin
+      awake_cycles <= 0;
+    end else if (awake_cycles < WAKE_CYCLES) begin
+      awake_cycles <= awake_cycles + 1;
+    end
+  end
+
+  a_no_access_waking :
+  assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)
+    i_enable |-> (awake_cycles >= WAKE_CYCLES))
+  else
+    $error(
+        "%m: access %0d cycles after light sleep, the macro needs %0d", awake_cycles, WAKE_CYCLES
+    );
 
   a_no_access_shutdown :
   assert property (@(posedge i_clk) disable iff (settle_count < SETTLE_CYCLES)

@@ -3,6 +3,8 @@
 module ism_sram_1rw #(
   parameter int DEPTH = 2048,
   parameter int WIDTH = 64,
+  // Checked by the behavioural wrapper only
+  parameter int WAKE_CYCLES = 1,
   localparam int ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              i_clk,
