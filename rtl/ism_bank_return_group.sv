@@ -19,7 +19,7 @@ module ism_bank_return_group
 
   // Copy every bank register into the group
   logic       [NUM_BANKS-1:0][PORTS-1:0] data_port_r;
-  cell_data_t [NUM_BANKS-1:0]            data_r;
+  cell_data_t [NUM_BANKS-1:0]            copy_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -29,9 +29,27 @@ module ism_bank_return_group
     end
   end
 
-  // The bank register changes only when it takes a read, so the copy needs no load enable
-  always_ff @(posedge i_clk) begin
-    data_r <= i_data;
+  // Load a bank's copy only when the bank returns a read to this group, through a clock gate for
+  // each bank. The copy is read only in the cycle after such a load.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_copy
+    logic       load;
+    logic       copy_clk;
+    cell_data_t data_r;
+
+    assign load = (i_data_port[bank] != '0);
+
+    ism_clock_gate u_clock_gate (
+        .i_clk        (i_clk),
+        .i_enable     (load),
+        .i_test_enable(1'b0),
+        .o_gclk       (copy_clk)
+    );
+
+    always_ff @(posedge copy_clk) begin
+      data_r <= i_data[bank];
+    end
+
+    assign copy_data[bank] = data_r;
   end
 
   // Select the bank of each port
@@ -44,7 +62,7 @@ module ism_bank_return_group
       read_data_nxt[port] = '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         rvalid_nxt[port] |= data_port_r[bank][port];
-        read_data_nxt[port] |= data_port_r[bank][port] ? data_r[bank] : '0;
+        read_data_nxt[port] |= data_port_r[bank][port] ? copy_data[bank] : '0;
       end
     end
   end

@@ -22,10 +22,12 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_BUILD := large
 SYNTH_SDC := syn/ism_top.sdc
 
-# Both memory wrappers are replaced by their macro mappings
+# Both memory wrappers are replaced by their macro mappings, and the clock-gate wrapper by the
+# platform's integrated clock gate, which the source instantiates past the cells kept out above
 SYNTH_SWAP := \
 	rtl/ism_sram_1rw.sv=syn/macros/ism_sram_1rw.sv \
-	rtl/ism_sram_1r1w.sv=syn/macros/ism_sram_1r1w.sv
+	rtl/ism_sram_1r1w.sv=syn/macros/ism_sram_1r1w.sv \
+	rtl/ism_clock_gate.sv=syn/macros/ism_clock_gate.sv
 SYNTH_BLACKBOXES :=
 
 # Check the mapped wrappers and the behavioural ones against a reference in simulation, with
