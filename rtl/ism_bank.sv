@@ -160,6 +160,9 @@ module ism_bank
 
   // Bank slices: arbiter, macros and bank read register
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] read_grant;
+  logic       [NUM_BANKS-1:0]                read_open;
+  logic       [NUM_BANKS-1:0]                best_effort_open;
+  logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] rr_mask;
   logic       [NUM_BANKS-1:0][NUM_PORTS-1:0] data_port;
   cell_data_t [NUM_BANKS-1:0]                bank_data;
   logic       [NUM_BANKS-1:0]                slice_busy;
@@ -186,6 +189,9 @@ module ism_bank
         .i_load_prio       (load_prio),
         .i_read_arrival    (read_arrival[bank] != '0),
         .o_read_grant      (read_grant[bank]),
+        .o_read_open       (read_open[bank]),
+        .o_best_effort_open(best_effort_open[bank]),
+        .o_rr_mask         (rr_mask[bank]),
         .o_data_port       (data_port[bank]),
         .o_data            (bank_data[bank]),
         .o_light_sleep     (o_light_sleep[bank]),
@@ -209,7 +215,66 @@ module ism_bank
 
   assign o_busy = busy_r;
 
-  // Grant at most one read per port, and free its slot head
+  // Decide each head's grant again here, from its own bank's state and the heads that share the
+  // bank, and free the slot head by it. The arbiters' grants pass the priority sort and the round
+  // robin and then meet in an OR over every bank, which was too late for the refill choice that
+  // the registered write ready and busy flags of every bank take.
+  logic [NUM_PORTS-1:0] head_first;
+  logic [NUM_PORTS-1:0] head_scheduled;
+  logic [NUM_PORTS-1:0] head_best_effort;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      head_first[port]       = (head_prio_r[port] == READ_PRIO_FIRST);
+      head_scheduled[port]   = (head_prio_r[port] == READ_PRIO_SCHEDULED);
+      head_best_effort[port] = (head_prio_r[port] == READ_PRIO_BEST_EFFORT);
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pop
+    logic                 open;
+    logic                 best_effort_ok;
+    logic [NUM_PORTS-1:0] mask;
+    logic [NUM_PORTS-1:0] same_bank;
+    logic [NUM_PORTS-1:0] higher;
+    logic [NUM_PORTS-1:0] level;
+    logic [NUM_PORTS-1:0] earlier;
+    logic [NUM_PORTS-1:0] beaten;
+
+    // Take the state of the head's bank
+    always_comb begin
+      mask = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        mask |= head_hit_r[port][bank] ? rr_mask[bank] : '0;
+      end
+    end
+
+    assign open           = ((head_hit_r[port] & read_open) != '0);
+    assign best_effort_ok = ((head_hit_r[port] & best_effort_open) != '0);
+
+    // Find the heads in the same bank that the arbiter takes first: a higher priority, or the same
+    // priority and earlier in the round robin
+    always_comb begin
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        same_bank[other] = ((head_hit_r[port] & head_hit_r[other]) != '0);
+        higher[other] = (head_first[other] && !head_first[port]) ||
+            (head_scheduled[other] && head_best_effort[port]);
+        level[other] = (head_first[other] && head_first[port]) ||
+            (head_scheduled[other] && head_scheduled[port]) ||
+            (head_best_effort[other] && head_best_effort[port]);
+        earlier[other] = (mask[other] && !mask[port]) ||
+            ((mask[other] == mask[port]) && (other < port));
+        beaten[other] = (other != port) && same_bank[other] &&
+            (higher[other] || (level[other] && earlier[other]));
+      end
+    end
+
+    assign read_pop[port] = (beaten == '0) &&
+        (((head_first[port] || head_scheduled[port]) && open) ||
+         (head_best_effort[port] && best_effort_ok));
+  end
+
+  // Grant at most one read per port
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_bank;
 
   always_comb begin
@@ -217,7 +282,6 @@ module ism_bank
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         port_bank[port][bank] = read_grant[bank][port];
       end
-      read_pop[port] = (port_bank[port] != '0);
     end
   end
 
@@ -358,6 +422,13 @@ module ism_bank
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
         o_read_rvalid[port] |-> $past(read_pop[port], BANK_READ_LATENCY))
     else $error("%m: read data of port %0d without a request", port);
+
+    // The head leaves its slot exactly when its bank grants it
+    a_pop_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        read_pop[port] == (port_bank[port] != '0))
+    else $error("%m: slot head of port %0d freed %b, granted by banks %b", port, read_pop[port],
+                port_bank[port]);
 
     // A read is granted by one bank only
     a_one_bank :

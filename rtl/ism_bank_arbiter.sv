@@ -30,7 +30,12 @@ module ism_bank_arbiter
     output logic   o_memory_enable,
     output logic   o_memory_write,
     output index_t o_memory_index,
-    output logic   o_light_sleep
+    output logic   o_light_sleep,
+
+    // Arbitration state, for the read slots' early grant
+    output logic                 o_read_open,
+    output logic                 o_best_effort_open,
+    output logic [NUM_PORTS-1:0] o_rr_mask
 );
 
   typedef enum logic {
@@ -56,18 +61,26 @@ module ism_bank_arbiter
   // exit overlaps the slot cycle.
   logic sleep;
   logic stay_awake;
+  logic light_awake;
+  logic light_awake_next;
 
   assign stay_awake = request_any || i_keep_awake;
 
-  ism_light_sleep u_light_sleep (
+  // Decide an access only after LIGHT_SLEEP_WAKE cycles out of light sleep. The macro takes it one
+  // edge later, when the bank has been out for one more cycle than the macro needs.
+  ism_light_sleep #(
+      .AWAKE_LEAST(LIGHT_SLEEP_WAKE)
+  ) u_light_sleep (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_stay_awake  (stay_awake),
       .i_idle_setting(i_light_sleep_idle),
-      .o_light_sleep (sleep)
+      .o_light_sleep (sleep),
+      .o_awake       (light_awake),
+      .o_awake_next  (light_awake_next)
   );
 
-  assign awake         = !sleep && !i_shutdown;
+  assign awake         = light_awake && !i_shutdown;
   assign o_light_sleep = sleep;
 
   // Writes and best-effort reads take turns. The write turn holds only for a write that waited for
@@ -75,8 +88,6 @@ module ism_bank_arbiter
   turn_e turn_r;
   turn_e turn_nxt;
 
-  // Take a write in light sleep as well. The bank leaves light sleep on the next edge, which is
-  // where the registered write reaches the memory, so writes never wait for the exit.
   logic  write_ready_r;
 
   assign write_turn    = (turn_r == TURN_WRITE) && i_write_wait;
@@ -154,7 +165,7 @@ module ism_bank_arbiter
   assign load_block = i_load_first_request | i_load_scheduled_request |
       (next_write_turn ? '0 : i_load_best_effort_request);
   assign next_block = (head_block & ~i_head_load) | (load_block & i_head_load);
-  assign write_ready_nxt = !i_next_shutdown && (next_block == '0);
+  assign write_ready_nxt = !i_next_shutdown && light_awake_next && (next_block == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,9 +189,14 @@ module ism_bank_arbiter
     end
   end
 
-  assign o_memory_enable = write_go || (o_read_grant != '0);
-  assign o_memory_write  = write_go;
-  assign o_memory_index  = write_go ? i_write_index : read_index;
+  assign o_memory_enable    = write_go || (o_read_grant != '0);
+  assign o_memory_write     = write_go;
+  assign o_memory_index     = write_go ? i_write_index : read_index;
+
+  // Export what the grant depends on besides the slot heads
+  assign o_read_open        = awake;
+  assign o_best_effort_open = awake && !write_turn;
+  assign o_rr_mask          = rr_mask_r;
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;
@@ -200,7 +216,7 @@ module ism_bank_arbiter
   // The registered write ready equals the function of the present state that it replaces
   logic write_ready_state;
 
-  assign write_ready_state = !i_shutdown && !first_any && !scheduled_any &&
+  assign write_ready_state = awake && !first_any && !scheduled_any &&
       (!best_effort_any || write_turn);
 
   a_write_ready_registered :
@@ -222,11 +238,12 @@ module ism_bank_arbiter
       $onehot0({write_go, o_read_grant}))
   else $error("%m: more than one access in a cycle");
 
-  // No read in light sleep, no access in shutdown, and light sleep left after a write
+  // No access in light sleep, within the wake time after it or in shutdown, and light sleep left
+  // after a write
   a_no_access_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_memory_enable |-> (o_memory_write || !sleep) && !i_shutdown)
-  else $error("%m: access to a sleeping or shut-down bank");
+      o_memory_enable |-> light_awake && !sleep && !i_shutdown)
+  else $error("%m: access to a sleeping, waking or shut-down bank");
 
   a_write_wakes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -27,6 +27,11 @@ module ism_bank_slice
     input  read_prio_e [NUM_PORTS-1:0] i_load_prio,
     output logic       [NUM_PORTS-1:0] o_read_grant,
 
+    // Arbitration state, for the early grant of the read slots
+    output logic                 o_read_open,
+    output logic                 o_best_effort_open,
+    output logic [NUM_PORTS-1:0] o_rr_mask,
+
     // Registered read data and the port it returns to
     output logic       [NUM_PORTS-1:0] o_data_port,
     output cell_data_t                 o_data,
@@ -116,7 +121,10 @@ module ism_bank_slice
       .o_memory_enable           (memory_enable),
       .o_memory_write            (memory_write),
       .o_memory_index            (memory_index),
-      .o_light_sleep             (light_sleep)
+      .o_light_sleep             (light_sleep),
+      .o_read_open               (o_read_open),
+      .o_best_effort_open        (o_best_effort_open),
+      .o_rr_mask                 (o_rr_mask)
   );
 
   assign o_light_sleep = light_sleep;
@@ -151,8 +159,9 @@ module ism_bank_slice
   cell_data_t memory_rdata;
 
   ism_sram_1rw #(
-      .DEPTH(PAGES_PER_BANK),
-      .WIDTH(CELL_W)
+      .DEPTH      (PAGES_PER_BANK),
+      .WIDTH      (CELL_W),
+      .WAKE_CYCLES(LIGHT_SLEEP_WAKE)
   ) u_sram (
       .i_clk        (i_clk),
       .i_enable     (memory_enable_r),
@@ -208,9 +217,14 @@ module ism_bank_slice
   // as its page is allocated and keeps the bank from shutdown anyway.
   assign o_busy = (i_read_request != '0) || memory_enable_r || output_valid_r;
 
-  // Give the same flag for the next cycle, which the bank unit registers
+  // Give the same flag for the next cycle, which the bank unit registers. Whether a read is granted
+  // is taken from the priorities and the arbiter's state rather than from the round robin.
+  logic read_granted;
+
+  assign read_granted = (o_read_open && ((first_request | scheduled_request) != '0)) ||
+      (o_best_effort_open && (best_effort_request != '0));
   assign o_next_busy = (((i_read_request & ~i_head_load) | (i_load_request & i_head_load)) != '0) ||
-      memory_enable || (memory_enable_r && !memory_write_r);
+      (write_hit && o_write_ready) || read_granted || (memory_enable_r && !memory_write_r);
 
   // Check only after the first reset, as simulation starts from random state
   logic checks_on;
@@ -229,6 +243,11 @@ module ism_bank_slice
   logic read_accept;
 
   assign read_accept = o_read_grant != '0;
+
+  a_read_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      read_granted == read_accept)
+  else $error("%m: bank %0d read grant %b, early flag %b", BANK, read_accept, read_granted);
 
   // A write issued to a ready bank is decided in that cycle
   a_write_performed :
@@ -250,11 +269,10 @@ module ism_bank_slice
       $onehot0({memory_write && write_hit, o_read_grant}))
   else $error("%m: more than one access to bank %0d", BANK);
 
-  // No read decided in light sleep and no access in shutdown. A write may be decided in light
-  // sleep, as the bank is awake when the registered write reaches the macro.
+  // No access decided in light sleep or shutdown
   a_no_access_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      memory_enable |-> (memory_write || !light_sleep) && !i_shutdown)
+      memory_enable |-> !light_sleep && !i_shutdown)
   else $error("%m: access to sleeping or shut-down bank %0d", BANK);
 
   // The macro is still awake when the registered access reaches it, and while its read data

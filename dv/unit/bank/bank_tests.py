@@ -16,6 +16,8 @@ BEST_EFFORT, SCHEDULED, FIRST = 0, 1, 2
 BANK_READ_LATENCY = 5
 # Pages used per bank, so that reads often meet recent writes
 PAGES_USED = 8
+# Cycles a macro takes no access after light sleep ends, as the build sets it
+WAKE = int(os.environ.get("BANK_WAKE", "1"))
 
 
 def field(value, item, width):
@@ -263,7 +265,9 @@ async def sleep_exit(dut):
     await bench.start(light_sleep_idle=4)
     await bench.prefill()
 
-    # Let every bank fall asleep, then read from sleeping banks, which must grant from the slot in the next cycle
+    # Let every bank fall asleep, then read from sleeping banks. The read wakes its bank as the slot takes it, and
+    # the bank grants it once the wake time has passed, in the next cycle for a wake time of 1.
+    dut._log.info("bank: wake time %d cycles", WAKE)
     checked = 0
     for _ in range(20):
         for _ in range(12):
@@ -278,8 +282,9 @@ async def sleep_exit(dut):
         start = len(bench.slot_cycles)
         await bench.drain()
         waits = bench.slot_cycles[start:]
-        assert waits and set(waits) == {1}, f"cycle {bench.cycle}: reads of sleeping banks waited {waits} in the slot"
-    dut._log.info("bank: %d reads of sleeping banks, each granted in the cycle after its slot took it", checked)
+        assert waits and set(waits) == {WAKE}, \
+            f"cycle {bench.cycle}: reads of sleeping banks waited {waits} in the slot, wake time {WAKE}"
+    dut._log.info("bank: %d reads of sleeping banks, each granted %d cycles after its slot took it", checked, WAKE)
 
 
 @cocotb.test()
