@@ -328,6 +328,7 @@ module ism_link_bank
 
   // Count idle cycles toward light sleep, by the data banks' rule
   logic sleep;
+  logic awake;
   logic activity;
   logic stay_awake;
 
@@ -336,13 +337,22 @@ module ism_link_bank
       fix_valid_r || read_valid_r;
   assign stay_awake = activity || !i_bank_on;
 
-  ism_light_sleep u_light_sleep (
+  // Grant an access only once the macro has been out of light sleep for LIGHT_SLEEP_WAKE cycles,
+  // since the macro takes it in the grant cycle
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The link bank decides and accesses in one cycle, so it needs no flag for the next
+  ism_light_sleep #(
+      .AWAKE_LEAST(LIGHT_SLEEP_WAKE + 1)
+  ) u_light_sleep (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_stay_awake  (stay_awake),
       .i_idle_setting(i_light_sleep_idle),
-      .o_light_sleep (sleep)
+      .o_light_sleep (sleep),
+      .o_awake       (awake),
+      .o_awake_next  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_light_sleep = sleep;
 
@@ -351,7 +361,7 @@ module ism_link_bank
 
   always_comb begin
     grant = GRANT_NONE;
-    if (!i_bank_on || sleep) begin
+    if (!i_bank_on || !awake) begin
       grant = GRANT_NONE;
     end else if (reclaim_eligible && i_reclaim_boost) begin
       grant = GRANT_RECLAIM;
@@ -472,8 +482,9 @@ module ism_link_bank
   logic [LINK_W-1:0] memory_rdata;
 
   ism_sram_1rw #(
-      .DEPTH(PAGES_PER_BANK),
-      .WIDTH(LINK_W)
+      .DEPTH      (PAGES_PER_BANK),
+      .WIDTH      (LINK_W),
+      .WAKE_CYCLES(LIGHT_SLEEP_WAKE)
   ) u_sram (
       .i_clk        (i_clk),
       .i_enable     (memory_enable),
@@ -675,8 +686,8 @@ module ism_link_bank
 
   a_asleep_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      sleep |-> !memory_enable)
-  else $error("%m: access to a bank in light sleep");
+      (sleep || !awake) |-> !memory_enable)
+  else $error("%m: access to a bank in light sleep or within its wake time");
 
   // A request wakes a sleeping bank after exactly one cycle
   a_sleep_exit :
@@ -734,7 +745,7 @@ module ism_link_bank
   // Scheduled walker reads never wait behind anything but a boosted reclaim
   a_scheduled_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_bank_on && !sleep && (walk_scheduled != '0) && !o_reclaim_grant |->
+      i_bank_on && awake && (walk_scheduled != '0) && !o_reclaim_grant |->
           (o_walk_grant & walk_scheduled) != '0)
   else $error("%m: scheduled walker read passed over");
 

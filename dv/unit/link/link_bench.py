@@ -1,5 +1,6 @@
 # Link memory testbench: driver, reference model and checkers
 
+import os
 import random
 import sys
 from collections import Counter, deque
@@ -74,6 +75,7 @@ class Record:
     asleep: list
     access: list
     list_entries: list
+    waking: list = field(default_factory=list)
     grants: dict = field(default_factory=dict)
 
 
@@ -129,6 +131,9 @@ class LinkBench:
         self.sleep = [False] * self.banks
         self.idle_count = [0] * self.banks
         self.sleep_cycles = [0] * self.banks
+        # Cycles out of light sleep, this one included, and the cycles the macro needs before an access
+        self.wake = int(os.environ.get("LINK_WAKE", "1"))
+        self.awake_run = [self.wake + 1] * self.banks
 
         # Requests held by the driver
         self.walk = [None] * self.ports
@@ -288,6 +293,7 @@ class LinkBench:
         self.check_done()
         self.check_events(cycle)
         asleep = self.check_sleep(cycle)
+        waking = [not asleep[bank] and self.awake_run[bank] <= self.wake for bank in range(self.banks)]
 
         # Memory accesses of this cycle, with the model contents before its writes
         access = []
@@ -318,6 +324,7 @@ class LinkBench:
             asleep,
             access,
             [list(slot) for slot in self.list_slot],
+            waking,
         )
 
         # Grants of this cycle, from the bank arbiters; reads see the model before this cycle's writes
@@ -541,9 +548,9 @@ class LinkBench:
                 request_bank, index = self.split(record.reclaim)
                 reclaim_ok = request_bank == bank and self.eligible(record, bank, index)
 
-            if not record.bank_on[bank] or record.asleep[bank]:
+            if not record.bank_on[bank] or record.asleep[bank] or record.waking[bank]:
                 if kind is not None or grant is not None:
-                    raise CheckError(f"{where}: access to a shut-down bank or one in light sleep")
+                    raise CheckError(f"{where}: access to a shut-down bank, or one in light sleep or in its wake time")
                 continue
 
             # Expected winner by priority
@@ -701,6 +708,7 @@ class LinkBench:
             if bool(asleep[bank]) != self.sleep[bank]:
                 raise CheckError(f"cycle {cycle} bank {bank}: light sleep {asleep[bank]}, expected {int(self.sleep[bank])}")
             self.sleep_cycles[bank] += asleep[bank]
+            self.awake_run[bank] = 0 if asleep[bank] else min(self.awake_run[bank] + 1, self.wake + 1)
             # Busy comes from registers, and a request on its way into a slot wakes its bank as well
             stay = busy[bank] or scrub[bank] or self.requested(bank) or not self.bank_on[bank] or self.sleep_idle == 0
             if stay:

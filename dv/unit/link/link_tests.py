@@ -314,7 +314,8 @@ async def reclaim_share(dut):
 
 @cocotb.test()
 async def reclaim_share_one_sleep(dut):
-    """With a share of 1, a reclaim read of a bank that was in light sleep is taken in its first cycle."""
+    """With a share of 1, a reclaim read of a bank that was in light sleep is taken in its first cycle, and granted
+    once its bank is out of light sleep for the wake time."""
     bench = LinkBench(dut, cocotb.RANDOM_SEED + 12)
     await bench.start()
     used = {bank: [0, 1] for bank in range(bench.banks)}
@@ -334,23 +335,31 @@ async def reclaim_share_one_sleep(dut):
     first, second = 1, bench.banks - 1
     pages = [bench.page(first, 1), bench.page(second, 0), bench.page(first, 0), bench.page(second, 1)]
     others = [bank for bank in range(bench.banks) if bank not in (first, second)]
+    expected_waits = []
     for page in pages:
         bench.reclaim = page
         await bench.step()
         record = bench.previous
         if not record.reclaim_ready:
             raise CheckError(f"reclaim read of page {page:#x} not taken in its first cycle")
+        bank = bench.split(page)[0]
+        wait = bench.wake if record.asleep[bank] else 0
+        expected_waits.append(wait)
+        for _ in range(wait):
+            await bench.step()
+            if bench.previous.grants.get(bank) is not None:
+                raise CheckError(f"bank {bank} granted {bench.previous.grants[bank]} within its wake time")
         await bench.step()
         record = bench.previous
-        bank = bench.split(page)[0]
         if record.grants.get(bank) != ("reclaim", 0):
-            raise CheckError(f"reclaim read of page {page:#x} not granted in the cycle after it was taken")
+            raise CheckError(f"reclaim read of page {page:#x} not granted {wait + 1} cycles after it was taken")
         awake = [other for other in others if not record.asleep[other]]
         if awake:
             raise CheckError(f"banks {awake} left light sleep for reclaim reads of banks {first} and {second}")
-    dut._log.info("reclaim reads taken in their first cycle and granted in the next, waits %s", bench.reclaim_waits)
-    if any(bench.reclaim_waits):
-        raise CheckError(f"reclaim slot head waited {bench.reclaim_waits} with a share of 1")
+    dut._log.info("reclaim reads taken in their first cycle and granted after the wake time of %d cycles, waits %s",
+                  bench.wake, bench.reclaim_waits)
+    if bench.reclaim_waits != expected_waits:
+        raise CheckError(f"reclaim slot head waited {bench.reclaim_waits} with a share of 1, expected {expected_waits}")
 
     # Reclaim still busy but not reading lets both banks sleep
     await bench.idle(8)
@@ -822,15 +831,19 @@ async def light_sleep(dut):
     if not all(asleep):
         raise CheckError(f"banks asleep {asleep} after {idle + 2} idle cycles")
 
-    # A walker read of a sleeping bank is taken into its slot at once and granted in the next cycle,
-    # as on an awake bank, because the request wakes the bank on its way into the slot
+    # A walker read of a sleeping bank is taken into its slot at once, which wakes the bank on its way in,
+    # and granted once the bank has been out of light sleep for the wake time
     bench.walk[0] = (bench.page(0, 1), 1)
     await bench.step()
     if not bench.previous.walk_ready & 1 or not bench.previous.asleep[0]:
         raise CheckError("read not taken into its slot, or the bank was awake")
+    for cycle in range(bench.wake):
+        await bench.step()
+        if bench.previous.asleep[0] or bench.previous.grants.get(0) is not None:
+            raise CheckError(f"bank asleep or granted in cycle {cycle + 1} of its wake time")
     await bench.step()
     if bench.previous.grants.get(0) != ("walk", 0):
-        raise CheckError("bank did not wake for a slotted read in one cycle")
+        raise CheckError(f"bank did not grant a slotted read {bench.wake} cycles after leaving light sleep")
     await bench.idle(idle + 4)
 
     # No sleep with the idle time set to zero

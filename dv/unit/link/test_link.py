@@ -23,12 +23,17 @@ SOURCES = [
     "rtl/ism_link_scrub.sv",
     "rtl/ism_link.sv",
 ]
-DEFINES = {"small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_FORMAL": 1}}
+DEFINES = {
+    "small": {"ISM_BUILD_SMALL": 1},
+    "formal": {"ISM_BUILD_FORMAL": 1},
+    "small_wake_2": {"ISM_BUILD_SMALL": 1, "ISM_LIGHT_SLEEP_WAKE": 2},
+}
+WAKE = {"small_wake_2": 2}
 
 
-@pytest.mark.parametrize("variant, seed", [("small", 211), ("formal", 212)])
+@pytest.mark.parametrize("variant, seed", [("small", 211), ("formal", 212), ("small_wake_2", 213)])
 def test_link(variant, seed):
     print(f"link: running the link tests on the {variant} size, seed {seed}", flush=True)
     image = build_image("ism_link", sources=SOURCES, defines=DEFINES[variant], build_dir="build/link")
-    run_image(image, "link_tests", seed=seed)
+    run_image(image, "link_tests", seed=seed, extra_env={"LINK_WAKE": WAKE.get(variant, 1)})
     print(f"link: {variant} size passed", flush=True)
