@@ -5,8 +5,9 @@ import argparse
 import sys
 from pathlib import Path
 
-# Findings of gatesyn ref that let an unknown of the reference take any value
-DONT_CARE_KINDS = {"x", "undriven", "full_case", "parallel_case"}
+# Findings of gatesyn ref that leave a value of the reference unknown. The job refuses such a
+# reference instead of running under golden_x: dont_care, so that no unknown can pass.
+UNKNOWN_KINDS = {"x", "z", "undriven", "full_case", "parallel_case"}
 
 
 def main() -> int:
@@ -24,12 +25,21 @@ def main() -> int:
         print(f"eqcheck_job: no findings file {args.findings}", file=sys.stderr)
         return 1
     kinds = set()
+    unknowns = []
     for line in args.findings.read_text().splitlines():
         if line.strip():
-            kinds.add(line.split()[0])
-    stops = [kind for kind in kinds if kind == "stop"]
-    if stops:
+            kind = line.split()[0]
+            kinds.add(kind)
+            if kind in UNKNOWN_KINDS:
+                unknowns.append(line.strip())
+    if "stop" in kinds:
         print("eqcheck_job: the reference was not written (finding stop)", file=sys.stderr)
+        return 1
+    if unknowns:
+        print(f"eqcheck_job: the reference of {args.top} holds an unknown value, which the job "
+              f"does not let pass; remove it from the RTL ({args.findings}):", file=sys.stderr)
+        for finding in unknowns:
+            print(f"eqcheck_job:   {finding}", file=sys.stderr)
         return 1
 
     clocks = args.clocks.split()
@@ -42,7 +52,7 @@ def main() -> int:
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: [{libraries}]",
         "mode: replace",
-        "golden_x: dont_care" if kinds & DONT_CARE_KINDS else "golden_x: free",
+        "golden_x: free",
         "coarse_cells: true",
         f"clock: [{', '.join(repr(clock) for clock in clocks)}]",
         "hints: ['in/stages']",

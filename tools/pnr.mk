@@ -26,7 +26,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check equivalence
+.PHONY: pnr pnr-synth pnr-layout pnr-check equivalence equivalence-reference
 
 .NOTPARALLEL: pnr
 pnr: pnr-synth pnr-layout pnr-check
@@ -62,13 +62,29 @@ pnr-check:
 		--synth-log $(PNR_DIR)/gatesyn.log --times $(PNR_DIR)/times.txt --corners "WC BC" \
 		--title "Layout of $(PNR_UNIT), $(PNR_BUILD) build" --summary $(PNR_DIR)/summary.txt
 
+PNR_REF = $(GATESYN) ref --top $(PNR_UNIT) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib))
+PNR_REF_DIR := $(PNR_DIR)/reference
+
+# Write the reference of the unit alone, with no layout, and fail if its findings hold an unknown
+# value, as the equivalence job does
+equivalence-reference: rtl/ism_$(PNR_BUILD).f
+	@rm -rf $(PNR_REF_DIR)
+	@mkdir -p $(PNR_REF_DIR)
+	sed $(foreach swap,$(SYNTH_SWAP),-e 's|^$(word 1,$(subst =, ,$(swap)))$$|$(word 2,$(subst =, ,$(swap)))|') $< \
+		> $(PNR_REF_DIR)/sources.f
+	@echo "eqcheck: reference of $(PNR_UNIT) from the RTL, findings $(PNR_REF_DIR)/findings.txt"
+	$(PNR_REF) --findings $(PNR_REF_DIR)/findings.txt -o $(PNR_REF_DIR)/ref.v -f $(PNR_REF_DIR)/sources.f \
+		> $(PNR_REF_DIR)/ref.log 2>&1 || { tail -20 $(PNR_REF_DIR)/ref.log; exit 1; }
+	$(PYTHON) tools/eqcheck_job.py --top $(PNR_UNIT) --clocks i_clk --wall $(PNR_EQ_WALL) --threads 1 \
+		--findings $(PNR_REF_DIR)/findings.txt --libs $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(PNR_REF_DIR)/job.yaml
+	@echo "eqcheck: the reference of $(PNR_UNIT) holds no unknown value"
+
 # Prove the routed netlist equal to the RTL. eqcheck refuses inputs in its working folder and
 # paths through links, so it runs in the real folder with its inputs one level down.
 equivalence:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist in $(PNR_RESULTS), run make pnr first"; exit 1; }
 	@echo "eqcheck: reference of $(PNR_UNIT) from the RTL"
-	$(GATESYN) ref --top $(PNR_UNIT) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
-		--findings $(PNR_EQ_IN)/findings.txt -o $(PNR_EQ_IN)/ref.v -f $(PNR_EQ_IN)/sources.f \
+	$(PNR_REF) --findings $(PNR_EQ_IN)/findings.txt -o $(PNR_EQ_IN)/ref.v -f $(PNR_EQ_IN)/sources.f \
 		> $(PNR_EQ_DIR)/ref.log 2>&1 || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_IN)/routed.v
 	$(PYTHON) tools/eqcheck_job.py --top $(PNR_UNIT) --clocks "$(PNR_CLOCKS)" --wall $(PNR_EQ_WALL) --threads $(PNR_EQ_THREADS) \
