@@ -221,6 +221,7 @@ module ism_egress_walk
   logic          left_valid_r;
   cell_count_t   left_pages_r;
   logic          left_watch_r;
+  logic          left_watch_nxt;
   page_t         left_watch_head_r;
   port_t         left_watch_src_r;
   cell_count_t   left_watch_counted_r;
@@ -406,13 +407,14 @@ module ism_egress_walk
   assign o_left_valid = left_valid_r;
   assign o_left_pages = left_pages_r;
 
+  // Arm the watch, else hold it until the later notice
+  assign left_watch_nxt = (left_arm && !left_hit_now) || (left_watch_r && !left_hit_later);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       left_watch_r <= 1'b0;
-    end else if (left_arm && !left_hit_now) begin
-      left_watch_r <= 1'b1;
-    end else if (left_hit_later) begin
-      left_watch_r <= 1'b0;
+    end else begin
+      left_watch_r <= left_watch_nxt;
     end
   end
 
