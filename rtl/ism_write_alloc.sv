@@ -107,6 +107,7 @@ module ism_write_alloc
   slot_count_t                                slot_count_r;
   slot_count_t                                slot_count_nxt;
   logic                                       admit_advance;
+  slot_t                                      admit_slot;
 
   // Bank choice
   logic        [NUM_BANKS-1:0][NUM_BANKS-1:0] rank_r;
@@ -172,16 +173,23 @@ module ism_write_alloc
     slot_count_nxt = slot_count_r + SLOT_COUNT_W'(admit_advance) - SLOT_COUNT_W'(cell_fire);
   end
 
+  // Gather the admitted cell
+  always_comb begin
+    admit_slot.port          = i_admit_port;
+    admit_slot.info          = i_admit_info;
+    admit_slot.copies        = i_admit_copies;
+    admit_slot.refused       = i_admit_refused;
+    admit_slot.ingress_cells = i_admit_ingress_cells;
+    admit_slot.held          = i_admit_held;
+    admit_slot.speed_ok      = i_admit_speed_ok;
+  end
+
+  // Write the slot as one word. Field writes at a run-time index elaborate with unknown
+  // values in the fields they leave out.
   always_ff @(posedge i_clk) begin
     if (admit_advance) begin
-      slot_r[slot_write_r].port          <= i_admit_port;
-      slot_r[slot_write_r].info          <= i_admit_info;
-      slot_r[slot_write_r].copies        <= i_admit_copies;
-      slot_r[slot_write_r].refused       <= i_admit_refused;
-      slot_r[slot_write_r].ingress_cells <= i_admit_ingress_cells;
-      slot_r[slot_write_r].held          <= i_admit_held;
-      slot_r[slot_write_r].speed_ok      <= i_admit_speed_ok;
-      slot_data_r[slot_write_r]          <= i_admit_data;
+      slot_r[slot_write_r]      <= admit_slot;
+      slot_data_r[slot_write_r] <= i_admit_data;
     end
   end
 
