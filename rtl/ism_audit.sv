@@ -191,8 +191,11 @@ module ism_audit
   page_count_t                   marked_r;
   page_count_t                   marked_nxt;
   logic         [           1:0] alloc_flight;
-  logic         [           1:0] alloc_flight_nxt;
+  logic         [           1:0] alloc_flight_held;
   logic         [PAGE_COUNT_W:0] allocated_sum;
+  logic         [PAGE_COUNT_W:0] allocated_sum_more;
+  page_count_t                   allocated_held;
+  page_count_t                   allocated_more;
   page_count_t                   allocated_r;
   page_count_t                   allocated_nxt;
   logic         [    HOLD_W-1:0] hold_r;
@@ -421,13 +424,13 @@ module ism_audit
   assign frame_end   = free_update_r && free_update_head_r && !free_refused;
 
   // Live frames per epoch
+  // The allocation arrives late from the write path, so it only selects between two sums that
+  // are formed beside it.
   always_comb begin
-    live_nxt = live_r;
-    if (frame_start) begin
-      live_nxt[epoch_r] = live_nxt[epoch_r] + page_count_t'(1);
-    end
-    if (frame_end) begin
-      live_nxt[free_epoch] = live_nxt[free_epoch] - page_count_t'(1);
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      page_count_t kept;
+      kept = live_r[epoch] - page_count_t'(frame_end && (free_epoch == 1'(epoch)));
+      live_nxt[epoch] = (frame_start && (epoch_r == 1'(epoch))) ? kept + page_count_t'(1) : kept;
     end
   end
 
@@ -516,11 +519,17 @@ module ism_audit
   // Report allocations from the cycle after they are taken, as the allocator counts them. A
   // refused allocation in flight with every page allocated would pass the page total, so the
   // reported count stops at the total.
+  // The new allocation only selects between the counts with and without it, because it arrives
+  // late from the write path.
   assign alloc_flight = 2'(alloc_read_r) + 2'(alloc_load_r) + 2'(alloc_update_r);
-  assign alloc_flight_nxt = 2'(i_alloc_valid) + 2'(alloc_read_r) + 2'(alloc_load_r);
-  assign allocated_sum = (PAGE_COUNT_W + 1)'(marked_nxt) + (PAGE_COUNT_W + 1)'(alloc_flight_nxt);
-  assign allocated_nxt = (allocated_sum > (PAGE_COUNT_W + 1)'(NUM_PAGES)) ? page_count_t'(NUM_PAGES) :
+  assign alloc_flight_held = 2'(alloc_read_r) + 2'(alloc_load_r);
+  assign allocated_sum = (PAGE_COUNT_W + 1)'(marked_nxt) + (PAGE_COUNT_W + 1)'(alloc_flight_held);
+  assign allocated_sum_more = allocated_sum + (PAGE_COUNT_W + 1)'(1);
+  assign allocated_held = (allocated_sum > (PAGE_COUNT_W + 1)'(NUM_PAGES)) ? page_count_t'(NUM_PAGES) :
       page_count_t'(allocated_sum);
+  assign allocated_more = (allocated_sum_more > (PAGE_COUNT_W + 1)'(NUM_PAGES)) ?
+      page_count_t'(NUM_PAGES) : page_count_t'(allocated_sum_more);
+  assign allocated_nxt = i_alloc_valid ? allocated_more : allocated_held;
 
   // Audit: report a difference while it outlasts the hold, except while a list is rebuilt
   assign counts_differ = (i_free_count + marked_r + page_count_t'(alloc_flight) != page_count_t'(NUM_PAGES));
