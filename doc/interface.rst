@@ -443,8 +443,8 @@ accounts are these.
 * ``U``: shared use. It is the sum of the shared parts of all queues, plus
   each allocated page that no queued copy pays for (``UNCHARGED_PAGES``).
   Such pages belong to discarded frames, flushed frames, frames whose last
-  copy is done but whose pages are not yet freed, pages that a cut-through
-  writer stored after its last copy ended, and pages left behind an
+  copy is done but whose pages are not yet freed, cut-through frames whose
+  every copy was cut while the writer was active, and pages left behind an
   uncorrectable link. A page stays in ``U`` until it is freed.
 * ``I(p)``: shared cells charged by the copies of frames from ingress port
   ``p``.
@@ -499,9 +499,38 @@ A refused cell ends that copy only:
 
 A cut-through copy that ends while its writer is still active (flushed,
 dropped for lack of a copy entry, or ended by its walker) is cut at admission.
-From the cut on it is charged for no further cell, and it returns what it was
-charged once, when the writer ends. Cuts of several copies of one frame on
-consecutive cycles all take effect.
+The cut takes effect at admission a few cycles after the request that ends the
+copy. From then on the copy is charged for no further cell, and in the same
+step it returns every charge it has taken so far, to ``Q`` and to ``I(p)``,
+including the cells admitted while the cut was on its way. Nothing is left for
+the writer end then. Only a cut that reaches admission after the frame's last
+cell was decided does not take effect there, and such a copy keeps its
+charges and returns them when the writer ends. Cuts of several
+copies of one frame on consecutive cycles all take effect.
+
+The table gives, for each source of a cut, the core cycles from its request to
+the cycle from which the copy's charges are out of ``DEPTH`` and
+``INGRESS_SHARED``. The request is the cycle in which the walker raises its
+finish, the flush offers its removal, or the dropped copy is enqueued. The
+figures hold whenever the frame's last cell is decided after the cut reaches
+admission.
+
+============================ ============================ ====== ======
+Source of the cut            Cycles                       Large  Small
+============================ ============================ ====== ======
+Copy dropped for lack of a   7                            7      7
+copy entry
+Flush removal                ``NUM_PORTS + 9``            21     15
+Walker finish                ``NUM_PORTS + 10 +           29     20
+                             ⌈(NUM_PORTS + 2) / 2⌉``
+============================ ============================ ====== ======
+
+Each figure adds the source's longest wait for the frame state's readers' port
+(given under Pages that no copy pays for, with the cycle that a walker's finish
+takes to reach it), up to 3 cycles in the queue of cuts (2 for a drop), and 5
+cycles through the write pipeline and admission. While a flush removes copies whose writer is still active on
+consecutive cycles, a walker's finish that cuts its copy can also wait one
+cycle for each of those removals.
 
 Each copy records its ingress port and the number of cells it charged to
 ``I(p)``, and returns that number when it ends, whatever ``Q`` and
@@ -523,6 +552,18 @@ pages of discarded frames, and the pages a lone walker leaves behind an
 uncorrectable link, also those that the frame's writer stores after the walk
 stopped. Pages that a lone walker has read but not yet freed stay charged to
 its copy until the copy ends, so they are never outside both ``Q`` and ``U``.
+
+When a cut at admission leaves a cut-through frame whose writer is still
+active with no copy that pays for it, the pages stored for the frame so far
+count in ``U`` from that cut, within the figure of the cut's source given under
+Admission. They are the pages of every cell of the frame that admission decided
+before the cut with at least one copy admitted, also those whose page is
+allocated after the cut. Admission takes no further cell of the frame, so the
+writer stores no page after it. These pages stay in ``U`` until the writer end
+is taken by the records, and from then on they count as the pages of a released
+frame whose last reference was the writer end. A lone walker has freed most
+pages of its frame behind itself, and those pages still count in ``U`` from its
+cut to the writer end.
 
 No copy's end waits for reclaim. Released frames wait in the queue unit, and
 their pages are counted in ``U`` in the order of release, whatever reclaim
@@ -571,9 +612,9 @@ A cut-through writer whose every copy has ended (flushed, dropped for lack of
 a copy entry, or ended by its walker at a refusal, an abort or a broken chain)
 stops storing the frame. The rest of the ingress frame is
 taken at the port as usual and dropped, and no page is allocated for it. The
-writer ends when the frame's last beat is taken. The removed copies keep
-their charges until then and return them when the writer ends, and from then
-on the pages it stored count in ``U`` as uncharged until reclaim frees them.
+writer ends when the frame's last beat is taken. The removed copies returned
+their charges at their cuts, and the pages the writer stored count in ``U`` as
+uncharged from the last cut until reclaim frees them.
 
 A scheduled cell within its reservation is always admitted. While more than
 the commit margin of uncharged pages waits for reclaim with the shared pool
@@ -802,8 +843,8 @@ Flush and grant on one queue    A granted copy is always sent whole. From the
 Flush and a walker of another   The walker is not affected, and no page it
 copy of the same frame          still reads is freed.
 Flush and the active writer of  The copy is removed, admission stops charging
-a cut-through copy              it, and its charges are returned when the
-                                writer ends. The writer goes on for the other
+a cut-through copy              it and returns its charges at the cut (see
+                                Admission). The writer goes on for the other
                                 copies, or stops storing if none is left. The
                                 frame's pages are freed only after the writer
                                 and all other copies are done with them.
@@ -1714,14 +1755,14 @@ fetch, a walker finish, an enqueue or a charge return of another queue, so a
 flush of ``n`` copies takes at least ``n`` cycles after it takes effect.
 Each removed copy counts in ``FLUSHED`` of its queue, and the interrupt
 ``FLUSH_DONE`` is raised when the flush ends. A removed copy whose cut-through
-writer is still active is charged for no cell that admission decides six or
-more cycles after the removal, and it returns the cells charged before when
-the writer ends. A cut-through copy dropped for lack of a copy entry, and a
-copy whose walker ends it while its writer is still active (a refused copy at
-its final count, or a broken chain), are handled the same way, counted from
-the drop or from the end of the walk. Such ends are queued and reach admission
-one per cycle, so a removal, a drop and a walker's end in the same cycle all
-take effect. A flush is done within the bound given under Budgets, whatever
+writer is still active is cut at admission (see Admission). It is charged for
+no cell that admission decides six or more cycles after the removal, and it
+returns the cells charged before at the cut. A cut-through copy dropped for
+lack of a copy entry, and a copy whose walker ends it while its writer is
+still active (a refused copy at its final count, or a broken chain), are
+handled the same way, counted from the drop or from the end of the walk. Such
+ends are queued and reach admission one per cycle, so a removal, a drop and a
+walker's end in the same cycle all take effect. A flush is done within the bound given under Budgets, whatever
 the enqueue and grant traffic.
 
 Once a removal or a read of the flushed list has had to wait, the flush takes
