@@ -38,6 +38,12 @@ module ism_admit
     output port_map_t                    o_flush_cut,
     output port_map_t                    o_held,
 
+    // Cut taken at admission, with the pages it leaves uncharged
+    output logic        o_cut_valid,
+    output port_t       o_cut_src,
+    output port_t       o_cut_dest,
+    output cell_count_t o_cut_uncharged,
+
     // Charge returns
     input logic    [NUM_PORTS-1:0] i_return_valid,
     input charge_t [NUM_PORTS-1:0] i_return,
@@ -61,6 +67,8 @@ module ism_admit
     input cell_count_t                 i_reclaim_left_pages,
     input logic                        i_sweep_free_valid,
     input logic                        i_sweep_free_ready,
+    input logic                        i_writer_end_notify,
+    input cell_count_t                 i_writer_end_uncharged,
 
     // Checks of the uncharged pages only
     input logic                 i_reclaim_busy,
@@ -86,7 +94,7 @@ module ism_admit
   localparam int SUM_LATENCY = 4;
   localparam int SUM_W = SETTING_W + $clog2(NUM_QUEUES + 2);
   localparam int THRESHOLD_W = SETTING_W + 7;
-  localparam int QUEUE_RELEASE_W = CELL_COUNT_W + 1;
+  localparam int QUEUE_RELEASE_W = CELL_COUNT_W + 2;
   localparam int PORT_RELEASE_W = CELL_COUNT_W + $clog2(NUM_PORTS + 2);
   localparam int INGRESS_W = SETTING_W + 1;
   localparam int SHARED_LEAVES = NUM_QUEUES + 1;
@@ -107,6 +115,10 @@ module ism_admit
   logic            [    NUM_PORTS-1:0][ PORT_RELEASE_W-1:0]                  port_release;
   logic            [  NUM_CLASSES-1:0][                1:0][THRESHOLD_W-1:0] threshold;
   page_count_t                                                               uncharged;
+  logic                                                                      cut_return_valid;
+  charge_t                                                                   cut_return;
+  logic                                                                      cut_pages_valid;
+  cell_count_t                                                               cut_pages;
 
   // Sums
   setting_t        [SHARED_LEAVES-1:0]                                       shared_leaf;
@@ -137,6 +149,8 @@ module ism_admit
       .i_return            (i_return),
       .i_flush_return_valid(i_flush_return_valid),
       .i_flush_return      (i_flush_return),
+      .i_cut_return_valid  (cut_return_valid),
+      .i_cut_return        (cut_return),
       .o_queue_release     (queue_release),
       .o_port_release      (port_release)
   );
@@ -174,6 +188,14 @@ module ism_admit
       .o_ingress_cells   (o_ingress_cells),
       .o_flush_cut       (o_flush_cut),
       .o_held            (o_held),
+      .o_cut_return_valid(cut_return_valid),
+      .o_cut_return      (cut_return),
+      .o_cut_pages_valid (cut_pages_valid),
+      .o_cut_pages       (cut_pages),
+      .o_cut_valid       (o_cut_valid),
+      .o_cut_src         (o_cut_src),
+      .o_cut_dest        (o_cut_dest),
+      .o_cut_uncharged   (o_cut_uncharged),
       .i_queue_release   (queue_release),
       .i_port_release    (port_release),
       .o_queue_depth     (queue_depth),
@@ -200,6 +222,10 @@ module ism_admit
       .i_reclaim_left_pages (i_reclaim_left_pages),
       .i_sweep_free_valid   (i_sweep_free_valid),
       .i_sweep_free_ready   (i_sweep_free_ready),
+      .i_cut_valid          (cut_pages_valid),
+      .i_cut_pages          (cut_pages),
+      .i_end_valid          (i_writer_end_notify),
+      .i_end_pages          (i_writer_end_uncharged),
       .i_reclaim_busy       (i_reclaim_busy),
       .i_release_valid      (i_release_valid),
       .i_walker_idle        (i_walker_idle),

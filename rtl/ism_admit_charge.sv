@@ -4,7 +4,7 @@ module ism_admit_charge
   import ism_pkg::*;
 #(
     parameter int THRESHOLD_W = SETTING_W + 7,
-    parameter int QUEUE_RELEASE_W = CELL_COUNT_W + 1,
+    parameter int QUEUE_RELEASE_W = CELL_COUNT_W + 2,
     parameter int PORT_RELEASE_W = CELL_COUNT_W + 4,
     parameter int INGRESS_W = SETTING_W + 1
 ) (
@@ -43,6 +43,16 @@ module ism_admit_charge
     output cell_count_t  [NUM_PORTS-1:0] o_ingress_cells,
     output port_map_t                    o_flush_cut,
     output port_map_t                    o_held,
+
+    // Charges of a copy cut at admission, and the pages of its frame when no paying copy is left
+    output logic        o_cut_return_valid,
+    output charge_t     o_cut_return,
+    output logic        o_cut_pages_valid,
+    output cell_count_t o_cut_pages,
+    output logic        o_cut_valid,
+    output port_t       o_cut_src,
+    output port_t       o_cut_dest,
+    output cell_count_t o_cut_uncharged,
 
     // Registered returns of ended copies
     input logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] i_queue_release,
@@ -85,6 +95,29 @@ module ism_admit_charge
   port_map_t                                    port_flush_cut;
   port_map_t                                    cut_now;
   port_map_t                                    cut_out_r;
+
+  // Cut taken now, and its return in the next cycle from the charges it then holds
+  logic                                         cut_accept;
+  logic                                         cut_pending_r;
+  port_t                                        cut_src_r;
+  port_t                                        cut_dest_r;
+  port_map_t    [ NUM_PORTS-1:0]                paying_r;
+  port_map_t    [ NUM_PORTS-1:0]                paying_nxt;
+  cell_count_t  [ NUM_PORTS-1:0]                stored_r;
+  cell_count_t  [ NUM_PORTS-1:0]                stored_nxt;
+  cell_count_t                                  last_stored_prior_r;
+  logic                                         last_placed_r;
+  cell_count_t                                  last_stored_after;
+  cell_count_t                                  port_stored;
+  cell_count_t                                  cut_cells;
+  cell_count_t                                  cut_ingress;
+  cell_count_t                                  cut_stored;
+  class_t                                       cut_class;
+  logic                                         cut_orphan;
+  logic                                         cut_valid_r;
+  port_t                                        cut_out_src_r;
+  port_t                                        cut_out_dest_r;
+  cell_count_t                                  cut_uncharged_r;
 
   // Accounts
   setting_t     [NUM_QUEUES-1:0]                depth_r;
@@ -165,6 +198,7 @@ module ism_admit_charge
 
   // Count the last cell's charges per copy, written to its port's context in this cycle
   always_comb begin
+    last_stored_after = last_stored_prior_r + cell_count_t'(last_placed_r);
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
       last_queue_after[copy] = last_cells_r[copy] + cell_count_t'(last_charge_r[copy]);
       last_ingress_after[copy] = last_prior_r[copy] + cell_count_t'(last_shared_r[copy]);
@@ -224,9 +258,11 @@ module ism_admit_charge
     port_queue_cells   = '0;
     port_ingress_cells = '0;
     port_flush_cut     = '0;
+    port_stored        = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (i_cell_port == PORT_W'(port)) begin
         port_flush_cut     = flush_cut_r[port];
+        port_stored        = stored_r[port];
         port_cut           = cut_r[port];
         port_class         = class_r[port];
         port_yellow        = yellow_r[port];
@@ -238,6 +274,7 @@ module ism_admit_charge
         if (last_valid_r && (last_port_r == PORT_W'(port))) begin
           port_queue_cells   = last_queue_after;
           port_ingress_cells = last_ingress_after;
+          port_stored        = last_stored_after;
         end
       end
     end
@@ -384,6 +421,7 @@ module ism_admit_charge
   always_comb begin
     tag_nxt = tag_r;
     flush_cut_nxt = flush_cut_r;
+    cut_accept = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       logic hit;
       logic request;
@@ -401,6 +439,7 @@ module ism_admit_charge
           if ((i_flush_cut_dest == PORT_W'(dest)) &&
               (live_r[port][dest] || held_r[port][dest])) begin
             flush_cut_nxt[port][dest] = 1'b1;
+            cut_accept = 1'b1;
           end
         end
       end
@@ -416,9 +455,11 @@ module ism_admit_charge
     yellow_nxt = yellow_r;
     queue_cells_nxt = queue_cells_r;
     ingress_cells_nxt = ingress_cells_r;
+    stored_nxt = stored_r;
     if (last_valid_r) begin
       queue_cells_nxt[last_port_r]   = last_queue_after;
       ingress_cells_nxt[last_port_r] = last_ingress_after;
+      stored_nxt[last_port_r]        = last_stored_after;
     end
     if (i_cell_valid) begin
       live_nxt[i_cell_port] = (i_cell_last || i_cell_discard) ? '0 : take;
@@ -428,6 +469,94 @@ module ism_admit_charge
       yellow_nxt[i_cell_port] = cell_yellow;
     end
   end
+
+  // Keep the copies that still pay for the frame of each port, which a refusal keeps and a cut
+  // taken at admission drops, also after the frame's last cell
+  always_comb begin
+    paying_nxt = paying_r;
+    if (i_cell_valid && i_cell_first) begin
+      paying_nxt[i_cell_port] = take;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (cut_accept && (i_flush_cut_src == PORT_W'(port)) && (i_flush_cut_dest == PORT_W'(dest))) begin
+          paying_nxt[port][dest] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Select the charges of the copy cut in the last cycle, with the last cell's change, and the
+  // pages of its frame, which become uncharged when it was the last copy that paid for them
+  always_comb begin
+    cut_cells   = '0;
+    cut_ingress = '0;
+    cut_stored  = '0;
+    cut_class   = '0;
+    cut_orphan  = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (cut_src_r == PORT_W'(port)) begin
+        cut_stored = stored_r[port];
+        cut_class  = class_r[port];
+        cut_orphan = (paying_r[port] == '0);
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          if (cut_dest_r == PORT_W'(dest)) begin
+            cut_cells   = queue_cells_r[port][dest];
+            cut_ingress = ingress_cells_r[port][dest];
+          end
+        end
+      end
+    end
+    if (last_valid_r && (last_port_r == cut_src_r)) begin
+      cut_stored = last_stored_after;
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (cut_dest_r == PORT_W'(dest)) begin
+          cut_cells   = last_queue_after[dest];
+          cut_ingress = last_ingress_after[dest];
+        end
+      end
+    end
+  end
+
+  assign o_cut_return_valid = cut_pending_r;
+  assign o_cut_return = '{
+          queue_id: queue_of(cut_dest_r, cut_class),
+          src_port: cut_src_r,
+          cells: cut_cells,
+          ingress_cells: cut_ingress
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_pending_r <= 1'b0;
+      cut_valid_r   <= 1'b0;
+      paying_r      <= '0;
+      stored_r      <= '0;
+    end else begin
+      cut_pending_r <= cut_accept;
+      cut_valid_r   <= cut_pending_r;
+      paying_r      <= paying_nxt;
+      stored_r      <= stored_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cut_src_r           <= i_flush_cut_src;
+    cut_dest_r          <= i_flush_cut_dest;
+    last_stored_prior_r <= i_cell_first ? '0 : port_stored;
+    last_placed_r       <= i_cell_valid && (take != '0);
+    cut_out_src_r       <= cut_src_r;
+    cut_out_dest_r      <= cut_dest_r;
+    cut_uncharged_r     <= cut_orphan ? cut_stored : '0;
+  end
+
+  assign o_cut_pages_valid = cut_pending_r && cut_orphan;
+  assign o_cut_pages       = cut_stored;
+
+  assign o_cut_valid     = cut_valid_r;
+  assign o_cut_src       = cut_out_src_r;
+  assign o_cut_dest      = cut_out_dest_r;
+  assign o_cut_uncharged = cut_uncharged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -610,6 +739,50 @@ module ism_admit_charge
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !live_and_held && ((take & hold) == '0))
   else $error("%m: a copy both decided and held on charge");
+
+  // Track the copies whose charges came back at a cut, until their port's next frame
+  port_map_t [NUM_PORTS-1:0] returned_r;
+  logic                      charged_after_cut;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      returned_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_cell_valid && i_cell_first && (i_cell_port == PORT_W'(port))) begin
+          returned_r[port] <= '0;
+        end
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          if (cut_accept && (i_flush_cut_src == PORT_W'(port)) && (i_flush_cut_dest == PORT_W'(dest))) begin
+            returned_r[port][dest] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    charged_after_cut = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_cell_valid && !i_cell_first && (i_cell_port == PORT_W'(port))) begin
+        charged_after_cut = (charge & returned_r[port]) != '0;
+      end
+    end
+  end
+
+  a_cut_returned_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      cut_accept |-> !returned_r[i_flush_cut_src][i_flush_cut_dest])
+  else $error("%m: charges of the copy to port %0d returned at a second cut", i_flush_cut_dest);
+
+  a_no_charge_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !charged_after_cut)
+  else $error("%m: a copy charged after its charges came back at its cut");
+
+  a_cut_return_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      cut_pending_r |-> (cut_cells != '0) && (cut_stored != '0))
+  else $error("%m: a cut copy returned no cell");
 
   a_frame_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -3,7 +3,7 @@
 module ism_admit_return
   import ism_pkg::*;
 #(
-    parameter int QUEUE_RELEASE_W = CELL_COUNT_W + 1,
+    parameter int QUEUE_RELEASE_W = CELL_COUNT_W + 2,
     parameter int PORT_RELEASE_W  = CELL_COUNT_W + 4
 ) (
     input logic i_clk,
@@ -15,12 +15,16 @@ module ism_admit_return
     input logic                    i_flush_return_valid,
     input charge_t                 i_flush_return,
 
+    // Copy cut at admission
+    input logic                    i_cut_return_valid,
+    input charge_t                 i_cut_return,
+
     // Sums per queue and per ingress port, two cycles after the return
     output logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] o_queue_release,
     output logic [ NUM_PORTS-1:0][ PORT_RELEASE_W-1:0] o_port_release
 );
 
-  localparam int NUM_TERMS = NUM_PORTS + 1;
+  localparam int NUM_TERMS = NUM_PORTS + 2;
   localparam int TREE_LEVELS = $clog2(NUM_TERMS);
 
   typedef logic [QUEUE_RELEASE_W-1:0] queue_release_t;
@@ -30,6 +34,8 @@ module ism_admit_return
   charge_t        [ NUM_PORTS-1:0]                return_r;
   logic                                           flush_return_valid_r;
   charge_t                                        flush_return_r;
+  logic                                           cut_return_valid_r;
+  charge_t                                        cut_return_r;
   queue_release_t [NUM_QUEUES-1:0]                queue_release_r;
   queue_release_t [NUM_QUEUES-1:0]                queue_release_nxt;
   port_release_t  [ NUM_PORTS-1:0][NUM_TERMS-1:0] port_term;
@@ -41,18 +47,21 @@ module ism_admit_return
     if (!i_rst_n) begin
       return_valid_r       <= '0;
       flush_return_valid_r <= 1'b0;
+      cut_return_valid_r   <= 1'b0;
     end else begin
       return_valid_r       <= i_return_valid;
       flush_return_valid_r <= i_flush_return_valid;
+      cut_return_valid_r   <= i_cut_return_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     return_r       <= i_return;
     flush_return_r <= i_flush_return;
+    cut_return_r   <= i_cut_return;
   end
 
-  // Sum cells per queue, where only the port's own walker and the flush can meet
+  // Sum cells per queue, where only the port's own walker, the flush and a cut can meet
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       queue_release_nxt[queue] = '0;
@@ -62,10 +71,13 @@ module ism_admit_return
       if (flush_return_valid_r && (flush_return_r.queue_id == queue_t'(queue))) begin
         queue_release_nxt[queue] = queue_release_nxt[queue] + queue_release_t'(flush_return_r.cells);
       end
+      if (cut_return_valid_r && (cut_return_r.queue_id == queue_t'(queue))) begin
+        queue_release_nxt[queue] = queue_release_nxt[queue] + queue_release_t'(cut_return_r.cells);
+      end
     end
   end
 
-  // Pick the ingress cells of every walker and the flush for each source port
+  // Pick the ingress cells of every walker, the flush and a cut for each source port
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int walker = 0; walker < NUM_PORTS; walker++) begin
@@ -74,6 +86,8 @@ module ism_admit_return
       end
       port_term[port][NUM_PORTS] = (flush_return_valid_r && (flush_return_r.src_port == port_t'(port))) ?
           port_release_t'(flush_return_r.ingress_cells) : '0;
+      port_term[port][NUM_PORTS+1] = (cut_return_valid_r && (cut_return_r.src_port == port_t'(port))) ?
+          port_release_t'(cut_return_r.ingress_cells) : '0;
     end
   end
 
@@ -155,6 +169,12 @@ module ism_admit_return
       i_flush_return_valid |-> int'(i_flush_return.queue_id) < NUM_QUEUES
       && int'(i_flush_return.src_port) < NUM_PORTS)
   else $error("%m: flush return outside the build");
+
+  a_cut_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_cut_return_valid |-> int'(i_cut_return.queue_id) < NUM_QUEUES
+      && int'(i_cut_return.src_port) < NUM_PORTS)
+  else $error("%m: cut return outside the build");
 `endif
 
 endmodule

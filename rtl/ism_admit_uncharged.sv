@@ -32,6 +32,12 @@ module ism_admit_uncharged
     input logic        i_sweep_free_valid,
     input logic        i_sweep_free_ready,
 
+    // Frames left with no paying copy by a cut, counted here until their writer end is taken
+    input logic        i_cut_valid,
+    input cell_count_t i_cut_pages,
+    input logic        i_end_valid,
+    input cell_count_t i_end_pages,
+
     // Checks only
     /* verilator lint_off UNUSEDSIGNAL */
     // Read by the simulation checks alone
@@ -67,6 +73,8 @@ module ism_admit_uncharged
   logic                        reclaim_free_r;
   cell_count_t                 reclaim_left_r;
   logic                        sweep_free_r;
+  cell_count_t                 cut_r;
+  cell_count_t                 end_r;
   cell_count_t [NUM_PORTS-1:0] held_pages;
   cell_count_t [NUM_PORTS-1:0] walker_left_pages;
 
@@ -78,6 +86,8 @@ module ism_admit_uncharged
   free_count_t                 free_sum_r;
   page_count_t                 reclaim_left_sum_r;
   logic                        sweep_free_sum_r;
+  page_count_t                 cut_sum_r;
+  page_count_t                 end_sum_r;
   page_count_t                 held_sum_nxt;
   page_count_t                 walker_left_sum_nxt;
   free_count_t                 free_sum_nxt;
@@ -105,6 +115,8 @@ module ism_admit_uncharged
       reclaim_free_r      <= 1'b0;
       reclaim_left_r      <= '0;
       sweep_free_r        <= 1'b0;
+      cut_r               <= '0;
+      end_r               <= '0;
     end else begin
       release_r           <= i_release_count_valid ? i_release_count_pages : '0;
       discard_valid_r     <= i_discard_valid;
@@ -115,6 +127,8 @@ module ism_admit_uncharged
       reclaim_free_r      <= i_reclaim_free_valid && i_reclaim_free_ready;
       reclaim_left_r      <= i_reclaim_left_valid ? i_reclaim_left_pages : '0;
       sweep_free_r        <= i_sweep_free_valid && i_sweep_free_ready;
+      cut_r               <= i_cut_valid ? i_cut_pages : '0;
+      end_r               <= i_end_valid ? i_end_pages : '0;
     end
   end
 
@@ -165,6 +179,8 @@ module ism_admit_uncharged
       free_sum_r         <= '0;
       reclaim_left_sum_r <= '0;
       sweep_free_sum_r   <= 1'b0;
+      cut_sum_r          <= '0;
+      end_sum_r          <= '0;
     end else begin
       release_sum_r      <= page_count_t'(release_r);
       discard_sum_r      <= discard_new ? page_count_t'(discard_pages_r) : '0;
@@ -173,6 +189,8 @@ module ism_admit_uncharged
       free_sum_r         <= free_sum_nxt;
       reclaim_left_sum_r <= page_count_t'(reclaim_left_r);
       sweep_free_sum_r   <= sweep_free_r;
+      cut_sum_r          <= page_count_t'(cut_r);
+      end_sum_r          <= page_count_t'(end_r);
     end
   end
 
@@ -183,8 +201,8 @@ module ism_admit_uncharged
   // Apply every add and free at once. Frees beyond the count are owed until the pages they
   // belong to are added, so the count never drops below the pages in it.
   assign balance = diff_t'(uncharged_r) + diff_t'(release_sum_r) + diff_t'(discard_sum_r) +
-      diff_t'(held_sum_r) + diff_t'(walker_left_sum_r) - diff_t'(free_owed_r) -
-      diff_t'(free_sum_r) - diff_t'(sweep_left_free);
+      diff_t'(held_sum_r) + diff_t'(walker_left_sum_r) + diff_t'(cut_sum_r) - diff_t'(end_sum_r) -
+      diff_t'(free_owed_r) - diff_t'(free_sum_r) - diff_t'(sweep_left_free);
 
   always_comb begin
     if (balance < 0) begin
@@ -242,6 +260,10 @@ module ism_admit_uncharged
   total_t port_held_r;
   total_t port_walker_left_r;
   total_t port_reclaim_left_r;
+  total_t port_cut_r;
+  total_t port_end_r;
+  total_t applied_cut_r;
+  total_t applied_end_r;
   total_t applied_release_r;
   total_t applied_discard_r;
   total_t applied_held_r;
@@ -270,6 +292,10 @@ module ism_admit_uncharged
       port_held_r            <= '0;
       port_walker_left_r     <= '0;
       port_reclaim_left_r    <= '0;
+      port_cut_r             <= '0;
+      port_end_r             <= '0;
+      applied_cut_r          <= '0;
+      applied_end_r          <= '0;
       applied_release_r      <= '0;
       applied_discard_r      <= '0;
       applied_held_r         <= '0;
@@ -284,6 +310,10 @@ module ism_admit_uncharged
       port_walker_left_r <= port_walker_left_nxt;
       port_reclaim_left_r <= port_reclaim_left_r +
           (i_reclaim_left_valid ? total_t'(i_reclaim_left_pages) : '0);
+      port_cut_r <= port_cut_r + (i_cut_valid ? total_t'(i_cut_pages) : '0);
+      port_end_r <= port_end_r + (i_end_valid ? total_t'(i_end_pages) : '0);
+      applied_cut_r <= applied_cut_r + total_t'(cut_sum_r);
+      applied_end_r <= applied_end_r + total_t'(end_sum_r);
       applied_release_r <= applied_release_r + total_t'(release_sum_r);
       applied_discard_r <= applied_discard_r + total_t'(discard_sum_r);
       applied_held_r <= applied_held_r + total_t'(held_sum_r);
@@ -324,6 +354,20 @@ module ism_admit_uncharged
   ))
   else $error("%m: pages left by reclaim not kept %0d edges later", ADD_LATENCY);
 
+  // Pages of a frame left with no paying copy are counted within the same edges as a release,
+  // and taken out again only as many as were counted
+  a_cut_added :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (applied_cut_r == $past(
+      port_cut_r, ADD_LATENCY
+  )) && (applied_end_r == $past(
+      port_end_r, ADD_LATENCY
+  )))
+  else $error("%m: pages of a cut frame not counted %0d edges after their cut", ADD_LATENCY);
+
+  a_cut_taken_out_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) port_end_r <= port_cut_r)
+  else $error("%m: more pages of cut frames taken out than counted");
+
   // Frees are owed only while the count is empty
   a_uncharged_owed_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -359,7 +403,8 @@ module ism_admit_uncharged
 
   assign pipeline_empty = (release_r == '0) && !discard_valid_r && (held_pages == '0) &&
       (held_free_r == '0) && (walker_left_pages == '0) && !reclaim_free_r && (reclaim_left_r == '0) &&
-      !sweep_free_r && (release_sum_r == '0) && (discard_sum_r == '0) && (held_sum_r == '0) &&
+      !sweep_free_r && (cut_r == '0) && (end_r == '0) && (cut_sum_r == '0) && (end_sum_r == '0) &&
+      (release_sum_r == '0) && (discard_sum_r == '0) && (held_sum_r == '0) &&
       (walker_left_sum_r == '0) && (free_sum_r == '0) && (reclaim_left_sum_r == '0) &&
       !sweep_free_sum_r;
 
@@ -369,7 +414,7 @@ module ism_admit_uncharged
   a_uncharged_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || i_reclaim_left_valid)
       !i_reclaim_busy && !i_release_valid && !i_discard_valid && pipeline_empty &&
-      (left_uncharged_r == '0) && (free_owed_r == '0) && (held_unfreed_r == '0)
+      (left_uncharged_r == '0) && (free_owed_r == '0) && (held_unfreed_r == '0) && (port_cut_r == port_end_r)
       |-> uncharged_r == '0)
   else $error("%m: %0d uncharged pages left with reclaim idle", uncharged_r);
 

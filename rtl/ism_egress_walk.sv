@@ -18,7 +18,10 @@ module ism_egress_walk
     // Cut-through writers
     input writer_state_t [NUM_PORTS-1:0] i_writer_state,
     input logic                          i_writer_end_notify,
+    // The pages a cut left uncharged are admission's
+    /* verilator lint_off UNUSEDSIGNAL */
     input writer_end_t                   i_writer_end_notice,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Data reads
     output logic       o_read_valid,

@@ -213,8 +213,10 @@ package ism_pkg;
     cell_count_t [NUM_PORTS-1:0] cut_ingress_cells;
   } writer_state_t;
 
-  // Cut-through writer end, sent to the queue unit
+  // Cut-through writer end, sent to the queue unit, with the pages counted as uncharged since its
+  // last copy was cut
   typedef struct packed {
+    cell_count_t                 uncharged_pages;
     cell_count_t [NUM_PORTS-1:0] charged_cells;
     page_t                       head;
     port_t                       src_port;

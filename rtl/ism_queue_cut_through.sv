@@ -111,6 +111,8 @@ module ism_queue_cut_through
   cell_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] record_charged_r;
   port_map_t   [NUM_PORTS-1:0]                record_owed_r;
   port_map_t   [NUM_PORTS-1:0]                record_owed_nxt;
+  port_map_t   [NUM_PORTS-1:0]                owed_set_r;
+  port_map_t   [NUM_PORTS-1:0]                owed_set_nxt;
   logic        [NUM_PORTS-1:0]                record_pin_r;
   logic        [NUM_PORTS-1:0]                record_pin_nxt;
   logic        [NUM_PORTS-1:0]                pin_match;
@@ -516,12 +518,15 @@ module ism_queue_cut_through
   assign o_owed_valid = owed_valid_r && !i_owed_hold;
   assign o_owed       = owed_r;
 
-  // Update records
+  // Update records. An owed charge is set a cycle after its copy's end, from a register, because
+  // the ends come late from the frame state's arbitration, and a record with a set pending is
+  // not freed.
   always_comb begin
     record_complete_nxt = record_complete_r;
     record_ended_nxt    = record_ended_r;
     record_mask_nxt     = record_mask_r;
-    record_owed_nxt     = record_owed_r;
+    record_owed_nxt     = record_owed_r | owed_set_r;
+    owed_set_nxt        = '0;
     record_pin_nxt      = record_pin_r;
 
     // Keep the record of a detached head, whose cached copy may miss the writer end
@@ -542,7 +547,7 @@ module ism_queue_cut_through
         record_mask_nxt[i_copy_frame.src_port][i_copy_port] = 1'b1;
       end
       if (i_copy_owed) begin
-        record_owed_nxt[i_copy_frame.src_port][i_copy_port] = 1'b1;
+        owed_set_nxt[i_copy_frame.src_port][i_copy_port] = 1'b1;
       end
       if (i_copy_last) begin
         record_complete_nxt[i_copy_frame.src_port] = 1'b1;
@@ -565,7 +570,7 @@ module ism_queue_cut_through
     if (i_flush_valid && flush_match) begin
       record_mask_nxt[flush_src][i_flush_port] = 1'b0;
       if (!flush_ended) begin
-        record_owed_nxt[flush_src][i_flush_port] = 1'b1;
+        owed_set_nxt[flush_src][i_flush_port] = 1'b1;
       end
       record_pin_nxt[flush_src] = 1'b0;
     end
@@ -575,7 +580,7 @@ module ism_queue_cut_through
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         if (i_walker_cut_valid && (i_walker_cut_src == PORT_W'(src)) && (i_walker_cut_dest == PORT_W'(dest)) &&
             record_valid_r[src] && !record_ended_r[src] && (record_head_r[src] == i_walker_cut_head)) begin
-          record_owed_nxt[src][dest] = 1'b1;
+          owed_set_nxt[src][dest] = 1'b1;
         end
       end
     end
@@ -597,7 +602,7 @@ module ism_queue_cut_through
 
       // Clear the bits that settle early in the cycle
       mask_early = record_mask_r[src];
-      owed_early = record_owed_r[src];
+      owed_early = record_owed_r[src] | owed_set_r[src];
       if (i_install_valid && install_match && (install_src == PORT_W'(src))) begin
         mask_early[i_install_port] = 1'b0;
       end
@@ -630,6 +635,7 @@ module ism_queue_cut_through
       record_ended_r    <= '0;
       record_mask_r     <= '0;
       record_owed_r     <= '0;
+      owed_set_r        <= '0;
       record_pin_r      <= '0;
       notify_r          <= 1'b0;
       state_pending_r   <= 1'b0;
@@ -639,6 +645,7 @@ module ism_queue_cut_through
       record_ended_r    <= record_ended_nxt;
       record_mask_r     <= record_mask_nxt;
       record_owed_r     <= record_owed_nxt;
+      owed_set_r        <= owed_set_nxt;
       record_pin_r      <= record_pin_nxt;
       notify_r          <= accept;
       if (accept) begin
@@ -734,14 +741,15 @@ module ism_queue_cut_through
 
   a_flush_owes_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_flush_valid && flush_match && !flush_ended |-> !record_owed_r[flush_src][i_flush_port])
+    i_flush_valid && flush_match && !flush_ended |->
+        !record_owed_r[flush_src][i_flush_port] && !owed_set_r[flush_src][i_flush_port])
   else $error("%m: a removed copy owes its charges twice");
 
   a_walker_cut_of_live_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_walker_cut_valid |-> record_valid_r[i_walker_cut_src] && !record_ended_r[i_walker_cut_src] &&
         (record_head_r[i_walker_cut_src] == i_walker_cut_head) &&
-        !record_owed_r[i_walker_cut_src][i_walker_cut_dest])
+        !record_owed_r[i_walker_cut_src][i_walker_cut_dest] && !owed_set_r[i_walker_cut_src][i_walker_cut_dest])
   else $error("%m: walker cut of a copy whose writer has ended or that owes already");
 
   a_notify_pulse :
@@ -754,7 +762,7 @@ module ism_queue_cut_through
   always_comb begin
     for (int src = 0; src < NUM_PORTS; src++) begin
       free_whole[src] = record_valid_r[src] && record_ended_r[src] && (record_mask_nxt[src] == '0) &&
-          (record_owed_nxt[src] == '0) && !record_pin_nxt[src];
+          ((record_owed_nxt[src] | owed_set_nxt[src]) == '0) && !record_pin_nxt[src];
     end
   end
 

@@ -106,6 +106,10 @@ module ism_top
   frame_tag_t                       admit_flush_cut_tag;
   port_map_t                        decision_flush_cut;
   port_map_t                        decision_held;
+  logic                             admit_cut_valid;
+  port_t                            admit_cut_src;
+  port_t                            admit_cut_dest;
+  cell_count_t                      admit_cut_uncharged;
 
   // Admission nets
   setting_t                         candidate_use;
@@ -388,6 +392,10 @@ module ism_top
       .o_admit_flush_cut_src   (admit_flush_cut_src),
       .o_admit_flush_cut_dest  (admit_flush_cut_dest),
       .o_admit_flush_cut_tag   (admit_flush_cut_tag),
+      .i_admit_cut_valid       (admit_cut_valid),
+      .i_admit_cut_src         (admit_cut_src),
+      .i_admit_cut_dest        (admit_cut_dest),
+      .i_admit_cut_uncharged   (admit_cut_uncharged),
       .i_alloc_available       (alloc_available),
       .i_alloc_level           (alloc_level),
       .i_alloc_index           (alloc_index),
@@ -842,6 +850,10 @@ module ism_top
       .o_ingress_cells        (decision_ingress_cells),
       .o_flush_cut            (decision_flush_cut),
       .o_held                 (decision_held),
+      .o_cut_valid            (admit_cut_valid),
+      .o_cut_src              (admit_cut_src),
+      .o_cut_dest             (admit_cut_dest),
+      .o_cut_uncharged        (admit_cut_uncharged),
       .i_return_valid         (return_valid),
       .i_return               (return_charge),
       .i_flush_return_valid   (queue_return_valid),
@@ -862,6 +874,8 @@ module ism_top
       .i_reclaim_left_pages   (reclaim_left_pages),
       .i_sweep_free_valid     (free_valid[FREE_SOURCE_SWEEP]),
       .i_sweep_free_ready     (free_ready[FREE_SOURCE_SWEEP]),
+      .i_writer_end_notify    (writer_end_notify),
+      .i_writer_end_uncharged (writer_end_notice.uncharged_pages),
       .i_reclaim_busy         (reclaim_busy),
       .i_release_valid        (release_valid),
       .i_walker_idle          (walker_idle),

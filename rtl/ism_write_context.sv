@@ -55,6 +55,12 @@ module ism_write_context
     output port_t      o_admit_cut_dest,
     output frame_tag_t o_admit_cut_tag,
 
+    // Cut taken at admission, whose charges came back there
+    input logic        i_cut_taken_valid,
+    input port_t       i_cut_taken_src,
+    input port_t       i_cut_taken_dest,
+    input cell_count_t i_cut_taken_uncharged,
+
     // Port status
     output logic [NUM_PORTS-1:0] o_pending_zero,
     output logic [NUM_PORTS-1:0] o_writer_active,
@@ -131,6 +137,14 @@ module ism_write_context
   dest_cells_t                 cut_ingress_nxt   [NUM_PORTS];
   dest_cells_t                 charged_r         [NUM_PORTS];
   dest_cells_t                 charged_nxt       [NUM_PORTS];
+
+  // Copies whose charges came back at a cut, and the pages then counted as uncharged
+  port_map_t   [NUM_PORTS-1:0] returned_r;
+  port_map_t   [NUM_PORTS-1:0] returned_nxt;
+  port_map_t   [NUM_PORTS-1:0] returned_nxt_taken;
+  cell_count_t                 uncharged_r       [NUM_PORTS];
+  cell_count_t                 uncharged_nxt     [NUM_PORTS];
+  cell_count_t                 uncharged_nxt_taken[NUM_PORTS];
 
   // Frame tags and flush cuts
   frame_tag_t  [NUM_PORTS-1:0] tag_r;
@@ -259,6 +273,8 @@ module ism_write_context
     cut_cells_nxt    = cut_cells_r;
     cut_ingress_nxt  = cut_ingress_r;
     charged_nxt      = charged_r;
+    returned_nxt     = returned_r;
+    uncharged_nxt    = uncharged_r;
 
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (ws_active_r[port] && pending_zero[port]) begin
@@ -287,6 +303,8 @@ module ism_write_context
           ct_cells_nxt[port]     = CELL_COUNT_W'(1);
           ct_queued_nxt[port]    = 1'b0;
           cut_nxt[port]          = '0;
+          returned_nxt[port]     = '0;
+          uncharged_nxt[port]    = '0;
         end else if (i_update_place && ct_r[port]) begin
           ct_cells_nxt[port] = ct_cells_r[port] + CELL_COUNT_W'(1);
         end
@@ -334,6 +352,21 @@ module ism_write_context
           end else begin
             end_length_nxt[port] = i_update_length;
           end
+        end
+      end
+    end
+  end
+
+  // Mark a copy cut at admission, which took back every charge of it, so that its writer end
+  // returns none. The cut reaches here before the frame's last cell, so no writer start meets it.
+  always_comb begin
+    returned_nxt_taken = returned_nxt;
+    uncharged_nxt_taken = uncharged_nxt;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (i_cut_taken_valid && (i_cut_taken_src == PORT_W'(port)) && (i_cut_taken_dest == PORT_W'(dest))) begin
+          returned_nxt_taken[port][dest] = 1'b1;
+          uncharged_nxt_taken[port] = uncharged_nxt[port] + i_cut_taken_uncharged;
         end
       end
     end
@@ -418,10 +451,13 @@ module ism_write_context
           end_out_nxt.src_port      = PORT_W'(port);
           end_out_nxt.length        = end_length_r[port];
           end_out_nxt.aborted       = end_aborted_r[port];
-          end_out_nxt.ingress_cells = ct_ingress_r[port];
-          end_out_nxt.cut           = cut_r[port];
+          end_out_nxt.cut           = cut_r[port] | returned_r[port];
           end_out_nxt.cut_cells     = cut_cells_r[port];
-          end_out_nxt.charged_cells = charged_r[port];
+          end_out_nxt.uncharged_pages = uncharged_r[port];
+          for (int dest = 0; dest < NUM_PORTS; dest++) begin
+            end_out_nxt.charged_cells[dest] = returned_r[port][dest] ? '0 : charged_r[port][dest];
+            end_out_nxt.ingress_cells[dest] = returned_r[port][dest] ? '0 : ct_ingress_r[port][dest];
+          end
         end
       end
     end
@@ -440,7 +476,9 @@ module ism_write_context
       ct_queued_r   <= '0;
       end_mask_r    <= '0;
       end_valid_r   <= 1'b0;
+      returned_r    <= '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        uncharged_r[port]    <= '0;
         cut_r[port]          <= '0;
         pending_r[port]      <= '0;
         ws_committed_r[port] <= '0;
@@ -461,6 +499,8 @@ module ism_write_context
       ws_head_r      <= ws_head_nxt;
       ct_cells_r     <= ct_cells_nxt;
       cut_r          <= cut_nxt;
+      returned_r     <= returned_nxt_taken;
+      uncharged_r    <= uncharged_nxt_taken;
     end
   end
 
@@ -609,6 +649,35 @@ module ism_write_context
           (end_charged[dest] > end_cut_cells[dest]) && (end_charged[dest] <= end_frame_cells))
     else $error("%m: refused copy to port %0d cut again charged %0d cells", dest, end_charged[dest]);
   end
+
+  // Track the writer ends sent, so that a cut taken at admission is seen before its writer end
+  logic [NUM_PORTS-1:0] end_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_sent_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (update_select[port] && i_update_ct_start) begin
+          end_sent_r[port] <= 1'b0;
+        end else if (end_load && end_grant[port]) begin
+          end_sent_r[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_cut_taken_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_cut_taken_valid |-> ws_active_r[i_cut_taken_src] && !end_sent_r[i_cut_taken_src] &&
+        !(end_load && end_grant[i_cut_taken_src]) && !returned_r[i_cut_taken_src][i_cut_taken_dest])
+  else $error("%m: cut of the copy to port %0d taken at admission after its writer end was sent",
+              i_cut_taken_dest);
+
+  a_returned_end_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    end_load |-> ((end_out_nxt.cut & returned_r[end_out_nxt.src_port]) == returned_r[end_out_nxt.src_port]))
+  else $error("%m: a copy cut at admission is not marked cut in its writer end");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
     a_pending_no_wrap :

@@ -44,6 +44,12 @@ module ism_write_pipe
     output port_t      o_admit_flush_cut_dest,
     output frame_tag_t o_admit_flush_cut_tag,
 
+    // Cuts taken at admission
+    input logic        i_admit_cut_valid,
+    input port_t       i_admit_cut_src,
+    input port_t       i_admit_cut_dest,
+    input cell_count_t i_admit_cut_uncharged,
+
     // Page allocation
     input  logic   [NUM_BANKS-1:0]                    i_alloc_available,
     input  logic   [NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] i_alloc_level,
@@ -307,6 +313,10 @@ module ism_write_pipe
       .o_admit_cut_src       (o_admit_flush_cut_src),
       .o_admit_cut_dest      (o_admit_flush_cut_dest),
       .o_admit_cut_tag       (o_admit_flush_cut_tag),
+      .i_cut_taken_valid     (i_admit_cut_valid),
+      .i_cut_taken_src       (i_admit_cut_src),
+      .i_cut_taken_dest      (i_admit_cut_dest),
+      .i_cut_taken_uncharged (i_admit_cut_uncharged),
       .o_pending_zero        (pending_zero),
       .o_writer_active       (writer_active),
       .o_end_armed           (end_armed),

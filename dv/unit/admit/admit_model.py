@@ -17,6 +17,9 @@ USE_WINDOW = 8
 # Edges from a walker or flush return to its subtraction from the accounts
 RETURN_LATENCY = 2
 
+# Edges from a cut taken at admission to its return and to the count of pages it leaves uncharged
+CUT_LATENCY = 3
+
 FRAME_TAG_BITS = 3
 
 
@@ -77,6 +80,9 @@ class Frame:
     copies: dict = field(default_factory=dict)
     held: dict = field(default_factory=dict)
     cut: dict = field(default_factory=dict)
+    paying: set = field(default_factory=set)
+    returned: set = field(default_factory=set)
+    stored: int = 0
 
 
 @dataclass
@@ -111,6 +117,13 @@ class AdmitModel:
         self.use_history = deque([0] * (USE_WINDOW + 1), maxlen=USE_WINDOW + 1)
         self.reserved_history = deque([0] * (USE_WINDOW + 1), maxlen=USE_WINDOW + 1)
         self.pending_returns = [[] for _ in range(RETURN_LATENCY)]
+        self.cut_line = deque([([], 0)] * CUT_LATENCY)
+        self.cut_returns = 0
+        self.cut_orphans = 0
+        self.edges = 0
+        # Pages of frames left with no paying copy, which their writer end takes out of the count,
+        # with the first edge at which a writer end may come
+        self.writer_ends = deque()
 
     def queue_of(self, port, klass):
         return port * self.classes + klass
@@ -179,7 +192,7 @@ class AdmitModel:
         return frame, result
 
     def step(self, settings, latest, shared_limit, backlog, cell, chosen, returns, uncharged_add, uncharged_free,
-             cuts=()):
+             cuts=(), uncharged_end=0):
         """Advance one edge. The cell is decided under settings, and latest are the settings driven
         for the next cell. chosen maps copy to taken. cuts holds (source, destination, tag) of cut-through
         copies to cut. Returns the charges that copies hand to walkers, the charges the unit returned
@@ -191,7 +204,7 @@ class AdmitModel:
         before = {}
         for src, _, _ in cuts:
             frame = self.frames.get(src)
-            before[src] = set(frame.copies) | set(frame.held) if frame else set()
+            before[src] = (frame, set(frame.copies) | set(frame.held) if frame else set())
 
         cut = set()
         self.stored = False
@@ -203,6 +216,9 @@ class AdmitModel:
                 self.tags[cell.port] = frame.tag
                 for copy in chosen:
                     frame.copies[copy] = Copy(self.queue_of(copy, frame.klass))
+                frame.paying = {copy for copy, taken in chosen.items() if taken}
+            if not cell.discard and any(chosen.values()):
+                frame.stored += 1
             cut = self.cut_now(cell)
             self.pending_cuts[cell.port] = 0
 
@@ -249,23 +265,55 @@ class AdmitModel:
                 del frame.copies[copy]
                 charge = Charge(record.queue, cell.port, record.cells, record.ingress_cells)
                 if frame.cut_through:
-                    ended.append((copy, charge))
+                    ended.append((copy, record, frame))
                 else:
                     self.depth[record.queue] -= record.cells
                     self.ingress[cell.port] -= record.ingress_cells
                     refunded.append((copy, charge))
             if cell.last or cell.discard:
                 for copy, record in list(frame.copies.items()) + list(frame.held.items()) + list(frame.cut.items()):
-                    ended.append((copy, Charge(record.queue, cell.port, record.cells, record.ingress_cells)))
+                    ended.append((copy, record, frame))
                 self.frames.pop(cell.port, None)
+                if getattr(frame, "orphan_pages", 0):
+                    self.writer_ends.append((frame.orphan_edge, frame.orphan_pages))
 
-        # Cuts take effect from the next cell of their frame
+        # Cuts take effect from the next cell of their frame, and return at once every charge of their
+        # copy, also of a cell decided in their own cycle, so that its frame's end returns none for it.
+        # The last copy that paid for its frame leaves the frame's stored pages uncharged.
+        cut_returns = []
+        cut_pages = 0
         for src, dest, tag in cuts:
-            frame = self.frames.get(src)
+            frame, queued = before[src]
             if frame is None or frame.tag != tag or (cell is not None and cell.port == src and cell.first):
                 continue
-            if dest in before[src]:
+            if dest not in queued:
+                continue
+            assert dest not in frame.returned, f"copy {src} to {dest} cut twice"
+            if self.frames.get(src) is frame:
                 self.pending_cuts[src] |= 1 << dest
+            record = frame.copies.get(dest) or frame.held.get(dest) or frame.cut[dest]
+            cut_returns.append(Charge(record.queue, src, record.cells, record.ingress_cells))
+            frame.returned.add(dest)
+            frame.paying.discard(dest)
+            self.cut_returns += 1
+            if not frame.paying:
+                cut_pages += frame.stored
+                frame.orphan_pages = frame.stored
+                frame.orphan_edge = self.edges + CUT_LATENCY
+                self.cut_orphans += 1
+                if self.frames.get(src) is not frame:
+                    self.writer_ends.append((frame.orphan_edge, frame.stored))
+        ended = [(copy, self.final_charge(frame, copy, record, cell.port)) for copy, record, frame in ended]
+
+        # Cut returns and the pages they leave uncharged reach the unit CUT_LATENCY edges after the cut
+        due_returns, due_pages = self.cut_line.popleft()
+        self.cut_line.append((cut_returns, cut_pages))
+        for charge in due_returns:
+            self.depth[charge.queue] -= charge.cells
+            self.ingress[charge.src_port] -= charge.ingress_cells
+            assert self.depth[charge.queue] >= 0, f"queue {charge.queue} returned below zero at a cut"
+            assert self.ingress[charge.src_port] >= 0, f"port {charge.src_port} ingress below zero at a cut"
+        self.uncharged += due_pages
 
         # Returns reach the accounts RETURN_LATENCY edges after they were seen, after the cell was judged
         for charge in self.pending_returns.pop(0):
@@ -281,10 +329,20 @@ class AdmitModel:
         if uncharged_free:
             self.uncharged -= 1
             assert self.uncharged >= 0, "uncharged page freed with none counted"
+        self.uncharged -= uncharged_end
+        assert self.uncharged >= 0, "more pages of cut frames taken out than counted"
 
         self.use_history.append(self.shared_use(latest))
         self.reserved_history.append(self.reserved_use(latest))
+        self.edges += 1
         return ended, refunded, reported, cut
+
+
+    def final_charge(self, frame, copy, record, port):
+        """What a copy hands back at its end: nothing if its charges came back at a cut."""
+        if frame is not None and copy in frame.returned:
+            return Charge(record.queue, port, 0, 0)
+        return Charge(record.queue, port, record.cells, record.ingress_cells)
 
 
 def share_target(shift, congested, shared_size):

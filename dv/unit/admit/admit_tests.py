@@ -122,8 +122,9 @@ class Bench:
         self.next_frame = 0
         self.uncharged_adds = deque()
         self.driven_uncharged = 0
-        self.uncharged_line = deque([(None, False)] * UNCHARGED_LATENCY)
+        self.uncharged_line = deque([(None, False, 0)] * UNCHARGED_LATENCY)
         self.allocated = 0
+        self.writer_end_pages = 0
         self.check_reserve = True
 
         # Results
@@ -182,7 +183,7 @@ class Bench:
                      "i_discard_pages", "i_held_valid", "i_held_pages", "i_held_free", "i_walker_left_valid",
                      "i_walker_left_pages", "i_reclaim_free_valid", "i_reclaim_free_ready", "i_reclaim_left_valid",
                      "i_reclaim_left_pages", "i_sweep_free_valid", "i_sweep_free_ready", "i_reclaim_busy",
-                     "i_release_valid", "i_alloc_stall"):
+                     "i_release_valid", "i_alloc_stall", "i_writer_end_notify", "i_writer_end_uncharged"):
             getattr(dut, name).value = 0
         # Every walker idle and every bank awake, with the reset reclaim share
         dut.i_walker_idle.value = (1 << self.ports) - 1
@@ -204,7 +205,7 @@ class Bench:
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
         self.model.reset()
-        self.uncharged_line = deque([(None, False)] * UNCHARGED_LATENCY)
+        self.uncharged_line = deque([(None, False, 0)] * UNCHARGED_LATENCY)
         self.active = self.settings.copy()
         self.active_limit = self.shared_limit
         # The ports of the block stay closed for initialization after reset
@@ -282,8 +283,16 @@ class Bench:
         if free:
             self.driven_uncharged -= 1
             self.allocated -= 1
-        self.uncharged_line.append((add, free))
-        add, free = self.uncharged_line.popleft()
+
+        # The writer end of a frame left with no paying copy takes its pages out of the count
+        end_pages = 0
+        if self.model.writer_ends and self.model.writer_ends[0][0] <= self.model.edges:
+            end_pages = self.model.writer_ends.popleft()[1]
+            self.writer_end_pages += end_pages
+        dut.i_writer_end_notify.value = int(end_pages > 0)
+        dut.i_writer_end_uncharged.value = end_pages
+        self.uncharged_line.append((add, free, end_pages))
+        add, free, end_pages = self.uncharged_line.popleft()
         free_count = self.pages - self.allocated
         dut.i_free_count.value = free_count
         latest = self.settings.copy()
@@ -324,7 +333,8 @@ class Bench:
 
         drive_flush_cut(dut, None)
         ended, refunded, expected_cells, cut_copies = self.model.step(
-            decided, latest, decided_limit, backlog, cell, chosen, self.model_returns(returns), add, free, cuts
+            decided, latest, decided_limit, backlog, cell, chosen, self.model_returns(returns), add, free, cuts,
+            end_pages
         )
         for copy in range(self.ports):
             want = expected_cells.get(copy, 0)
@@ -350,7 +360,7 @@ class Bench:
         if not frames:
             return None
         src, frame = self.rng.choice(frames)
-        queued = sorted(set(frame.copies) | set(frame.held))
+        queued = sorted((set(frame.copies) | set(frame.held)) - frame.returned)
         if not queued:
             return None
         return src, self.rng.choice(queued), frame.tag
@@ -470,7 +480,7 @@ class Bench:
         self.return_chance = 1.0
         self.reclaim_chance = 1.0
         spins = 0
-        while any(self.walkers) or self.uncharged_adds or self.driven_uncharged or self.frames:
+        while any(self.walkers) or self.uncharged_adds or self.driven_uncharged or self.frames or self.model.writer_ends:
             await self.cycle()
             spins += 1
             assert spins < limit, f"drain stuck: frames {self.frames}"
@@ -496,7 +506,8 @@ class Bench:
         self.dut._log.info(
             f"{name}: {self.cycle_count} cycles, {sum(self.taken)} copy cells taken, refusals: {counts or 'none'}, "
             f"{self.band_cases} copy decisions inside the shared-use band, "
-            f"{self.cuts_sent} cuts sent and {self.cuts_taken} taken at a cell"
+            f"{self.cuts_sent} cuts sent and {self.cuts_taken} taken at a cell, "
+            f"{self.model.cut_returns} returned at the cut, {self.model.cut_orphans} leaving their frame unpaid"
         )
 
 
@@ -878,8 +889,8 @@ def depth_of(bench, queue):
 @cocotb.test()
 async def flush_cuts(dut):
     """A flush cut stops the charges of one copy of a cut-through frame from its frame's next cell on and
-    keeps the cells charged so far. A cut that names another frame by its tag, or comes after the frame's
-    last cell, changes nothing."""
+    returns the cells charged so far at once. A cut that names another frame by its tag, or comes after
+    the frame's last cell, changes nothing."""
     bench = Bench(dut)
     await bench.reset()
     ports = bench.ports
@@ -918,7 +929,7 @@ async def flush_cuts(dut):
         charged = depth_of(bench, cut_dest * bench.classes + klass) - base_cut
         charged_other = depth_of(bench, other * bench.classes + klass) - base_other
         cut_applied = cut_dest != other and not late and not wrong_tag
-        want = cut_after + 1 if cut_applied else cells
+        want = 0 if cut_applied else cells
         assert charged == want, f"frame {frame_number}: {charged} cells charged to the cut copy, want {want}"
         if other != cut_dest:
             assert charged_other == cells, f"frame {frame_number}: {charged_other} cells charged to the other copy"
@@ -984,7 +995,7 @@ async def refused_cut_through_charged(dut):
 async def cuts_back_to_back(dut):
     """Cuts of a refused copy and of another copy of the same frame on the next cycle both take effect, with
     and without a cell of the frame between them, and a cut with a cell of its frame in the same cycle
-    applies from the next cell. Each cut copy returns exactly what it was charged, once."""
+    applies from the next cell. Each cut copy returns exactly what it was charged, once, at its cut."""
     bench = Bench(dut)
     await bench.reset()
     refused, first, second, cells = 1, 2, 3 % bench.ports, 16
@@ -1015,7 +1026,7 @@ async def cuts_back_to_back(dut):
     await bench.run(None, 3)
     charged = {port: depth_of(bench, queue) for port, queue in queues.items()}
     dut._log.info("charges after idle cuts: %s", charged)
-    assert charged == {refused: 6, first: 6, second: 11}, f"charges {charged}"
+    assert charged == {refused: 0, first: 0, second: 0}, f"charges {charged}"
     await bench.drain()
 
     # A cell of the frame between the two cuts
@@ -1034,7 +1045,7 @@ async def cuts_back_to_back(dut):
     await bench.run(None, 3)
     charged = {port: depth_of(bench, queue) for port, queue in queues.items()}
     dut._log.info("charges with a cell between the cuts: %s", charged)
-    assert charged == {refused: 6, first: 7, second: cells}, f"charges {charged}"
+    assert charged == {refused: 0, first: 0, second: cells}, f"charges {charged}"
     bench.report("cuts_back_to_back")
     await bench.drain()
 
@@ -1204,3 +1215,42 @@ async def uncharged_sources(dut):
     assert int(dut.o_uncharged.value) == 0, "uncharged pages left after the drain"
     assert all(total > 0 for total in sources.adds.values()), f"a source never added pages: {sources.adds}"
     dut._log.info("uncharged sources: pages added %s, all counted and drained", sources.adds)
+
+
+@cocotb.test()
+async def cut_meets_frame_end(dut):
+    """Cuts of the only copy of a cut-through frame, and of one copy of two, one cycle before the frame's
+    last cell, in its cycle and one cycle after it. A cut taken at admission returns every charge of its
+    copy three edges later and leaves none for the frame's end, and when it was the last paying copy the
+    frame's stored pages count as uncharged until its writer end. A cut after the last cell changes
+    nothing, and the copy returns its charges at the frame's end."""
+    bench = Bench(dut)
+    await bench.reset()
+    klass = scheduled_without_overflow(bench, {1: 64, 2: 64})
+    bench.return_chance = 0.0
+    cells = 6
+    for port_map, name in ((1 << 1, "only copy"), (1 << 1 | 1 << 2, "one of two")):
+        for offset in (-1, 0, 1):
+            orphans = bench.model.cut_orphans
+            returns = bench.model.cut_returns
+            frame = frame_cells(0, port_map, klass, cells)
+            for cell in frame[:cells - 1 + min(offset, 0)]:
+                await bench.cycle(cell)
+            tag = bench.model.frames[0].tag
+            if offset < 0:
+                await bench.cycle(frame[-2], cut=(0, 1, tag))
+                await bench.cycle(frame[-1])
+            elif offset == 0:
+                await bench.cycle(frame[-1], cut=(0, 1, tag))
+            else:
+                await bench.cycle(frame[-1])
+                await bench.cycle(None, cut=(0, 1, tag))
+            await bench.run(None, 4)
+            taken = bench.model.cut_returns - returns
+            unpaid = bench.model.cut_orphans - orphans
+            dut._log.info("%s, cut %+d cycles from the last cell: %d returned at the cut, %d frames left unpaid, "
+                          "uncharged %d", name, offset, taken, unpaid, int(dut.o_uncharged.value))
+            assert taken == int(offset <= 0), f"{name}, offset {offset}: {taken} cuts returned at admission"
+            assert unpaid == int(offset <= 0 and port_map == 1 << 1), f"{name}, offset {offset}: {unpaid} unpaid"
+            await bench.drain()
+    bench.report("cut_meets_frame_end")

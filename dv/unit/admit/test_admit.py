@@ -39,6 +39,7 @@ CASES = [
     "refused_cut_through_charged",
     "cuts_back_to_back",
     "uncharged_sources",
+    "cut_meets_frame_end",
 ]
 SEEDS = {"large": 41, "small": 43}
 

@@ -36,7 +36,8 @@ LINK_READ_LATENCY = 2
 WALK_W = CELL_COUNT_W + PAGE_W + LEN_W + STREAM_W + PORT_W + 4 + CELL_COUNT_W + CLASS_W + 2
 CUT_W = NUM_PORTS + 2 * NUM_PORTS * CELL_COUNT_W
 WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + CUT_W
-NOTICE_W = NUM_PORTS * CELL_COUNT_W + PAGE_W + PORT_W + LEN_W + 1 + CUT_W
+# The notice leads with the pages its frame's cuts left uncharged, which the egress unit does not use
+NOTICE_W = CELL_COUNT_W + NUM_PORTS * CELL_COUNT_W + PAGE_W + PORT_W + LEN_W + 1 + CUT_W
 TX_USER_W = STREAM_W + CLASS_W + 1
 
 PRIO_BEST_EFFORT = 0

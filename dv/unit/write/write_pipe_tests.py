@@ -58,6 +58,8 @@ class Frame:
     outcome: str = ""
     refuse: dict = field(default_factory=dict)
     flush_cut: set = field(default_factory=set)
+    admit_cut: set = field(default_factory=set)
+    orphan_pages: int = 0
 
     def survivors(self, index):
         """Copies still admitted after cell index."""
@@ -126,6 +128,8 @@ class Bench:
         self.queue_cuts = False
         self.queue_cut_pending = deque()
         self.queue_cut_sent = None
+        # Admission's report of a cut it took, which comes no later than the decision that cuts the copy
+        self.admit_cut_next = None
         self.requests = [deque() for _ in range(self.ports)]
         self.chances = {
             "write_ready": 0.8,
@@ -159,7 +163,7 @@ class Bench:
         self.speeds = [SPEED_10G] * self.ports
         self.writer = [None] * self.ports
         self.expect_enqueue = [deque() for _ in range(self.ports)]
-        self.counts = {"flush_cuts": 0, "held_cells": 0, "queue_cuts": 0, "admit_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
+        self.counts = {"admit_returns": 0, "flush_cuts": 0, "held_cells": 0, "queue_cuts": 0, "admit_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
                        "discards": 0, "stalls": 0}
 
     # ------------------------------------------------------------------
@@ -238,6 +242,10 @@ class Bench:
         dut.i_flush_cut_src.value = 0
         dut.i_flush_cut_dest.value = 0
         dut.i_flush_cut_head.value = 0
+        dut.i_admit_cut_valid.value = 0
+        dut.i_admit_cut_src.value = 0
+        dut.i_admit_cut_dest.value = 0
+        dut.i_admit_cut_uncharged.value = 0
 
     def settings_word(self):
         # Settings are packed with the port speeds just above the last 32 bits
@@ -316,6 +324,15 @@ class Bench:
         dut.i_decision_ingress_cells.value = decision[2]
         dut.i_decision_flush_cut.value = decision[3]
         dut.i_decision_held.value = decision[4]
+        taken_cut = self.admit_cut_next if self.decision is not None else None
+        self.admit_cut_next = None
+        dut.i_admit_cut_valid.value = int(taken_cut is not None)
+        if taken_cut is not None:
+            frame, dest, pages = taken_cut
+            dut.i_admit_cut_src.value = frame.port
+            dut.i_admit_cut_dest.value = dest
+            dut.i_admit_cut_uncharged.value = pages
+            self.counts["admit_returns"] += 1
 
         # Queue unit: one cut a cycle of a copy whose frame is still being written
         cut = None
@@ -419,6 +436,16 @@ class Bench:
                     frame.flush_cut.add(dest)
             if flush_cut:
                 self.counts["flush_cuts"] += 1
+                # Admission took the lowest of them, and returned that copy's charges itself, once the queue
+                # unit holds the frame and can send a cut
+                dest = (flush_cut & -flush_cut).bit_length() - 1
+                if self.writer[frame.port] is frame and self.rng.random() < 0.7:
+                    frame.admit_cut.add(dest)
+                    pages = 0
+                    if all(d in frame.admit_cut for d in range(self.ports) if (frame.survivors(0) >> d) & 1):
+                        pages = self.rng.randint(1, len(frame.cells))
+                        frame.orphan_pages = pages
+                    self.admit_cut_next = (frame, dest, pages)
 
         # A refused cut-through copy is charged for its refused cell and every later one
         held = 0
@@ -567,7 +594,7 @@ class Bench:
         self.counts["enqueues"] += 1
 
     def writer_end(self, word):
-        got = unpack(word, [("charged_cells", self.ports * self.count_w),
+        got = unpack(word, [("uncharged_pages", self.count_w), ("charged_cells", self.ports * self.count_w),
                             ("head", self.page_w), ("src_port", self.port_w), ("length", 14), ("aborted", 1),
                             ("ingress_cells", self.ports * self.count_w), ("cut", self.ports),
                             ("cut_cells", self.ports * self.count_w)])
@@ -584,8 +611,15 @@ class Bench:
         cut = frame.cut_map()
         copies = frame.survivors(0)
         assert got["cut"] == sum(1 << d for d in cut if (copies >> d) & 1), f"{where}: frame {frame.number} cut map"
+        assert got["uncharged_pages"] == frame.orphan_pages, f"{where}: frame {frame.number} uncharged pages"
         for dest in range(self.ports):
-            if (copies >> dest) & 1:
+            if (copies >> dest) & 1 and dest in frame.admit_cut:
+                # Admission returned this copy's charges at its cut, so its writer end returns none
+                assert slice_of(got["ingress_cells"], dest, self.count_w) == 0 and \
+                    slice_of(got["charged_cells"], dest, self.count_w) == 0, \
+                    f"{where}: frame {frame.number} copy {dest} returns charges at its writer end after its cut"
+                assert slice_of(got["cut_cells"], dest, self.count_w) == cut[dest]
+            elif (copies >> dest) & 1:
                 value = slice_of(got["ingress_cells"], dest, self.count_w)
                 assert value == frame.admitted(dest), \
                     f"{where}: frame {frame.number} copy {dest} ingress cells {value}, want {frame.admitted(dest)}"
@@ -674,11 +708,13 @@ async def refusals(dut):
 
 @cocotb.test()
 async def flush_cuts(dut):
-    """Half of the later refusals come as flush cuts, which the pipe must cut like refusals."""
+    """Half of the later refusals come as flush cuts, which the pipe must cut like refusals. Admission reports
+    most of them as taken, and their writer end returns no charge for those copies."""
     bench = Bench(dut, seed_of(8), chances={"enqueue_ready": 0.6, "end_ready": 0.5})
     bench.flush_cut_share = 0.5
     await run_refusals(bench)
     assert bench.counts["flush_cuts"] > 0, "no flush cut was sent"
+    assert bench.counts["admit_returns"] > 0, "admission took no cut, so no writer end left a copy's charges out"
 
 
 @cocotb.test()
