@@ -116,6 +116,7 @@ class Charge:
     shared_sure: int = 0
     floor: int = 0
     times: list = field(default_factory=list)
+    shares: list = field(default_factory=list)
 
     def cells_by(self, cycle):
         return sum(1 for when in self.times if when <= cycle)
@@ -191,6 +192,7 @@ class Accounts:
         self.unpaid_open = {}
         self.allocated = None
         self.returns = 0
+        self.lingering = []
 
     # Charges of one copy
     def charge(self, charge, cycle, shared_low, shared_high, sure):
@@ -203,6 +205,7 @@ class Accounts:
             self.live_from[charge.src].add(charge)
         charge.cells += 1
         charge.times.append(cycle)
+        charge.shares.append(shared_high)
         charge.ingress_high += shared_high
         charge.shared_sure += shared_low
         self.queue_high[charge.queue] += 1
@@ -252,6 +255,30 @@ class Accounts:
             # The model returns these when it sees the refused cell, the design when it decides it
             self.recent_refusals.add(cycle, charge.cells)
             self.recent_queue_refusals[charge.queue].add(cycle, charge.cells)
+
+    def cut(self, charge, cycle, due, late_cells, late_ingress):
+        """Return the charges of a cut copy. They leave the low bounds at once and the high bounds by the due cycle,
+        except the late cells, which the caller charges again as the cells admitted while the cut was on its way."""
+        keep_cells = charge.cells - late_cells
+        keep_ingress = charge.ingress_high - late_ingress
+        self.give_back(charge, cycle)
+        self.queue_high[charge.queue] += keep_cells
+        self.ingress_high[charge.src] += keep_ingress
+        self.lingering.append((due, charge.queue, charge.src, keep_cells, keep_ingress))
+
+    def settle(self, cycle):
+        """Drop from the high bounds the returns that are due by a cycle."""
+        if not self.lingering:
+            return
+        kept = []
+        for entry in self.lingering:
+            due, queue, src, cells, ingress = entry
+            if due > cycle:
+                kept.append(entry)
+                continue
+            self.queue_high[queue] -= cells
+            self.ingress_high[src] -= ingress
+        self.lingering = kept
 
     # Pages charged to at least one queue, per frame the longest charge of its live copies
     def set_frame_pages(self, frame, low, high, ended=None):

@@ -36,6 +36,12 @@ FLUSH_EFFECT_CYCLES = 16
 # Cycles from a frame's enqueue as the model sees it to the enqueue in the design
 ENQUEUE_LAG = 2 * DECISION_LAG
 
+# A cut copy's charges are back in DEPTH and INGRESS_SHARED within this many cycles of the cut request
+CUT_RETURN_CYCLES = 16
+
+# Admission charges a cut copy for no cell it decides this many or more cycles after the cut request
+CUT_WAY = 6
+
 
 class ModelError(AssertionError):
     pass
@@ -86,6 +92,8 @@ class Copy:
     enqueued: int = 0
     flushed: bool = False
     flush_open: bool = False
+    cut_known: int | None = None
+    residual: Charge | None = None
 
     @property
     def queue(self):
@@ -173,6 +181,8 @@ class MmuModel:
         self.deliveries = []
         self.errors = []
         self.allocated_pages = None
+        self.clock = None
+        self.access = None
         self.decision_listeners = []
         self.frame_listeners = []
         self.open_reasons = set()
@@ -216,6 +226,26 @@ class MmuModel:
         self.allocated_pages = allocated
         self.accounts.allocated = allocated
 
+    def set_clock(self, clock):
+        """Give the model a function that returns the current cycle, for returns that are due later."""
+        self.clock = clock
+
+    def advance(self, cycle):
+        """Drop the returns due by a cycle from the high bounds, but none due after the start of a register access
+        that is running or has just ended, because the value it shows may be older."""
+        access = self.access
+        if access is not None and (access[1] is None or cycle <= access[1]):
+            cycle = min(cycle, access[0])
+        self.accounts.settle(cycle)
+
+    def access_started(self, cycle):
+        self.access = (cycle, None)
+        self.advance(cycle)
+
+    def access_ended(self, cycle):
+        if self.access is not None:
+            self.access = (self.access[0], cycle)
+
     def bump(self, name, amount=1):
         self.stats[name] = self.stats.get(name, 0) + amount
 
@@ -251,6 +281,7 @@ class MmuModel:
     # Ingress beats in the order the monitor saw them taken
     def rx_beat(self, port, cycle, data, keep, last, user):
         self.now = cycle
+        self.advance(cycle)
         frame = self.rx[port]
         if frame is None:
             self.frame_number += 1
@@ -321,14 +352,17 @@ class MmuModel:
             self._add_backlog(frame.copies, cycle)
 
     def _next_cell(self, frame, cell, cycle):
-        # A writer whose every copy has ended stores no more of its frame
-        if frame.writer_stopped:
-            return
         copies = frame.copies if frame.cut_through else frame.pending
         self.cell_copies = 0
         for copy in list(copies):
-            # A cut-through copy cut at an open decision may already have left, and a flushed one is charged no more
-            if copy.delivered or copy.flushed:
+            # A cut copy may still be charged for a cell that admission decides before the cut reaches it
+            if copy.cut_known is not None:
+                self._charge_on_the_way(copy, cycle)
+                continue
+
+            # A writer whose every copy has ended stores no more of its frame, a cut-through copy cut at an open
+            # decision may already have left, and a flushed one is charged no more
+            if frame.writer_stopped or copy.delivered or copy.flushed:
                 continue
             if copy.refused_cell is None:
                 self._decide_cell(frame, copy, cell, cycle)
@@ -761,12 +795,9 @@ class MmuModel:
                 copy.flush_open = True
                 flush.opened.append(copy)
 
-            # Cells of an active writer may or may not be charged between the flush taking effect and the status
-            # that shows it done. Cells that the design has decided before the write stay charged.
-            if copy.frame.cut_through and not copy.frame.ended_copies and copy.charge is not None:
-                self.accounts.unsure(copy.charge, copy.charge.cells_by(start - DECISION_LAG))
-            elif copy.charge is not None:
-                # Any other copy may be removed, and its charges returned, before the status shows the flush done
+            # Any copy may be removed, and its charges returned, before the status shows the flush done. A copy
+            # of an active writer returns what it was charged before the cut as well.
+            if copy.charge is not None:
                 self.accounts.unsure(copy.charge)
             self._update_pages(copy.frame, start)
         self.flushing[queue] = flush
@@ -831,25 +862,60 @@ class MmuModel:
             for copy in unsure:
                 copy.flush_open = extra > 0
         for copy in gone:
-            self._remove_flushed(copy, cycle)
+            self._remove_flushed(copy, flush.start, cycle)
             flush.removed.append(copy)
         self.eligible[queue] -= removed
         self.bump("copies_flushed", removed)
         self.version += 1
         return flush.removed
 
-    def _remove_flushed(self, copy, cycle):
+    def _remove_flushed(self, copy, start, cycle):
         copies = self.queues[copy.queue][copy.frame.src]
         copies.remove(copy)
         copy.flushed = True
 
-        # A removed copy whose writer is still active returns its charges when the writer ends
+        # A removed copy whose writer is still active is cut, somewhere between the write and the status
         frame = copy.frame
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
-
+        self._cut(copy, start, cycle)
         self._stop_writer(frame)
+
+    def _cut(self, copy, earliest, known):
+        """A cut-through copy ended while its writer is active, by a cut request made between two cycles.
+
+        The copy returns what it was charged before the cut within CUT_RETURN_CYCLES of the request, and the cells
+        that admission decided while the cut was on its way when the writer ends. The model sees no decision, so
+        every cell that may have been decided after the earliest request counts as such a cell, in the high bounds
+        only, until the writer ends.
+        """
+        frame = copy.frame
+        charge = copy.charge
+        copy.cut_known = known
+        if charge is None or not charge.live:
+            return
+        late = [index for index, when in enumerate(charge.times) if when + DECISION_LAG >= earliest]
+        late_ingress = sum(charge.shares[index] for index in late)
+        self.accounts.cut(charge, known, known + CUT_RETURN_CYCLES, len(late), late_ingress)
+        for index in late:
+            self._charge_residual(copy, charge.times[index], charge.shares[index])
+        self._update_pages(frame, known)
+        self.bump("copies_cut")
+        self.version += 1
+
+    def _charge_on_the_way(self, copy, cycle):
+        if cycle < copy.cut_known + CUT_WAY and not copy.frame.ended_copies:
+            self._charge_residual(copy, cycle, 1)
+            self._update_pages(copy.frame)
+            self.version += 1
+
+    def _charge_residual(self, copy, cycle, shared):
+        # Cells of a cut copy that come back at the writer end, each one open
+        if copy.residual is None:
+            copy.residual = Charge(copy.queue, copy.frame.src, sure=False)
+            copy.frame.charges.append(copy.residual)
+        self.accounts.charge(copy.residual, cycle, 0, shared, False)
 
     def _stop_writer(self, frame):
         # A writer left with no copy stores no more of its frame, but it ends only with the frame's last beat, and
@@ -941,29 +1007,30 @@ class MmuModel:
     def _copy_ended(self, copy, cycle, cells):
         """A copy has left after its walker read this many cells of it.
 
-        A cut-through copy that its walker ends while the writer is active returns its charges when the writer ends.
-        It is charged until a few cycles after the walk ends, which the egress shows only later, so only the cells
-        decided before the walker read its last cell are sure. The writer stops storing once this was its last copy.
+        A cut-through copy that its walker ends while the writer is active is cut. The walker raises the cut after
+        it has read its last cell, which the model saw arrive, and by the copy's last beat. The writer stops storing
+        once this was its last copy.
         """
         frame = copy.frame
         charge = copy.charge
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
-        if charge is not None and cells and charge.times:
-            read = charge.times[min(cells, len(charge.times)) - 1]
-            self.accounts.unsure(charge, charge.cells_by(read - DECISION_LAG))
-            self._update_pages(frame)
-            self.version += 1
+        earliest = cycle
+        if charge is not None and charge.times:
+            earliest = charge.times[max(0, min(cells, len(charge.times)) - 1)]
+        self._cut(copy, earliest, cycle)
         self._stop_writer(frame)
 
     def _release(self, copy, cycle=None):
-        # A copy returns its charges once, when its last beat is taken or when it is known to be dropped
-        if copy.charge is not None and copy.charge.live:
-            ended = cycle if cycle is not None else self.now
-            self.accounts.give_back(copy.charge, ended)
-            self._update_pages(copy.frame, ended)
-            self.version += 1
+        # A copy returns its charges once, when its last beat is taken or when it is known to be dropped, and a cut
+        # copy the cells charged on the cut's way when its writer ends
+        ended = cycle if cycle is not None else self.now
+        for charge in (copy.charge, copy.residual):
+            if charge is not None and charge.live:
+                self.accounts.give_back(charge, ended)
+                self._update_pages(copy.frame, ended)
+                self.version += 1
 
     def frame_story(self, stream):
         frame = self.recent.get(stream)
@@ -1003,6 +1070,8 @@ class MmuModel:
                     self._release(dropped)
                     self.bump("copies_refused_either")
                     self.bump("refused_either_" + ("cut_through" if dropped.frame.cut_through else "stored"))
+        # Traffic has drained, so every return that is due is back
+        self.accounts.settle(self.clock() if self.clock is not None else self.now)
         accounts = self.accounts
         if not accounts.idle():
             queues = {queue: high for queue, high in enumerate(accounts.queue_high) if high}

@@ -33,6 +33,7 @@ class TopEnv:
         self.geometry = geometry_of(len(dut.i_deq_valid))
         self.model = MmuModel(self.geometry, self.log)
         self.model.set_page_source(self.allocated_pages)
+        self.model.set_clock(self.cycle)
         self.reserve_version = None
         self.reserve_margin = self.geometry.num_pages
         self.forwarding = Forwarding(self.geometry, self.rng)

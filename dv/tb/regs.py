@@ -362,6 +362,11 @@ class Registers:
     async def _access(self, write, address, value=0, strobe=0xF):
         apb = self.apb
         count = self.completed
+
+        # Returns due before the access starts are gone from what it can show
+        model = getattr(self.env, "model", None)
+        if model is not None:
+            model.access_started(self.env.cycle())
         saved = (apb.pslverr_present, apb.timeout_max)
 
         # Let the master ignore PSLVERR, which it would raise in its own task, and report it from the pins
@@ -381,6 +386,8 @@ class Registers:
             await self._seen.wait()
         transfer = self.transfers[-1]
         data = 0 if write else transfer.data
+        if model is not None:
+            model.access_ended(self.env.cycle())
         return Response(data, transfer.error, transfer.waits)
 
     async def read_address(self, address):
