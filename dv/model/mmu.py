@@ -968,7 +968,7 @@ class MmuModel:
         self.sent[copy.queue] += 1
         if copy.charge is not None:
             self._check_admitted(copy, cells_of(len(data)), where)
-        self._copy_ended(copy, last_cycle, cells_of(len(data)))
+        self._copy_ended(copy, last_cycle, cells_of(len(data)), grant.cycle)
 
         # Export seen at the grant
         if not grant.bound and grant.length != len(data):
@@ -1004,21 +1004,22 @@ class MmuModel:
                 skipped.append(copy)
         return None
 
-    def _copy_ended(self, copy, cycle, cells):
+    def _copy_ended(self, copy, cycle, cells, granted=None):
         """A copy has left after its walker read this many cells of it.
 
         A cut-through copy that its walker ends while the writer is active is cut. The walker raises the cut after
-        it has read its last cell, which the model saw arrive, and by the copy's last beat. The writer stops storing
-        once this was its last copy.
+        its grant and after it has read its last cell, which the model saw arrive, and by the copy's last beat. The
+        writer stops storing once this was its last copy.
         """
         frame = copy.frame
         charge = copy.charge
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
-        earliest = cycle
+        earliest = cycle if granted is None else granted
         if charge is not None and charge.times:
-            earliest = charge.times[max(0, min(cells, len(charge.times)) - 1)]
+            read = charge.times[max(0, min(cells, len(charge.times)) - 1)]
+            earliest = read if granted is None else max(read, granted)
         self._cut(copy, earliest, cycle)
         self._stop_writer(frame)
 
