@@ -116,10 +116,18 @@ class Charge:
     shared_sure: int = 0
     floor: int = 0
     times: list = field(default_factory=list)
-    shares: list = field(default_factory=list)
 
     def cells_by(self, cycle):
         return sum(1 for when in self.times if when <= cycle)
+
+
+@dataclass(eq=False)
+class Lingering:
+    due: int
+    queue: int
+    src: int
+    cells: int
+    ingress: int
 
 
 @dataclass
@@ -193,6 +201,7 @@ class Accounts:
         self.allocated = None
         self.returns = 0
         self.lingering = []
+        self.early_frees = []
 
     # Charges of one copy
     def charge(self, charge, cycle, shared_low, shared_high, sure):
@@ -205,7 +214,6 @@ class Accounts:
             self.live_from[charge.src].add(charge)
         charge.cells += 1
         charge.times.append(cycle)
-        charge.shares.append(shared_high)
         charge.ingress_high += shared_high
         charge.shared_sure += shared_low
         self.queue_high[charge.queue] += 1
@@ -256,15 +264,19 @@ class Accounts:
             self.recent_refusals.add(cycle, charge.cells)
             self.recent_queue_refusals[charge.queue].add(cycle, charge.cells)
 
-    def cut(self, charge, cycle, due, late_cells, late_ingress):
-        """Return the charges of a cut copy. They leave the low bounds at once and the high bounds by the due cycle,
-        except the late cells, which the caller charges again as the cells admitted while the cut was on its way."""
-        keep_cells = charge.cells - late_cells
-        keep_ingress = charge.ingress_high - late_ingress
+    def cut(self, charge, cycle, due):
+        """Return the charges of a cut copy, which leave the low bounds at once and the high bounds by the due
+        cycle."""
         self.give_back(charge, cycle)
-        self.queue_high[charge.queue] += keep_cells
-        self.ingress_high[charge.src] += keep_ingress
-        self.lingering.append((due, charge.queue, charge.src, keep_cells, keep_ingress))
+        return self.linger(charge.queue, charge.src, charge.cells, charge.ingress_high, due)
+
+    def linger(self, queue, src, cells, ingress, due):
+        """Charges in the high bounds only, until they are due back."""
+        entry = Lingering(due, queue, src, cells, ingress)
+        self.queue_high[queue] += cells
+        self.ingress_high[src] += ingress
+        self.lingering.append(entry)
+        return entry
 
     def settle(self, cycle):
         """Drop from the high bounds the returns that are due by a cycle."""
@@ -272,13 +284,16 @@ class Accounts:
             return
         kept = []
         for entry in self.lingering:
-            due, queue, src, cells, ingress = entry
-            if due > cycle:
+            if entry.due > cycle:
                 kept.append(entry)
                 continue
-            self.queue_high[queue] -= cells
-            self.ingress_high[src] -= ingress
+            self.queue_high[entry.queue] -= entry.cells
+            self.ingress_high[entry.src] -= entry.ingress
         self.lingering = kept
+
+    def freed_early(self, cycle):
+        """Pages that a lone walker freed behind a cut copy and that still count as uncharged."""
+        return sum(entry[0] for entry in self.early_frees if entry[1] is None or entry[1] > cycle)
 
     # Pages charged to at least one queue, per frame the longest charge of its live copies
     def set_frame_pages(self, frame, low, high, ended=None):
@@ -313,7 +328,7 @@ class Accounts:
         allocated = self.allocated()
         late = self.recent_all.sum(cycle)
         return Band(max(0, allocated - self.pages_high - self.unpaid(cycle)),
-                    max(0, allocated - self.pages_low + late + sending))
+                    max(0, allocated - self.pages_low + late + sending) + self.freed_early(cycle))
 
     # Shared use
     def shared_use(self, reservation, cycle):
@@ -329,7 +344,8 @@ class Accounts:
         allocated = self.allocated()
         late = self.recent_all.sum(cycle)
         unpaid = self.unpaid(cycle)
-        uncharged = Band(max(0, allocated - self.pages_high - unpaid), max(0, allocated - self.pages_low + late))
+        uncharged = Band(max(0, allocated - self.pages_high - unpaid),
+                         max(0, allocated - self.pages_low + late) + self.freed_early(cycle))
 
         # Every allocated page not in a reserved part counts in U, whatever the open decisions were, once it is paid
         # for or its last paying copy ended long enough ago
@@ -363,7 +379,7 @@ class Accounts:
     def uncharged_high(self, cycle):
         if self.allocated is None:
             return 0
-        return max(0, self.allocated() - self.pages_low + self.recent_all.sum(cycle))
+        return max(0, self.allocated() - self.pages_low + self.recent_all.sum(cycle)) + self.freed_early(cycle)
 
     def queue_band(self, queue, cycle, src, in_flight, returns, growth):
         """Q as the decision can see it. Cells of other ports charged here may not be decided there yet, copies

@@ -13,6 +13,7 @@ from .admission import (
     Charge,
     Settings,
     SettingsTimeline,
+    UNCHARGED_DELAY,
     Verdict,
     combine,
 )
@@ -36,11 +37,23 @@ FLUSH_EFFECT_CYCLES = 16
 # Cycles from a frame's enqueue as the model sees it to the enqueue in the design
 ENQUEUE_LAG = 2 * DECISION_LAG
 
-# A cut copy's charges are back in DEPTH and INGRESS_SHARED within this many cycles of the cut request
-CUT_RETURN_CYCLES = 16
+# Cycles from a cut request to the cycle from which the copy's charges are out of DEPTH and INGRESS_SHARED
+CUT_DROP_CYCLES = 7
+CUT_FLUSH_EXTRA = 9
+CUT_WALKER_EXTRA = 10
 
-# Admission charges a cut copy for no cell it decides this many or more cycles after the cut request
-CUT_WAY = 6
+# Cycles from a frame's last beat at the port within which the tests take its writer end to be taken
+WRITER_END_CYCLES = DECISION_LAG + 2
+
+
+def cut_return_cycles(geometry, source):
+    """Cycles from the request of a cut of this source ("drop", "flush" or "walker") to its return."""
+    ports = geometry.num_ports
+    if source == "drop":
+        return CUT_DROP_CYCLES
+    if source == "flush":
+        return ports + CUT_FLUSH_EXTRA
+    return ports + CUT_WALKER_EXTRA + (ports + 3) // 2
 
 
 class ModelError(AssertionError):
@@ -68,6 +81,7 @@ class Frame:
     charges: list = field(default_factory=list)
     pages_low: int = 0
     pages_high: int = 0
+    early_frees: list | None = None
 
     @property
     def cells_seen(self):
@@ -93,7 +107,8 @@ class Copy:
     flushed: bool = False
     flush_open: bool = False
     cut_known: int | None = None
-    residual: Charge | None = None
+    cut_due: int | None = None
+    lingering: list = field(default_factory=list)
 
     @property
     def queue(self):
@@ -498,6 +513,15 @@ class MmuModel:
             return
         frame.ended_copies = True
         self.bump("cut_through_aborted" if frame.bad_cell is not None else "cut_through_whole")
+
+        # A cut that reaches admission after the last cell was decided returns its charges at the writer end
+        writer_end = self.now + WRITER_END_CYCLES
+        for copy in frame.copies:
+            if copy.cut_due is not None and self.now < copy.cut_due:
+                for entry in copy.lingering:
+                    entry.due = max(entry.due, writer_end)
+        if frame.early_frees is not None:
+            frame.early_frees[1] = writer_end + UNCHARGED_DELAY
         for copy in frame.copies:
             if copy.flushed or copy.delivered:
                 self._release(copy)
@@ -862,60 +886,49 @@ class MmuModel:
             for copy in unsure:
                 copy.flush_open = extra > 0
         for copy in gone:
-            self._remove_flushed(copy, flush.start, cycle)
+            self._remove_flushed(copy, cycle)
             flush.removed.append(copy)
         self.eligible[queue] -= removed
         self.bump("copies_flushed", removed)
         self.version += 1
         return flush.removed
 
-    def _remove_flushed(self, copy, start, cycle):
+    def _remove_flushed(self, copy, cycle):
         copies = self.queues[copy.queue][copy.frame.src]
         copies.remove(copy)
         copy.flushed = True
 
-        # A removed copy whose writer is still active is cut, somewhere between the write and the status
+        # A removed copy whose writer is still active is cut, by a removal no later than the status
         frame = copy.frame
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
-        self._cut(copy, start, cycle)
+        self._cut(copy, cycle, cut_return_cycles(self.geometry, "flush"))
         self._stop_writer(frame)
 
-    def _cut(self, copy, earliest, known):
-        """A cut-through copy ended while its writer is active, by a cut request made between two cycles.
+    def _cut(self, copy, known, cycles):
+        """A cut-through copy ended while its writer is active, by a cut request no later than a cycle.
 
-        The copy returns what it was charged before the cut within CUT_RETURN_CYCLES of the request, and the cells
-        that admission decided while the cut was on its way when the writer ends. The model sees no decision, so
-        every cell that may have been decided after the earliest request counts as such a cell, in the high bounds
-        only, until the writer ends.
+        The cut returns every charge of the copy within the given cycles of the request, the cells admitted while it
+        was on its way included. The model sees neither the request nor the decisions, so the charges leave the low
+        bounds at once and the high bounds when they are due. The frame's pages count in U within the same time when
+        no copy pays for them any more.
         """
         frame = copy.frame
         charge = copy.charge
         copy.cut_known = known
-        if charge is None or not charge.live:
-            return
-        late = [index for index, when in enumerate(charge.times) if when + DECISION_LAG >= earliest]
-        late_ingress = sum(charge.shares[index] for index in late)
-        self.accounts.cut(charge, known, known + CUT_RETURN_CYCLES, len(late), late_ingress)
-        for index in late:
-            self._charge_residual(copy, charge.times[index], charge.shares[index])
-        self._update_pages(frame, known)
+        copy.cut_due = known + cycles
+        if charge is not None and charge.live:
+            copy.lingering.append(self.accounts.cut(charge, known, copy.cut_due))
+        self._update_pages(frame, known + max(0, cycles - UNCHARGED_DELAY))
         self.bump("copies_cut")
         self.version += 1
 
     def _charge_on_the_way(self, copy, cycle):
-        if cycle < copy.cut_known + CUT_WAY and not copy.frame.ended_copies:
-            self._charge_residual(copy, cycle, 1)
-            self._update_pages(copy.frame)
+        # A cell that admission decides before the cut arrives is charged and comes back with the cut
+        if cycle < copy.cut_due and not copy.frame.ended_copies:
+            copy.lingering.append(self.accounts.linger(copy.queue, copy.frame.src, 1, 1, copy.cut_due))
             self.version += 1
-
-    def _charge_residual(self, copy, cycle, shared):
-        # Cells of a cut copy that come back at the writer end, each one open
-        if copy.residual is None:
-            copy.residual = Charge(copy.queue, copy.frame.src, sure=False)
-            copy.frame.charges.append(copy.residual)
-        self.accounts.charge(copy.residual, cycle, 0, shared, False)
 
     def _stop_writer(self, frame):
         # A writer left with no copy stores no more of its frame, but it ends only with the frame's last beat, and
@@ -968,7 +981,7 @@ class MmuModel:
         self.sent[copy.queue] += 1
         if copy.charge is not None:
             self._check_admitted(copy, cells_of(len(data)), where)
-        self._copy_ended(copy, last_cycle, cells_of(len(data)), grant.cycle)
+        self._copy_ended(copy, last_cycle, cells_of(len(data)))
 
         # Export seen at the grant
         if not grant.bound and grant.length != len(data):
@@ -1004,34 +1017,35 @@ class MmuModel:
                 skipped.append(copy)
         return None
 
-    def _copy_ended(self, copy, cycle, cells, granted=None):
+    def _copy_ended(self, copy, cycle, cells):
         """A copy has left after its walker read this many cells of it.
 
-        A cut-through copy that its walker ends while the writer is active is cut. The walker raises the cut after
-        its grant and after it has read its last cell, which the model saw arrive, and by the copy's last beat. The
-        writer stops storing once this was its last copy.
+        A cut-through copy that its walker ends while the writer is active is cut. The model takes the walker's
+        finish, the cut request, to be raised by the copy's last beat. A finish waits one cycle more for each
+        removal of a running flush whose writer is active. The writer stops storing once this was its last copy.
         """
         frame = copy.frame
-        charge = copy.charge
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
-        earliest = cycle if granted is None else granted
-        if charge is not None and charge.times:
-            read = charge.times[max(0, min(cells, len(charge.times)) - 1)]
-            earliest = read if granted is None else max(read, granted)
-        self._cut(copy, earliest, cycle)
+        removals = sum(1 for flush in self.flushing.values() for other in flush.copies + flush.opened
+                       if other.frame.cut_through and not other.frame.ended_copies)
+        self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals)
+
+        # A lone walker may have freed the pages it read but the head, which count as uncharged until the writer end
+        paid = any(charge.live for charge in frame.charges)
+        if not paid and cells > 1:
+            frame.early_frees = [cells - 1, None]
+            self.accounts.early_frees.append(frame.early_frees)
         self._stop_writer(frame)
 
     def _release(self, copy, cycle=None):
-        # A copy returns its charges once, when its last beat is taken or when it is known to be dropped, and a cut
-        # copy the cells charged on the cut's way when its writer ends
-        ended = cycle if cycle is not None else self.now
-        for charge in (copy.charge, copy.residual):
-            if charge is not None and charge.live:
-                self.accounts.give_back(charge, ended)
-                self._update_pages(copy.frame, ended)
-                self.version += 1
+        # A copy returns its charges once, when its last beat is taken or when it is known to be dropped
+        if copy.charge is not None and copy.charge.live:
+            ended = cycle if cycle is not None else self.now
+            self.accounts.give_back(copy.charge, ended)
+            self._update_pages(copy.frame, ended)
+            self.version += 1
 
     def frame_story(self, stream):
         frame = self.recent.get(stream)

@@ -221,7 +221,7 @@ class ReviewModel(MmuModel):
         queue[copy.frame.src].popleft()
         copy.delivered = True
         self.sent[copy.queue] += 1
-        self._copy_ended(copy, last_cycle, cells_of(len(prefix)), grant.cycle)
+        self._copy_ended(copy, last_cycle, cells_of(len(prefix)))
         delivery = Delivery(copy, grant, first_cycle, last_cycle)
         self.deliveries.append(delivery)
         self.bump("delivered")
