@@ -1016,6 +1016,46 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_cut_copy_flush_reservation``
+     - A 16,383-byte cut-through frame of class 7 is the only copy on a
+       queue with a reservation of 128 cells and no overflow. Its source is
+       paused at cell 100, so no cell is on its way when the queue is
+       flushed. ``DEPTH`` of the queue is read from the cut-return time
+       after ``o_irq`` rises on ``FLUSH_DONE`` and must read zero, and the
+       accounts, ``UNCHARGED_PAGES`` at the frame's stored pages included,
+       are compared with the model while the writer is still active. A
+       scheduled frame of 120 cells from another port must then be admitted
+       to the queue and leave whole. The rest of the large frame is taken
+       without a page, and every account and the page total read zero at
+       the end.
+     - none
+     - large
+     - fixed per test
+   * - ``test_top_cut_copy_link_error_reservation``
+     - As above, with the copy ended by its walker instead of a flush. The
+       link of cell 5 is written with a double-bit error through
+       ``LINK_INJECT.NEXT_CHAIN``, the source is paused at cell 100, and the
+       held port is then released. ``DEPTH`` is read from the cut-return
+       time after the broken copy's last beat and must read zero, the
+       scheduled frame of 120 cells must be admitted and leave whole, and
+       once the writer has ended the pages past the link are left for a
+       sweep, which frees exactly them before every account reads zero.
+     - none
+     - large
+     - fixed per test
+   * - ``test_top_cut_copy_multicast_exact``
+     - A 16,383-byte cut-through frame of class 2 to two held ports. One
+       copy is flushed with the source paused at cell 100, the writer goes
+       on for the other, and that copy leaves whole. ``DEPTH`` of both
+       queues, ``INGRESS_SHARED`` of the source, ``SHARED_USE``,
+       ``UNCHARGED_PAGES`` and ``FREE_PAGES`` must each equal the model's
+       single value with both copies at cell 100, after the cut, with the
+       writer paused at cell 160, once all 256 cells are written, and after
+       the drain. ``DEPTH`` of the flushed queue is also read from the
+       cut-return time after ``FLUSH_DONE``.
+     - none
+     - large
+     - fixed per test
    * - ``test_top_multicast_under_overload``
      - The set-up of ``test_top_scheduled_under_overload``, with every
        fourth frame a class 7 multicast frame with one copy on a queue with a
@@ -1285,14 +1325,27 @@ reservations, and it does not see the design's own count of uncharged pages,
 which the design checks with an assertion of its own. The tests that fill the
 pool log the least margin that the check saw.
 
-A cut-through copy that ends while its writer is active is charged for the
-cells that admission decides until a few cycles after the end, which no port
-shows. The model therefore keeps as sure only the cells it saw at least the
-decision lag (32 cycles) before the flush write, or before the walker read
-the copy's last cell, and accepts any count from there up to the cells it
-saw before the end showed. The specification gives no bound from a frame's
-last beat at the port to its writer's end, so the tests read the returned
-charges no earlier than the decision lag and 2 cycles after that beat.
+A cut-through copy that ends while its writer is active returns every charge
+at the cut, within the specification's time for the cut's source after the
+request. The model sees neither the request nor the decisions. It takes the
+request to be no later than the status that shows a flush done, or than the
+copy's last beat for a walker's end, and a walker's finish to wait one cycle
+more for each removal of a running flush whose writer is active. The charges
+leave the low bounds at once and the high bounds by the cut-return time after
+that cycle, and a cell that arrives before then counts in the high bounds
+until then. When the frame's last beat comes before a cut is due, the cut may
+reach admission after the last cell was decided, and the charges stay in the
+high bounds until the decision lag and 2 cycles after that beat. A register
+read shows the accounts of some cycle of its access, so the model drops a
+return from the high bounds only once it was due before the access started.
+The pages that a lone walker freed behind a cut copy still count as uncharged
+until the writer end, which only the high bound of ``UNCHARGED_PAGES`` and
+``SHARED_USE`` allows for, because the model does not know how many it
+freed. The specification gives no bound from a frame's last beat at the port
+to its writer's end, so the tests read the returned charges no earlier than
+the decision lag and 2 cycles after that beat. ``test_top_cut_copy_*`` pause
+the writer before the cut, so that no cell is on the cut's way and every
+account but the uncharged pages of a lone walker's frame has one value.
 
 The line-rate tests through the frame state count its operations from the
 ingress and egress streams and the flush status rather than from the frame
