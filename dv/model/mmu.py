@@ -13,6 +13,7 @@ from .admission import (
     Charge,
     Settings,
     SettingsTimeline,
+    UNCHARGED_DELAY,
     Verdict,
     combine,
 )
@@ -35,6 +36,24 @@ FLUSH_EFFECT_CYCLES = 16
 
 # Cycles from a frame's enqueue as the model sees it to the enqueue in the design
 ENQUEUE_LAG = 2 * DECISION_LAG
+
+# Cycles from a cut request to the cycle from which the copy's charges are out of DEPTH and INGRESS_SHARED
+CUT_DROP_CYCLES = 7
+CUT_FLUSH_EXTRA = 9
+CUT_WALKER_EXTRA = 10
+
+# Cycles from a frame's last beat at the port within which the tests take its writer end to be taken
+WRITER_END_CYCLES = DECISION_LAG + 2
+
+
+def cut_return_cycles(geometry, source):
+    """Cycles from the request of a cut of this source ("drop", "flush" or "walker") to its return."""
+    ports = geometry.num_ports
+    if source == "drop":
+        return CUT_DROP_CYCLES
+    if source == "flush":
+        return ports + CUT_FLUSH_EXTRA
+    return ports + CUT_WALKER_EXTRA + (ports + 3) // 2
 
 
 class ModelError(AssertionError):
@@ -62,6 +81,7 @@ class Frame:
     charges: list = field(default_factory=list)
     pages_low: int = 0
     pages_high: int = 0
+    early_frees: list | None = None
 
     @property
     def cells_seen(self):
@@ -86,6 +106,9 @@ class Copy:
     enqueued: int = 0
     flushed: bool = False
     flush_open: bool = False
+    cut_known: int | None = None
+    cut_due: int | None = None
+    lingering: list = field(default_factory=list)
 
     @property
     def queue(self):
@@ -173,6 +196,8 @@ class MmuModel:
         self.deliveries = []
         self.errors = []
         self.allocated_pages = None
+        self.clock = None
+        self.access = None
         self.decision_listeners = []
         self.frame_listeners = []
         self.open_reasons = set()
@@ -216,6 +241,26 @@ class MmuModel:
         self.allocated_pages = allocated
         self.accounts.allocated = allocated
 
+    def set_clock(self, clock):
+        """Give the model a function that returns the current cycle, for returns that are due later."""
+        self.clock = clock
+
+    def advance(self, cycle):
+        """Drop the returns due by a cycle from the high bounds, but none due after the start of a register access
+        that is running or has just ended, because the value it shows may be older."""
+        access = self.access
+        if access is not None and (access[1] is None or cycle <= access[1]):
+            cycle = min(cycle, access[0])
+        self.accounts.settle(cycle)
+
+    def access_started(self, cycle):
+        self.access = (cycle, None)
+        self.advance(cycle)
+
+    def access_ended(self, cycle):
+        if self.access is not None:
+            self.access = (self.access[0], cycle)
+
     def bump(self, name, amount=1):
         self.stats[name] = self.stats.get(name, 0) + amount
 
@@ -251,6 +296,7 @@ class MmuModel:
     # Ingress beats in the order the monitor saw them taken
     def rx_beat(self, port, cycle, data, keep, last, user):
         self.now = cycle
+        self.advance(cycle)
         frame = self.rx[port]
         if frame is None:
             self.frame_number += 1
@@ -321,14 +367,17 @@ class MmuModel:
             self._add_backlog(frame.copies, cycle)
 
     def _next_cell(self, frame, cell, cycle):
-        # A writer whose every copy has ended stores no more of its frame
-        if frame.writer_stopped:
-            return
         copies = frame.copies if frame.cut_through else frame.pending
         self.cell_copies = 0
         for copy in list(copies):
-            # A cut-through copy cut at an open decision may already have left, and a flushed one is charged no more
-            if copy.delivered or copy.flushed:
+            # A cut copy may still be charged for a cell that admission decides before the cut reaches it
+            if copy.cut_known is not None:
+                self._charge_on_the_way(copy, cycle)
+                continue
+
+            # A writer whose every copy has ended stores no more of its frame, a cut-through copy cut at an open
+            # decision may already have left, and a flushed one is charged no more
+            if frame.writer_stopped or copy.delivered or copy.flushed:
                 continue
             if copy.refused_cell is None:
                 self._decide_cell(frame, copy, cell, cycle)
@@ -464,6 +513,15 @@ class MmuModel:
             return
         frame.ended_copies = True
         self.bump("cut_through_aborted" if frame.bad_cell is not None else "cut_through_whole")
+
+        # A cut that reaches admission after the last cell was decided returns its charges at the writer end
+        writer_end = self.now + WRITER_END_CYCLES
+        for copy in frame.copies:
+            if copy.cut_due is not None and self.now < copy.cut_due:
+                for entry in copy.lingering:
+                    entry.due = max(entry.due, writer_end)
+        if frame.early_frees is not None:
+            frame.early_frees[1] = writer_end + UNCHARGED_DELAY
         for copy in frame.copies:
             if copy.flushed or copy.delivered:
                 self._release(copy)
@@ -761,12 +819,9 @@ class MmuModel:
                 copy.flush_open = True
                 flush.opened.append(copy)
 
-            # Cells of an active writer may or may not be charged between the flush taking effect and the status
-            # that shows it done. Cells that the design has decided before the write stay charged.
-            if copy.frame.cut_through and not copy.frame.ended_copies and copy.charge is not None:
-                self.accounts.unsure(copy.charge, copy.charge.cells_by(start - DECISION_LAG))
-            elif copy.charge is not None:
-                # Any other copy may be removed, and its charges returned, before the status shows the flush done
+            # Any copy may be removed, and its charges returned, before the status shows the flush done. A copy
+            # of an active writer returns what it was charged before the cut as well.
+            if copy.charge is not None:
                 self.accounts.unsure(copy.charge)
             self._update_pages(copy.frame, start)
         self.flushing[queue] = flush
@@ -843,13 +898,37 @@ class MmuModel:
         copies.remove(copy)
         copy.flushed = True
 
-        # A removed copy whose writer is still active returns its charges when the writer ends
+        # A removed copy whose writer is still active is cut, by a removal no later than the status
         frame = copy.frame
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
-
+        self._cut(copy, cycle, cut_return_cycles(self.geometry, "flush"))
         self._stop_writer(frame)
+
+    def _cut(self, copy, known, cycles):
+        """A cut-through copy ended while its writer is active, by a cut request no later than a cycle.
+
+        The cut returns every charge of the copy within the given cycles of the request, the cells admitted while it
+        was on its way included. The model sees neither the request nor the decisions, so the charges leave the low
+        bounds at once and the high bounds when they are due. The frame's pages count in U within the same time when
+        no copy pays for them any more.
+        """
+        frame = copy.frame
+        charge = copy.charge
+        copy.cut_known = known
+        copy.cut_due = known + cycles
+        if charge is not None and charge.live:
+            copy.lingering.append(self.accounts.cut(charge, known, copy.cut_due))
+        self._update_pages(frame, known + max(0, cycles - UNCHARGED_DELAY))
+        self.bump("copies_cut")
+        self.version += 1
+
+    def _charge_on_the_way(self, copy, cycle):
+        # A cell that admission decides before the cut arrives is charged and comes back with the cut
+        if cycle < copy.cut_due and not copy.frame.ended_copies:
+            copy.lingering.append(self.accounts.linger(copy.queue, copy.frame.src, 1, 1, copy.cut_due))
+            self.version += 1
 
     def _stop_writer(self, frame):
         # A writer left with no copy stores no more of its frame, but it ends only with the frame's last beat, and
@@ -941,20 +1020,23 @@ class MmuModel:
     def _copy_ended(self, copy, cycle, cells):
         """A copy has left after its walker read this many cells of it.
 
-        A cut-through copy that its walker ends while the writer is active returns its charges when the writer ends.
-        It is charged until a few cycles after the walk ends, which the egress shows only later, so only the cells
-        decided before the walker read its last cell are sure. The writer stops storing once this was its last copy.
+        A cut-through copy that its walker ends while the writer is active is cut. The model takes the walker's
+        finish, the cut request, to be raised by the copy's last beat. A finish waits one cycle more for each
+        removal of a running flush whose writer is active. The writer stops storing once this was its last copy.
         """
         frame = copy.frame
-        charge = copy.charge
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
-        if charge is not None and cells and charge.times:
-            read = charge.times[min(cells, len(charge.times)) - 1]
-            self.accounts.unsure(charge, charge.cells_by(read - DECISION_LAG))
-            self._update_pages(frame)
-            self.version += 1
+        removals = sum(1 for flush in self.flushing.values() for other in flush.copies + flush.opened
+                       if other.frame.cut_through and not other.frame.ended_copies)
+        self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals)
+
+        # A lone walker may have freed the pages it read but the head, which count as uncharged until the writer end
+        paid = any(charge.live for charge in frame.charges)
+        if not paid and cells > 1:
+            frame.early_frees = [cells - 1, None]
+            self.accounts.early_frees.append(frame.early_frees)
         self._stop_writer(frame)
 
     def _release(self, copy, cycle=None):
@@ -1003,6 +1085,8 @@ class MmuModel:
                     self._release(dropped)
                     self.bump("copies_refused_either")
                     self.bump("refused_either_" + ("cut_through" if dropped.frame.cut_through else "stored"))
+        # Traffic has drained, so every return that is due is back
+        self.accounts.settle(self.clock() if self.clock is not None else self.now)
         accounts = self.accounts
         if not accounts.idle():
             queues = {queue: high for queue, high in enumerate(accounts.queue_high) if high}
