@@ -46,7 +46,7 @@ module ism_admit
 
     // Pages that no copy pays for
     input logic                        i_release_count_valid,
-    input cell_count_t                 i_release_count_pages,
+    input release_pages_t              i_release_count_pages,
     input logic                        i_discard_valid,
     input logic                        i_discard_ready,
     input cell_count_t                 i_discard_pages,

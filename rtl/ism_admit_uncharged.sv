@@ -12,7 +12,7 @@ module ism_admit_uncharged
 
     // Released frames and discarded chains
     input logic        i_release_count_valid,
-    input cell_count_t i_release_count_pages,
+    input release_pages_t i_release_count_pages,
     input logic        i_discard_valid,
     input logic        i_discard_ready,
     input cell_count_t i_discard_pages,
@@ -54,7 +54,7 @@ module ism_admit_uncharged
   typedef logic signed [DIFF_W-1:0] diff_t;
 
   // Input registers
-  cell_count_t                 release_r;
+  release_pages_t              release_r;
   logic                        discard_valid_r;
   logic                        discard_taken_r;
   cell_count_t                 discard_pages_r;

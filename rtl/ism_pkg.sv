@@ -165,10 +165,12 @@ package ism_pkg;
   } descriptor_t;
 
   // Frame state, stored at the head page in two parts. The copies still referencing a frame
-  // are target - ended, modulo 2^REFCOUNT_W, and the writer's reference is writing.
+  // are target - ended, modulo 2^REFCOUNT_W, and the writer's reference is writing. The
+  // writer's part also keeps the frame's pages, final once writing is clear.
   typedef struct packed {
-    refcount_t target;
-    logic      writing;
+    refcount_t   target;
+    logic        writing;
+    cell_count_t cells;
   } frame_writer_t;
 
   typedef struct packed {
@@ -224,6 +226,10 @@ package ism_pkg;
     port_map_t                   cut;
     cell_count_t [NUM_PORTS-1:0] cut_cells;
   } writer_end_t;
+
+  // Pages of the releases of one cycle, two frames at most
+  localparam int RELEASE_PAGES_W = CELL_COUNT_W + 1;
+  typedef logic [RELEASE_PAGES_W-1:0] release_pages_t;
 
   // Frame release from the frame-state pipeline to reclaim
   typedef struct packed {

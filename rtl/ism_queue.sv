@@ -50,8 +50,8 @@ module ism_queue
     output logic  [NUM_PORTS-1:0] o_finish_ready,
 
     // Released pages counted as uncharged, and the releases to reclaim
-    output logic        o_release_count_valid,
-    output cell_count_t o_release_count_pages,
+    output logic           o_release_count_valid,
+    output release_pages_t o_release_count_pages,
     output logic     o_release_valid,
     output release_t o_release,
     input  logic     i_release_ready,
@@ -190,8 +190,12 @@ module ism_queue
   writer_end_t                    end_slot_r;
   stamp_t                         end_stamp_r;
   logic                           end_desc_valid;
+  // The frame state carries a frame's pages, so no descriptor is stored, and only the macro
+  // of the writer end's descriptor write still holds back a first copy's placement
+  /* verilator lint_off UNUSEDSIGNAL */
   page_t                          end_desc_page;
   descriptor_t                    end_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Flush
   queue_t                         flush_queue;
@@ -295,6 +299,7 @@ module ism_queue
   logic                           drop_slot_valid_r;
   page_t                          drop_slot_head_r;
   logic                           drop_slot_direct_r;
+  cell_count_t                    drop_slot_cells_r;
   stamp_t                         drop_slot_stamp_r;
   logic                           drop_slot_ready;
   logic                           flush_request;
@@ -305,6 +310,7 @@ module ism_queue
   logic        [             1:0] request_valid;
   page_t       [             1:0] request_head;
   logic        [             1:0] request_head_only;
+  cell_count_t [             1:0] request_cells;
   stamp_t      [             1:0] request_stamp;
 
   // Enqueue FIFO
@@ -775,6 +781,7 @@ module ism_queue
     if (fire && enqueue_drop) begin
       drop_slot_head_r   <= enqueue_frame.head;
       drop_slot_direct_r <= !enqueue_shared;
+      drop_slot_cells_r  <= cells_of(enqueue_frame.length);
       drop_slot_stamp_r  <= cycle_r;
     end
   end
@@ -800,9 +807,11 @@ module ism_queue
       .i_init_head        (enqueue_frame.head),
       .i_init_copies      (enqueue_refcount),
       .i_init_writing     (enqueue_frame.cut_through),
+      .i_init_cells       (cells_of(enqueue_frame.length)),
       .o_init_ready       (init_ready),
       .i_writer_valid     (end_state_valid),
       .i_writer_head      (end_state_head),
+      .i_writer_cells     (cells_of(notice.length)),
       .i_writer_stamp     (end_stamp_r),
       .o_writer_ready     (end_state_ready),
       .i_finish_valid     (finish_valid),
@@ -815,16 +824,19 @@ module ism_queue
       .i_flush_first      (flush_state_first),
       .i_flush_head       (flush_state_head),
       .i_flush_direct     (flush_state_direct),
+      .i_flush_cells      (cells_of(flush_lookup_copy.length)),
       .i_flush_stamp      (flush_stamp),
       .o_flush_ready      (flush_ready),
       .i_drop_valid       (drop_slot_valid_r),
       .i_drop_head        (drop_slot_head_r),
       .i_drop_direct      (drop_slot_direct_r),
+      .i_drop_cells       (drop_slot_cells_r),
       .i_drop_stamp       (drop_slot_stamp_r),
       .o_drop_ready       (drop_slot_ready),
       .o_release_valid    (request_valid),
       .o_release_head     (request_head),
       .o_release_head_only(request_head_only),
+      .o_release_cells    (request_cells),
       .o_release_stamp    (request_stamp)
   );
 
@@ -947,29 +959,15 @@ module ism_queue
   assign o_flushed_valid   = flush_remove;
   assign o_flushed_queue   = flush_queue;
 
-  // Descriptors and releases
+  // Release count and releases
   ism_queue_release u_release (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_cycle(cycle_r),
-      .i_end_write_valid(end_desc_valid),
-      .i_end_write_page(end_desc_page),
-      .i_end_write_desc(end_desc),
-      .i_frame_write_valid(fire && enqueue_first),
-      .i_frame_write_page(enqueue_frame.head),
-      .i_frame_write_desc(
-      '{
-          length: enqueue_frame.length,
-          class_id: enqueue_frame.class_id,
-          color: enqueue_frame.color,
-          stream: enqueue_frame.stream,
-          src_port: enqueue_frame.src_port,
-          epoch: enqueue_frame.epoch
-      }
-      ),
       .i_request_valid(request_valid),
       .i_request_head(request_head),
       .i_request_head_only(request_head_only),
+      .i_request_cells(request_cells),
       .i_request_stamp(request_stamp),
       .o_hold(release_hold),
       .o_count_valid(o_release_count_valid),

@@ -17,14 +17,16 @@ module ism_queue_frame_state
     // Writer port: the init of a shared frame at its first copy, taken as it fires
     input  logic      i_init_valid,
     input  page_t     i_init_head,
-    input  refcount_t i_init_copies,
-    input  logic      i_init_writing,
+    input  refcount_t   i_init_copies,
+    input  logic        i_init_writing,
+    input  cell_count_t i_init_cells,
     output logic      o_init_ready,
 
     // Writer port: a writer end
-    input  logic   i_writer_valid,
-    input  page_t  i_writer_head,
-    input  stamp_t i_writer_stamp,
+    input  logic        i_writer_valid,
+    input  page_t       i_writer_head,
+    input  cell_count_t i_writer_cells,
+    input  stamp_t      i_writer_stamp,
     output logic   o_writer_ready,
 
     // Readers' port: walker finishes
@@ -39,22 +41,25 @@ module ism_queue_frame_state
     input  logic   i_flush_valid,
     input  logic   i_flush_first,
     input  page_t  i_flush_head,
-    input  logic   i_flush_direct,
-    input  stamp_t i_flush_stamp,
+    input  logic        i_flush_direct,
+    input  cell_count_t i_flush_cells,
+    input  stamp_t      i_flush_stamp,
     output logic   o_flush_ready,
 
     // Readers' port: a copy dropped at the enqueue, or the release of an unshared frame
     input  logic   i_drop_valid,
     input  page_t  i_drop_head,
-    input  logic   i_drop_direct,
-    input  stamp_t i_drop_stamp,
+    input  logic        i_drop_direct,
+    input  cell_count_t i_drop_cells,
+    input  stamp_t      i_drop_stamp,
     output logic   o_drop_ready,
 
-    // Releases, the readers' port's first
-    output logic   [1:0] o_release_valid,
-    output page_t  [1:0] o_release_head,
-    output logic   [1:0] o_release_head_only,
-    output stamp_t [1:0] o_release_stamp
+    // Releases with their frames' cells, the readers' port's first
+    output logic        [1:0] o_release_valid,
+    output page_t       [1:0] o_release_head,
+    output logic        [1:0] o_release_head_only,
+    output cell_count_t [1:0] o_release_cells,
+    output stamp_t      [1:0] o_release_stamp
 );
 
   localparam int LANES = 8;
@@ -112,6 +117,7 @@ module ism_queue_frame_state
   read_kind_e                         read_kind;
   page_t                              read_head;
   logic                               read_lone;
+  cell_count_t                        read_cells;
   stamp_t                             read_stamp;
 
   // Readers' port stages
@@ -120,12 +126,14 @@ module ism_queue_frame_state
   page_t                              rd_read_head_r;
   logic                               rd_read_lone_r;
   refcount_t                          rd_read_count_r;
+  cell_count_t                        rd_read_cells_r;
   stamp_t                             rd_read_stamp_r;
   logic                               rd_decide_valid_r;
   read_kind_e                         rd_decide_kind_r;
   page_t                              rd_decide_head_r;
   logic                               rd_decide_lone_r;
   refcount_t                          rd_decide_count_r;
+  cell_count_t                        rd_decide_cells_r;
   stamp_t                             rd_decide_stamp_r;
   logic                               rd_access;
   frame_writer_t                      rd_writer;
@@ -134,6 +142,7 @@ module ism_queue_frame_state
   logic                               rd_lone;
   logic                               rd_release;
   logic                               rd_head_only;
+  cell_count_t                        rd_cells;
   logic                               rd_write;
   readers_word_t                      rd_word;
 
@@ -148,14 +157,19 @@ module ism_queue_frame_state
   page_t                              wr_read_head_r;
   refcount_t                          wr_read_copies_r;
   logic                               wr_read_writing_r;
+  cell_count_t                        wr_read_cells_r;
   stamp_t                             wr_read_stamp_r;
   logic                               wr_decide_valid_r;
   logic                               wr_decide_init_r;
   page_t                              wr_decide_head_r;
   refcount_t                          wr_decide_copies_r;
   logic                               wr_decide_writing_r;
+  cell_count_t                        wr_decide_cells_r;
   stamp_t                             wr_decide_stamp_r;
+  // The writer port carries its own pages
+  /* verilator lint_off UNUSEDSIGNAL */
   frame_writer_t                      wr_writer;
+  /* verilator lint_on UNUSEDSIGNAL */
   frame_readers_t                     wr_readers;
   logic                               wr_bypass;
   refcount_t                          wr_ended;
@@ -181,6 +195,7 @@ module ism_queue_frame_state
   logic          [               1:0] release_valid_r;
   page_t         [               1:0] release_head_r;
   logic          [               1:0] release_head_only_r;
+  cell_count_t   [               1:0] release_cells_r;
   stamp_t        [               1:0] release_stamp_r;
   logic          [     NUM_PORTS-1:0] lone_valid_r;
   logic                               lone_r;
@@ -253,6 +268,7 @@ module ism_queue_frame_state
     read_head  = '0;
     read_lone  = 1'b0;
     read_stamp = '0;
+    read_cells = '0;
     read_count = '0;
     for (int index = 0; index < REQUESTERS; index++) begin
       read_count = read_count + REFCOUNT_W'(take[index]);
@@ -269,11 +285,13 @@ module ism_queue_frame_state
     if (pick[FLUSH_INDEX]) begin
       read_kind  = i_flush_direct ? READ_DIRECT : READ_FLUSH;
       read_head  = i_flush_head;
+      read_cells = i_flush_cells;
       read_stamp = i_flush_stamp;
     end
     if (pick[DROP_INDEX]) begin
       read_kind  = i_drop_direct ? READ_DIRECT : READ_DROP;
       read_head  = i_drop_head;
+      read_cells = i_drop_cells;
       read_stamp = i_drop_stamp;
     end
   end
@@ -316,21 +334,25 @@ module ism_queue_frame_state
     rd_read_head_r      <= read_head;
     rd_read_lone_r      <= read_lone;
     rd_read_count_r     <= read_count;
+    rd_read_cells_r     <= read_cells;
     rd_read_stamp_r     <= read_stamp;
     rd_decide_kind_r    <= rd_read_kind_r;
     rd_decide_head_r    <= rd_read_head_r;
     rd_decide_lone_r    <= rd_read_lone_r;
     rd_decide_count_r   <= rd_read_count_r;
+    rd_decide_cells_r   <= rd_read_cells_r;
     rd_decide_stamp_r   <= rd_read_stamp_r;
     wr_read_init_r      <= i_init_valid;
     wr_read_head_r      <= i_init_valid ? i_init_head : i_writer_head;
     wr_read_copies_r    <= i_init_copies;
     wr_read_writing_r   <= i_init_writing;
+    wr_read_cells_r     <= i_init_valid ? i_init_cells : i_writer_cells;
     wr_read_stamp_r     <= i_writer_stamp;
     wr_decide_init_r    <= wr_read_init_r;
     wr_decide_head_r    <= wr_read_head_r;
     wr_decide_copies_r  <= wr_read_copies_r;
     wr_decide_writing_r <= wr_read_writing_r;
+    wr_decide_cells_r   <= wr_read_cells_r;
     wr_decide_stamp_r   <= wr_read_stamp_r;
     gr_read_head_r      <= i_grant_head;
     gr_read_port_r      <= i_grant_port;
@@ -408,6 +430,9 @@ module ism_queue_frame_state
     end
   end
 
+  // Take a shared frame's cells from the writer's part and an unshared one's from its operation
+  assign rd_cells = rd_access ? rd_writer.cells : rd_decide_cells_r;
+
   always_comb begin
     rd_word                           = readers_part_word[COPY_OWNER];
     rd_word[rd_decide_head_r[LANE_W-1:0]] = '{ended: rd_ended, lone: rd_lone};
@@ -422,13 +447,18 @@ module ism_queue_frame_state
 
   always_comb begin
     if (wr_decide_init_r) begin
-      wr_updated = '{target: wr_ended + wr_decide_copies_r, writing: wr_decide_writing_r};
+      wr_updated = '{
+          target: wr_ended + wr_decide_copies_r,
+          writing: wr_decide_writing_r,
+          cells: wr_decide_cells_r
+      };
       wr_release = 1'b0;
     end else begin
-      wr_updated = '{target: wr_writer.target, writing: 1'b0};
+      wr_updated = '{target: wr_writer.target, writing: 1'b0, cells: wr_decide_cells_r};
       wr_release = (wr_writer.target == wr_ended);
     end
   end
+
 
   always_comb begin
     wr_word                           = writer_part_word[COPY_OWNER];
@@ -457,9 +487,11 @@ module ism_queue_frame_state
   always_ff @(posedge i_clk) begin
     release_head_r[0]      <= rd_decide_head_r;
     release_head_only_r[0] <= rd_head_only;
+    release_cells_r[0]     <= rd_cells;
     release_stamp_r[0]     <= rd_decide_stamp_r;
     release_head_r[1]      <= wr_decide_head_r;
     release_head_only_r[1] <= wr_lone;
+    release_cells_r[1]     <= wr_decide_cells_r;
     release_stamp_r[1]     <= wr_decide_stamp_r;
     lone_r                 <= gr_lone;
   end
@@ -467,6 +499,7 @@ module ism_queue_frame_state
   assign o_release_valid     = release_valid_r;
   assign o_release_head      = release_head_r;
   assign o_release_head_only = release_head_only_r;
+  assign o_release_cells     = release_cells_r;
   assign o_release_stamp     = release_stamp_r;
   assign o_lone_valid        = lone_valid_r;
   assign o_lone              = {NUM_PORTS{lone_r}};

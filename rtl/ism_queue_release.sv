@@ -1,4 +1,4 @@
-// Frame descriptors and release output
+// Release count and release output
 
 module ism_queue_release
   import ism_pkg::*;
@@ -9,35 +9,24 @@ module ism_queue_release
     input logic   i_rst_n,
     input stamp_t i_cycle,
 
-    // Descriptor writes; the writer-end write wins its macro
-    input logic        i_end_write_valid,
-    input page_t       i_end_write_page,
-    input descriptor_t i_end_write_desc,
-    input logic        i_frame_write_valid,
-    input page_t       i_frame_write_page,
-    input descriptor_t i_frame_write_desc,
+    // Releases from the frame state with their frames' cells, up to two a cycle, and the hold of
+    // their sources
+    input  logic        [1:0] i_request_valid,
+    input  page_t       [1:0] i_request_head,
+    input  logic        [1:0] i_request_head_only,
+    input  cell_count_t [1:0] i_request_cells,
+    input  stamp_t      [1:0] i_request_stamp,
+    output logic              o_hold,
 
-    // Releases from the frame state, up to two a cycle, and the hold of their sources
-    input  logic   [1:0] i_request_valid,
-    input  page_t  [1:0] i_request_head,
-    input  logic   [1:0] i_request_head_only,
-    input  stamp_t [1:0] i_request_stamp,
-    output logic         o_hold,
-
-    // Pages of a release, counted as uncharged once its length is read
-    output logic        o_count_valid,
-    output cell_count_t o_count_pages,
+    // Pages of the releases of one cycle, counted as uncharged
+    output logic           o_count_valid,
+    output release_pages_t o_count_pages,
 
     // Releases to reclaim
     output logic     o_release_valid,
     output release_t o_release,
     input  logic     i_release_ready
 );
-
-  localparam int MACRO_W = BANK_W;
-  localparam int NUM_MACROS = NUM_BANKS;
-  localparam int ROW_W = PAGE_W - MACRO_W;
-  localparam int DESC_W = $bits(descriptor_t);
 
   // Releases that can still arrive once the sources are held: one per walker, three
   // operations in each of the two frame-state pipelines, a writer end and an enqueue drop
@@ -47,180 +36,108 @@ module ism_queue_release
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = PTR_W + 1;
 
-  // Cycles from an operation's request to the count, so that with the three cycles that
-  // admission takes to add the count to U a released frame is counted within 16 cycles
-  localparam int COUNT_BOUND = 13;
+  // Longest wait of a walker's finish at the frame state's readers' port, with the flush's own
+  // slots, and the cycles from a finish's request to the count: one into the finish register,
+  // the wait, three through the readers' port and one here
+  localparam int READERS_WAIT = NUM_PORTS + 1 + (NUM_PORTS + 3) / 2;
+  localparam int COUNT_BOUND = 1 + READERS_WAIT + 4;
 
-  typedef logic [MACRO_W-1:0] macro_t;
-  typedef logic [ROW_W-1:0] row_t;
   typedef logic [COUNT_W-1:0] pointer_t;
 
-  // One ring holds every release from its arrival until reclaim takes it. A release is read
-  // and counted in arrival order, then waits for reclaim at the output pointer.
-  page_t                                     ring_head_r     [DEPTH];
-  logic                                      ring_head_only_r[DEPTH];
-  cell_count_t                               ring_cells_r    [DEPTH];
-  pointer_t                                  write_r;
-  pointer_t                                  read_r;
-  pointer_t                                  counted_r;
-  pointer_t                                  out_r;
-  pointer_t                                  held;
-  pointer_t                                  held_nxt;
-  logic                                      hold_r;
-  pointer_t                                  unread;
-  logic                                      push_first;
-  logic                                      push_second;
-  page_t                                     push_first_head;
-  logic                                      push_first_head_only;
-  page_t                                     push_second_head;
-  logic                                      push_second_head_only;
-  logic        [          1:0]               push_count;
+  // One ring holds every release from its arrival until reclaim takes it. A release is offered
+  // to reclaim from the cycle after its count, so its pages are counted before any is freed.
+  page_t                ring_head_r          [DEPTH];
+  logic                 ring_head_only_r     [DEPTH];
+  cell_count_t          ring_cells_r         [DEPTH];
+  pointer_t             write_r;
+  pointer_t             counted_r;
+  pointer_t             out_r;
+  pointer_t             held;
+  pointer_t             held_nxt;
+  logic                 hold_r;
+  logic                 push_first;
+  logic                 push_second;
+  page_t                push_first_head;
+  logic                 push_first_head_only;
+  cell_count_t          push_first_cells;
+  logic           [1:0] push_count;
+  logic                 output_pop;
 
-  // Descriptor read pipeline
-  page_t                                     read_head;
-  logic                                      read_head_only;
-  logic                                      read_want;
-  logic                                      read_busy;
-  logic                                      read_take;
-  logic                                      s1_valid_r;
-  logic                                      s1_head_only_r;
-  macro_t                                    s1_macro_r;
-  logic        [    PTR_W-1:0]               s1_index_r;
-  logic                                      s2_valid_r;
-  logic                                      s2_head_only_r;
-  logic        [    PTR_W-1:0]               s2_index_r;
-  length_t                                   s2_length_r;
-  logic                                      output_pop;
-
-  // Memory
-  logic        [ NUM_MACROS-1:0]             desc_enable;
-  logic        [ NUM_MACROS-1:0]             desc_write;
-  row_t        [ NUM_MACROS-1:0]             desc_row;
-  descriptor_t [ NUM_MACROS-1:0]             desc_wdata;
-  logic        [ NUM_MACROS-1:0][DESC_W-1:0] desc_rdata;
-  // Only the length is read back at release
-  /* verilator lint_off UNUSEDSIGNAL */
-  descriptor_t                               read_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Count register
+  release_pages_t [1:0] lane_pages;
+  logic                 count_valid_r;
+  release_pages_t       count_pages_r;
 
   // Pack the arriving releases into the ring, the readers' port's first
-  assign push_first            = i_request_valid[0] || i_request_valid[1];
-  assign push_second           = i_request_valid[0] && i_request_valid[1];
-  assign push_first_head       = i_request_valid[0] ? i_request_head[0] : i_request_head[1];
-  assign push_first_head_only  = i_request_valid[0] ? i_request_head_only[0] : i_request_head_only[1];
-  assign push_second_head      = i_request_head[1];
-  assign push_second_head_only = i_request_head_only[1];
-  assign push_count            = 2'(push_first) + 2'(push_second);
+  assign push_first = i_request_valid[0] || i_request_valid[1];
+  assign push_second = i_request_valid[0] && i_request_valid[1];
+  assign push_first_head = i_request_valid[0] ? i_request_head[0] : i_request_head[1];
+  assign push_first_head_only = i_request_valid[0] ? i_request_head_only[0] : i_request_head_only[1];
+  assign push_first_cells = i_request_valid[0] ? i_request_cells[0] : i_request_cells[1];
+  assign push_count = 2'(push_first) + 2'(push_second);
 
-  assign held   = write_r - out_r;
-  assign unread = write_r - read_r;
+  assign held = write_r - out_r;
+  assign output_pop = o_release_valid && i_release_ready;
 
   // Hold the sources that can add releases while the releases held here reach the mark, from a
   // register that compares the count the next cycle holds
   assign held_nxt = held + pointer_t'(push_count) - pointer_t'(output_pop);
-  assign o_hold   = hold_r;
+  assign o_hold = hold_r;
 
-  // Read the oldest unread release, or one as it arrives when none waits before it
-  assign read_want      = (unread != '0) || push_first;
-  assign read_head      = (unread != '0) ? ring_head_r[read_r[PTR_W-1:0]] : push_first_head;
-  assign read_head_only = (unread != '0) ? ring_head_only_r[read_r[PTR_W-1:0]] : push_first_head_only;
-  assign read_busy =
-      (i_end_write_valid && (i_end_write_page[MACRO_W-1:0] == read_head[MACRO_W-1:0])) ||
-      (i_frame_write_valid && (i_frame_write_page[MACRO_W-1:0] == read_head[MACRO_W-1:0]));
-  assign read_take = read_want && !read_busy;
-
-  always_comb begin
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      desc_enable[macro] = 1'b0;
-      desc_write[macro]  = 1'b0;
-      desc_row[macro]    = read_head[PAGE_W-1:MACRO_W];
-      desc_wdata[macro]  = i_frame_write_desc;
-      if (i_end_write_valid && (i_end_write_page[MACRO_W-1:0] == MACRO_W'(macro))) begin
-        desc_enable[macro] = 1'b1;
-        desc_write[macro]  = 1'b1;
-        desc_row[macro]    = i_end_write_page[PAGE_W-1:MACRO_W];
-        desc_wdata[macro]  = i_end_write_desc;
-      end else if (i_frame_write_valid &&
-                   (i_frame_write_page[MACRO_W-1:0] == MACRO_W'(macro))) begin
-        desc_enable[macro] = 1'b1;
-        desc_write[macro]  = 1'b1;
-        desc_row[macro]    = i_frame_write_page[PAGE_W-1:MACRO_W];
-      end else if (read_take && (read_head[MACRO_W-1:0] == MACRO_W'(macro))) begin
-        desc_enable[macro] = 1'b1;
-      end
-    end
-  end
-
-  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_macro
-    ism_sram_1rw #(
-        .DEPTH(PAGES_PER_BANK),
-        .WIDTH(DESC_W)
-    ) u_desc (
-        .i_clk        (i_clk),
-        .i_enable     (desc_enable[macro]),
-        .i_write      (desc_write[macro]),
-        .i_addr       (desc_row[macro]),
-        .i_wdata      (desc_wdata[macro]),
-        .o_rdata      (desc_rdata[macro]),
-        .i_light_sleep(1'b0),
-        .i_shutdown   (1'b0)
-    );
-  end
-
-  assign read_desc  = descriptor_t'(desc_rdata[s1_macro_r]);
-  assign output_pop = o_release_valid && i_release_ready;
-
-  // Advance the pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_r    <= '0;
-      read_r     <= '0;
-      counted_r  <= '0;
-      out_r      <= '0;
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-      hold_r     <= 1'b0;
+      write_r   <= '0;
+      counted_r <= '0;
+      out_r     <= '0;
+      hold_r    <= 1'b0;
     end else begin
-      write_r    <= write_r + pointer_t'(push_count);
-      read_r     <= read_r + pointer_t'(read_take);
-      counted_r  <= counted_r + pointer_t'(s2_valid_r);
-      out_r      <= out_r + pointer_t'(output_pop);
-      s1_valid_r <= read_take;
-      s2_valid_r <= s1_valid_r;
-      hold_r     <= (held_nxt >= pointer_t'(MARK));
+      write_r   <= write_r + pointer_t'(push_count);
+      counted_r <= write_r;
+      out_r     <= out_r + pointer_t'(output_pop);
+      hold_r    <= (held_nxt >= pointer_t'(MARK));
     end
   end
 
-  // Store arrivals, then the cells of each release once its length is read
   always_ff @(posedge i_clk) begin
     if (push_first) begin
       ring_head_r[write_r[PTR_W-1:0]]      <= push_first_head;
       ring_head_only_r[write_r[PTR_W-1:0]] <= push_first_head_only;
+      ring_cells_r[write_r[PTR_W-1:0]]     <= push_first_cells;
     end
     if (push_second) begin
-      ring_head_r[PTR_W'(write_r + pointer_t'(1))]      <= push_second_head;
-      ring_head_only_r[PTR_W'(write_r + pointer_t'(1))] <= push_second_head_only;
+      ring_head_r[PTR_W'(write_r+pointer_t'(1))]      <= i_request_head[1];
+      ring_head_only_r[PTR_W'(write_r+pointer_t'(1))] <= i_request_head_only[1];
+      ring_cells_r[PTR_W'(write_r+pointer_t'(1))]     <= i_request_cells[1];
     end
-    if (s2_valid_r) begin
-      ring_cells_r[s2_index_r] <= cells_of(s2_length_r);
+  end
+
+  // Count the pages of both ports' releases in the cycle after their decision, only the head of
+  // a frame that a lone walker freed behind it
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_pages[lane] = '0;
+      if (i_request_valid[lane]) begin
+        lane_pages[lane] = i_request_head_only[lane] ? release_pages_t'(1) :
+            release_pages_t'(i_request_cells[lane]);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_head_only_r <= read_head_only;
-    s1_macro_r     <= read_head[MACRO_W-1:0];
-    s1_index_r     <= read_r[PTR_W-1:0];
-    s2_head_only_r <= s1_head_only_r;
-    s2_index_r     <= s1_index_r;
-    s2_length_r    <= read_desc.length;
+    if (!i_rst_n) begin
+      count_valid_r <= 1'b0;
+      count_pages_r <= '0;
+    end else begin
+      count_valid_r <= push_first;
+      count_pages_r <= lane_pages[0] + lane_pages[1];
+    end
   end
 
-  // Count the pages as the length arrives
-  assign o_count_valid   = s2_valid_r;
-  assign o_count_pages   = s2_head_only_r ? cell_count_t'(1) : cells_of(s2_length_r);
+  assign o_count_valid = count_valid_r;
+  assign o_count_pages = count_pages_r;
 
   assign o_release_valid = (counted_r != out_r);
-  assign o_release       = '{
+  assign o_release = '{
           head: ring_head_r[out_r[PTR_W-1:0]],
           cells: ring_cells_r[out_r[PTR_W-1:0]],
           head_only: ring_head_only_r[out_r[PTR_W-1:0]]
@@ -241,12 +158,6 @@ module ism_queue_release
     held + pointer_t'(push_count) <= pointer_t'(DEPTH))
   else $error("%m: release unit overflow, %0d held and %0d arriving", held, push_count);
 
-  a_writes_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    i_end_write_valid && i_frame_write_valid |->
-        i_end_write_page[MACRO_W-1:0] != i_frame_write_page[MACRO_W-1:0])
-  else $error("%m: two descriptor writes to one macro");
-
   a_hold_at_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_hold == (held >= pointer_t'(MARK)))
   else $error("%m: source hold out of step with the releases held, %0d", held);
@@ -258,39 +169,58 @@ module ism_queue_release
   ))
   else $error("%m: release changed before it was taken");
 
-  page_t  s1_head_r;
-  // Carry each release's head to its count, where the testbench reads it, and its stamp
-  /* verilator lint_off UNUSEDSIGNAL */
-  page_t  s2_head_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  stamp_t ring_stamp_r[DEPTH];
-  stamp_t s1_stamp_r;
-  stamp_t s2_stamp_r;
-  stamp_t count_wait;
+  a_release_has_pages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    ((i_request_valid[0] && (i_request_cells[0] == '0)) ||
+     (i_request_valid[1] && (i_request_cells[1] == '0))) == 1'b0)
+  else $error("%m: release of a frame with no page");
+
+  // Carry each release's head, pages and stamp to its count, where the testbench reads them
+  logic           [1:0] count_lane_valid_r;
+  page_t          [1:0] count_lane_head_r;
+  release_pages_t [1:0] count_lane_pages_r;
+  stamp_t         [1:0] count_lane_stamp_r;
+  stamp_t         [1:0] count_wait;
 
   always_ff @(posedge i_clk) begin
-    if (push_first) begin
-      ring_stamp_r[write_r[PTR_W-1:0]] <= i_request_valid[0] ? i_request_stamp[0] : i_request_stamp[1];
-    end
-    if (push_second) begin
-      ring_stamp_r[PTR_W'(write_r + pointer_t'(1))] <= i_request_stamp[1];
-    end
-    if (unread != '0) begin
-      s1_stamp_r <= ring_stamp_r[read_r[PTR_W-1:0]];
+    if (!i_rst_n) begin
+      count_lane_valid_r <= '0;
     end else begin
-      s1_stamp_r <= i_request_valid[0] ? i_request_stamp[0] : i_request_stamp[1];
+      count_lane_valid_r <= i_request_valid;
     end
-    s2_stamp_r <= s1_stamp_r;
-    s1_head_r  <= read_head;
-    s2_head_r  <= s1_head_r;
   end
 
-  assign count_wait = i_cycle - s2_stamp_r;
+  always_ff @(posedge i_clk) begin
+    count_lane_head_r  <= i_request_head;
+    count_lane_pages_r <= lane_pages;
+    count_lane_stamp_r <= i_request_stamp;
+  end
 
-  a_count_bound :
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    assign count_wait[lane] = i_cycle - count_lane_stamp_r[lane];
+
+    a_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      count_lane_valid_r[lane] |-> count_wait[lane] <= stamp_t'(COUNT_BOUND))
+    else
+      $error(
+          "%m: release of frame %0d counted %0d cycles after its request, bound %0d",
+          count_lane_head_r[lane],
+          count_wait[lane],
+          COUNT_BOUND
+      );
+  end
+
+  a_count_of_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_count_valid |-> count_wait <= stamp_t'(COUNT_BOUND))
-  else $error("%m: release of frame counted %0d cycles after its request", count_wait);
+    o_count_valid == (count_lane_valid_r != '0))
+  else $error("%m: count out of step with its releases");
+
+  a_count_sums_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_count_valid |-> o_count_pages ==
+        count_lane_pages_r[0] + count_lane_pages_r[1])
+  else $error("%m: count of %0d pages is not the sum of its releases", o_count_pages);
 `endif
 
 endmodule

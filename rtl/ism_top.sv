@@ -138,7 +138,7 @@ module ism_top
 
   // Pages that no copy pays for, counted in shared use until they are freed
   logic                             release_count_valid;
-  cell_count_t                      release_count_pages;
+  release_pages_t                   release_count_pages;
   logic            [ NUM_PORTS-1:0] held_valid;
   cell_count_t     [ NUM_PORTS-1:0] held_pages;
   logic            [ NUM_PORTS-1:0] held_free;
