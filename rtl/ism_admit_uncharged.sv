@@ -298,6 +298,20 @@ module ism_admit_uncharged
   ))
   else $error("%m: released pages not counted %0d edges after their release count", ADD_LATENCY);
 
+  // Check that a release count is in the uncharged pages, and so in U, from the third cycle
+  // after the cycle it is offered, the fixed part of the released-frame bound
+  localparam int COUNT_TO_USE = 3;
+
+  total_t port_release_now;
+
+  assign port_release_now = port_release_r +
+      (i_release_count_valid ? total_t'(i_release_count_pages) : '0);
+
+  a_release_count_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    applied_release_r == $past(port_release_now, COUNT_TO_USE))
+  else $error("%m: released pages not in U %0d cycles after their count", COUNT_TO_USE);
+
   a_discard_added :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) applied_discard_r == $past(
       port_discard_r, ADD_LATENCY
