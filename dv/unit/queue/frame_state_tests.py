@@ -25,6 +25,12 @@ class Frame:
         self.fates = []
         self.writer_pending = bool(writing)
         self.releases = 0
+        self.cells = cells_of_head(head)
+
+
+def cells_of_head(head):
+    """Cells that a frame at a head carries, so that a release shows which frame's cells it took."""
+    return head * 37 % 256 + 1
 
 
 class Bench:
@@ -78,7 +84,8 @@ class Bench:
                      "i_init_copies", "i_init_writing", "i_writer_valid", "i_writer_head", "i_writer_stamp",
                      "i_finish_valid", "i_finish_head", "i_finish_lone", "i_finish_cut", "i_finish_stamp", "i_flush_valid",
                      "i_flush_first", "i_flush_head", "i_flush_direct", "i_flush_stamp", "i_drop_valid",
-                     "i_drop_head", "i_drop_direct", "i_drop_stamp"):
+                     "i_drop_head", "i_drop_direct", "i_drop_stamp", "i_init_cells", "i_writer_cells",
+                     "i_flush_cells", "i_drop_cells"):
             getattr(dut, name).value = 0
 
     # Requests
@@ -159,6 +166,7 @@ class Bench:
         writer_valid = self.writer_request is not None
         dut.i_writer_valid.value = int(writer_valid)
         dut.i_writer_head.value = self.writer_request or 0
+        dut.i_writer_cells.value = cells_of_head(self.writer_request or 0)
         # The enqueue fires an init only when the port is ready, which the model predicts
         frame = self.init_request
         self.init_fired = frame is not None and self.model.init_ready(writer_valid)
@@ -167,6 +175,8 @@ class Bench:
             dut.i_init_head.value = frame.head
             dut.i_init_copies.value = frame.copies
             dut.i_init_writing.value = frame.writing
+            # A frame still being written has no final length yet, so give it cells its release must not show
+            dut.i_init_cells.value = 0 if frame.writing else frame.cells
         finishes = self.finish_requests
         dut.i_finish_valid.value = join([int(job is not None) for job in finishes], 1)
         dut.i_finish_head.value = join([job[0] if job else 0 for job in finishes], geo.page_w)
@@ -177,10 +187,12 @@ class Bench:
         if self.flush_request is not None:
             dut.i_flush_head.value = self.flush_request[1]
             dut.i_flush_direct.value = int(self.flush_request[0] == "direct")
+            dut.i_flush_cells.value = cells_of_head(self.flush_request[1]) if self.flush_request[0] == "direct" else 0
         dut.i_drop_valid.value = int(self.drop_request is not None)
         if self.drop_request is not None:
             dut.i_drop_head.value = self.drop_request[1]
             dut.i_drop_direct.value = int(self.drop_request[0] == "direct")
+            dut.i_drop_cells.value = cells_of_head(self.drop_request[1]) if self.drop_request[0] == "direct" else 0
 
     # Checks
 
@@ -190,12 +202,18 @@ class Bench:
         valid = int(dut.o_release_valid.value)
         heads = int(dut.o_release_head.value)
         head_only = int(dut.o_release_head_only.value)
+        cells = int(dut.o_release_cells.value)
         page_w = self.geo.page_w
+        cell_w = self.geo.cell_count_w
         for index in range(2):
             want = releases[index]
             got = None
             if valid >> index & 1:
                 got = (heads >> (index * page_w) & ((1 << page_w) - 1), head_only >> index & 1)
+                got_cells = cells >> (index * cell_w) & ((1 << cell_w) - 1)
+                assert got_cells == cells_of_head(got[0]), \
+                    f"cycle {self.cycle}: release {index} of head {got[0]} with {got_cells} cells, want " \
+                    f"{cells_of_head(got[0])}"
             assert got == want, f"cycle {self.cycle}: release {index} {got}, want {want}"
             if got is not None:
                 self.released.append(got[0])

@@ -15,6 +15,11 @@ LONE_LATENCY = 8
 # Cycles from a new request to its earliest grant, because the port is chosen a cycle ahead
 GRANT_LAG = 2
 STALL_LIMIT = 300
+# Cycles from the request of the operation that ends a frame's last reference to the count output: one into the
+# finish register, the readers' port's longest wait with the flush's own slots, three through that port and one
+# into the count
+PORTS = Geometry().ports
+COUNT_LIMIT = 1 + (PORTS + 1 + (PORTS + 3) // 2) + 4
 DEBUG_QUEUE = int(os.environ["QUEUE_DEBUG"]) if os.environ.get("QUEUE_DEBUG") else None
 DEBUG_FROM = int(os.environ.get("QUEUE_DEBUG_FROM", "0"))
 
@@ -503,17 +508,28 @@ class Bench:
         dut = self.dut
         if not int(dut.o_release_count_valid.value):
             return
-        pages = int(dut.o_release_count_pages.value)
-        self.counted_pages += pages
-        # The count port carries no head, so take the head from the stage that drives it, to know which frame
-        # the count belongs to; the pages it must carry come from the model
-        head = int(dut.u_release.s2_head_r.value)
-        if head in self.owed:
-            frame, since = self.owed.pop(head)
-            self.matched_count(frame, since, self.cycle, pages)
-        else:
-            assert head not in self.spare, f"cycle {self.cycle}: page {head} counted twice"
-            self.spare[head] = (self.cycle, pages)
+        total = int(dut.o_release_count_pages.value)
+        self.counted_pages += total
+        # The count port carries the pages of up to two frames and no head, so take each frame's head and pages
+        # from the lanes behind it; the pages each must carry come from the model
+        lanes = int(dut.u_release.count_lane_valid_r.value)
+        heads = int(dut.u_release.count_lane_head_r.value)
+        page_w = self.geo.page_w
+        summed = 0
+        for lane in range(2):
+            if not lanes >> lane & 1:
+                continue
+            head = heads >> (lane * page_w) & ((1 << page_w) - 1)
+            pages_w = self.geo.cell_count_w + 1
+            pages = int(dut.u_release.count_lane_pages_r.value) >> (lane * pages_w) & ((1 << pages_w) - 1)
+            summed += pages
+            if head in self.owed:
+                frame, since = self.owed.pop(head)
+                self.matched_count(frame, since, self.cycle, pages)
+            else:
+                assert head not in self.spare, f"cycle {self.cycle}: page {head} counted twice"
+                self.spare[head] = (self.cycle, pages)
+        assert summed == total, f"cycle {self.cycle}: count of {total} pages, lanes hold {summed}"
 
     def check_writer_end(self):
         dut = self.dut
@@ -1168,6 +1184,8 @@ class StateWatch:
         state = dut.u_frame_state
         grant_head = None
         refcount_top = 1 << self.bench.geo.refcount_w
+        # The writer's part holds target, writing and the frame's cells, from the top bit down
+        cell_w = self.bench.geo.cell_count_w
         while self.running:
             await FallingEdge(dut.i_clk)
             await ReadOnly()
@@ -1180,7 +1198,7 @@ class StateWatch:
             if int(state.rd_decide_valid_r.value):
                 op = READ_KINDS[int(state.rd_decide_kind_r.value)]
                 head = int(state.rd_decide_head_r.value)
-                writer = int(state.rd_writer.value)
+                writer = int(state.rd_writer.value) >> cell_w
                 left = ((writer >> 1) - int(state.rd_base.value)) % refcount_top
                 self.record(op, head, left, writer & 1, int(state.rd_decide_count_r.value))
             if int(state.wr_decide_valid_r.value):
@@ -1188,7 +1206,7 @@ class StateWatch:
                 if int(state.wr_decide_init_r.value):
                     self.record("init", head, int(state.wr_decide_copies_r.value), int(state.wr_decide_writing_r.value))
                 else:
-                    writer = int(state.wr_writer.value)
+                    writer = int(state.wr_writer.value) >> cell_w
                     left = ((writer >> 1) - int(state.wr_ended.value)) % refcount_top
                     self.record("writer end", head, left, writer & 1)
 
@@ -1717,12 +1735,6 @@ async def random_traffic_with_flushes(dut):
                   bench.stats)
     assert flushes > 10 and bench.returns_seen > 0
 
-
-# Cycles from the end of a frame's last paying copy to its count: the walker raising its finish, or the
-# finish, flush or drop that takes the last reference
-# Cycles from the request of the operation that ends a frame's last reference to the count output, so that with
-# the three cycles admission takes to add it the frame is in U within 16 cycles
-COUNT_LIMIT = 13
 
 
 async def release_backlog_run(dut, name, walk_delays):

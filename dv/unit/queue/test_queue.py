@@ -60,10 +60,6 @@ def test_queue_large_broadcast_finish_burst():
     run("ism_queue", "large", "queue_tests", "broadcast_finish_burst", seed=5)
 
 
-@pytest.mark.xfail(reason="known issue: the readers' port ends one frame a cycle, so the last of twelve frames whose "
-                          "last finishes are raised in one cycle is selected 12 cycles later and counted 17 cycles "
-                          "after its request, beyond the 13 cycles that keep it within 16 of U; the design's bound "
-                          "assertion fails at the first count past 13, 14 cycles after its request", strict=False)
 def test_queue_large_distinct_last_finish_burst():
     # Twelve last finishes of twelve frames raised in one cycle take twelve readers' operations
     run("ism_queue", "large", "queue_tests", "distinct_last_finish_burst", seed=5)
