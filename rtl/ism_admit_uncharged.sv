@@ -11,11 +11,11 @@ module ism_admit_uncharged
     input logic i_rst_n,
 
     // Released frames and discarded chains
-    input logic        i_release_count_valid,
+    input logic           i_release_count_valid,
     input release_pages_t i_release_count_pages,
-    input logic        i_discard_valid,
-    input logic        i_discard_ready,
-    input cell_count_t i_discard_pages,
+    input logic           i_discard_valid,
+    input logic           i_discard_ready,
+    input cell_count_t    i_discard_pages,
 
     // Lone walkers
     input logic        [NUM_PORTS-1:0] i_held_valid,

@@ -15,19 +15,19 @@ module ism_queue_frame_state
     output logic  [NUM_PORTS-1:0] o_lone,
 
     // Writer port: the init of a shared frame at its first copy, taken as it fires
-    input  logic      i_init_valid,
-    input  page_t     i_init_head,
+    input  logic        i_init_valid,
+    input  page_t       i_init_head,
     input  refcount_t   i_init_copies,
     input  logic        i_init_writing,
     input  cell_count_t i_init_cells,
-    output logic      o_init_ready,
+    output logic        o_init_ready,
 
     // Writer port: a writer end
     input  logic        i_writer_valid,
     input  page_t       i_writer_head,
     input  cell_count_t i_writer_cells,
     input  stamp_t      i_writer_stamp,
-    output logic   o_writer_ready,
+    output logic        o_writer_ready,
 
     // Readers' port: walker finishes
     input  logic   [NUM_PORTS-1:0] i_finish_valid,
@@ -38,21 +38,21 @@ module ism_queue_frame_state
     output logic   [NUM_PORTS-1:0] o_finish_ready,
 
     // Readers' port: a flushed copy, or the release of an unshared frame by the flush
-    input  logic   i_flush_valid,
-    input  logic   i_flush_first,
-    input  page_t  i_flush_head,
+    input  logic        i_flush_valid,
+    input  logic        i_flush_first,
+    input  page_t       i_flush_head,
     input  logic        i_flush_direct,
     input  cell_count_t i_flush_cells,
     input  stamp_t      i_flush_stamp,
-    output logic   o_flush_ready,
+    output logic        o_flush_ready,
 
     // Readers' port: a copy dropped at the enqueue, or the release of an unshared frame
-    input  logic   i_drop_valid,
-    input  page_t  i_drop_head,
+    input  logic        i_drop_valid,
+    input  page_t       i_drop_head,
     input  logic        i_drop_direct,
     input  cell_count_t i_drop_cells,
     input  stamp_t      i_drop_stamp,
-    output logic   o_drop_ready,
+    output logic        o_drop_ready,
 
     // Releases with their frames' cells, the readers' port's first
     output logic        [1:0] o_release_valid,
