@@ -177,6 +177,7 @@ module ism_queue_release
 
   // Carry each release's head, pages and stamp to its count, where the testbench reads them
   logic           [1:0] count_lane_valid_r;
+  logic           [1:0] count_lane_head_only_r;
   page_t          [1:0] count_lane_head_r;
   release_pages_t [1:0] count_lane_pages_r;
   stamp_t         [1:0] count_lane_stamp_r;
@@ -191,9 +192,10 @@ module ism_queue_release
   end
 
   always_ff @(posedge i_clk) begin
-    count_lane_head_r  <= i_request_head;
-    count_lane_pages_r <= lane_pages;
-    count_lane_stamp_r <= i_request_stamp;
+    count_lane_head_r      <= i_request_head;
+    count_lane_head_only_r <= i_request_head_only;
+    count_lane_pages_r     <= lane_pages;
+    count_lane_stamp_r     <= i_request_stamp;
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
@@ -209,6 +211,12 @@ module ism_queue_release
           count_wait[lane],
           COUNT_BOUND
       );
+
+    a_head_only_one_page :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      count_lane_valid_r[lane] && count_lane_head_only_r[lane] |->
+          count_lane_pages_r[lane] == release_pages_t'(1))
+    else $error("%m: head page of frame %0d counted as more pages", count_lane_head_r[lane]);
   end
 
   a_count_of_lanes :
