@@ -46,7 +46,22 @@ module ism_tb_checker
   input logic i_irq,
   input logic i_presetn,
   input logic i_pready,
-  input logic i_pslverr
+  input logic i_pslverr,
+
+  // Charge returns at admission, the queue unit's sources of them, and the release counts
+  input logic [NUM_PORTS-1:0] i_return_valid_at_admit,
+  input logic                 i_queue_return_valid,
+  input logic                 i_drop_return,
+  input page_t                i_drop_head,
+  input logic                 i_flush_return,
+  input page_t                i_flush_head,
+  input logic                 i_writer_end_notify,
+  input page_t                i_writer_end_head,
+  input logic [1:0]           i_count_lane_valid,
+  input logic [1:0]           i_count_lane_head_only,
+  input page_t [1:0]          i_count_lane_head,
+  input stamp_t [1:0]         i_count_lane_stamp,
+  input stamp_t               i_queue_cycle
 );
 
   localparam int CLOSED_EDGES = INIT_CYCLES + 2;
@@ -320,6 +335,139 @@ module ism_tb_checker
     end
   end
 
+  // Released-frame gap: from the last charge return of a frame's copies seen at admission to the
+  // cycle its pages are in U, three cycles after the queue unit's count as admission asserts. A
+  // lone walker raises its finish only once it has freed the pages behind it, so the gap of a
+  // frame released with its head page alone runs from the later of the return and that finish.
+  localparam int COUNT_TO_USE = 3;
+  localparam int READERS_WAIT = NUM_PORTS + 1 + (NUM_PORTS + 3) / 2;
+  localparam int GAP_BOUND = 1 + READERS_WAIT + 4 + COUNT_TO_USE;
+
+  logic [NUM_PORTS-1:0] walk_tag;
+  logic [NUM_PORTS-1:0] return_tag;
+  page_t [NUM_PORTS-1:0] walk_head;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_walker
+    assign walk_tag[port]   = g_egress[port].u_egress.walk_tag;
+    assign return_tag[port] = g_egress[port].u_egress.return_tag;
+    assign walk_head[port]  = g_egress[port].u_egress.u_walk.head_r;
+  end
+
+  // Heads of each walker's current and previous walk, by tag
+  page_t [NUM_PORTS-1:0][1:0] head_by_tag_r;
+  logic  [1:0]                drop_return_r;
+  page_t [1:0]                drop_head_r;
+  logic                       flush_return_r;
+  page_t                      flush_head_r;
+  logic  [COUNT_TO_USE-1:0][1:0] count_valid_r;
+  logic  [COUNT_TO_USE-1:0][1:0] count_head_only_r;
+  page_t [COUNT_TO_USE-1:0][1:0] count_head_r;
+  // Request cycle of each count lane, in the cycles of this check
+  int                         count_request_r[COUNT_TO_USE][2];
+  int unsigned                return_cycle_r[NUM_PAGES];
+  bit                         return_seen_r [NUM_PAGES];
+  int unsigned                gap_cycle_r;
+  int unsigned                gap_worst_r;
+  int unsigned                gap_frames_r;
+  int unsigned                gap_unpaired_r;
+  int                         request_lag_worst_r;
+  int unsigned                head_only_worst_r;
+
+  initial begin
+    gap_worst_r    = 0;
+    gap_frames_r   = 0;
+    gap_unpaired_r = 0;
+    request_lag_worst_r = -1000;
+    head_only_worst_r = 0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      head_by_tag_r[port][walk_tag[port]] <= walk_head[port];
+    end
+    drop_return_r  <= {drop_return_r[0], i_drop_return};
+    drop_head_r    <= {drop_head_r[0], i_drop_head};
+    flush_return_r <= i_flush_return;
+    flush_head_r   <= i_flush_head;
+    count_valid_r  <= {count_valid_r[COUNT_TO_USE-2:0], i_count_lane_valid};
+    count_head_r   <= {count_head_r[COUNT_TO_USE-2:0], i_count_lane_head};
+    count_head_only_r <= {count_head_only_r[COUNT_TO_USE-2:0], i_count_lane_head_only};
+  end
+
+  // Record every return with the cycle it reaches admission, and check each count as it reaches U
+  always @(posedge i_clk) begin
+    page_t head;
+    int unsigned gap;
+    int start;
+    if (!checking) begin
+      gap_cycle_r = 0;
+    end else begin
+      gap_cycle_r = gap_cycle_r + 1;
+      for (int lane = 0; lane < 2; lane++) begin
+        count_request_r[0][lane] <= int'(gap_cycle_r) -
+            int'(stamp_t'(i_queue_cycle - i_count_lane_stamp[lane]));
+      end
+      for (int stage = 1; stage < COUNT_TO_USE; stage++) count_request_r[stage] <= count_request_r[stage-1];
+      if (i_alloc_valid) return_seen_r[alloc_page] = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_return_valid_at_admit[port]) begin
+          head = (return_tag[port] == walk_tag[port]) ? walk_head[port] : head_by_tag_r[port][return_tag[port]];
+          return_cycle_r[head] = gap_cycle_r;
+          return_seen_r[head]  = 1'b1;
+        end
+      end
+      if (drop_return_r[1] != i_queue_return_valid && drop_return_r[1])
+        $error("dropped copy's charges not at admission two cycles after its drop");
+      if (drop_return_r[1]) begin
+        return_cycle_r[drop_head_r[1]] = gap_cycle_r;
+        return_seen_r[drop_head_r[1]]  = 1'b1;
+      end
+      if (flush_return_r && !i_queue_return_valid)
+        $error("flushed copy's charges not at admission a cycle after its removal");
+      if (flush_return_r) begin
+        return_cycle_r[flush_head_r] = gap_cycle_r;
+        return_seen_r[flush_head_r]  = 1'b1;
+      end
+      // The charges that a writer end returns follow its notice, so the notice stands in for them
+      if (i_writer_end_notify) begin
+        return_cycle_r[i_writer_end_head] = gap_cycle_r;
+        return_seen_r[i_writer_end_head]  = 1'b1;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (count_valid_r[COUNT_TO_USE-1][lane]) begin
+          head = count_head_r[COUNT_TO_USE-1][lane];
+          if (!return_seen_r[head]) begin
+            gap_unpaired_r = gap_unpaired_r + 1;
+          end else begin
+            start = int'(return_cycle_r[head]);
+            if (count_head_only_r[COUNT_TO_USE-1][lane]) begin
+              if (gap_cycle_r - return_cycle_r[head] > head_only_worst_r)
+                head_only_worst_r = gap_cycle_r - return_cycle_r[head];
+              if (count_request_r[COUNT_TO_USE-1][lane] > start) start = count_request_r[COUNT_TO_USE-1][lane];
+            end else if (count_request_r[COUNT_TO_USE-1][lane] - start > request_lag_worst_r) begin
+              // Measure how late the request that ended a whole frame came after its last charge
+              // return, which the bound takes as at most zero
+              request_lag_worst_r = count_request_r[COUNT_TO_USE-1][lane] - start;
+            end
+            gap = gap_cycle_r - unsigned'(start);
+            gap_frames_r = gap_frames_r + 1;
+            if (gap > gap_worst_r) gap_worst_r = gap;
+            if (gap > GAP_BOUND)
+              $error("frame %0d in U %0d cycles after its last charge return, bound %0d", head, gap, GAP_BOUND);
+            return_seen_r[head] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("released-frame gap: worst %0d cycles over %0d frames, bound %0d, %0d counts with no return seen",
+             gap_worst_r, gap_frames_r, GAP_BOUND, gap_unpaired_r);
+    $display("released-frame gap: latest request of a whole frame %0d cycles after its last charge return, %s %0d",
+             request_lag_worst_r, "worst head page released alone from the return", head_only_worst_r);
+  end
+
 endmodule
 
 bind ism_top ism_tb_checker #(
@@ -360,5 +508,18 @@ bind ism_top ism_tb_checker #(
   .i_irq              (o_irq),
   .i_presetn          (i_presetn),
   .i_pready           (o_pready),
-  .i_pslverr          (o_pslverr)
+  .i_pslverr          (o_pslverr),
+  .i_return_valid_at_admit(return_valid),
+  .i_queue_return_valid(queue_return_valid),
+  .i_drop_return      (u_queue.fire && u_queue.enqueue_drop && !u_queue.enqueue_frame.cut_through),
+  .i_drop_head        (u_queue.enqueue_frame.head),
+  .i_flush_return     (u_queue.flush_remove && !u_queue.flush_lookup_bound),
+  .i_flush_head       (u_queue.flush_lookup_copy.head),
+  .i_writer_end_notify(writer_end_notify),
+  .i_writer_end_head  (u_queue.notice.head),
+  .i_count_lane_valid (u_queue.u_release.count_lane_valid_r),
+  .i_count_lane_head_only(u_queue.u_release.count_lane_head_only_r),
+  .i_count_lane_head  (u_queue.u_release.count_lane_head_r),
+  .i_count_lane_stamp (u_queue.u_release.count_lane_stamp_r),
+  .i_queue_cycle      (u_queue.cycle_r)
 );
