@@ -15,9 +15,6 @@ ALPHA_SHIFT_MAX = 3
 # Shared use in the compare is at most this many cycles old
 SHARED_USE_DELAY = 8
 
-# A page that no copy pays for counts in U at most this many cycles after its last paying copy ended
-UNCHARGED_DELAY = 16
-
 # Cycles from a cell's last beat at the ingress port to its decision, which no port shows
 DECISION_LAG = 32
 
@@ -266,9 +263,12 @@ class Accounts:
     def idle(self):
         return not any(self.queue_high) and not any(self.ingress_high) and not self.pages_high
 
-    def unpaid(self, cycle, window=UNCHARGED_DELAY):
-        """Pages whose last paying copy ended within the window before a cycle, which U need not count yet."""
-        oldest = cycle - UNCHARGED_DELAY - DECISION_LAG - SHARED_USE_DELAY
+    def unpaid(self, cycle, window=None):
+        """Pages whose last paying copy ended within the window before a cycle, which U need not count yet. The
+        window is the released-frame bound unless given."""
+        gap = self.geometry.released_gap
+        window = gap if window is None else window
+        oldest = cycle - gap - DECISION_LAG - SHARED_USE_DELAY
         log = self.unpaid_log
         while log and log[0][0] < oldest:
             log.popleft()
@@ -330,7 +330,7 @@ class Accounts:
         frees = senders * (spread // BEATS_PER_CELL + 2) + min(spread, uncharged)
 
         # Pages unpaid since the oldest value that the compare can see may have been outside U at that time
-        earlier = self.unpaid(cycle, UNCHARGED_DELAY + spread) - self.unpaid(cycle)
+        earlier = self.unpaid(cycle, self.geometry.released_gap + spread) - self.unpaid(cycle)
         return Band(max(0, low - in_flight - frees - earlier), high + growth + self.recent_refusals.sum(cycle))
 
     def uncharged_high(self, cycle):

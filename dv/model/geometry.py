@@ -51,6 +51,14 @@ class Geometry:
     def shared_size(self):
         return self.num_pages - COMMIT_MARGIN
 
+    @property
+    def released_gap(self):
+        """Most cycles a released frame's pages are outside both the charges and U, from its last paying copy's
+        charge return: the longest wait of a walker's finish at the frame state's readers' port, with the flush's own
+        slots, plus the fixed path from the finish to U."""
+        readers_wait = self.num_ports + 1 + (self.num_ports + 3) // 2
+        return 1 + readers_wait + 4 + 3
+
 
 LARGE = Geometry("large", 12, 16, 2048)
 SMALL = Geometry("small", 6, 8, 1024)

@@ -263,16 +263,6 @@ async def flush_mix(dut):
     await shared_rate_run(dut, "flush_mix")
 
 
-# Known issue: the readers' port of the frame state takes one frame a cycle, and under this load a
-# released frame can reach the count output 14 cycles after its last finish was raised, one more
-# than the design's assertion of the 16-cycle bound allows
-COUNT_BOUND_MISS = pytest.mark.xfail(
-    reason="known issue: a released frame is counted 14 cycles after its last finish, beyond the 13 that the "
-    "design asserts for the specification's 16 cycles", strict=False)
-
-
-@pytest.mark.parametrize(
-    "name", [pytest.param(name, marks=COUNT_BOUND_MISS) if name == "multicast_65_cut_through" else name
-             for name in TRAFFIC])
+@pytest.mark.parametrize("name", TRAFFIC)
 def test_top_line_rate_shared(name):
     run_top("large", __file__, name)

@@ -11,7 +11,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import FLUSH_EFFECT_CYCLES, ClassProfile, queue_of  # noqa: E402
-from model.admission import SHARED_USE_DELAY, UNCHARGED_DELAY  # noqa: E402
+from model.admission import SHARED_USE_DELAY  # noqa: E402
 from model.geometry import CELL_BYTES, NUM_CLASSES, cells_of  # noqa: E402
 from tb.admission import apply_settings, check_idle_accounts, hold_ports, register, settings_with  # noqa: E402
 from tb.bench import run_top  # noqa: E402
@@ -80,11 +80,11 @@ def allocated_outside(env, reservation, cycle):
                     paid.setdefault(id(copy.frame), []).append(charge.cells)
     extra = sum(sum(cells) - max(cells) for cells in paid.values())
 
-    # Leave out the pages that only the copies of a flush running in the last UNCHARGED_DELAY cycles pay for, because
+    # Leave out the pages that only the copies of a flush running within the released-frame bound pay for, because
     # such a copy may have been removed then, and its pages can be out of both Q and U for that long
     removable = {}
     for flush in model.flushes:
-        if flush.done is not None and flush.done < cycle - UNCHARGED_DELAY:
+        if flush.done is not None and flush.done < cycle - env.geometry.released_gap:
             continue
         for copy in flush.copies + flush.opened:
             frame = copy.frame
@@ -140,6 +140,7 @@ class Reading:
     unused: int
     unpaid: int
     lowest: Sample
+    gap: int
 
     @property
     def deficit(self):
@@ -147,7 +148,7 @@ class Reading:
 
     def describe(self):
         return (f"{self.name} {self.value} read over cycles {self.start} to {self.end}, model {self.low:.0f} to "
-                f"{self.high:.0f} ({self.unpaid} pages unpaid within the last {UNCHARGED_DELAY} cycles)")
+                f"{self.high:.0f} ({self.unpaid} pages unpaid within the last {self.gap} cycles)")
 
 
 async def read_account(env, trace, name):
@@ -167,7 +168,8 @@ async def read_account(env, trace, name):
         low = lowest.shared_low
         high = max(sample.shared_high for sample in samples)
     return Reading(name, value, start, end, low, high, max(sample.free for sample in samples),
-                   min(sample.unused for sample in samples), min(sample.unpaid for sample in samples), lowest)
+                   min(sample.unused for sample in samples), min(sample.unpaid for sample in samples), lowest,
+                   env.geometry.released_gap)
 
 
 def check_reading(env, reading, label):
@@ -364,8 +366,8 @@ async def released_under_reclaim_backlog(dut):
     UNCHARGED_PAGES leaves the flushed pages out and is weak. The low bound of SHARED_USE counts every allocated page
     outside the reservations and the further copies of multicast frames, and it is the check that sees a release
     held back from U. It leaves out the pages of frames that only the copies of a running flush pay for, because a
-    removed copy's pages may be out of both Q and U for up to 16 cycles after the removal, whose cycle the model does
-    not know.
+    removed copy's pages may be out of both Q and U for up to the released-frame bound after the removal, whose cycle
+    the model does not know.
     """
     env = ErrorsEnv(dut, watchdog=3_000_000)
     await env.start()
@@ -415,12 +417,13 @@ async def released_under_reclaim_backlog(dut):
 
         # Pages of multicast frames released more than the bound ago, and reclaim's frees of every kind since
         cycle = env.cycle()
-        released = sum(pages for when, pages in frames_released(env, frames) if when < cycle - UNCHARGED_DELAY)
+        released = sum(pages for when, pages in frames_released(env, frames)
+                       if when < cycle - env.geometry.released_gap)
         reclaimed = sum(1 for _, source, _ in env.pages.free_log[frees_before:] if source == reclaim_source)
         if number % 8 == 0:
             env.log.info("cycle %d: %s; %s; %d multicast pages released over %d cycles ago, %d reclaim frees since "
                          "the release", cycle, readings[-2].describe(), readings[-1].describe(), released,
-                         UNCHARGED_DELAY, reclaimed)
+                         env.geometry.released_gap, reclaimed)
         if sent_at is None and all(not any(env.model.queues[queue].values()) for queue in multicast):
             sent_at = cycle
         if sent_at is not None and flusher.finished and cycle > sent_at + RECLAIM_WAIT:
@@ -451,7 +454,7 @@ async def released_under_reclaim_backlog(dut):
 async def timed_read(env, trace, frame_end, label):
     """Read UNCHARGED_PAGES and SHARED_USE from the first cycle at which the oldest value either can show is past
     the bound after the frame's last copy ended."""
-    due = frame_end + UNCHARGED_DELAY + SHARED_USE_DELAY + 1
+    due = frame_end + env.geometry.released_gap + SHARED_USE_DELAY + 1
     await env.cycles(due - env.cycle())
     results = []
     for name in ("UNCHARGED_PAGES", "SHARED_USE"):
@@ -515,9 +518,10 @@ async def release_bound_single(dut):
     copy ends.
 
     The ports do not show the bound at cycle precision. A register read takes about 20 core cycles and shows the
-    account of some cycle within it, and U in the compare may be up to 8 cycles old, so a read is started 25 cycles
-    after the last beat of the later copy and compared with the model over its whole access. A count that comes
-    up to about 45 cycles late can pass.
+    account of some cycle within it, and U in the compare may be up to 8 cycles old, so a read is started 9 cycles
+    past the released-frame bound after the last beat of the later copy (37 cycles in the large build, 28 in the
+    small) and compared with the model over its whole access. A count that comes up to about 57 cycles (48 in the
+    small build) after the last beat can pass.
     """
     env = ErrorsEnv(dut, watchdog=1_000_000)
     await env.start()
