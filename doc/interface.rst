@@ -516,13 +516,12 @@ Pages that no copy pays for
 
 A copy's charges come back when the copy ends, not when its pages are freed,
 so a page can stay allocated after every copy that paid for it has ended.
-Such a page counts in ``U`` as uncharged from at most 16 core cycles after
-its last paying copy ended until it is freed, and the design asserts that
-bound. This covers pages that wait for reclaim,
-pages of discarded frames, and the pages a lone walker leaves behind an
-uncorrectable link, also those that the frame's writer stores after the walk
-stopped. Pages that a lone walker has read but not yet freed stay charged to
-its copy until the copy ends, so they are never outside both ``Q`` and ``U``.
+Such a page counts in ``U`` as uncharged until it is freed. This covers pages
+that wait for reclaim, pages of discarded frames, and the pages a lone walker
+leaves behind an uncorrectable link, also those that the frame's writer stores
+after the walk stopped. Pages that a lone walker has read but not yet freed
+stay charged to its copy until the copy ends and are counted in ``U`` when its
+charges return, so they are never outside both ``Q`` and ``U``.
 
 No copy's end waits for reclaim. Released frames wait in the queue unit, and
 their pages are counted in ``U`` in the order of release, whatever reclaim
@@ -533,12 +532,73 @@ removals, enqueues of multicast and cut-through frames, and writer ends.
 Walker finishes are never held, and the queue unit has room for every release
 that can still come while the sources are held.
 
-The 16 cycles are measured from the request that ends the frame's last
-reference: the cycle in which the walker raises its finish, the flush offers
-its removal, the dropped copy is enqueued, or the records take the writer's end.
-The count leaves the queue unit within 13 cycles of that request and reaches
-``U`` 3 cycles later. The design asserts the 13 cycles for every released
-frame, and that each released frame is counted exactly once.
+A released frame's pages are outside both the charges and ``U`` from the cycle
+in which its last paying copy's charges reach admission until its pages are
+counted in ``U``, because the frame state decides the release only when it
+takes that copy's end. This gap is at most
+
+``G = NUM_PORTS + 9 + ⌈(NUM_PORTS + 2) / 2⌉``
+
+core cycles, 28 in the large build and 19 in the small one. ``G`` is the sum
+of the steps of the longest path, a walker's finish, given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - The walker raises its finish no later than the cycle in which its last
+       beat is taken, which is the cycle in which its charges reach admission
+     - 0
+   * - The finish is registered in the queue unit and reaches the frame state
+     - 1
+   * - Longest wait for the readers' port, from the table below
+     - ``NUM_PORTS + 1 + ⌈(NUM_PORTS + 2) / 2⌉``
+   * - The readers' port reads both parts of the frame state, decides and
+       registers the release
+     - 3
+   * - The queue unit adds the pages of the releases of both ports in that
+       cycle and registers the count
+     - 1
+   * - Admission registers the count, adds it to the other uncharged pages of
+       the cycle and to ``UNCHARGED_PAGES``
+     - 3
+
+The other sources take less. A flush removal's charges reach admission in the
+cycle after the frame state takes it. A dropped copy's charges reach admission
+two cycles after the drop, one cycle after its request reaches the readers'
+port. The charges that a writer end returns follow the acceptance of the end,
+which reaches the writer's port in the next cycle and waits there at most one
+cycle.
+
+A lone walker is the exception to the first step. It frees the pages behind it
+as it reads them, and those it still holds when its charges return are counted
+in ``U`` at that cycle, but it raises its finish only once the last of them has
+passed the allocator's free port, which takes one free a cycle from all
+walkers, reclaim and the sweep. Its frame is then released with the head page
+alone, and that one page is outside both the charges and ``U`` from the
+charge return until ``G`` cycles after the later of the return and the finish.
+The wait for the free port has no fixed bound in the design.
+
+No stage after the frame state waits. Each release carries its frame's cells:
+the writer's part of the frame state keeps them, written at the init of a
+store-and-forward frame from its length and at the writer end from the final
+length, and a flush removal or a dropped copy that releases an unshared frame
+carries the cells of its copy. The queue unit counts the releases of both
+ports in the cycle after their decision, a frame whose pages a lone walker
+freed with its head page alone.
+
+The design asserts the bound in three parts, and checks each released frame is
+counted exactly once. The queue unit asserts ``G − 3`` cycles (25 in the large
+build, 16 in the small) from the request that ends the frame's last reference
+to its count output. The request is the cycle in which the walker raises its
+finish, the flush offers its removal, the dropped copy is enqueued, or the
+records take the writer's end. Admission asserts that a count is in
+``UNCHARGED_PAGES`` 3 cycles after it is offered. The testbench checks ``G``
+from the cycle in which a frame's last charges reach admission to the cycle its
+pages are in ``U``, for a frame released with its head page alone from the
+later of that cycle and the lone walker's finish.
 
 The frame state serves its requests on three ports, one operation a cycle on
 each. The table gives each source's longest wait for its port, in core cycles
@@ -566,6 +626,10 @@ same frame, so finishes of one frame that wait together take one operation. Whil
 a flush takes its own slot in every third cycle, up to ``⌈(NUM_PORTS + 2) / 2⌉``
 of those slots fall into that wait. A finish that cuts its copy under an active
 writer also waits while the queue of such cuts to admission is short of room.
+Such a finish never ends a frame's last reference, because the writer end of
+its frame waits behind it. Serving the oldest request first would not shorten
+the longest wait, since a request can still find each other source ahead of it
+once.
 
 A cut-through writer whose every copy has ended (flushed, dropped for lack of
 a copy entry, or ended by its walker at a refusal, an abort or a broken chain)
@@ -1441,8 +1505,21 @@ commit, with the reason in ``COMMIT_STATUS``, when any of these holds:
   ``RECLAIM_SHARE`` is 0.
 
 The commit margin keeps pages free for frames of scheduled queues that are
-charged to no queue while they wait for reclaim or the sweep, and for the few
-cells of shared overshoot that the delayed shared use allows.
+charged to no queue while they wait for reclaim or the sweep, and for the
+cells of shared overshoot that the delayed shared use allows. While a released
+frame's pages are outside both the charges and ``U``, at most ``G`` cycles as
+given under Pages that no copy pays for, ``U`` is short by those pages.
+Admission takes at most one cell a cycle, one page each, so at most ``G``
+cells are admitted against the short ``U``, 28 in the large build and 19 in
+the small one. The compare's ``U`` can be up to 8 cycles old, which lets up to
+8 more cells in. The shared pool can therefore be over ``SHARED_SIZE`` by at
+most 36 pages in the large build and 27 in the small one, well within the
+margin. Moving a frame's pages from its charges into the gap leaves free plus
+uncharged pages unchanged, so only those admitted cells count against the
+margin. Note that a scheduled copy within its reservation frees its
+reservation when its charges return, so while its pages are in the gap the
+unused reservations are larger by those pages and the margin must also hold
+them.
 
 A valid commit that lowers neither ``SHARED_SIZE`` nor the reservation of any
 queue applies within 256 core cycles of the ``APPLY`` write. A valid commit that

@@ -58,7 +58,7 @@ F2       1       Cut-through      0         Follows F1 from the same port
 
 The model holds the page state (allocated, epoch), the link entries with a
 pending flag for a queued chain write and a flag for an uncorrectable entry,
-the frame state and descriptor length at the head page, per-bank bump pointers,
+the frame state and the frame's length at the head page, per-bank bump pointers,
 the enqueue FIFO, the queues, the requests to the frame-state pipeline, the
 walkers, the release FIFO with two reclaim chains, and the sweep. Ghost state
 records the owner of every page and the frame and cell that each page holds.
@@ -315,8 +315,8 @@ What the pipeline model leaves out
   to the count in ``U``. A release is checked in the cycle of its decision,
   reclaim takes it at once, and the head can be used again from the next
   cycle on. The hold appears only as requests that are raised late.
-* The descriptor read at release, the writer-end notice to walkers and the
-  length fix of queued copies. The message model covers their ordering.
+* The writer-end notice to walkers and the length fix of queued copies. The
+  message model covers their ordering.
 * Unicast store-and-forward frames and the direct releases of unshared
   frames, which use no table. They appear only as cycles in which the
   readers' port takes none of the model's requests.

@@ -35,7 +35,20 @@ A checker module bound into ``ism_top`` checks these in every cycle:
   the sum of ``R − min(Q, R)``. This is the form of the third invariant that
   the specification gives for a testbench. The testbench takes both sums from
   the model and hands them to the checker whenever the model's accounts
-  change, with no hold-off.
+  change, with no hold-off,
+* every released frame is in ``U`` within the released-frame bound ``G`` of
+  the specification (28 cycles in the large build, 19 in the small) after
+  the last charge return of its copies reaches admission. The checker takes
+  the head of each charge return from the walker's current or previous walk
+  (by the stream's tag), from the dropped copy or from the flush removal,
+  stands in the writer end's notice for the charges a writer end returns,
+  and takes a frame as in ``U`` three cycles after the queue unit's count,
+  which admission asserts. A frame released with its head page alone after
+  a lone walker is checked from the later of its last charge return and the
+  walker's finish, as the specification gives. At the end of a run the
+  checker prints the worst gap, the number of frames, how late the request
+  of a whole frame came after its last charge return, and the worst gap of a
+  head page released alone counted from the charge return.
 
 The checker also keeps the access counters that the rate tests read: data
 writes in total and per bank, walker reads per port, link accesses by kind,
@@ -179,8 +192,11 @@ Tests
      - As above with 65-byte cut-through frames. With the frame state of
        one update a cycle: 0.351 cells per cycle in (target 0.415) and 0.646
        out (target 0.830), 232 frames lost. With the frame state of three
-       ports, the design's assertion on the release count bound failed
-       (14 cycles) near cycle 2,011.
+       ports and the release count read from the descriptor, the design's
+       assertion on the release count bound failed (14 cycles against 13)
+       near cycle 2,011. With each release carrying its cells: 0.416 in and
+       0.830 out, every frame in ``U`` within 15 cycles of its last charge
+       return over 2,807 frames, against the bound of 28.
      - DR-11 (partly)
      - large
      - 792943
@@ -859,11 +875,13 @@ Tests
      - fixed per test
    * - ``test_top_release_bound_single``
      - On an idle block, a 64-cell multicast frame to two ports.
-       ``UNCHARGED_PAGES`` and ``SHARED_USE`` are read from 25 cycles after
-       the later copy's last beat and compared with the model, which lets a
-       frame's pages stay out of the shared use for 16 cycles after its last
-       paying copy ends. A register read takes 18 to 21 core cycles, so a
-       count up to about 45 cycles late can pass.
+       ``UNCHARGED_PAGES`` and ``SHARED_USE`` are read from 9 cycles past the
+       released-frame bound after the later copy's last beat (28 cycles on
+       the small build) and compared with the model, which lets a frame's
+       pages stay out of the shared use for the bound after its last paying
+       copy ends. A register read takes 18 to 21 core cycles, so a count up
+       to about 48 cycles after the last beat can pass here. The checker's
+       bound on released frames is exact.
      - none
      - small
      - fixed per test
@@ -1205,8 +1223,8 @@ cannot hide a later regression of the same point.
 Known issues
 ------------
 
-Three test cases are marked as expected failures: one case that the tests do
-not reach, and two that show the released-frame count bound missed.
+One test case is marked as an expected failure, a case that the tests do not
+reach.
 
 * ``test_top_page_faults_in_one_cycle``: the counts of double frees and
   refused allocations are exact, but no two page faults fall in one cycle.
@@ -1214,14 +1232,6 @@ not reach, and two that show the released-frame count bound missed.
   require, and a refused allocation shows at no port, so neither several
   faults in one cycle nor a double allocation ahead of a double free can be
   made from the ports. The register file's unit test drives both cases.
-* ``test_top_line_rate_shared[multicast_65_cut_through]``: 65-byte
-  cut-through frames to two egress ports each at line rate. A released frame
-  reached the count output 14 cycles after its last finish was raised, and
-  the design's assertion of 13 cycles (16 with admission's delay to ``U``)
-  stopped the run.
-* The queue unit's ``test_queue_large_distinct_last_finish_burst``: twelve
-  frames whose last finishes are raised in one cycle, the last counted 17
-  cycles after its request.
 
 Limits of the model and the tests
 ---------------------------------
