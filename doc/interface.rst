@@ -586,10 +586,10 @@ the writer's part of the frame state keeps them, written at the init of a
 store-and-forward frame from its length and at the writer end from the final
 length, and a flush removal or a dropped copy that releases an unshared frame
 carries the cells of its copy. The queue unit counts the releases of both
-ports in the cycle after their decision, a frame whose pages a lone walker
-freed with its head page alone.
+ports in the cycle after their decision. A frame whose other pages a lone
+walker freed is counted as its head page alone.
 
-The design asserts the bound in three parts, and checks each released frame is
+The design asserts the bound in three parts, and that each released frame is
 counted exactly once. The queue unit asserts ``G − 3`` cycles (25 in the large
 build, 16 in the small) from the request that ends the frame's last reference
 to its count output. The request is the cycle in which the walker raises its
