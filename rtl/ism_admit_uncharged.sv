@@ -11,11 +11,11 @@ module ism_admit_uncharged
     input logic i_rst_n,
 
     // Released frames and discarded chains
-    input logic        i_release_count_valid,
-    input cell_count_t i_release_count_pages,
-    input logic        i_discard_valid,
-    input logic        i_discard_ready,
-    input cell_count_t i_discard_pages,
+    input logic           i_release_count_valid,
+    input release_pages_t i_release_count_pages,
+    input logic           i_discard_valid,
+    input logic           i_discard_ready,
+    input cell_count_t    i_discard_pages,
 
     // Lone walkers
     input logic        [NUM_PORTS-1:0] i_held_valid,
@@ -60,7 +60,7 @@ module ism_admit_uncharged
   typedef logic signed [DIFF_W-1:0] diff_t;
 
   // Input registers
-  cell_count_t                 release_r;
+  release_pages_t              release_r;
   logic                        discard_valid_r;
   logic                        discard_taken_r;
   cell_count_t                 discard_pages_r;
@@ -327,6 +327,20 @@ module ism_admit_uncharged
       port_release_r, ADD_LATENCY
   ))
   else $error("%m: released pages not counted %0d edges after their release count", ADD_LATENCY);
+
+  // Check that a release count is in the uncharged pages, and so in U, from the third cycle
+  // after the cycle it is offered, the fixed part of the released-frame bound
+  localparam int COUNT_TO_USE = 3;
+
+  total_t port_release_now;
+
+  assign port_release_now = port_release_r +
+      (i_release_count_valid ? total_t'(i_release_count_pages) : '0);
+
+  a_release_count_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    applied_release_r == $past(port_release_now, COUNT_TO_USE))
+  else $error("%m: released pages not in U %0d cycles after their count", COUNT_TO_USE);
 
   a_discard_added :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) applied_discard_r == $past(
