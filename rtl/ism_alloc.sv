@@ -95,6 +95,7 @@ module ism_alloc
   page_t            [NUM_FREE_REQUESTERS-1:0]                      slot_page;
   source_mask_t                                                    take;
   logic             [         TAKE_SUM_W-1:0]                      take_sum;
+  logic             [         TAKE_SUM_W-1:0]                      take_sum_r;
 
   // Free source arbitration
   source_mask_t                                                    priority_mask_r;
@@ -336,7 +337,7 @@ module ism_alloc
 
   assign o_rebuild_start = bank_cut;
 
-  // Total free pages, counted at the take; the audit's count waits for the verdict
+  // Total free pages, counted a cycle after the take; the audit's count waits for the verdict
   always_comb begin
     dropped_sum = '0;
     entry_refused_sum = '0;
@@ -351,18 +352,24 @@ module ism_alloc
   assign unchecked_nxt = dropped_sum + entry_refused_sum;
   assign uncount_nxt   = (BANK_SUM_W + 1)'(unchecked_nxt) + (BANK_SUM_W + 1)'(verdict_refused);
 
-  // Count a free when its slot takes it, as the source sees it leave; the banks count it at its
-  // grant
-  logic [PAGE_COUNT_W-1:0] free_count_held;
+  // Count the frees that the slots took in the cycle before, so that no free request reaches the
+  // count adders; the banks count a free at its grant
+  // Select both totals with the allocation last, as it arrives late from the write pipeline.
+  logic [PAGE_COUNT_W-1:0] free_count_kept;
+  logic [PAGE_COUNT_W-1:0] checked_count_kept;
 
-  assign free_count_held = free_count_r - PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) -
-      PAGE_COUNT_W'(uncount_r) + PAGE_COUNT_W'(rebuild_take);
+  assign free_count_kept = free_count_r - PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(uncount_r) +
+      PAGE_COUNT_W'(rebuild_take) + PAGE_COUNT_W'(take_sum_r);
+  assign checked_count_kept = checked_count_r + PAGE_COUNT_W'(verdict_kept) -
+      PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(unchecked_r) + PAGE_COUNT_W'(rebuild_take);
 
   always_comb begin
-    free_count_nxt = free_count_held + PAGE_COUNT_W'(take_sum);
-    checked_count_nxt = checked_count_r + PAGE_COUNT_W'(verdict_kept) -
-        PAGE_COUNT_W'(i_alloc_valid) - PAGE_COUNT_W'(lost_pick) - PAGE_COUNT_W'(unchecked_r) +
-        PAGE_COUNT_W'(rebuild_take);
+    free_count_nxt = free_count_kept;
+    checked_count_nxt = checked_count_kept;
+    if (i_alloc_valid) begin
+      free_count_nxt = free_count_kept - PAGE_COUNT_W'(1);
+      checked_count_nxt = checked_count_kept - PAGE_COUNT_W'(1);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -375,6 +382,7 @@ module ism_alloc
       slot_count_r <= '0;
       uncount_r <= '0;
       unchecked_r <= '0;
+      take_sum_r <= '0;
       bank_lost_ack_r <= '0;
       free_count_r <= PAGE_COUNT_W'(NUM_PAGES);
       checked_count_r <= PAGE_COUNT_W'(NUM_PAGES);
@@ -387,6 +395,7 @@ module ism_alloc
       slot_count_r <= slot_count_nxt;
       uncount_r <= uncount_nxt;
       unchecked_r <= unchecked_nxt;
+      take_sum_r <= take_sum;
       bank_lost_ack_r <= bank_lost_ack_nxt;
       free_count_r <= free_count_nxt;
       checked_count_r <= checked_count_nxt;
@@ -517,7 +526,8 @@ module ism_alloc
 
   a_total_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      free_count_r - PAGE_COUNT_W'(uncount_r) == bank_count_sum + slot_sum)
+      free_count_r + PAGE_COUNT_W'(take_sum_r) - PAGE_COUNT_W'(uncount_r) ==
+      bank_count_sum + slot_sum)
   else
     $error(
         "%m: total free count %0d differs from the bank and slot sum %0d",

@@ -186,8 +186,8 @@ module ism_alloc_bank
   bank_count_t                         lost_nxt;
   logic                                cut_r;
   bank_count_t                         lost_at_cut;
-  bank_count_t                         free_count_held;
-  bank_count_t                         free_count_freed;
+  bank_count_t                         free_count_kept;
+  bank_count_t                         free_count_popped;
 
   // Decisions
   logic        [      OCCUPANCY_W-1:0] occupancy;
@@ -278,8 +278,9 @@ module ism_alloc_bank
   // Free verdicts: a bank under rebuild takes only the frees the scan has passed
   assign verdict_place = i_verdict_valid && !i_verdict_refused && (!rebuild_r || i_verdict_push);
   assign verdict_drop = i_verdict_valid && !i_verdict_refused && rebuild_r && !i_verdict_push;
-  assign free_to_cache = verdict_place && !rebuild_r &&
-      ((occupancy < OCCUPANCY_W'(FREE_CACHE_DEPTH)) || i_pop);
+  // Leave a pop of the same cycle out of the room check, as the pop arrives late from the write
+  // pipeline, so a free that meets a full cache goes to a list
+  assign free_to_cache = verdict_place && !rebuild_r && (occupancy < OCCUPANCY_W'(FREE_CACHE_DEPTH));
   assign free_to_list = verdict_place && !free_to_cache;
 
   // Keep a push slot for every free in flight, and one more for a rebuild push
@@ -473,17 +474,17 @@ module ism_alloc_bank
   // used up, and the frees awaiting a verdict, so the other free pages are lost.
   assign lost_at_cut = free_count_r - bank_count_t'(pending_r) - (i_lost_ack ? lost_r : '0);
 
-  // Sum the free count without the free taken now, and select the count with it last, as the
-  // take arrives late from the free arbiter
-  assign free_count_held = free_count_r - bank_count_t'(i_pop) - (i_lost_ack ? lost_r : '0) -
+  // Sum the free count without a pop, and select the count with it last, as the pop arrives late
+  // from the write pipeline
+  assign free_count_kept = free_count_r - (i_lost_ack ? lost_r : '0) -
       bank_count_t'(i_verdict_valid && i_verdict_refused) - bank_count_t'(verdict_drop) -
-      bank_count_t'(entry_refused) + bank_count_t'(rebuild_put);
-  assign free_count_freed = free_count_held + bank_count_t'(1);
+      bank_count_t'(entry_refused) + bank_count_t'(rebuild_put) + bank_count_t'(i_free_taken);
+  assign free_count_popped = free_count_kept - bank_count_t'(1);
 
   // Free and lost counts: a cut loses every held page, and the scan finds them again
   always_comb begin
     lost_nxt = i_lost_ack ? '0 : lost_r;
-    free_count_nxt = i_free_taken ? free_count_freed : free_count_held;
+    free_count_nxt = i_pop ? free_count_popped : free_count_kept;
     if (cut_r) begin
       lost_nxt = lost_at_cut;
     end
