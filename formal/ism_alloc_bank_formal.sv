@@ -454,7 +454,7 @@ module ism_alloc_bank_formal
         (pending == verdicts_due) && (HOLDER_W'(pending) + HOLDER_W'(push_count) <= HOLDER_W'(PUSH_DEPTH)) &&
         (entry_count <= 3'(ENTRY_DEPTH)) && (entry_write == entry_read + ENTRY_PTR_W'(entry_count)) &&
         (entry_flight == audit_count_r) && (audit_count_r <= 3'(AUDIT_DEPTH)) &&
-        (entry_drop == '0) && (pipe_drop == '0) && !rebuilding &&
+        (entry_drop == '0) && (pipe_drop == '0) && !rebuilding && !u_bank.cut_r &&
         (cache_tail == cache_head + CACHE_PTR_W'(level)) && (push_count <= 3'(PUSH_DEPTH)) &&
         (push_write == push_read + PUSH_PTR_W'(push_count)) &&
         (bump <= bank_count_t'(PAGES_PER_BANK)) && (held <= holder_count_t'(PAGES_PER_BANK)) &&

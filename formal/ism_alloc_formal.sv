@@ -153,10 +153,77 @@ module ism_alloc_formal
   assign alloc_valid = i_alloc_want && alloc_available[i_alloc_bank];
   assign pop_page = {i_alloc_bank, alloc_index[i_alloc_bank]};
 
-  // Free only live pages, each from one source at a time
+  // Frees waiting in the allocator's input slots, oldest at the read pointer
+  localparam int FREE_SLOT_DEPTH = 2;
+
+  typedef logic [$clog2(FREE_SLOT_DEPTH + 1)-1:0] free_slot_count_t;
+
+  page_t            [NUM_FREE_REQUESTERS-1:0][FREE_SLOT_DEPTH-1:0] free_slot_page;
+  free_slot_count_t [NUM_FREE_REQUESTERS-1:0]                      free_slot_count;
+  logic             [NUM_FREE_REQUESTERS-1:0][FREE_SLOT_DEPTH-1:0] free_slot_held;
+  logic             [NUM_FREE_REQUESTERS-1:0]                      free_slot_shape_ok;
+  logic             [          NUM_PAGES-1:0]                      slotted;
+  page_count_t                                                     free_slot_sum;
+
+  assign free_slot_page  = u_alloc.slot_page_r;
+  assign free_slot_count = u_alloc.slot_count_r;
+
+  // Frees the slots took in the cycle before, which the total free count takes in now
+  page_count_t free_slot_recent;
+
+  assign free_slot_recent = page_count_t'(u_alloc.take_sum_r);
+
+  always_comb begin
+    free_slot_sum = '0;
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      for (int entry = 0; entry < FREE_SLOT_DEPTH; entry++) begin
+        free_slot_held[source][entry] = free_slot_count_t'(entry[0] ^ u_alloc.slot_read_r[source]) <
+            free_slot_count[source];
+      end
+      free_slot_shape_ok[source] = (free_slot_count[source] <= free_slot_count_t'(FREE_SLOT_DEPTH)) &&
+          ((u_alloc.slot_write_r[source] ^ u_alloc.slot_read_r[source]) ==
+           free_slot_count[source][0]);
+      free_slot_sum += page_count_t'(free_slot_count[source]);
+    end
+  end
+
+  // Mark the pages that wait in a slot
+  always_comb begin
+    slotted = '0;
+    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
+      for (int entry = 0; entry < FREE_SLOT_DEPTH; entry++) begin
+        if (free_slot_held[source][entry]) begin
+          slotted[free_slot_page[source][entry]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check that every slotted page is live, not yet granted to its bank, and in one slot entry
+  logic free_slots_ok;
+
+  always_comb begin
+    free_slots_ok = 1'b1;
+    for (int first = 0; first < NUM_FREE_REQUESTERS * FREE_SLOT_DEPTH; first++) begin
+      if (free_slot_held[first/FREE_SLOT_DEPTH][first%FREE_SLOT_DEPTH]) begin
+        free_slots_ok &= live_r[free_slot_page[first/FREE_SLOT_DEPTH][first%FREE_SLOT_DEPTH]];
+        for (int second = 0; second < first; second++) begin
+          if (free_slot_held[second/FREE_SLOT_DEPTH][second%FREE_SLOT_DEPTH] &&
+              free_slot_page[first/FREE_SLOT_DEPTH][first%FREE_SLOT_DEPTH] ==
+              free_slot_page[second/FREE_SLOT_DEPTH][second%FREE_SLOT_DEPTH]) begin
+            free_slots_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Free only live pages that no slot holds, each from one source at a time. A page stays live
+  // until its slot hands it to the bank, so the banks see slotted pages as allocated.
   always_comb begin
     for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-      free_valid[source] = i_free_want[source] && live_r[i_free_page[source]];
+      free_valid[source] = i_free_want[source] && live_r[i_free_page[source]] &&
+          !slotted[i_free_page[source]];
       for (int other = 0; other < source; other++) begin
         if (i_free_want[other] && i_free_page[other] == i_free_page[source]) begin
           free_valid[source] = 1'b0;
@@ -170,10 +237,8 @@ module ism_alloc_formal
     if (alloc_valid) begin
       live_nxt[pop_page] = 1'b1;
     end
-    for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
-      if (free_valid[source] && free_ready[source]) begin
-        live_nxt[i_free_page[source]] = 1'b0;
-      end
+    if (check_valid) begin
+      live_nxt[check_page] = 1'b0;
     end
   end
 
@@ -525,6 +590,7 @@ module ism_alloc_formal
           (entry_write == entry_read + ENTRY_PTR_W'(entry_count)) &&
           (entry_flight == audit_count_r[bank]) && (audit_count_r[bank] <= 3'(AUDIT_DEPTH)) &&
           (entry_drop == '0) && (pipe_drop == '0) && !rebuilding[bank] &&
+          !u_alloc.g_bank[bank].u_bank.cut_r &&
           (cache_tail == cache_head + CACHE_PTR_W'(level)) &&
           (push_count <= 3'(PUSH_DEPTH)) &&
           (push_write == push_read + PUSH_PTR_W'(push_count)) &&
@@ -607,8 +673,11 @@ module ism_alloc_formal
 
   always_comb begin
     if (checks_on) begin
-      a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count);
-      a_bank_sum : assert (free_count == bank_sum);
+      a_total : assert (free_count + free_slot_recent == page_count_t'(NUM_PAGES) - live_count +
+                        free_slot_sum);
+      a_bank_sum : assert (free_count + free_slot_recent == bank_sum + free_slot_sum);
+      a_free_slot_shape : assert (free_slot_shape_ok == '1);
+      a_free_slots : assert (free_slots_ok);
       a_no_uncount : assert (u_alloc.uncount_r == '0 && u_alloc.unchecked_r == '0);
     end
   end
@@ -617,7 +686,8 @@ module ism_alloc_formal
   always_comb begin
     if (checks_on) begin
       c_pop : cover (alloc_valid);
-      c_free : cover (free_ready != '0);
+      c_free : cover (check_valid);
+      c_free_slot_full : cover (free_slot_count[0] == free_slot_count_t'(FREE_SLOT_DEPTH));
       c_cache_full : cover (g_owner[0].level == CACHE_LEVEL_W'(FREE_CACHE_DEPTH));
     end
   end
@@ -665,12 +735,32 @@ module ism_alloc_formal
   // Same checks as concurrent assertions for the simulator
   a_total_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on)
-      free_count == page_count_t'(NUM_PAGES) - live_count)
-  else $error("%m: free count %0d with %0d live pages", free_count, live_count);
+      free_count + free_slot_recent == page_count_t'(NUM_PAGES) - live_count + free_slot_sum)
+  else
+    $error(
+        "%m: free count %0d with %0d live pages, %0d of them slotted",
+        free_count,
+        live_count,
+        free_slot_sum
+    );
 
   a_bank_sum_sim :
-  assert property (@(posedge i_clk) disable iff (!checks_on) free_count == bank_sum)
-  else $error("%m: free count %0d differs from the bank sum %0d", free_count, bank_sum);
+  assert property (@(posedge i_clk) disable iff (!checks_on)
+      free_count + free_slot_recent == bank_sum + free_slot_sum)
+  else
+    $error(
+        "%m: free count %0d differs from the bank and free slot sum %0d",
+        free_count,
+        bank_sum + free_slot_sum
+    );
+
+  a_free_slot_shape_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) free_slot_shape_ok == '1)
+  else $error("%m: free slot pointers disagree with their counts");
+
+  a_free_slots_sim :
+  assert property (@(posedge i_clk) disable iff (!checks_on) free_slots_ok)
+  else $error("%m: slotted page not live or held in two slot entries");
 
   a_no_uncount_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on)
