@@ -59,6 +59,9 @@ class Bench:
         self.cut_seen = 0
         self.refused_at = -10
         self.swept = set()
+        self.slotted = {}
+        self.slotted_per_bank = [0] * self.banks
+        self.taken_last = 0
         self.rebuild_pushes = 0
         self.refusals = 0
 
@@ -173,17 +176,23 @@ class Bench:
 
         # Free counts add up, except while a bank is rebuilt or a refused free is in flight
         rebuilding = dut.o_rebuilding.value.to_unsigned()
-        if rebuilding == 0 and self.cycle - self.refused_at > 5:
-            assert free_count + len(self.live) == self.num_pages, (
-                f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} != {self.num_pages}"
+        refused_slotted = not all(self.slotted.values())
+        if rebuilding == 0 and not refused_slotted and self.cycle - self.refused_at > 5:
+            # The total counts a free one cycle after its slot takes it
+            assert free_count + len(self.live) + self.taken_last == self.num_pages, (
+                f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} + taken in the cycle before "
+                f"{self.taken_last} != {self.num_pages}"
             )
             for bank in range(self.banks):
                 count = field(bank_counts, bank, self.count_w)
-                assert count + self.live_per_bank[bank] == self.pages_per_bank, (
-                    f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live"
+                slotted = self.slotted_per_bank[bank]
+                assert count + self.live_per_bank[bank] + slotted == self.pages_per_bank, (
+                    f"cycle {self.cycle}: bank {bank} counts {count} free with {self.live_per_bank[bank]} live "
+                    f"and {slotted} in free slots"
                 )
         elif rebuilding:
-            assert free_count + len(self.live) <= self.num_pages
+            assert free_count + len(self.live) + self.taken_last <= self.num_pages
+        self.taken_last = 0
 
         # Availability follows the power masks
         for bank in range(self.banks):
@@ -245,26 +254,40 @@ class Bench:
             self.rebuild_pushes += 1
         if int(dut.o_free_refused.value):
             self.refusals += 1
-        if int(dut.o_sweep_free_taken.value):
+        sweep_taken = int(dut.o_sweep_free_taken.value)
+        if sweep_taken:
             page = int(dut.o_sweep_free_page.value)
             assert page in self.live, f"cycle {self.cycle}: sweep frees page {page:#x}, which is not allocated"
             assert page not in self.free_pending.values(), f"cycle {self.cycle}: sweep frees page {page:#x} twice"
             self.live.remove(page)
             self.live_per_bank[self.bank_of(page)] -= 1
+            self.slotted[page] = True
+            self.slotted_per_bank[self.bank_of(page)] += 1
             self.swept.add(page)
 
-        # Free handshakes
+        # Free handshakes: a ready means the source's input slot has room, and every source can hand over a
+        # free in the same cycle. The allocator grants one a cycle from the slots to the bank and the audit.
         ready_mask = dut.o_free_ready.value.to_unsigned()
         taken = [s for s in sources if (ready_mask >> s) & 1]
-        assert ready_mask & ~pack([int(s in self.free_pending) for s in range(self.sources)], 1) == 0
-        assert len(taken) <= 1, f"cycle {self.cycle}: {len(taken)} frees taken"
-        for source in taken:
-            page = self.free_pending.pop(source)
-            if page in self.live:
-                self.live.remove(page)
-                self.live_per_bank[self.bank_of(page)] -= 1
+        self.offered = list(sources)
+        self.ready_mask = ready_mask
+        if int(dut.o_free_check_valid.value):
+            page = int(dut.o_free_check_page.value)
+            assert page in self.slotted, f"cycle {self.cycle}: free of page {page:#x} granted without a slot"
+            if self.slotted.pop(page):
+                self.slotted_per_bank[self.bank_of(page)] -= 1
             else:
                 self.refused_at = self.cycle
+        self.taken_last = len(taken) + sweep_taken
+        for source in taken:
+            page = self.free_pending.pop(source)
+            live = page in self.live
+            if live:
+                self.live.remove(page)
+                self.live_per_bank[self.bank_of(page)] -= 1
+                self.slotted_per_bank[self.bank_of(page)] += 1
+            assert page not in self.slotted, f"cycle {self.cycle}: page {page:#x} in two free slots"
+            self.slotted[page] = live
             self.frees += 1
 
         # Link accesses
@@ -311,13 +334,13 @@ class Bench:
             await self.step(alloc_policy=None)
 
     async def free_all(self, limit):
-        """Free every live page and wait until all are taken."""
+        """Free every live page and wait until all are taken and granted out of the free slots."""
         start = self.cycle
-        while self.live and self.cycle - start < limit:
+        while (self.live or self.slotted) and self.cycle - start < limit:
             while len(self.free_pending) < self.sources and self.freeable():
                 self.free(self.rng.choice(self.freeable()))
             await self.step(alloc_policy=None)
-        assert not self.live and not self.free_pending, "frees not all taken"
+        assert not self.live and not self.free_pending and not self.slotted, "frees not all taken"
 
     async def drain(self, limit):
         """Allocate until no page is left, then check that every page came back."""
@@ -403,6 +426,55 @@ async def steady_stream(dut):
     dut._log.info(f"steady: {alloc_rate:.3f} allocs and {free_rate:.3f} frees per cycle")
     assert alloc_rate >= 0.99, f"allocation rate {alloc_rate:.3f}"
     assert free_rate >= 0.99, f"free rate {free_rate:.3f}"
+
+
+@cocotb.test()
+async def full_slots(dut):
+    """Every source offers a free in every cycle while the free slots are full, and each page comes back once."""
+    cycles = int(os.environ.get("ALLOC_CYCLES", "600"))
+    bench = Bench(dut, ready_chance=0.25)
+    await bench.reset()
+    await bench.settle(10)
+
+    def prefer(candidates):
+        return 0 if 0 in candidates else None
+
+    # Allocate a pool from bank 0, whose frees then wait for its push FIFO and list
+    pool = min(bench.pages_per_bank - 16, 512)
+    while len(bench.live) < pool:
+        await bench.step(alloc_policy=prefer)
+    bench.report("allocated")
+
+    # Offer on every source in every cycle, and count the cycles in which every source offers and no slot
+    # has room
+    blocked = 0
+    most_slotted = 0
+    start = bench.cycle
+    while bench.cycle - start < cycles and bench.freeable():
+        for source in range(bench.sources):
+            if source not in bench.free_pending and bench.freeable():
+                bench.free(bench.rng.choice(bench.freeable()), source=source)
+        await bench.step(alloc_policy=None)
+        if len(bench.offered) == bench.sources and bench.ready_mask == 0:
+            blocked += 1
+        most_slotted = max(most_slotted, len(bench.slotted))
+    dut._log.info(f"full slots: {blocked} cycles with every source offering and every slot full, "
+                  f"at most {most_slotted} frees in the slots")
+    assert blocked >= 100, f"only {blocked} cycles with every slot full and every source offering"
+    assert most_slotted == 2 * bench.sources, f"at most {most_slotted} frees held in the slots"
+
+    # Every page comes back once, and the counts return to the page total
+    await bench.free_all(limit=bench.num_pages * 4)
+    await bench.settle(20)
+    bench.report("freed")
+    free_count = dut.o_free_count.value.to_unsigned()
+    assert free_count == bench.num_pages, f"free count {free_count} after every page came back"
+    counts = dut.o_bank_free_count.value.to_unsigned()
+    for bank in range(bench.banks):
+        count = field(counts, bank, bench.count_w)
+        assert count == bench.pages_per_bank, f"bank {bank} counts {count} free pages after every page came back"
+    left = await bench.drain(limit=bench.num_pages * 3 + 1000)
+    assert left == 0 and len(bench.live) == bench.num_pages, f"{len(bench.live)} pages allocated again, {left} left"
 
 
 @cocotb.test()

@@ -20,6 +20,8 @@ module ism_alloc_unit
     input  logic  [NUM_FREE_SOURCES-1:0] i_free_valid,
     input  page_t [NUM_FREE_SOURCES-1:0] i_free_page,
     output logic  [NUM_FREE_SOURCES-1:0] o_free_ready,
+    output logic                         o_free_check_valid,
+    output page_t                        o_free_check_page,
 
     output logic   [NUM_BANKS-1:0] o_list_valid,
     output logic   [NUM_BANKS-1:0] o_list_write,
@@ -93,6 +95,8 @@ module ism_alloc_unit
   assign free_valid[NUM_FREE_SOURCES-1:0] = i_free_valid;
   assign free_page[NUM_FREE_SOURCES-1:0]  = i_free_page;
   assign o_free_ready                     = free_ready[NUM_FREE_SOURCES-1:0];
+  assign o_free_check_valid               = check_valid;
+  assign o_free_check_page                = check_page;
 
   // Page of an allocation, as the write pipeline gives it to the audit
   page_t alloc_page;

@@ -75,6 +75,10 @@ def test_small_drain_start_pop():
     run("small", "drain_start_pop", seed=71)
 
 
+def test_small_full_slots():
+    run("small", "full_slots", seed=73)
+
+
 def test_large_random_traffic():
     run("large", "random_traffic", seed=37, env={"ALLOC_AWAKE": "1", "ALLOC_CYCLES": "5000"})
 
