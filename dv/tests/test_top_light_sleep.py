@@ -167,3 +167,17 @@ def test_top_light_sleep_out_of_reset(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_light_sleep_at_low_load(which):
     run_top(which, __file__, "light_sleep_at_low_load")
+
+
+# The same tests on a build for macros that need two cycles after light sleep before an access
+WAKE_2 = {"ISM_LIGHT_SLEEP_WAKE": 2}
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_light_sleep_out_of_reset_wake_2(which):
+    run_top(which, __file__, "light_sleep_out_of_reset", defines=WAKE_2)
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_light_sleep_at_low_load_wake_2(which):
+    run_top(which, __file__, "light_sleep_at_low_load", defines=WAKE_2)

@@ -230,3 +230,12 @@ async def link_light_sleep(dut):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_link_light_sleep(which):
     run_top(which, __file__, "link_light_sleep")
+
+
+# The same tests on a build for macros that need two cycles after light sleep before an access
+WAKE_2 = {"ISM_LIGHT_SLEEP_WAKE": 2}
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_link_light_sleep_wake_2(which):
+    run_top(which, __file__, "link_light_sleep", defines=WAKE_2)

@@ -409,3 +409,27 @@ def test_top_drain_under_cut_through(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_jumbo_across_banks(which):
     run_top(which, __file__, "jumbo_across_banks")
+
+
+# The same tests on a build for macros that need two cycles after light sleep before an access
+WAKE_2 = {"ISM_LIGHT_SLEEP_WAKE": 2}
+
+
+@pytest.mark.parametrize("which", ["small", "large"])
+def test_top_idle_power_wake_2(which):
+    run_top(which, __file__, "idle_power", defines=WAKE_2)
+
+
+@pytest.mark.parametrize("which", ["small", "large"])
+def test_top_two_bank_line_rate_65_wake_2(which):
+    run_top(which, __file__, "two_bank_line_rate_65", defines=WAKE_2)
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_drain_under_cut_through_wake_2(which):
+    run_top(which, __file__, "drain_under_cut_through", defines=WAKE_2)
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_jumbo_across_banks_wake_2(which):
+    run_top(which, __file__, "jumbo_across_banks", defines=WAKE_2)
