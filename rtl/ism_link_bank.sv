@@ -329,6 +329,7 @@ module ism_link_bank
   // Count idle cycles toward light sleep, by the data banks' rule
   logic sleep;
   logic awake;
+  logic macro_sleep;
   logic activity;
   logic stay_awake;
 
@@ -337,12 +338,13 @@ module ism_link_bank
       fix_valid_r || read_valid_r;
   assign stay_awake = activity || !i_bank_on;
 
-  // Grant an access only once the macro has been out of light sleep for LIGHT_SLEEP_WAKE cycles,
-  // since the macro takes it in the grant cycle
+  // Grant an access only once the bank has been out of light sleep for LIGHT_SLEEP_WAKE cycles. The
+  // macro leaves light sleep one cycle ahead of the bank, in the cycle of the request that wakes
+  // it, so it has been out for as many cycles before the grant cycle, in which it takes the access.
   /* verilator lint_off PINCONNECTEMPTY */
   // The link bank decides and accesses in one cycle, so it needs no flag for the next
   ism_light_sleep #(
-      .AWAKE_LEAST(LIGHT_SLEEP_WAKE + 1)
+      .AWAKE_LEAST(LIGHT_SLEEP_WAKE)
   ) u_light_sleep (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -355,6 +357,7 @@ module ism_link_bank
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_light_sleep = sleep;
+  assign macro_sleep   = sleep && !stay_awake && (i_light_sleep_idle != '0);
 
   // Arbitrate one access per cycle, the scrubber last
   grant_e grant;
@@ -492,7 +495,7 @@ module ism_link_bank
       .i_addr       (memory_index),
       .i_wdata      (memory_wdata),
       .o_rdata      (memory_rdata),
-      .i_light_sleep(sleep),
+      .i_light_sleep(macro_sleep),
       .i_shutdown   (!i_bank_on)
   );
 

@@ -131,9 +131,10 @@ class LinkBench:
         self.sleep = [False] * self.banks
         self.idle_count = [0] * self.banks
         self.sleep_cycles = [0] * self.banks
-        # Cycles out of light sleep, this one included, and the cycles the macro needs before an access
+        # Cycles out of light sleep, this one included, and the cycles the macro needs before an access. The
+        # macro leaves light sleep in the cycle of the request that wakes the bank, one cycle ahead of it.
         self.wake = int(os.environ.get("LINK_WAKE", "1"))
-        self.awake_run = [self.wake + 1] * self.banks
+        self.awake_run = [self.wake] * self.banks
 
         # Requests held by the driver
         self.walk = [None] * self.ports
@@ -293,7 +294,7 @@ class LinkBench:
         self.check_done()
         self.check_events(cycle)
         asleep = self.check_sleep(cycle)
-        waking = [not asleep[bank] and self.awake_run[bank] <= self.wake for bank in range(self.banks)]
+        waking = [not asleep[bank] and self.awake_run[bank] < self.wake for bank in range(self.banks)]
 
         # Memory accesses of this cycle, with the model contents before its writes
         access = []
@@ -708,7 +709,7 @@ class LinkBench:
             if bool(asleep[bank]) != self.sleep[bank]:
                 raise CheckError(f"cycle {cycle} bank {bank}: light sleep {asleep[bank]}, expected {int(self.sleep[bank])}")
             self.sleep_cycles[bank] += asleep[bank]
-            self.awake_run[bank] = 0 if asleep[bank] else min(self.awake_run[bank] + 1, self.wake + 1)
+            self.awake_run[bank] = 0 if asleep[bank] else min(self.awake_run[bank] + 1, self.wake)
             # Busy comes from registers, and a request on its way into a slot wakes its bank as well
             stay = busy[bank] or scrub[bank] or self.requested(bank) or not self.bank_on[bank] or self.sleep_idle == 0
             if stay:

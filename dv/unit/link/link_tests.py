@@ -315,7 +315,7 @@ async def reclaim_share(dut):
 @cocotb.test()
 async def reclaim_share_one_sleep(dut):
     """With a share of 1, a reclaim read of a bank that was in light sleep is taken in its first cycle, and granted
-    once its bank is out of light sleep for the wake time."""
+    in the next once the wake time has passed, which the slot cycle covers at a wake time of 1."""
     bench = LinkBench(dut, cocotb.RANDOM_SEED + 12)
     await bench.start()
     used = {bank: [0, 1] for bank in range(bench.banks)}
@@ -343,7 +343,7 @@ async def reclaim_share_one_sleep(dut):
         if not record.reclaim_ready:
             raise CheckError(f"reclaim read of page {page:#x} not taken in its first cycle")
         bank = bench.split(page)[0]
-        wait = bench.wake if record.asleep[bank] else 0
+        wait = bench.wake - 1 if record.asleep[bank] else 0
         expected_waits.append(wait)
         for _ in range(wait):
             await bench.step()
@@ -356,7 +356,7 @@ async def reclaim_share_one_sleep(dut):
         awake = [other for other in others if not record.asleep[other]]
         if awake:
             raise CheckError(f"banks {awake} left light sleep for reclaim reads of banks {first} and {second}")
-    dut._log.info("reclaim reads taken in their first cycle and granted after the wake time of %d cycles, waits %s",
+    dut._log.info("reclaim reads taken in their first cycle and granted after a wake time of %d cycles, waits %s",
                   bench.wake, bench.reclaim_waits)
     if bench.reclaim_waits != expected_waits:
         raise CheckError(f"reclaim slot head waited {bench.reclaim_waits} with a share of 1, expected {expected_waits}")
@@ -831,19 +831,20 @@ async def light_sleep(dut):
     if not all(asleep):
         raise CheckError(f"banks asleep {asleep} after {idle + 2} idle cycles")
 
-    # A walker read of a sleeping bank is taken into its slot at once, which wakes the bank on its way in,
-    # and granted once the bank has been out of light sleep for the wake time
+    # A walker read of a sleeping bank is taken into its slot at once, which wakes the macro on its way in,
+    # and granted once the macro has been out of light sleep for the wake time, in the next cycle at a wake
+    # time of 1 as on an awake bank
     bench.walk[0] = (bench.page(0, 1), 1)
     await bench.step()
     if not bench.previous.walk_ready & 1 or not bench.previous.asleep[0]:
         raise CheckError("read not taken into its slot, or the bank was awake")
-    for cycle in range(bench.wake):
+    for cycle in range(bench.wake - 1):
         await bench.step()
         if bench.previous.asleep[0] or bench.previous.grants.get(0) is not None:
             raise CheckError(f"bank asleep or granted in cycle {cycle + 1} of its wake time")
     await bench.step()
     if bench.previous.grants.get(0) != ("walk", 0):
-        raise CheckError(f"bank did not grant a slotted read {bench.wake} cycles after leaving light sleep")
+        raise CheckError(f"bank did not grant a slotted read {bench.wake - 1} cycles after leaving light sleep")
     await bench.idle(idle + 4)
 
     # No sleep with the idle time set to zero
