@@ -45,6 +45,11 @@ Free page count width    16             14
 The small build is selected with the define ``ISM_BUILD_SMALL``. Without a
 define you get the large build.
 
+The data and link macros need ``LIGHT_SLEEP_WAKE`` cycles after light sleep
+ends before they take an access. It is 1 unless you build with the define
+``ISM_LIGHT_SLEEP_WAKE`` set to the cycles that your macros need, 1 or more,
+and it applies to either build.
+
 A page ID is ``{bank, index}``, with the bank number in the upper bits and the
 index within the bank (11 bits in the large build, 10 in the small) in the
 lower bits. Queue ``q`` serves egress port ``q / NUM_CLASSES`` and class
@@ -62,6 +67,8 @@ Stream ID width             12       Carried through, not interpreted
 ``INIT_CYCLES``             16       Post-reset initialization, core cycles
 ``BANK_READ_LATENCY``       5        Data bank read, cycles from grant to data
 ``LINK_READ_LATENCY``       2        Link memory read, cycles from grant to data
+``LIGHT_SLEEP_WAKE``        1        Cycles after light sleep ends in which a
+                                     data or link macro takes no access
 Commit margin               512      Pages kept free of pools by the commit check
 =========================== ======== =========================================
 
@@ -1006,15 +1013,19 @@ Port choice, in the cycle before the grant                  0
 Grant register (the walker takes the copy)                  1
 Head-cell read issue, taken by the port's read slot         1
 Read slot, granted with first-cell priority in its bank     1
-Light-sleep exit of the bank, during the read slot cycle    0
+Light-sleep wake of the bank past the read slot cycle       0
 Bank read (``BANK_READ_LATENCY``)                           5
 Cell buffer write                                           1
 Beat register (``o_tx_tdata``)                              1
 Total                                                       10
 =========================================================== ======
 
-A read that enters its slot also wakes its bank from light sleep, so the exit
-costs no cycle of its own. The bank read takes the macro address register, the
+A read that enters its slot also wakes its bank from light sleep, so the first
+cycle of the wake overlaps the slot cycle. The bank decides the read one cycle
+before its macro takes it, so the read leaves the slot once the bank has been
+out of light sleep for ``LIGHT_SLEEP_WAKE`` cycles, and a build with a wake
+time of ``w`` cycles adds ``w - 1`` cycles to this row (none at the default
+of 1). The bank read takes the macro address register, the
 macro read, a register at the bank, a copy of every bank register for each
 group of three ports, and a register at the port after the group's routing.
 The remaining 10 cycles cover waiting for earlier first-cell reads in the same
@@ -1105,6 +1116,30 @@ design and by top-level tests on the small build:
   takes effect, whatever the enqueue and grant traffic. Cycles in which the
   released frames waiting for reclaim are at their mark are not counted,
   because reclaim drains at its own share of link bandwidth.
+
+Power notes
+-----------
+
+Idle data and link banks save power by light sleep and shutdown, as the bank
+registers describe. The clock tree saves power where wide registers are
+clocked only in the cycles in which they load. A register with a load enable
+is placed behind a clock gate, the wrapper ``ism_clock_gate``, with one gate
+for each enable, and synthesis maps the wrapper to the library's integrated
+clock gate. A register whose load enable is written as a choice of the old
+value keeps its value as well, but it is clocked in every cycle.
+
+The table lists the registers of more than 256 bits that change only in some
+cycles, with the large build's bit count.
+
+=========================== ================================ ====== ============================== ===========
+Unit                        Register                         Bits   Loads when                     Clock gated
+=========================== ================================ ====== ============================== ===========
+``ism_bank``                Write data, one for all banks    512    A cell write is issued         No
+``ism_bank_slice``          Bank read register, one a bank   8,192  The bank's macro returns data  No
+``ism_bank_return_group``   Copy of each bank read register, 32,768 The bank returns a read to a   Yes, one
+                            16 a group, 4 groups                    port of the group              gate a copy
+``ism_bank_return_group``   Port read register, 12           6,144  A read returns to the port     No
+=========================== ================================ ====== ============================== ===========
 
 Observation points
 ------------------
@@ -1657,25 +1692,37 @@ Offset          Name                  Type Reset                 Description
 =============== ===================== ==== ===================== ==============================
 
 An awake bank enters light sleep after ``LIGHT_SLEEP_IDLE`` cycles with no
-read request and no write, also when its cache holds free pages. A read that
-its port's read slot takes wakes the bank at once, so the read leaves the slot
-in the next cycle as it would in an awake bank.
-A write is taken in light sleep as in an awake bank. The bank leaves light
-sleep on the next edge, where the registered write reaches the memory, so
-light sleep neither delays a write nor changes the bank that takes it.
+read request and no write, also when its cache holds free pages. It leaves
+light sleep on the edge after a reason to stay awake: a read that its port's
+read slot takes, a write that waited for it, a shutdown, or the setting at 0.
+Its macro takes no access in the ``LIGHT_SLEEP_WAKE`` cycles after that edge.
+The bank decides each access one cycle before its macro takes it, so a read
+that wakes the bank leaves the slot after ``LIGHT_SLEEP_WAKE`` cycles, in the
+next cycle at the default of 1.
+A bank in light sleep, or in a cycle in which a write it takes would reach the
+macro within the wake time, does not raise its write ready, so writes go to
+the awake banks. When no awake bank can take a write, the write waits, the
+power manager raises the write wait of the banks that hold pages, and a
+sleeping bank among them is ready for the write ``LIGHT_SLEEP_WAKE`` cycles
+after the wait is raised.
 
 Each link bank enters and leaves light sleep by the same rule, counting
 cycles with no access of its own, and ``LINK_LIGHT_SLEEP`` shows which link
 banks are in light sleep. With ``LIGHT_SLEEP_IDLE`` at 0 neither data nor link
 banks ever enter light sleep, and a bank that is in light sleep when the
-setting becomes 0 leaves it on the next edge.
+setting becomes 0 leaves it on the next edge and waits out the wake time like
+any other.
 
 A link request wakes its bank in the cycle it arrives, on its way into its
-input slot, and a request waiting in a slot keeps its bank awake. The bank
-is therefore out of light sleep when the slot presents the request one cycle
-later, and light sleep adds no cycle to a link access. While ``RECLAIM_SHARE``
-is 1 (0 acts as 1), each reclaim read is taken into its slot in its first
-cycle and granted in the next, unless its bank is shut down or a write of its
+input slot, and a request waiting in a slot keeps its bank awake. The bank's
+macro leaves light sleep in that cycle, and the bank one cycle later, when the
+slot presents the request. A link bank's macro takes an access in the cycle
+of its grant, so the bank grants nothing until it has been out of light sleep
+for ``LIGHT_SLEEP_WAKE`` cycles, and light sleep adds ``LIGHT_SLEEP_WAKE - 1``
+cycles to a link access that finds its bank asleep (none at the default of 1).
+While ``RECLAIM_SHARE`` is 1 (0 acts as 1), each reclaim read is taken into
+its slot in its first cycle and granted in the next, or that many cycles later
+if its bank was in light sleep, unless its bank is shut down or a write of its
 entry is pending. Only the banks that hold reclaim's slotted reads stay awake
 for reclaim, and a busy reclaim keeps no other link bank out of light sleep.
 A link bank enters light sleep as many cycles after a scrubber write-back as
