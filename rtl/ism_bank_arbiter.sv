@@ -66,8 +66,8 @@ module ism_bank_arbiter
 
   assign stay_awake = request_any || i_keep_awake;
 
-  // Decide an access only after LIGHT_SLEEP_WAKE cycles out of light sleep. The macro takes it one
-  // edge later, when the bank has been out for one more cycle than the macro needs.
+  // Decide an access only after LIGHT_SLEEP_WAKE cycles out of light sleep, this one included. The
+  // macro takes it in the next cycle, once those cycles have passed.
   ism_light_sleep #(
       .AWAKE_LEAST(LIGHT_SLEEP_WAKE)
   ) u_light_sleep (
