@@ -19,7 +19,7 @@ module ism_stats_deltas #(
     output logic [  KINDS-1:0][DELTA_W-1:0] o_delta
 );
 
-  logic [ENTRIES-1:0][KINDS-1:0][DELTA_W-1:0] delta_r;
+  logic [ENTRIES-1:0][KINDS-1:0][DELTA_W-1:0] delta;
   logic [ENTRIES-1:0][KINDS-1:0][  DELTA_W:0] delta_sum;
 
   // Add the events, keeping the carry for the overflow check
@@ -29,22 +29,40 @@ module ism_stats_deltas #(
         if (i_drain && (i_drain_entry == ENTRY_W'(entry))) begin
           delta_sum[entry][kind] = (DELTA_W + 1)'(i_events[entry][kind]);
         end else begin
-          delta_sum[entry][kind] = {1'b0, delta_r[entry][kind]} + (DELTA_W + 1)'(i_events[entry][kind]);
+          delta_sum[entry][kind] = {1'b0, delta[entry][kind]} + (DELTA_W + 1)'(i_events[entry][kind]);
         end
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      delta_r <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
+  // Clock an entry only in a cycle with one of its events, its drain or the reset, since its
+  // deltas stay as they are in every other cycle
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    logic                          load;
+    logic                          entry_clk;
+    logic [KINDS-1:0][DELTA_W-1:0] delta_r;
+
+    assign load = !i_rst_n || (i_events[entry] != '0) ||
+        (i_drain && (i_drain_entry == ENTRY_W'(entry)));
+
+    ism_clock_gate u_clock_gate (
+        .i_clk        (i_clk),
+        .i_enable     (load),
+        .i_test_enable(1'b0),
+        .o_gclk       (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      if (!i_rst_n) begin
+        delta_r <= '0;
+      end else begin
         for (int kind = 0; kind < KINDS; kind++) begin
-          delta_r[entry][kind] <= delta_sum[entry][kind][DELTA_W-1:0];
+          delta_r[kind] <= delta_sum[entry][kind][DELTA_W-1:0];
         end
       end
     end
+
+    assign delta[entry] = delta_r;
   end
 
   // Select the drained entry
@@ -52,7 +70,7 @@ module ism_stats_deltas #(
     o_delta = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (i_drain_entry == ENTRY_W'(entry)) begin
-        o_delta = delta_r[entry];
+        o_delta = delta[entry];
       end
     end
   end

@@ -10,7 +10,8 @@ from sim import build as build_image, run as run_image
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 SOURCES = ["dv/unit/stats/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_csr_pkg.sv", "rtl/ism_check_enable.sv",
-           "rtl/ism_sram_1r1w.sv", "rtl/ism_stats_deltas.sv", "rtl/ism_stats_counter_ram.sv", "rtl/ism_stats.sv"]
+           "rtl/ism_sram_1r1w.sv", "rtl/ism_clock_gate.sv", "rtl/ism_stats_deltas.sv",
+           "rtl/ism_stats_counter_ram.sv", "rtl/ism_stats.sv"]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}}
 
 CASES = [
