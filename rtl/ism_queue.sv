@@ -187,6 +187,7 @@ module ism_queue
   logic                           end_cut_pending;
   logic                           end_taken;
   logic                           end_slot_valid_r;
+  logic                           end_slot_valid_nxt;
   writer_end_t                    end_slot_r;
   stamp_t                         end_stamp_r;
   logic                           end_desc_valid;
@@ -672,13 +673,14 @@ module ism_queue
   assign o_writer_end_ready = !end_slot_valid_r;
   assign end_taken = end_slot_valid_r && !release_hold && !end_cut_pending && end_accept;
 
+  assign end_slot_valid_nxt = (i_writer_end_valid && o_writer_end_ready) ||
+      (end_slot_valid_r && !end_taken);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       end_slot_valid_r <= 1'b0;
-    end else if (i_writer_end_valid && o_writer_end_ready) begin
-      end_slot_valid_r <= 1'b1;
-    end else if (end_taken) begin
-      end_slot_valid_r <= 1'b0;
+    end else begin
+      end_slot_valid_r <= end_slot_valid_nxt;
     end
   end
 

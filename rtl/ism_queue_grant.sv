@@ -175,18 +175,27 @@ module ism_queue_grant
     end
   end
 
-  // Hand each port its own head
+  // Hand each port its own head, selected by class among the port's own queues so that the
+  // index stays within them
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      queue_t queue;
-      queue                  = queue_of(PORT_W'(port), i_deq_class[port]);
-      port_copy[port]        = i_head_copy[queue];
-      port_fetch[port]       = i_head_fetch[queue];
-      port_entry[port]       = i_head_entry[queue];
-      o_walk[port].copy      = final_copy[queue];
+      copy_t      [NUM_CLASSES-1:0] own_copy;
+      class_map_t                   own_fetch;
+      page_t      [NUM_CLASSES-1:0] own_entry;
+      copy_t      [NUM_CLASSES-1:0] own_final_copy;
+      class_map_t                   own_final_bound;
+      own_copy               = i_head_copy[port*NUM_CLASSES+:NUM_CLASSES];
+      own_fetch              = i_head_fetch[port*NUM_CLASSES+:NUM_CLASSES];
+      own_entry              = i_head_entry[port*NUM_CLASSES+:NUM_CLASSES];
+      own_final_copy         = final_copy[port*NUM_CLASSES+:NUM_CLASSES];
+      own_final_bound        = final_bound[port*NUM_CLASSES+:NUM_CLASSES];
+      port_copy[port]        = own_copy[i_deq_class[port]];
+      port_fetch[port]       = own_fetch[i_deq_class[port]];
+      port_entry[port]       = own_entry[i_deq_class[port]];
+      o_walk[port].copy      = own_final_copy[i_deq_class[port]];
       o_walk[port].class_id  = i_deq_class[port];
       o_walk[port].scheduled = i_class_scheduled[i_deq_class[port]];
-      o_walk[port].bound     = final_bound[queue];
+      o_walk[port].bound     = own_final_bound[i_deq_class[port]];
     end
   end
 
