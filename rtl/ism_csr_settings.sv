@@ -61,21 +61,23 @@ module ism_csr_settings
         };
       end
     end else if (word[7]) begin
-      if (32'(word[6:0]) < NUM_QUEUES) begin
-        data = 32'(settings.admit.reservation[queue_t'(word[6:0])]);
+      // Compare every queue and port, so that no index passes the end of its array
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (word[6:0] == 7'(queue)) begin
+          data = 32'(settings.admit.reservation[queue]);
+        end
       end
     end else if (word[7:4] == 4'(SETTING_PORT >> 4)) begin
-      if (32'(word[3:0]) < NUM_PORTS) begin
-        data = {
-          13'b0,
-          settings.port_speed[port_t'(word[3:0])],
-          2'b0,
-          settings.port_max_length[port_t'(word[3:0])]
-        };
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (word[3:0] == 4'(port)) begin
+          data = {13'b0, settings.port_speed[port], 2'b0, settings.port_max_length[port]};
+        end
       end
     end else if (word[7:4] == 4'(SETTING_INGRESS_LIMIT >> 4)) begin
-      if (32'(word[3:0]) < NUM_PORTS) begin
-        data = 32'(settings.admit.ingress_limit[port_t'(word[3:0])]);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (word[3:0] == 4'(port)) begin
+          data = 32'(settings.admit.ingress_limit[port]);
+        end
       end
     end else begin
       case (32'(word))
