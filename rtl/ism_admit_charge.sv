@@ -313,11 +313,16 @@ module ism_admit_charge
   // Decide every copy against its queue
   always_comb begin
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
-      logic admit;
-      logic shared_ok;
-      copy_below[copy] = queue_below[queue_of(port_t'(copy), cell_class)];
-      copy_under[copy] = queue_under[queue_of(port_t'(copy), cell_class)][
-          cell_yellow?COLOR_SELECT_YELLOW : COLOR_SELECT_GREEN];
+      logic                        admit;
+      logic                        shared_ok;
+      logic [NUM_CLASSES-1:0]      own_below;
+      logic [NUM_CLASSES-1:0][1:0] own_under;
+
+      // Select among the copy's own queues, so that the class index stays within them
+      own_below = queue_below[copy*NUM_CLASSES+:NUM_CLASSES];
+      own_under = queue_under[copy*NUM_CLASSES+:NUM_CLASSES];
+      copy_below[copy] = own_below[cell_class];
+      copy_under[copy] = own_under[cell_class][cell_yellow?COLOR_SELECT_YELLOW : COLOR_SELECT_GREEN];
 
       shared_ok = copy_under[copy] && port_open && (!class_scheduled || class_overflow);
       admit = !cell_red && ((class_scheduled && copy_below[copy]) || (!cell_backlog && shared_ok));
