@@ -99,6 +99,8 @@ module ism_admit
   // The shared size is taken from i_shared_limit, which a pending commit can lower
   admit_settings_t                                                           settings_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                                      settings_load;
+  logic                                                                      settings_clk;
 
   // Accounts and returns
   setting_t        [   NUM_QUEUES-1:0]                                       queue_depth;
@@ -118,8 +120,18 @@ module ism_admit
     return (value > sum_t'({SETTING_W{1'b1}})) ? '1 : setting_t'(value);
   endfunction
 
+  // Clock the settings only when they change, which is at a commit
+  assign settings_load = !i_rst_n || (i_settings != settings_r);
+
+  ism_clock_gate u_settings_clock_gate (
+      .i_clk        (i_clk),
+      .i_enable     (settings_load),
+      .i_test_enable(1'b0),
+      .o_gclk       (settings_clk)
+  );
+
   // Register the settings, so a change reaches the thresholds and the charge loop together
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge settings_clk) begin
     if (!i_rst_n) begin
       settings_r <= reset_admit_settings();
     end else begin

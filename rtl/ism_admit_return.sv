@@ -35,6 +35,10 @@ module ism_admit_return
   port_release_t  [ NUM_PORTS-1:0][NUM_TERMS-1:0] port_term;
   port_release_t  [ NUM_PORTS-1:0]                port_release_r;
   port_release_t  [ NUM_PORTS-1:0]                port_release_nxt;
+  logic                                           release_now;
+  logic                                           release_any_r;
+  logic                                           release_load;
+  logic                                           release_clk;
 
   // Register the returns before any sum, since they arrive late from the egress handshake
   always_ff @(posedge i_clk) begin
@@ -93,11 +97,37 @@ module ism_admit_return
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      port_release_r <= '0;
+    end else begin
+      port_release_r <= port_release_nxt;
+    end
+  end
+
+  // Clock the queue sums only in a cycle with a return and in the one after it, since they are
+  // zero in every other cycle
+  assign release_now  = (return_valid_r != '0) || flush_return_valid_r;
+  assign release_load = !i_rst_n || release_now || release_any_r;
+
+  ism_clock_gate u_release_clock_gate (
+      .i_clk        (i_clk),
+      .i_enable     (release_load),
+      .i_test_enable(1'b0),
+      .o_gclk       (release_clk)
+  );
+
+  always_ff @(posedge release_clk) begin
+    if (!i_rst_n) begin
       queue_release_r <= '0;
-      port_release_r  <= '0;
     end else begin
       queue_release_r <= queue_release_nxt;
-      port_release_r  <= port_release_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_any_r <= 1'b0;
+    end else begin
+      release_any_r <= release_now;
     end
   end
 
@@ -155,6 +185,11 @@ module ism_admit_return
       i_flush_return_valid |-> int'(i_flush_return.queue_id) < NUM_QUEUES
       && int'(i_flush_return.src_port) < NUM_PORTS)
   else $error("%m: flush return outside the build");
+
+  a_release_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !release_any_r |-> queue_release_r == '0)
+  else $error("%m: queue release sums held while no return came in");
 `endif
 
 endmodule
