@@ -75,7 +75,7 @@ class Geometry:
         ])
         self.walk = Layout([("copy", self.copy.width), ("class_id", self.class_w), ("scheduled", 1), ("bound", 1)])
         self.writer_end = Layout([
-            ("charged_cells", self.ports * self.cell_count_w), ("head", self.page_w), ("src_port", self.port_w), ("length", LEN_W), ("aborted", 1),
+            ("uncharged_pages", self.cell_count_w), ("charged_cells", self.ports * self.cell_count_w), ("head", self.page_w), ("src_port", self.port_w), ("length", LEN_W), ("aborted", 1),
             ("ingress_cells", self.ports * self.cell_count_w), ("cut", self.ports),
             ("cut_cells", self.ports * self.cell_count_w),
         ])

@@ -34,6 +34,8 @@ class Frame:
         self.ingress = {}
         self.end_ingress = {}
         self.cut = {}
+        # Copies whose charges admission took back at their cut, which the writer end returns none of
+        self.returned = set()
         self.end_at = None
         self.end_state = "none"
         self.notify_cycle = None
@@ -55,6 +57,18 @@ class Frame:
 
     def final_ingress(self, dest):
         return self.end_ingress[dest] if self.cut_through else self.ingress[dest]
+
+    def end_word_fields(self, geo):
+        """Writer end fields as the write pipeline sends them: a copy cut at admission is marked cut and
+        returns no charge."""
+        dests = range(geo.ports)
+        return dict(
+            head=self.head, src_port=self.src, length=self.end_length, aborted=self.end_aborted,
+            ingress_cells=join([0 if d in self.returned else self.end_ingress.get(d, 0) for d in dests],
+                               geo.cell_count_w),
+            cut=sum(1 << d for d in set(self.cut) | self.returned),
+            cut_cells=join([self.cut.get(d, 0) for d in dests], geo.cell_count_w),
+            charged_cells=join([0 if d in self.returned else self.cut.get(d, 0) for d in dests], geo.cell_count_w))
 
     def bound_at(self, cycle, export):
         # A grant in the notice cycle already sees the end; the export one cycle later
@@ -98,6 +112,8 @@ class Bench:
         self.pending_end = None
         self.end_slot = None
         self.expect_notify = None
+        self.admission_cuts = True
+        self.last_removal = None
         self.ct_open = [None] * geo.ports
         self.outstanding = 0
         self.copy_limit = 24 if geo.variant == "formal" else 160
@@ -258,12 +274,7 @@ class Bench:
         dut.i_writer_end_valid.value = int(self.pending_end is not None)
         if self.pending_end is not None:
             frame = self.pending_end
-            dut.i_writer_end.value = geo.writer_end.pack(
-                head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
-                ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                cut=sum(1 << d for d in frame.cut),
-                cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                charged_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
+            dut.i_writer_end.value = geo.writer_end.pack(**frame.end_word_fields(geo))
 
         # Scheduler requests, held until granted
         for port in range(geo.ports):
@@ -376,11 +387,7 @@ class Bench:
         self.end_slot = None
         notice = self.geo.writer_end.unpack(int(dut.o_writer_end_notice.value))
         geo = self.geo
-        want = dict(head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
-                    ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                    cut=sum(1 << d for d in frame.cut),
-                    cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                    charged_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
+        want = dict(frame.end_word_fields(geo), uncharged_pages=0)
         assert notice == want, f"cycle {self.cycle}: notice {notice}, want {want}"
         frame.notify_cycle = self.cycle
         # The records took the end in the cycle before the notice, and its charges come back from then
@@ -620,7 +627,15 @@ class Bench:
 
     def expect_return(self, frame, dest):
         queue = self.geo.queue_of(dest, frame.class_id)
-        charge = (queue, frame.src, cells_of(frame.final_length(dest)), frame.final_ingress(dest))
+        # A removed copy whose writer end is not yet under way is cut at admission, which takes its
+        # charges back there, so the writer end and the owed return that follows it carry none
+        if frame.cut_through and frame.end_state == "waiting" and self.pending_end is not frame \
+                and self.admission_cuts:
+            frame.returned.add(dest)
+        if dest in frame.returned:
+            charge = (queue, frame.src, 0, 0)
+        else:
+            charge = (queue, frame.src, cells_of(frame.final_length(dest)), frame.final_ingress(dest))
         self.expected_returns[charge] += 1
 
     def check_flush(self):
@@ -639,6 +654,7 @@ class Bench:
             self.history[queue].append((self.cycle, "flush", frame.ident, frame.head))
             self.outstanding -= 1
             self.flush_removed += 1
+            self.last_removal = (self.cycle, frame.ident)
             self.expect_return(frame, queue // geo.classes)
             # A copy removed while its writer is active asks the writer to stop charging it
             if frame.cut_through and (frame.end_state in ("waiting", "slot") or frame.notify_cycle is None):
@@ -1608,6 +1624,52 @@ async def flush_bound_copy(dut):
         assert bench.returns_seen == returns + 1, f"round {round_index}: owed charges not returned at the end"
         assert bench.cuts_seen == round_index + 1, f"round {round_index}: {bench.cuts_seen} flush cuts sent"
         await drain_and_calm(bench)
+
+
+@cocotb.test()
+async def flush_meets_writer_end(dut):
+    """Flush removals of a cut-through copy from a cycle well before its writer end to well after it, with
+    the records taking the end in the cycle before, the cycle of and the cycle after the removal. A copy
+    removed before the writer end is sent on is cut at admission and its writer end returns nothing for it,
+    one removed later returns its charges with the writer end or at the removal, and each copy returns
+    exactly once."""
+    bench = Bench(dut, "flush_meets_writer_end")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    offsets = {}
+    for round_index, lead in enumerate(list(range(-4, 14)) * 2):
+        class_id = rng.randrange(geo.classes)
+        dests = [rng.randrange(geo.ports)] if round_index % 2 == 0 else sorted(rng.sample(range(geo.ports), 2))
+        frames = await fill_queue(bench, dests[0], class_id, 1, cut_through=True, dests=dests)
+        frame = frames[0]
+        await quiet(bench, 12)
+        returns = bench.returns_seen
+        cuts = bench.cuts_seen
+        frame.end_at = bench.cycle + lead
+        await bench.flush(geo.queue_of(dests[0], class_id))
+        removal, ident = bench.last_removal
+        assert ident == frame.ident, f"round {round_index}: removed frame {ident}, want {frame.ident}"
+        for _ in range(200):
+            if frame.notify_cycle is not None and bench.returns_seen > returns:
+                break
+            await bench.step()
+        await quiet(bench, 20)
+        # The records take the end in the cycle before its notice
+        offset = removal - (frame.notify_cycle - 1)
+        offsets[offset] = offsets.get(offset, 0) + 1
+        cut = bench.cuts_seen - cuts
+        assert bench.returns_seen == returns + 1, \
+            f"round {round_index}: {bench.returns_seen - returns} returns for one removed copy"
+        assert cut == int(offset <= 0), f"round {round_index}: {cut} cuts for a removal {offset} cycles from the end"
+        dut._log.info("round %d: removal %+d cycles from the end taken, %s, %d cut", round_index, offset,
+                      "returned at admission" if dests[0] in frame.returned else "returned here", cut)
+        await drain_and_calm(bench)
+    unmet = {offset for offset in (-1, 0, 1) if offset not in offsets}
+    assert not unmet, f"no removal {unmet} cycles from the writer end, seen {sorted(offsets.items())}"
+    assert all(not count for count in bench.expected_returns.values()), "expected returns left"
 
 
 @cocotb.test()
