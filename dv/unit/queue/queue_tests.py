@@ -89,6 +89,8 @@ class Walker:
         self.lone_expected = None
         self.lone_seen = False
         self.registered = None
+        self.registered_cut = False
+        self.cut_driven = False
 
 
 class Bench:
@@ -114,6 +116,9 @@ class Bench:
         self.expect_notify = None
         self.admission_cuts = True
         self.last_removal = None
+        # Walkers that end a bound copy before its writer end cut it, as a refusal or a broken chain would
+        self.walker_cuts = False
+        self.walker_cut_takes = []
         self.ct_open = [None] * geo.ports
         self.outstanding = 0
         self.copy_limit = 24 if geo.variant == "formal" else 160
@@ -326,6 +331,22 @@ class Bench:
         self.dut.i_finish_lone.value = join([int(w.state == "finish" and bool(w.lone_expected))
                                              for w in self.walkers], 1)
         self.finish_driven = [w.state == "finish" for w in self.walkers]
+        for walker in self.walkers:
+            walker.cut_driven = walker.state == "finish" and self.walker_cuts and self.writer_live(walker.frame)
+        self.dut.i_finish_cut.value = join([int(w.cut_driven) for w in self.walkers], 1)
+        self.dut.i_finish_src.value = join([w.frame.src if w.state == "finish" else 0 for w in self.walkers],
+                                           self.geo.port_w)
+
+    def writer_live(self, frame):
+        """A walker still sees the writer of its frame, unless the notice reaches it in this cycle."""
+        dut = self.dut
+        if not frame.cut_through or frame.notify_cycle is not None:
+            return False
+        if int(dut.o_writer_end_notify.value):
+            notice = self.geo.writer_end.unpack(int(dut.o_writer_end_notice.value))
+            if notice["head"] == frame.head and notice["src_port"] == frame.src:
+                return False
+        return True
 
     def walk_done(self, walker):
         walker.state = "cool"
@@ -433,6 +454,7 @@ class Bench:
                 assert walker.registered is None, f"cycle {self.cycle}: port {port} finish taken over another"
                 frame = walker.frame
                 walker.registered = frame
+                walker.registered_cut = walker.cut_driven
                 frame.finished += 1
                 if DEBUG_QUEUE is not None:
                     self.dut._log.info("cycle %d: finish of frame %d on port %d", self.cycle, frame.ident, port)
@@ -454,6 +476,11 @@ class Bench:
             if taken >> port & 1:
                 assert walker.registered is not None, f"cycle {self.cycle}: port {port} finish selected twice"
                 walker.registered.state_ended += 1
+                if walker.registered_cut:
+                    frame = walker.registered
+                    self.cut_expect.append((self.cycle + 1, frame.src, port, frame.head, True))
+                    self.expect_return(frame, port)
+                    self.walker_cut_takes.append((self.cycle, frame.ident, port))
                 walker.registered = None
         if int(dut.drop_slot_valid_r.value) and int(dut.drop_slot_ready.value) and \
                 not int(dut.drop_slot_direct_r.value):
@@ -1593,6 +1620,66 @@ async def flush_multicast_reader(dut):
         await quiet(bench, 40)
         assert frame.released, f"round {round_index}: frame not released after its last reader"
         await drain_and_calm(bench)
+
+
+@cocotb.test()
+async def walker_cut_meets_writer_end(dut):
+    """A walker ends a cut-through copy before its writer end, from well before the records take that end to
+    after it. A finish raised while the walker still sees the writer cuts its copy and holds the writer end
+    back until the frame state took it, the cut goes on towards admission, and the copy owes exactly one
+    return: none if admission took its charges back at the cut, its charges otherwise. A finish raised
+    once the notice reached the walker is an ordinary finish."""
+    bench = Bench(dut, "walker_cut_meets_writer_end")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    bench.walker_cuts = True
+    offsets = {}
+    for round_index, lead in enumerate(range(-12, 10)):
+        class_id = rng.randrange(geo.classes)
+        port = rng.randrange(geo.ports)
+        dests = [port] if round_index % 2 == 0 else sorted({port, (port + 1) % geo.ports})
+        frames = await fill_queue(bench, port, class_id, 1, cut_through=True, dests=dests)
+        frame = frames[0]
+        await quiet(bench, 10)
+        bench.hold_walkers = True
+        bench.requests[port] = class_id
+        bench.aimed[port] = True
+        walker = bench.walkers[port]
+        while walker.state != "busy" or walker.frame is not frame or not walker.lone_seen:
+            await bench.step()
+        bench.aimed[port] = False
+        returns = bench.returns_seen
+        cuts = bench.cuts_seen
+        takes = len(bench.walker_cut_takes)
+        frame.end_at = bench.cycle + max(lead, 0)
+        bench.hold_walkers = False
+        walker.finish_at = bench.cycle + max(-lead, 0)
+        while frame.end_state != "accepted" or walker.state != "idle" or walker.registered is not None:
+            await bench.step()
+        await quiet(bench, 30)
+        cut = len(bench.walker_cut_takes) - takes
+        if cut:
+            take = bench.walker_cut_takes[-1][0]
+            offset = take - (frame.notify_cycle - 1)
+            assert offset < 0, f"round {round_index}: walker cut taken {offset} cycles from the writer end"
+        else:
+            offset = None
+        offsets[offset] = offsets.get(offset, 0) + 1
+        assert bench.cuts_seen - cuts == cut, f"round {round_index}: {bench.cuts_seen - cuts} cuts sent, {cut} taken"
+        assert bench.returns_seen - returns == cut, \
+            f"round {round_index}: {bench.returns_seen - returns} returns for {cut} walker cuts"
+        dut._log.info("round %d: writer end %+d cycles after the finish, %s", round_index, lead,
+                      f"cut taken {offset} cycles before the records took the end, "
+                      f"{'returned at admission' if port in frame.returned else 'returned here'}"
+                      if cut else "ordinary finish")
+        await drain_and_calm(bench)
+    bench.walker_cuts = False
+    assert None in offsets and -1 in offsets and any(offset is not None and offset < -2 for offset in offsets), \
+        f"walker cuts did not reach the writer end, seen {sorted(offsets.items(), key=str)}"
+    assert all(not count for count in bench.expected_returns.values()), "expected returns left"
 
 
 @cocotb.test()
