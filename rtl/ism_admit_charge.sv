@@ -106,7 +106,7 @@ module ism_admit_charge
   cell_count_t  [ NUM_PORTS-1:0]                stored_r;
   cell_count_t  [ NUM_PORTS-1:0]                stored_nxt;
   cell_count_t                                  last_stored_prior_r;
-  logic                                         last_placed_r;
+  logic                                         last_first_r;
   cell_count_t                                  last_stored_after;
   cell_count_t                                  port_stored;
   cell_count_t                                  cut_cells;
@@ -198,7 +198,7 @@ module ism_admit_charge
 
   // Count the last cell's charges per copy, written to its port's context in this cycle
   always_comb begin
-    last_stored_after = last_stored_prior_r + cell_count_t'(last_placed_r);
+    last_stored_after = last_stored_prior_r + cell_count_t'(copies_r != '0);
     for (int copy = 0; copy < NUM_PORTS; copy++) begin
       last_queue_after[copy] = last_cells_r[copy] + cell_count_t'(last_charge_r[copy]);
       last_ingress_after[copy] = last_prior_r[copy] + cell_count_t'(last_shared_r[copy]);
@@ -471,11 +471,12 @@ module ism_admit_charge
   end
 
   // Keep the copies that still pay for the frame of each port, which a refusal keeps and a cut
-  // taken at admission drops, also after the frame's last cell
+  // taken at admission drops, also after the frame's last cell. The copies of a first cell are
+  // taken from the decision register, to keep the charge loop's load down.
   always_comb begin
     paying_nxt = paying_r;
-    if (i_cell_valid && i_cell_first) begin
-      paying_nxt[i_cell_port] = take;
+    if (last_valid_r && last_first_r) begin
+      paying_nxt[last_port_r] = copies_r;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -544,7 +545,7 @@ module ism_admit_charge
     cut_src_r           <= i_flush_cut_src;
     cut_dest_r          <= i_flush_cut_dest;
     last_stored_prior_r <= i_cell_first ? '0 : port_stored;
-    last_placed_r       <= i_cell_valid && (take != '0);
+    last_first_r        <= i_cell_first;
     cut_out_src_r       <= cut_src_r;
     cut_out_dest_r      <= cut_dest_r;
     cut_uncharged_r     <= cut_orphan ? cut_stored : '0;
