@@ -39,6 +39,8 @@ class Frame:
         self.ingress = {}
         self.end_ingress = {}
         self.cut = {}
+        # Copies whose charges admission took back at their cut, which the writer end returns none of
+        self.returned = set()
         self.end_at = None
         self.end_state = "none"
         self.notify_cycle = None
@@ -61,6 +63,18 @@ class Frame:
     def final_ingress(self, dest):
         return self.end_ingress[dest] if self.cut_through else self.ingress[dest]
 
+    def end_word_fields(self, geo):
+        """Writer end fields as the write pipeline sends them: a copy cut at admission is marked cut and
+        returns no charge."""
+        dests = range(geo.ports)
+        return dict(
+            head=self.head, src_port=self.src, length=self.end_length, aborted=self.end_aborted,
+            ingress_cells=join([0 if d in self.returned else self.end_ingress.get(d, 0) for d in dests],
+                               geo.cell_count_w),
+            cut=sum(1 << d for d in set(self.cut) | self.returned),
+            cut_cells=join([self.cut.get(d, 0) for d in dests], geo.cell_count_w),
+            charged_cells=join([0 if d in self.returned else self.cut.get(d, 0) for d in dests], geo.cell_count_w))
+
     def bound_at(self, cycle, export):
         # A grant in the notice cycle already sees the end; the export one cycle later
         if not self.cut_through:
@@ -80,6 +94,8 @@ class Walker:
         self.lone_expected = None
         self.lone_seen = False
         self.registered = None
+        self.registered_cut = False
+        self.cut_driven = False
 
 
 class Bench:
@@ -103,6 +119,11 @@ class Bench:
         self.pending_end = None
         self.end_slot = None
         self.expect_notify = None
+        self.admission_cuts = True
+        self.last_removal = None
+        # Walkers that end a bound copy before its writer end cut it, as a refusal or a broken chain would
+        self.walker_cuts = False
+        self.walker_cut_takes = []
         self.ct_open = [None] * geo.ports
         self.outstanding = 0
         self.copy_limit = 24 if geo.variant == "formal" else 160
@@ -263,12 +284,7 @@ class Bench:
         dut.i_writer_end_valid.value = int(self.pending_end is not None)
         if self.pending_end is not None:
             frame = self.pending_end
-            dut.i_writer_end.value = geo.writer_end.pack(
-                head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
-                ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                cut=sum(1 << d for d in frame.cut),
-                cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                charged_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
+            dut.i_writer_end.value = geo.writer_end.pack(**frame.end_word_fields(geo))
 
         # Scheduler requests, held until granted
         for port in range(geo.ports):
@@ -320,6 +336,22 @@ class Bench:
         self.dut.i_finish_lone.value = join([int(w.state == "finish" and bool(w.lone_expected))
                                              for w in self.walkers], 1)
         self.finish_driven = [w.state == "finish" for w in self.walkers]
+        for walker in self.walkers:
+            walker.cut_driven = walker.state == "finish" and self.walker_cuts and self.writer_live(walker.frame)
+        self.dut.i_finish_cut.value = join([int(w.cut_driven) for w in self.walkers], 1)
+        self.dut.i_finish_src.value = join([w.frame.src if w.state == "finish" else 0 for w in self.walkers],
+                                           self.geo.port_w)
+
+    def writer_live(self, frame):
+        """A walker still sees the writer of its frame, unless the notice reaches it in this cycle."""
+        dut = self.dut
+        if not frame.cut_through or frame.notify_cycle is not None:
+            return False
+        if int(dut.o_writer_end_notify.value):
+            notice = self.geo.writer_end.unpack(int(dut.o_writer_end_notice.value))
+            if notice["head"] == frame.head and notice["src_port"] == frame.src:
+                return False
+        return True
 
     def walk_done(self, walker):
         walker.state = "cool"
@@ -381,11 +413,7 @@ class Bench:
         self.end_slot = None
         notice = self.geo.writer_end.unpack(int(dut.o_writer_end_notice.value))
         geo = self.geo
-        want = dict(head=frame.head, src_port=frame.src, length=frame.end_length, aborted=frame.end_aborted,
-                    ingress_cells=join([frame.end_ingress.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                    cut=sum(1 << d for d in frame.cut),
-                    cut_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w),
-                    charged_cells=join([frame.cut.get(d, 0) for d in range(geo.ports)], geo.cell_count_w))
+        want = dict(frame.end_word_fields(geo), uncharged_pages=0)
         assert notice == want, f"cycle {self.cycle}: notice {notice}, want {want}"
         frame.notify_cycle = self.cycle
         # The records took the end in the cycle before the notice, and its charges come back from then
@@ -431,6 +459,7 @@ class Bench:
                 assert walker.registered is None, f"cycle {self.cycle}: port {port} finish taken over another"
                 frame = walker.frame
                 walker.registered = frame
+                walker.registered_cut = walker.cut_driven
                 frame.finished += 1
                 if DEBUG_QUEUE is not None:
                     self.dut._log.info("cycle %d: finish of frame %d on port %d", self.cycle, frame.ident, port)
@@ -452,6 +481,11 @@ class Bench:
             if taken >> port & 1:
                 assert walker.registered is not None, f"cycle {self.cycle}: port {port} finish selected twice"
                 walker.registered.state_ended += 1
+                if walker.registered_cut:
+                    frame = walker.registered
+                    self.cut_expect.append((self.cycle + 1, frame.src, port, frame.head, True))
+                    self.expect_return(frame, port)
+                    self.walker_cut_takes.append((self.cycle, frame.ident, port))
                 walker.registered = None
         if int(dut.drop_slot_valid_r.value) and int(dut.drop_slot_ready.value) and \
                 not int(dut.drop_slot_direct_r.value):
@@ -636,7 +670,15 @@ class Bench:
 
     def expect_return(self, frame, dest):
         queue = self.geo.queue_of(dest, frame.class_id)
-        charge = (queue, frame.src, cells_of(frame.final_length(dest)), frame.final_ingress(dest))
+        # A removed copy whose writer end is not yet under way is cut at admission, which takes its
+        # charges back there, so the writer end and the owed return that follows it carry none
+        if frame.cut_through and frame.end_state == "waiting" and self.pending_end is not frame \
+                and self.admission_cuts:
+            frame.returned.add(dest)
+        if dest in frame.returned:
+            charge = (queue, frame.src, 0, 0)
+        else:
+            charge = (queue, frame.src, cells_of(frame.final_length(dest)), frame.final_ingress(dest))
         self.expected_returns[charge] += 1
 
     def check_flush(self):
@@ -655,6 +697,7 @@ class Bench:
             self.history[queue].append((self.cycle, "flush", frame.ident, frame.head))
             self.outstanding -= 1
             self.flush_removed += 1
+            self.last_removal = (self.cycle, frame.ident)
             self.expect_return(frame, queue // geo.classes)
             # A copy removed while its writer is active asks the writer to stop charging it
             if frame.cut_through and (frame.end_state in ("waiting", "slot") or frame.notify_cycle is None):
@@ -1598,6 +1641,66 @@ async def flush_multicast_reader(dut):
 
 
 @cocotb.test()
+async def walker_cut_meets_writer_end(dut):
+    """A walker ends a cut-through copy before its writer end, from well before the records take that end to
+    after it. A finish raised while the walker still sees the writer cuts its copy and holds the writer end
+    back until the frame state took it, the cut goes on towards admission, and the copy owes exactly one
+    return: none if admission took its charges back at the cut, its charges otherwise. A finish raised
+    once the notice reached the walker is an ordinary finish."""
+    bench = Bench(dut, "walker_cut_meets_writer_end")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    bench.walker_cuts = True
+    offsets = {}
+    for round_index, lead in enumerate(range(-12, 10)):
+        class_id = rng.randrange(geo.classes)
+        port = rng.randrange(geo.ports)
+        dests = [port] if round_index % 2 == 0 else sorted({port, (port + 1) % geo.ports})
+        frames = await fill_queue(bench, port, class_id, 1, cut_through=True, dests=dests)
+        frame = frames[0]
+        await quiet(bench, 10)
+        bench.hold_walkers = True
+        bench.requests[port] = class_id
+        bench.aimed[port] = True
+        walker = bench.walkers[port]
+        while walker.state != "busy" or walker.frame is not frame or not walker.lone_seen:
+            await bench.step()
+        bench.aimed[port] = False
+        returns = bench.returns_seen
+        cuts = bench.cuts_seen
+        takes = len(bench.walker_cut_takes)
+        frame.end_at = bench.cycle + max(lead, 0)
+        bench.hold_walkers = False
+        walker.finish_at = bench.cycle + max(-lead, 0)
+        while frame.end_state != "accepted" or walker.state != "idle" or walker.registered is not None:
+            await bench.step()
+        await quiet(bench, 30)
+        cut = len(bench.walker_cut_takes) - takes
+        if cut:
+            take = bench.walker_cut_takes[-1][0]
+            offset = take - (frame.notify_cycle - 1)
+            assert offset < 0, f"round {round_index}: walker cut taken {offset} cycles from the writer end"
+        else:
+            offset = None
+        offsets[offset] = offsets.get(offset, 0) + 1
+        assert bench.cuts_seen - cuts == cut, f"round {round_index}: {bench.cuts_seen - cuts} cuts sent, {cut} taken"
+        assert bench.returns_seen - returns == cut, \
+            f"round {round_index}: {bench.returns_seen - returns} returns for {cut} walker cuts"
+        dut._log.info("round %d: writer end %+d cycles after the finish, %s", round_index, lead,
+                      f"cut taken {offset} cycles before the records took the end, "
+                      f"{'returned at admission' if port in frame.returned else 'returned here'}"
+                      if cut else "ordinary finish")
+        await drain_and_calm(bench)
+    bench.walker_cuts = False
+    assert None in offsets and -1 in offsets and any(offset is not None and offset < -2 for offset in offsets), \
+        f"walker cuts did not reach the writer end, seen {sorted(offsets.items(), key=str)}"
+    assert all(not count for count in bench.expected_returns.values()), "expected returns left"
+
+
+@cocotb.test()
 async def flush_bound_copy(dut):
     """A flush removes a cut-through copy whose writer is still active: its charges come back once the writer
     ends, and the frame is released only after the writer and the other copies are done."""
@@ -1626,6 +1729,52 @@ async def flush_bound_copy(dut):
         assert bench.returns_seen == returns + 1, f"round {round_index}: owed charges not returned at the end"
         assert bench.cuts_seen == round_index + 1, f"round {round_index}: {bench.cuts_seen} flush cuts sent"
         await drain_and_calm(bench)
+
+
+@cocotb.test()
+async def flush_meets_writer_end(dut):
+    """Flush removals of a cut-through copy from a cycle well before its writer end to well after it, with
+    the records taking the end in the cycle before, the cycle of and the cycle after the removal. A copy
+    removed before the writer end is sent on is cut at admission and its writer end returns nothing for it,
+    one removed later returns its charges with the writer end or at the removal, and each copy returns
+    exactly once."""
+    bench = Bench(dut, "flush_meets_writer_end")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.schedule_on = False
+    bench.enqueue_on = False
+    offsets = {}
+    for round_index, lead in enumerate(list(range(-4, 14)) * 2):
+        class_id = rng.randrange(geo.classes)
+        dests = [rng.randrange(geo.ports)] if round_index % 2 == 0 else sorted(rng.sample(range(geo.ports), 2))
+        frames = await fill_queue(bench, dests[0], class_id, 1, cut_through=True, dests=dests)
+        frame = frames[0]
+        await quiet(bench, 12)
+        returns = bench.returns_seen
+        cuts = bench.cuts_seen
+        frame.end_at = bench.cycle + lead
+        await bench.flush(geo.queue_of(dests[0], class_id))
+        removal, ident = bench.last_removal
+        assert ident == frame.ident, f"round {round_index}: removed frame {ident}, want {frame.ident}"
+        for _ in range(200):
+            if frame.notify_cycle is not None and bench.returns_seen > returns:
+                break
+            await bench.step()
+        await quiet(bench, 20)
+        # The records take the end in the cycle before its notice
+        offset = removal - (frame.notify_cycle - 1)
+        offsets[offset] = offsets.get(offset, 0) + 1
+        cut = bench.cuts_seen - cuts
+        assert bench.returns_seen == returns + 1, \
+            f"round {round_index}: {bench.returns_seen - returns} returns for one removed copy"
+        assert cut == int(offset <= 0), f"round {round_index}: {cut} cuts for a removal {offset} cycles from the end"
+        dut._log.info("round %d: removal %+d cycles from the end taken, %s, %d cut", round_index, offset,
+                      "returned at admission" if dests[0] in frame.returned else "returned here", cut)
+        await drain_and_calm(bench)
+    unmet = {offset for offset in (-1, 0, 1) if offset not in offsets}
+    assert not unmet, f"no removal {unmet} cycles from the writer end, seen {sorted(offsets.items())}"
+    assert all(not count for count in bench.expected_returns.values()), "expected returns left"
 
 
 @cocotb.test()
