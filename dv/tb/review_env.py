@@ -221,7 +221,8 @@ class ReviewModel(MmuModel):
         queue[copy.frame.src].popleft()
         copy.delivered = True
         self.sent[copy.queue] += 1
-        self._copy_ended(copy, last_cycle, cells_of(len(prefix)))
+        # The walker may have read every cell up to the broken link, more than it sent
+        self._copy_ended(copy, last_cycle, cells)
         delivery = Delivery(copy, grant, first_cycle, last_cycle)
         self.deliveries.append(delivery)
         self.bump("delivered")
