@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import ClassProfile, ModelError, queue_of  # noqa: E402
 from model.admission import DECISION_LAG, Band  # noqa: E402
 from model.geometry import BEATS_PER_CELL, CELL_BYTES, MAX_FRAME_LEN, cells_of  # noqa: E402
-from model.mmu import cut_return_cycles  # noqa: E402
+from model.mmu import WRITER_END_CYCLES, cut_return_cycles  # noqa: E402
 from model.pages import Injection  # noqa: E402
 from tb.admission import apply_settings, check_accounts, check_idle_accounts, hold_ports, register, \
     settings_with  # noqa: E402
@@ -31,6 +31,10 @@ BROKEN_AT = 5
 FITTING_CELLS = RESERVED - 8
 SETTLE = 4 * DECISION_LAG
 IRQ_LIMIT = 2_000
+DELIVERY_LIMIT = 10_000
+
+# Longest time a released frame's pages are outside both the charges and U, by build
+RELEASE_GAP = {"large": 28, "small": 19}
 
 
 async def pause_at(env, spec, cells, limit=200_000):
@@ -50,6 +54,31 @@ async def pause_at(env, spec, cells, limit=200_000):
     frame = env.model.rx[spec.src]
     env.log.info("frame of stream 0x%03x paused at %d beats (%d cells)", spec.stream, frame.beats, cells)
     return frame
+
+
+async def uncharged_after_writer_end(env, label, frame_end):
+    """Read UNCHARGED_PAGES and SHARED_USE once the writer end and the release gap after it have passed. The pages
+    of a frame left with no paying copy count in U from its cut on, and as a released frame's after the writer
+    end, so they must be in both. Reclaim frees pages during the reads, so the model takes the allocated pages
+    before and after them."""
+    await env.cycles(frame_end + WRITER_END_CYCLES + RELEASE_GAP[env.geometry.name] - env.cycle())
+    model = env.model
+    accounts = model.accounts
+    before = env.allocated_pages()
+    uncharged = await register(env, "UNCHARGED_PAGES") & 0xFFFF
+    shared = await register(env, "SHARED_USE") & 0xFFFF
+    after = env.allocated_pages()
+    cycle = env.cycle()
+    reserved = sum(min(high, limit) for high, limit in zip(accounts.queue_high, model.settings.reservation))
+    low = max(0, after - accounts.pages_high - accounts.unpaid(cycle))
+    high = before - accounts.pages_low + accounts.freed_early(cycle)
+    env.log.info("%s: UNCHARGED_PAGES %d and SHARED_USE %d from %d cycles after the last beat, %d to %d pages "
+                 "allocated", label, uncharged, shared, env.cycle() - frame_end, before, after)
+    if not low <= uncharged <= high:
+        env.defer(f"{label}: UNCHARGED_PAGES {uncharged} after the writer end, model {low} to {high}")
+    if shared < after - reserved - accounts.unpaid(cycle):
+        env.defer(f"{label}: SHARED_USE {shared} after the writer end, below the {after} allocated pages less the "
+                  f"reserved parts {reserved}")
 
 
 def check_value(env, label, name, value, band):
@@ -145,7 +174,7 @@ async def send_fitting(env, src, port, queue, label):
     hold_ports(env, [])
     waited = 0
     while not [d for d in env.model.deliveries[mark:] if d.copy.frame.user.stream == spec.stream]:
-        if waited > 40_000:
+        if waited > DELIVERY_LIMIT:
             env.defer(f"{label}: the scheduled frame of {FITTING_CELLS} cells within the reservation of queue "
                       f"{queue} was not delivered, DEPTH read {depth} with it queued")
             return False
@@ -211,7 +240,8 @@ async def cut_copy_flush_reservation(dut):
     # The rest of the frame is taken without a page, and the writer ends with its last beat
     before = len(env.pages.alloc_log)
     env.resume(spec)
-    await env.wait_for(lambda: env.model.rx[src] is None, 200_000, "rest of the frame taken", step=16)
+    await env.wait_for(lambda: env.model.rx[src] is None, 200_000, "rest of the frame taken", step=1)
+    await uncharged_after_writer_end(env, label, env.cycle())
     await env.cycles(SETTLE)
     late = len(env.pages.alloc_log) - before
     if late:
