@@ -297,13 +297,18 @@ class Accounts:
 
     # Pages charged to at least one queue, per frame the longest charge of its live copies
     def set_frame_pages(self, frame, low, high, ended=None):
+        """Set a frame's charged pages, and return the record of the pages that lost their last paying copy, whose
+        end a caller may move later."""
         # Pages that lose their last paying copy may stay out of U for a while
+        entry = None
         if ended is not None and high < frame.pages_high:
-            self.unpaid_log.append((ended, frame.pages_high - high))
+            entry = [ended, frame.pages_high - high]
+            self.unpaid_log.append(entry)
         self.pages_low += low - frame.pages_low
         self.pages_high += high - frame.pages_high
         frame.pages_low = low
         frame.pages_high = high
+        return entry
 
     def idle(self):
         return not any(self.queue_high) and not any(self.ingress_high) and not self.pages_high

@@ -1,6 +1,7 @@
 # Transaction-level reference model of the memory manager
 
 import logging
+import math
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -82,6 +83,7 @@ class Frame:
     pages_low: int = 0
     pages_high: int = 0
     early_frees: list | None = None
+    unpaid_entry: list | None = None
 
     @property
     def cells_seen(self):
@@ -108,6 +110,7 @@ class Copy:
     flush_open: bool = False
     cut_known: int | None = None
     cut_due: int | None = None
+    cut_cycles: int = 0
     lingering: list = field(default_factory=list)
 
     @property
@@ -462,7 +465,7 @@ class MmuModel:
         high = max((charge.cells for charge in live), default=0)
         low = max((charge.cells if charge.sure else charge.floor for charge in live), default=0)
         ended = self.now + DECISION_LAG if ended is None else ended
-        self.accounts.set_frame_pages(frame, low, high, ended)
+        return self.accounts.set_frame_pages(frame, low, high, ended)
 
     def _bad_frame(self, frame, cycle):
         if frame.cut_through:
@@ -518,8 +521,12 @@ class MmuModel:
         writer_end = self.now + WRITER_END_CYCLES
         for copy in frame.copies:
             if copy.cut_due is not None and self.now < copy.cut_due:
+                # A lone walker's finish, which the writer end waits behind, comes by the writer end
+                if copy.cut_due == math.inf:
+                    copy.cut_due = writer_end + copy.cut_cycles
+                    self._bound_unpaid(frame, copy)
                 for entry in copy.lingering:
-                    entry.due = max(entry.due, writer_end)
+                    entry.due = max(min(entry.due, copy.cut_due), writer_end)
         if frame.early_frees is not None:
             frame.early_frees[1] = writer_end + UNCHARGED_DELAY
         for copy in frame.copies:
@@ -906,23 +913,42 @@ class MmuModel:
         self._cut(copy, cycle, cut_return_cycles(self.geometry, "flush"))
         self._stop_writer(frame)
 
-    def _cut(self, copy, known, cycles):
+    def _cut(self, copy, known, cycles, open_ended=False):
         """A cut-through copy ended while its writer is active, by a cut request no later than a cycle.
 
         The cut returns every charge of the copy within the given cycles of the request, the cells admitted while it
         was on its way included. The model sees neither the request nor the decisions, so the charges leave the low
         bounds at once and the high bounds when they are due. The frame's pages count in U within the same time when
-        no copy pays for them any more.
+        no copy pays for them any more. An open-ended cut has no due cycle until the testbench gives a bound on its
+        request or the writer ends.
         """
         frame = copy.frame
         charge = copy.charge
         copy.cut_known = known
-        copy.cut_due = known + cycles
+        copy.cut_cycles = cycles
+        copy.cut_due = math.inf if open_ended else known + cycles
         if charge is not None and charge.live:
             copy.lingering.append(self.accounts.cut(charge, known, copy.cut_due))
-        self._update_pages(frame, known + max(0, cycles - UNCHARGED_DELAY))
+        entry = self._update_pages(frame, copy.cut_due - min(cycles, UNCHARGED_DELAY))
+        if entry is not None and open_ended:
+            frame.unpaid_entry = entry
         self.bump("copies_cut")
         self.version += 1
+
+    def walker_finished(self, frame, cycle):
+        """The walker of a lone cut copy of a frame raised its finish by a cycle, as the testbench sees from its last
+        free and its last beat."""
+        for copy in frame.copies:
+            if copy.cut_due == math.inf:
+                copy.cut_due = cycle + copy.cut_cycles
+                for entry in copy.lingering:
+                    entry.due = copy.cut_due
+                self._bound_unpaid(frame, copy)
+        self.version += 1
+
+    def _bound_unpaid(self, frame, copy):
+        if frame.unpaid_entry is not None and frame.unpaid_entry[0] == math.inf:
+            frame.unpaid_entry[0] = copy.cut_due - min(copy.cut_cycles, UNCHARGED_DELAY)
 
     def _charge_on_the_way(self, copy, cycle):
         # A cell that admission decides before the cut arrives is charged and comes back with the cut
@@ -1021,19 +1047,21 @@ class MmuModel:
         """A copy has left after its walker read this many cells of it.
 
         A cut-through copy that its walker ends while the writer is active is cut. The model takes the walker's
-        finish, the cut request, to be raised by the copy's last beat. A finish waits one cycle more for each
-        removal of a running flush whose writer is active. The writer stops storing once this was its last copy.
+        finish, the cut request, to be raised by the copy's last beat, except for a walker that may be lone. That
+        one raises its finish only once its last free has passed the allocator's free port, which the specification
+        does not bound. A finish waits one cycle more for each removal of a running flush whose writer is active.
+        The writer stops storing once this was its last copy.
         """
         frame = copy.frame
         if not (frame.cut_through and not frame.ended_copies):
             self._release(copy, cycle)
             return
+        paid = any(charge.live for charge in frame.charges if charge is not copy.charge)
         removals = sum(1 for flush in self.flushing.values() for other in flush.copies + flush.opened
                        if other.frame.cut_through and not other.frame.ended_copies)
-        self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals)
+        self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals, open_ended=not paid)
 
         # A lone walker may have freed the pages it read but the head, which count as uncharged until the writer end
-        paid = any(charge.live for charge in frame.charges)
         if not paid and cells > 1:
             frame.early_frees = [cells - 1, None]
             self.accounts.early_frees.append(frame.early_frees)
