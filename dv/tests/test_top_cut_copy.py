@@ -32,6 +32,7 @@ FITTING_CELLS = RESERVED - 8
 SETTLE = 4 * DECISION_LAG
 IRQ_LIMIT = 2_000
 DELIVERY_LIMIT = 10_000
+FREE_WAIT = 400
 
 # Longest time a released frame's pages are outside both the charges and U, by build
 RELEASE_GAP = {"large": 28, "small": 19}
@@ -277,7 +278,7 @@ async def cut_copy_link_error_reservation(dut):
     depth = await register(env, "DEPTH", queue)
     check_value(env, "before the walk", f"DEPTH of queue {queue}", depth, env.model.depth(queue))
 
-    # The walker stops at the broken link while the writer is active, which cuts the copy at its last beat
+    # The walker stops at the broken link while the writer is active, which cuts the copy
     ends = []
     env.tx_listeners.append(lambda delivery: delivery.copy.frame is frame and ends.append(delivery))
     hold_ports(env, [])
@@ -286,10 +287,25 @@ async def cut_copy_link_error_reservation(dut):
     end = ends[0]
     if not end.copy.delivered or env.model.rx[src] is not frame:
         env.fail(f"{label}: the walk did not end while the writer was active")
-    depth, start = await depth_at(env, queue, end.last_cycle + cut_return_cycles(env.geometry, "walker"))
+
+    # A lone walker raises its finish once its last free has passed the free port, so the cut is timed from the
+    # later of its last beat and its free of the last page before the broken one
+    stored = [page for _, page in env.pages.alloc_log[mark:mark + BROKEN_AT]]
+    behind = set(stored[1:])
+    freed = {}
+    waited = 0
+    while not behind <= set(freed) and waited < FREE_WAIT:
+        await env.edge
+        waited += 1
+        freed = {page: cycle for cycle, source, page in env.pages.free_log if source == port and page in behind}
+    if not behind <= set(freed):
+        env.defer(f"{label}: the lone walker freed {len(freed)} of the {len(behind)} pages behind it")
+    request = max([end.last_cycle] + list(freed.values()))
+    env.model.walker_finished(frame, request)
+    depth, start = await depth_at(env, queue, request + cut_return_cycles(env.geometry, "walker"))
     env.model.advance(start)
-    check_value(env, f"{label}, {start - end.last_cycle} cycles after the last beat", f"DEPTH of queue {queue}",
-                depth, env.model.depth(queue))
+    check_value(env, f"{label}, {start - request} cycles after the later of the last beat at {end.last_cycle} and "
+                f"the last free", f"DEPTH of queue {queue}", depth, env.model.depth(queue))
     await compare_accounts(env, f"{label}, writer active", queue)
 
     # The reservation is free again for a scheduled frame
