@@ -1026,8 +1026,10 @@ Tests
        are compared with the model while the writer is still active. A
        scheduled frame of 120 cells from another port must then be admitted
        to the queue and leave whole. The rest of the large frame is taken
-       without a page, and every account and the page total read zero at
-       the end.
+       without a page, and from the writer end plus the released-frame gap
+       (28 cycles) ``UNCHARGED_PAGES`` and ``SHARED_USE`` must still hold the
+       frame's pages not yet freed. Every account and the page total read
+       zero at the end.
      - none
      - large
      - fixed per test
@@ -1036,10 +1038,12 @@ Tests
        link of cell 5 is written with a double-bit error through
        ``LINK_INJECT.NEXT_CHAIN``, the source is paused at cell 100, and the
        held port is then released. ``DEPTH`` is read from the cut-return
-       time after the broken copy's last beat and must read zero, the
-       scheduled frame of 120 cells must be admitted and leave whole, and
-       once the writer has ended the pages past the link are left for a
-       sweep, which frees exactly them before every account reads zero.
+       time after the later of the broken copy's last beat and the lone
+       walker's free of the last page before the broken one, and must read
+       zero. The scheduled frame of 120 cells must be admitted and leave
+       whole, and once the writer has ended the pages past the link are left
+       for a sweep, which frees exactly them before every account reads
+       zero.
      - none
      - large
      - fixed per test
@@ -1330,7 +1334,12 @@ at the cut, within the specification's time for the cut's source after the
 request. The model sees neither the request nor the decisions. It takes the
 request to be no later than the status that shows a flush done, or than the
 copy's last beat for a walker's end, and a walker's finish to wait one cycle
-more for each removal of a running flush whose writer is active. The charges
+more for each removal of a running flush whose writer is active. A walker
+that may be lone raises its finish only once its last free has passed the
+allocator's free port, which the specification does not bound, so its
+charges stay in the high bounds until the testbench gives the model a bound
+from the frees it sees or until the writer end, which waits behind the
+finish. The charges
 leave the low bounds at once and the high bounds by the cut-return time after
 that cycle, and a cell that arrives before then counts in the high bounds
 until then. When the frame's last beat comes before a cut is due, the cut may
