@@ -309,18 +309,23 @@ async def cut_copy_link_error_reservation(dut):
     await compare_accounts(env, f"{label}, writer active", queue)
 
     # The reservation is free again for a scheduled frame
+    pages = [page for _, page in env.pages.alloc_log[mark:]]
     if not await send_fitting(env, src + 1, port, queue, label):
         env.finish()
     hold_ports(env, [port])
 
     # The rest of the frame is dropped, and the pages past the link wait for the sweep
+    before = len(env.pages.alloc_log)
     env.resume(spec)
     await env.wait_for(lambda: env.model.rx[src] is None, 200_000, "rest of the frame taken", step=16)
     await env.cycles(2_000)
     env.catch_up()
-    pages = [page for _, page in env.pages.alloc_log[mark:]]
-    env.log.info("%s: %d pages allocated for the frame, writer stopped at cell %s", label, len(pages),
-                 frame.stop_cell)
+    late = len(env.pages.alloc_log) - before
+    env.log.info("%s: %d pages allocated for the frame, writer stopped at cell %s, %d after the rest of it came",
+                 label, len(pages), frame.stop_cell, late)
+    if late:
+        env.defer(f"{label}: {late} pages allocated for the rest of a frame with no copy")
+        pages += [page for _, page in env.pages.alloc_log[before:]]
     await compare_accounts(env, f"{label}, writer ended", queue)
     broken = env.ledger.break_frame(pages, BROKEN_AT, 1)
     leaked = env.ledger.settle(broken, env.cycle())
