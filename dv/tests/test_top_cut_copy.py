@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import ClassProfile, ModelError, queue_of  # noqa: E402
 from model.admission import DECISION_LAG, Band  # noqa: E402
 from model.geometry import BEATS_PER_CELL, CELL_BYTES, MAX_FRAME_LEN, cells_of  # noqa: E402
-from model.mmu import cut_return_cycles  # noqa: E402
+from model.mmu import WRITER_END_CYCLES, cut_return_cycles  # noqa: E402
 from model.pages import Injection  # noqa: E402
 from tb.admission import apply_settings, check_accounts, check_idle_accounts, hold_ports, register, \
     settings_with  # noqa: E402
@@ -31,6 +31,11 @@ BROKEN_AT = 5
 FITTING_CELLS = RESERVED - 8
 SETTLE = 4 * DECISION_LAG
 IRQ_LIMIT = 2_000
+DELIVERY_LIMIT = 10_000
+FREE_WAIT = 400
+
+# Longest time a released frame's pages are outside both the charges and U, by build
+RELEASE_GAP = {"large": 28, "small": 19}
 
 
 async def pause_at(env, spec, cells, limit=200_000):
@@ -50,6 +55,31 @@ async def pause_at(env, spec, cells, limit=200_000):
     frame = env.model.rx[spec.src]
     env.log.info("frame of stream 0x%03x paused at %d beats (%d cells)", spec.stream, frame.beats, cells)
     return frame
+
+
+async def uncharged_after_writer_end(env, label, frame_end):
+    """Read UNCHARGED_PAGES and SHARED_USE once the writer end and the release gap after it have passed. The pages
+    of a frame left with no paying copy count in U from its cut on, and as a released frame's after the writer
+    end, so they must be in both. Reclaim frees pages during the reads, so the model takes the allocated pages
+    before and after them."""
+    await env.cycles(frame_end + WRITER_END_CYCLES + RELEASE_GAP[env.geometry.name] - env.cycle())
+    model = env.model
+    accounts = model.accounts
+    before = env.allocated_pages()
+    uncharged = await register(env, "UNCHARGED_PAGES") & 0xFFFF
+    shared = await register(env, "SHARED_USE") & 0xFFFF
+    after = env.allocated_pages()
+    cycle = env.cycle()
+    reserved = sum(min(high, limit) for high, limit in zip(accounts.queue_high, model.settings.reservation))
+    low = max(0, after - accounts.pages_high - accounts.unpaid(cycle))
+    high = before - accounts.pages_low + accounts.freed_early(cycle)
+    env.log.info("%s: UNCHARGED_PAGES %d and SHARED_USE %d from %d cycles after the last beat, %d to %d pages "
+                 "allocated", label, uncharged, shared, env.cycle() - frame_end, before, after)
+    if not low <= uncharged <= high:
+        env.defer(f"{label}: UNCHARGED_PAGES {uncharged} after the writer end, model {low} to {high}")
+    if shared < after - reserved - accounts.unpaid(cycle):
+        env.defer(f"{label}: SHARED_USE {shared} after the writer end, below the {after} allocated pages less the "
+                  f"reserved parts {reserved}")
 
 
 def check_value(env, label, name, value, band):
@@ -145,7 +175,7 @@ async def send_fitting(env, src, port, queue, label):
     hold_ports(env, [])
     waited = 0
     while not [d for d in env.model.deliveries[mark:] if d.copy.frame.user.stream == spec.stream]:
-        if waited > 40_000:
+        if waited > DELIVERY_LIMIT:
             env.defer(f"{label}: the scheduled frame of {FITTING_CELLS} cells within the reservation of queue "
                       f"{queue} was not delivered, DEPTH read {depth} with it queued")
             return False
@@ -211,7 +241,8 @@ async def cut_copy_flush_reservation(dut):
     # The rest of the frame is taken without a page, and the writer ends with its last beat
     before = len(env.pages.alloc_log)
     env.resume(spec)
-    await env.wait_for(lambda: env.model.rx[src] is None, 200_000, "rest of the frame taken", step=16)
+    await env.wait_for(lambda: env.model.rx[src] is None, 200_000, "rest of the frame taken", step=1)
+    await uncharged_after_writer_end(env, label, env.cycle())
     await env.cycles(SETTLE)
     late = len(env.pages.alloc_log) - before
     if late:
@@ -247,7 +278,7 @@ async def cut_copy_link_error_reservation(dut):
     depth = await register(env, "DEPTH", queue)
     check_value(env, "before the walk", f"DEPTH of queue {queue}", depth, env.model.depth(queue))
 
-    # The walker stops at the broken link while the writer is active, which cuts the copy at its last beat
+    # The walker stops at the broken link while the writer is active, which cuts the copy
     ends = []
     env.tx_listeners.append(lambda delivery: delivery.copy.frame is frame and ends.append(delivery))
     hold_ports(env, [])
@@ -256,25 +287,45 @@ async def cut_copy_link_error_reservation(dut):
     end = ends[0]
     if not end.copy.delivered or env.model.rx[src] is not frame:
         env.fail(f"{label}: the walk did not end while the writer was active")
-    depth, start = await depth_at(env, queue, end.last_cycle + cut_return_cycles(env.geometry, "walker"))
+
+    # A lone walker raises its finish once its last free has passed the free port, so the cut is timed from the
+    # later of its last beat and its free of the last page before the broken one
+    stored = [page for _, page in env.pages.alloc_log[mark:mark + BROKEN_AT]]
+    behind = set(stored[1:])
+    freed = {}
+    waited = 0
+    while not behind <= set(freed) and waited < FREE_WAIT:
+        await env.edge
+        waited += 1
+        freed = {page: cycle for cycle, source, page in env.pages.free_log if source == port and page in behind}
+    if not behind <= set(freed):
+        env.defer(f"{label}: the lone walker freed {len(freed)} of the {len(behind)} pages behind it")
+    request = max([end.last_cycle] + list(freed.values()))
+    env.model.walker_finished(frame, request)
+    depth, start = await depth_at(env, queue, request + cut_return_cycles(env.geometry, "walker"))
     env.model.advance(start)
-    check_value(env, f"{label}, {start - end.last_cycle} cycles after the last beat", f"DEPTH of queue {queue}",
-                depth, env.model.depth(queue))
+    check_value(env, f"{label}, {start - request} cycles after the later of the last beat at {end.last_cycle} and "
+                f"the last free", f"DEPTH of queue {queue}", depth, env.model.depth(queue))
     await compare_accounts(env, f"{label}, writer active", queue)
 
     # The reservation is free again for a scheduled frame
+    pages = [page for _, page in env.pages.alloc_log[mark:]]
     if not await send_fitting(env, src + 1, port, queue, label):
         env.finish()
     hold_ports(env, [port])
 
     # The rest of the frame is dropped, and the pages past the link wait for the sweep
+    before = len(env.pages.alloc_log)
     env.resume(spec)
     await env.wait_for(lambda: env.model.rx[src] is None, 200_000, "rest of the frame taken", step=16)
     await env.cycles(2_000)
     env.catch_up()
-    pages = [page for _, page in env.pages.alloc_log[mark:]]
-    env.log.info("%s: %d pages allocated for the frame, writer stopped at cell %s", label, len(pages),
-                 frame.stop_cell)
+    late = len(env.pages.alloc_log) - before
+    env.log.info("%s: %d pages allocated for the frame, writer stopped at cell %s, %d after the rest of it came",
+                 label, len(pages), frame.stop_cell, late)
+    if late:
+        env.defer(f"{label}: {late} pages allocated for the rest of a frame with no copy")
+        pages += [page for _, page in env.pages.alloc_log[before:]]
     await compare_accounts(env, f"{label}, writer ended", queue)
     broken = env.ledger.break_frame(pages, BROKEN_AT, 1)
     leaked = env.ledger.settle(broken, env.cycle())
