@@ -886,6 +886,26 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_release_burst_distinct_frames``
+     - A shared pool of a quarter of the buffer is full of best effort, and
+       the rest is reserved for an idle scheduled queue. The walker of every
+       egress port is granted a 32-cell two-copy frame while the other copy
+       waits on a held queue, and is held with all but the last cell read.
+       The other copies are then flushed, so each walker's finish ends the
+       last reference of its frame. The walkers are let go in one cycle while
+       a flush of 128 one-cell frames runs, each of them left with only the
+       flushed copy. ``UNCHARGED_PAGES`` and ``SHARED_USE`` are read back to
+       back from the last beats until the flush is done, and compared with
+       the model, which lets a released page stay out of them for the gap
+       ``G`` of the interface specification (Pages that no copy pays for).
+       From ``G`` cycles after its last beat, every page of a walker's frame
+       that is not yet freed must be in both. No walker may free a page,
+       every copy must leave or be flushed as the model predicts, ``FLUSHED``
+       must count each flush, and the accounts, the page total, the page
+       faults and the audit must be clean at the end.
+     - none
+     - large
+     - fixed per test
    * - ``test_top_flush_rate``
      - A queue of 64, then 160, one-cell copies is flushed while every
        ingress port sends at line rate and every egress port is granted on
@@ -1293,6 +1313,31 @@ the copy's last cell, and accepts any count from there up to the cells it
 saw before the end showed. The specification gives no bound from a frame's
 last beat at the port to its writer's end, so the tests read the returned
 charges no earlier than the decision lag and 2 cycles after that beat.
+
+In ``test_top_release_burst_distinct_frames`` the testbench drives
+``i_tx_tready`` of every egress port itself. A walker raises its finish no
+later than its last beat, and it can raise it as soon as it has read the
+frame, so the test holds each walker with its last cell unread, as the data
+reads on the observation nets show, and lets all of them go in one cycle.
+Each finish then lies between the walker's last data read and its last beat,
+and the test logs both for every port. In its run the walkers read four cells
+ahead of the beats, so each was held with 216 of its 256 beats taken. A flush
+removal cannot be placed in a chosen cycle from the ports, because the flush
+takes effect at an unknown point within 16 cycles of the write and each
+removal can wait behind other requests. The walkers are therefore let go 16
+cycles after the APB write of the flush completed, when the flush has surely
+taken effect. The test checks that no walker read its last cell before then,
+and that fewer cycles passed from the start of that access to the last beat
+than the flush has copies. A flush removes at most one copy a cycle, so it
+still has removals to make while the finishes arrive, and each of its
+removals ends the last reference of a frame. The ports do not show whether a
+removal reaches the readers' port in the cycle of a finish or is held while
+the released frames waiting for reclaim are at their mark. A copy dropped for
+lack of a copy entry cannot take part, because settings that a commit accepts
+never run the copy pool dry. No frame arrives during the burst, so admission
+decides no cell while released pages are outside ``U``. A register read takes
+about 20 cycles, so a count that is later than ``G`` by less than two reads
+can pass, and ``G`` is checked to the cycle only by assertions.
 
 The line-rate tests through the frame state count its operations from the
 ingress and egress streams and the flush status rather than from the frame

@@ -29,6 +29,7 @@ LONGEST = (
     "test_top_line_rate_shared.py::test_top_line_rate_shared[cut_through_65]",
     "test_top_line_rate_shared.py::test_top_line_rate_shared[broadcast_65_cut_through]",
     "test_top_line_rate_shared.py::test_top_line_rate_shared[flush_mix]",
+    "test_top_release_burst.py::test_top_release_burst_distinct_frames",
     "test_admit.py::test_admit[large-fair_share]",
     "test_top_registers.py::test_top_register_reset_values[large]",
     "test_top_accounting.py::test_top_jumbo_discards[small]",
