@@ -201,7 +201,8 @@ class ReleaseAccounts:
         self.samples = deque(maxlen=keep)
         self.tracked = {}
         self.freed = set()
-        self.free_mark = len(env.pages.free_log)
+        self.start_mark = len(env.pages.free_log)
+        self.free_mark = self.start_mark
         self.running = True
         cocotb.start_soon(self._run())
 
@@ -210,8 +211,12 @@ class ReleaseAccounts:
 
     def track(self, pages, ended):
         """Pages whose last paying copy's charges reached admission in the given cycle."""
+        pages = set(pages)
         for page in pages:
             self.tracked[page] = ended
+
+        # Take out those that reclaim has freed already
+        self.freed.update(page for _, _, page in self.env.pages.free_log[self.start_mark:] if page in pages)
 
     def sample(self, cycle):
         env = self.env
