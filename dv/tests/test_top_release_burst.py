@@ -105,7 +105,7 @@ async def release_burst_distinct_frames(dut):
     geometry = env.geometry
     ports = geometry.num_ports
 
-    # Fastest reclaim, a small shared pool and the rest of the buffer reserved for an idle scheduled queue
+    # Set the fastest reclaim, a small shared pool and a reservation of the rest for an idle scheduled queue
     await env.setting("RECLAIM_SHARE", FASTEST_RECLAIM)
     shared_size = geometry.num_pages // 4
     reserved = geometry.num_pages - COMMIT_MARGIN - shared_size
@@ -199,7 +199,7 @@ async def release_burst_distinct_frames(dut):
     await egress.let_go(burst)
     await env.wait_for(lambda: len(egress.ended) == ports, 2_000, "walker frames sent", step=1)
 
-    # Each walker's pages are released when its last beat returns its charges
+    # Track each walker's pages from its last beat, which returns its charges
     last_reads = [0] * ports
     pages = [set() for _ in range(ports)]
     for cycle, port, page in env.pages.read_log[reads_from:]:
@@ -214,8 +214,8 @@ async def release_burst_distinct_frames(dut):
                  [cycle - burst for cycle in last_reads], max(last_reads) - min(last_reads),
                  [cycle - burst for cycle in ends], max(ends) - min(ends))
 
-    # Each finish lies between the walker's last read and its last beat. The flush had surely taken effect by the
-    # first of them, and with one removal a cycle at most it had copies left at the last.
+    # Check the window. Each finish lies between the walker's last read and its last beat, the flush had surely
+    # taken effect by the first of them, and with one removal a cycle at most it had copies left at the last.
     if min(last_reads) < burst:
         env.defer(f"a walker read its last cell at cycle {min(last_reads)}, before the flush surely took effect at "
                   f"cycle {burst}")
@@ -223,7 +223,7 @@ async def release_burst_distinct_frames(dut):
         env.defer(f"the flush of {FLUSH_FRAMES} copies may have removed them all in the {max(ends) - access} cycles "
                   f"from its access to the last beat")
 
-    # Accounts read back to back from the burst until the flush is done and the bound has passed after it
+    # Read the accounts back to back until the flush is done and the gap has passed after it
     readings = []
     counted_from = max(ends) + bound + SHARED_USE_DELAY
     while True:
@@ -242,7 +242,7 @@ async def release_burst_distinct_frames(dut):
     if status["removed"] != FLUSH_FRAMES:
         env.fail(f"flush of queue {flushed_queue} removed {status['removed']} copies, expected {FLUSH_FRAMES}")
 
-    # Every released page in U once the flush is known done and the bound has passed after it
+    # Read them once more when the flush is known done and the gap has passed
     await env.cycles(bound + SHARED_USE_DELAY + 1)
     for name in ("UNCHARGED_PAGES", "SHARED_USE"):
         reading = await accounts.read(name)
@@ -257,7 +257,7 @@ async def release_burst_distinct_frames(dut):
     env.log.info("%d account reads, %d outside the model's band with a release gap of %d cycles", len(readings),
                  len(outside), bound)
 
-    # Drain, and every account, page and counter back where it started
+    # Drain, and check that every account, page and counter is back where it started
     await egress.hand_back()
     hold_queues(env, [])
     hold_ports(env, [])
