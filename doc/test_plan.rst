@@ -1321,23 +1321,28 @@ frame, so the test holds each walker with its last cell unread, as the data
 reads on the observation nets show, and lets all of them go in one cycle.
 Each finish then lies between the walker's last data read and its last beat,
 and the test logs both for every port. In its run the walkers read four cells
-ahead of the beats, so each was held with 216 of its 256 beats taken. A flush
-removal cannot be placed in a chosen cycle from the ports, because the flush
-takes effect at an unknown point within 16 cycles of the write and each
-removal can wait behind other requests. The walkers are therefore let go 16
-cycles after the APB write of the flush completed, when the flush has surely
-taken effect. The test checks that no walker read its last cell before then,
-and that fewer cycles passed from the start of that access to the last beat
-than the flush has copies. A flush removes at most one copy a cycle, so it
-still has removals to make while the finishes arrive, and each of its
-removals ends the last reference of a frame. The ports do not show whether a
-removal reaches the readers' port in the cycle of a finish or is held while
-the released frames waiting for reclaim are at their mark. A copy dropped for
-lack of a copy entry cannot take part, because settings that a commit accepts
-never run the copy pool dry. No frame arrives during the burst, so admission
-decides no cell while released pages are outside ``U``. A register read takes
-about 20 cycles, so a count that is later than ``G`` by less than two reads
-can pass, and ``G`` is checked to the cycle only by assertions.
+ahead of the beats, so each was held with 216 of its 256 beats taken. After
+the let-go the twelve last data reads fell in one cycle, 7 cycles later, and
+the twelve last beats in one cycle, 39 cycles later. A flush removal cannot
+be placed in a chosen cycle from the ports, because the flush takes effect at
+an unknown point within 16 cycles of the write and each removal can wait
+behind other requests. The walkers are therefore let go 16 cycles after the
+APB write of the flush completed, when the flush has surely taken effect. The
+test checks that no walker read its last cell before then, and that fewer
+cycles passed from the start of that access to the last beat than the flush
+has copies. A flush removes at most one copy a cycle, so it still has
+removals to make while the finishes arrive, and each of its removals ends the
+last reference of a frame. The ports do not show whether a removal reaches
+the readers' port in the cycle of a finish or is held while the released
+frames waiting for reclaim are at their mark. In the same run the flush took
+509 cycles from the write to ``FLUSH_DONE`` for its 128 copies, so its
+removals were held for much of that time, possibly also during the finishes.
+A copy dropped for lack of a copy entry cannot take part, because settings
+that a commit accepts never run the copy pool dry. No frame arrives during
+the burst, so admission decides no cell while released pages are outside
+``U``. A register read takes about 20 cycles, so a count that is later than
+``G`` by less than two reads can pass, and ``G`` is checked to the cycle only
+by assertions.
 
 The line-rate tests through the frame state count its operations from the
 ingress and egress streams and the flush status rather than from the frame
