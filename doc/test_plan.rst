@@ -1333,16 +1333,18 @@ cycles passed from the start of that access to the last beat than the flush
 has copies. A flush removes at most one copy a cycle, so it still has
 removals to make while the finishes arrive, and each of its removals ends the
 last reference of a frame. The ports do not show whether a removal reaches
-the readers' port in the cycle of a finish or is held while the released
-frames waiting for reclaim are at their mark. In the same run the flush took
-509 cycles from the write to ``FLUSH_DONE`` for its 128 copies, so its
-removals were held for much of that time, possibly also during the finishes.
-A copy dropped for lack of a copy entry cannot take part, because settings
-that a commit accepts never run the copy pool dry. No frame arrives during
-the burst, so admission decides no cell while released pages are outside
-``U``. A register read takes about 20 cycles, so a count that is later than
-``G`` by less than two reads can pass, and ``G`` is checked to the cycle only
-by assertions.
+the readers' port among the finishes or is held while the released frames
+waiting for reclaim are at their mark. The test logs the operations of that
+port from its access net, an observation point. In the same run the port took
+an operation in each of the 28 cycles from the last data reads on, of which
+12 were the walkers' finishes and 16 flush removals. The flush took 509
+cycles from the write to ``FLUSH_DONE`` for its 128 copies, so its removals
+were held for much of the rest of that time. A copy dropped for lack of a
+copy entry cannot take part, because settings that a commit accepts never run
+the copy pool dry. No frame arrives during the burst, so admission decides no
+cell while released pages are outside ``U``. A register read takes about 20
+cycles, so a count that is later than ``G`` by less than two reads can pass,
+and ``G`` is checked to the cycle only by assertions.
 
 The line-rate tests through the frame state count its operations from the
 ingress and egress streams and the flush status rather than from the frame

@@ -33,6 +33,8 @@ SCHEDULED = 7
 FASTEST_RECLAIM = 1
 READ_LIMIT = 2_000
 SETTLE_CYCLES = 64
+READERS_PART_READ = 3
+READERS_WATCH = 200
 
 
 def release_bound(geometry):
@@ -193,7 +195,19 @@ async def release_burst_distinct_frames(dut):
         await RisingEdge(dut.o_irq)
         raised.append(env.cycle())
 
+    # Record the operations of the frame state's readers' port around the burst, for the log
+    operations = []
+    readers_access = env.top.u_queue.u_frame_state.access_read
+
+    async def watch_readers(cycles):
+        for _ in range(cycles):
+            await env.edge
+            value = readers_access.value
+            if value.is_resolvable and int(value) >> READERS_PART_READ & 1:
+                operations.append(env.cycle())
+
     cocotb.start_soon(watch_irq())
+    cocotb.start_soon(watch_readers(READERS_WATCH))
     access, written = await write_flush(env, flushed_queue)
     burst = written + FLUSH_EFFECT_CYCLES
     await egress.let_go(burst)
@@ -213,6 +227,9 @@ async def release_burst_distinct_frames(dut):
     env.log.info("walkers' last data reads at %s cycles after the let-go, spread %d; last beats at %s, spread %d",
                  [cycle - burst for cycle in last_reads], max(last_reads) - min(last_reads),
                  [cycle - burst for cycle in ends], max(ends) - min(ends))
+    near = [cycle - burst for cycle in operations if min(last_reads) <= cycle <= max(ends)]
+    env.log.info("readers' port operations from the first last read to the last beat, %d in all, at cycles %s after "
+                 "the let-go; the walkers' finishes are %d of them and the rest flush removals", len(near), near, ports)
 
     # Check the window. Each finish lies between the walker's last read and its last beat, the flush had surely
     # taken effect by the first of them, and with one removal a cycle at most it had copies left at the last.
