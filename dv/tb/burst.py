@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamFrame
 
-from model.admission import DECISION_LAG, SHARED_USE_DELAY, UNCHARGED_DELAY
+from model.admission import DECISION_LAG, SHARED_USE_DELAY
 from model.geometry import BEAT_BYTES
 
 from .admission import register
@@ -186,14 +186,14 @@ class ReleaseAccounts:
     """The model's bands of UNCHARGED_PAGES and SHARED_USE at every edge, with a page that no copy pays for left out
     of the low bounds for the given number of cycles after its last paying copy ended.
 
-    The model keeps its log of such pages for UNCHARGED_DELAY + DECISION_LAG + SHARED_USE_DELAY cycles, which caps
-    the bound that can be given. Copies with an open admission decision widen the model's bands, so pages that the
+    The model keeps its log of such pages for at least DECISION_LAG + SHARED_USE_DELAY cycles, which caps the bound
+    that can be given. Copies with an open admission decision widen the model's bands, so pages that the
     test knows to be released can be tracked one by one: each of them must be in both accounts from the bound after
     its release until it is freed.
     """
 
     def __init__(self, env, bound, keep=1024):
-        kept = UNCHARGED_DELAY + DECISION_LAG + SHARED_USE_DELAY
+        kept = DECISION_LAG + SHARED_USE_DELAY
         if bound > kept:
             env.fail(f"a release bound of {bound} cycles is longer than the {kept} cycles the model keeps")
         self.env = env
