@@ -38,7 +38,8 @@ READERS_WATCH = 200
 
 
 def release_bound(geometry):
-    """Cycles from a released frame's last charges reaching admission to its pages counting in U."""
+    """Cycles from a released frame's last charges reaching admission to its pages counting in U, the gap G of the
+    interface specification (Pages that no copy pays for)."""
     ports = geometry.num_ports
     return ports + 9 + -(-(ports + 2) // 2)
 
