@@ -4,7 +4,7 @@ MODEL_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 BUILD ?= $(abspath $(MODEL_DIR)/../build/model)
 RUMUR ?= rumur
 CC ?= cc
-THREADS ?= 1
+THREADS ?= 2
 TIME_LIMIT ?= 300
 
 RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
@@ -126,12 +126,15 @@ check:
 	@cd $(BUILD) && start=$$(date +%s); \
 	  timeout $(TIME_LIMIT) ./$(NAME) > $(NAME).log 2>&1; status=$$?; \
 	  end=$$(date +%s); \
-	  states=$$(grep -A2 '^State Space Explored' $(NAME).log | grep -o '[0-9]* states' | tail -1); \
+	  explored=$$(grep -A2 '^State Space Explored' $(NAME).log | tail -1); \
+	  states=$$(echo "$$explored" | grep -o '[0-9]* states' | tail -1); \
+	  rules=$$(echo "$$explored" | grep -o '[0-9]* rules fired' | tail -1); \
 	  found=$$(grep -m1 -A2 'error trace for' $(NAME).log | sed -n 3p | sed 's/^[[:space:]]*//'); \
 	  if [ $$status -eq 124 ]; then \
 	    echo "model: $(NAME) FAILED, time limit of $(TIME_LIMIT) s reached"; exit 1; \
-	  elif [ "$(EXPECT)" = pass ] && [ $$status -eq 0 ] && grep -q 'No error found' $(NAME).log; then \
-	    echo "model: $(NAME) passed, $$states, $$((end - start)) s"; \
+	  elif [ "$(EXPECT)" = pass ] && [ $$status -eq 0 ] && grep -q 'No error found' $(NAME).log \
+	       && [ -n "$$states" ] && [ -n "$$rules" ]; then \
+	    echo "model: $(NAME) passed, $$states, $$rules, $$((end - start)) s"; \
 	  elif [ "$(EXPECT)" = error ] && [ $$status -eq 1 ] && [ -n "$$found" ]; then \
 	    echo "model: $(NAME) caught, $$((end - start)) s: $$found"; \
 	  else \
