@@ -15,8 +15,11 @@ any contents.
 Running the models
 ------------------
 
-You run every model with ``make -C model``. The models are checked by Debian's
-``rumur``, and the generated C is compiled with ``cc -O2 -mcx16``. Generated
+You run every model with ``make model`` from the top folder, which runs
+``make -C model``. The deliberate bugs are not part of it, and you run them
+with ``make -C model mutants``. Neither is run by ``.ci/run``. The models are
+checked by Debian's ``rumur``, which you install with ``apt-get install
+rumur``, and the generated C is compiled with ``cc -O2 -mcx16``. Generated
 files, binaries and logs are placed in ``build/model/``, one set per run.
 
 ================  ==============================================================
@@ -29,12 +32,15 @@ Target            What it runs
 ``<run name>``    One run, for example ``ownership_link_sweep``
 ================  ==============================================================
 
-A run passes only when the verifier ends with ``No error found``. An error
-trace, a compile error or a run that reaches the time limit fails it, and the
-make stops. ``THREADS`` sets the verifier threads (1 by default) and
-``TIME_LIMIT`` the limit per run in seconds (300 by default). Each run prints
-its states and wall-clock time, and ``build/model/<run>.log`` holds the full
-output, with the error trace when there is one.
+A run passes only when the verifier ends with ``No error found`` and its
+log gives the states explored and the rules fired. An error trace, a compile
+error, a log without those counts or a run that reaches the time limit fails
+it, and the make stops. ``THREADS`` sets the verifier threads (2 by default)
+and ``TIME_LIMIT`` the limit per run in seconds (300 by default). Each run
+prints its states, rules fired and wall-clock time, and
+``build/model/<run>.log`` holds the full output, with the error trace when
+there is one. A deliberate bug counts as caught only when the verifier
+stops with an error trace, and a time-out fails it too.
 
 Each run is the model file with some constants set in a copy. Idle records
 (walkers, reclaim chains, requests, stages, queue entries) are undefined with
@@ -342,44 +348,48 @@ What the pipeline model leaves out
 Results
 -------
 
-The figures below were measured with one verifier thread on a machine shared
-with other jobs (load average 14 to 17 on 8 cores). Those of the message
-model come from ``make model``, with ``make -C model mutants`` running beside
-it for the first 10 minutes. Those of the pipeline model come from ``make -C
-model pipeline`` on the final model, after the two-head run was given its
-third frame and the readers' port its combined operations. The time is that
-of the verifier alone.
+The figures below come from ``make model`` with two verifier threads, run
+twice on a machine shared with other jobs on 8 cores. During the first run
+the load average rose from 1 to 18, and the run took 14.5 minutes. During
+the second it was 18 to 30, and the run took 19.2 minutes. Both passed every
+run with the same states. The rules fired are from the second run, because
+the first run's targets did not yet print them. The time is that of the
+verifier alone, without generation and compilation.
 
-=============================  ===================================  ===========  ========
-Run                            Stimulus or part                     States       Time
-=============================  ===================================  ===========  ========
-``ownership_abort_flush``      Bad cell on F2, flush of queue 0       2,482,164     161 s
-``ownership_link_sweep``       Uncorrectable link on F0, one sweep    4,814,799     283 s
+=============================  ===================================  ===========  ============  =========  ==========
+Run                            Stimulus or part                     States       Rules fired   Time,      Time,
+                                                                                               first run  second run
+=============================  ===================================  ===========  ============  =========  ==========
+``ownership_abort_flush``      Bad cell on F2, flush of queue 0       2,482,164    10,903,216       48 s        83 s
+``ownership_link_sweep``       Uncorrectable link on F0, one sweep    4,814,799    21,483,204       99 s       167 s
                                under traffic
-``ownership_link_sweep_f1``    Uncorrectable link on F1, one sweep    4,695,076     221 s
+``ownership_link_sweep_f1``    Uncorrectable link on F1, one sweep    4,695,076    19,420,144      103 s       161 s
                                under traffic
-``ownership_link_sweep_f2``    Uncorrectable link on F2, one sweep    3,455,623     193 s
+``ownership_link_sweep_f2``    Uncorrectable link on F2, one sweep    3,455,623    14,805,213      113 s       136 s
                                under traffic
-``ownership_link_any``         Uncorrectable link on any frame        1,404,521      67 s
-``ownership_cut_through``      Bad cell on F2, flush of queue 0,      3,553,793     212 s
+``ownership_link_any``         Uncorrectable link on any frame        1,404,521     5,473,349       43 s        53 s
+``ownership_cut_through``      Bad cell on F2, flush of queue 0,      3,553,793    15,900,416      106 s       149 s
                                uncorrectable link on F2
-``pipeline_frame_state``       Frame state, one head used again         446,944      64 s
-``pipeline_frame_state_pair``  Frame state, two heads in one word     1,206,604     167 s
-``pipeline_free_list``         Free-list pipeline of one bank           102,835      14 s
-=============================  ===================================  ===========  ========
+``pipeline_frame_state``       Frame state, one head used again         446,944       812,040       38 s        57 s
+``pipeline_frame_state_pair``  Frame state, two heads in one word     1,206,604     2,764,595      158 s       182 s
+``pipeline_free_list``         Free-list pipeline of one bank           102,835       564,173       15 s        13 s
+=============================  ===================================  ===========  ============  =========  ==========
 
-The whole of ``make model`` took 24.0 minutes on the model before those two
-changes (the frame-state runs then had 430,464 states in 50 s and 228,162 in
-32 s), and ``make -C model pipeline`` on the final model 5.1 minutes.
-``make -C model mutants`` took 10.0 minutes before those changes. After them
-every deliberate bug of the frame-state runs was run again as its own target
-and caught. Each of these times includes generation and compilation. The
-message model was not changed, and its runs took longer than before only
-because of the load (its earlier times were 89 s, 162 s, 145 s, 129 s, 49 s
-and 136 s, in the order of the table). The writer stop added states only to
-the two runs with a flush, the only event in the model that stops a writer.
-Before it, ``ownership_abort_flush`` had 2,376,316 states and
-``ownership_cut_through`` 3,425,859.
+The longest run, ``pipeline_frame_state_pair``, used 182 s of its 300 s. No
+run was cut down to fit the limit, and every constant is as described above.
+With one verifier thread and a load average of 17, ``ownership_link_sweep``
+once took 283 s, so ``THREADS`` is 2 by default.
+
+``make -C model mutants`` was run twice with two verifier threads, and both
+times it reported every one of the 22 deliberate bugs listed under
+Deliberate bugs, each within 14 s of verifier time. With two threads the
+error that the verifier finds first can change from run to run.
+``no_written_flag`` was reported once as a frame state that differs from the
+serial result and once as a reference count underflow, and
+``entry_forwarding`` once as a readers' decision that uses an undefined
+entry and once as a frame left without a release. The tables under
+Deliberate bugs give one report and its shortest case, and a run with two
+threads may report another error and a longer case.
 
 Every run passes. The rules below were needed to get there.
 
@@ -710,6 +720,35 @@ and reclaim a stopped writer looks like an aborted one, which the bad cell
 already exercises, and a writer that goes on storing after the flush is
 allowed as the delay before it learns of the flush.
 
+Charges and the released-frame count
+------------------------------------
+
+Neither Murphi model holds the accounts ``Q``, ``I(p)`` or ``U``. No rule
+charges or returns a cell, and no rule counts the pages of a released frame.
+What the models check about a copy is the frame-state operation that ends it
+and what that operation does to the frame's references and pages.
+
+In the models, a cut-through copy that ends while its writer is active ends
+by a walker finish or a flush, and in the pipeline model also by a drop.
+That operation takes the copy's reference from the frame state in the same
+way whether admission returns the copy's charges at the cut or at the writer
+end. The choice changes no frame-state operation, no page and no free list,
+so it is outside the models. A finish that waits at the readers' port until
+admission can take its cut is one more delay of a request, which the
+requesters of both models already raise at any time.
+
+The models also say nothing about when a released frame is counted in ``U``
+or about a bound on that time, because they leave out the release unit and
+how long a request waits for its port. When the frame state releases a
+frame, the message model hands the release to reclaim with the length that
+the head page's descriptor holds at that moment, and reclaim walks that many
+cells. For a cut-through frame that is the length its writer end wrote. A
+design that carries the page count with the release operation, rather than
+reading it from the descriptor, is covered by the message model only where
+reclaim still walks that length. The model does not check a count taken
+from anywhere else, and a count that is too short leaves pages that the
+sweeps after traffic recover without a report (see the known gaps).
+
 Admission in the reference model
 --------------------------------
 
@@ -797,12 +836,11 @@ Known gaps
 ----------
 
 * The message model runs in six parts, and the combinations listed under
-  the message model are not checked. ``ownership_link_sweep`` and
-  ``ownership_link_sweep_f1`` use more than half of the time limit with one
-  verifier thread, and under a load average of 17 ``ownership_link_sweep``
-  took 283 s of its 300 s, so on a loaded machine you may need
-  ``THREADS=2``. ``pipeline_frame_state_pair`` has taken between 147 s and
-  204 s.
+  the message model are not checked. With two verifier threads the longest
+  runs take more than half of the time limit under load
+  (``pipeline_frame_state_pair`` 182 s, ``ownership_link_sweep`` 167 s at
+  a load average of 18 to 30). With one thread, ``ownership_link_sweep``
+  once took 283 s of its 300 s.
 * The sweeps after traffic free every page still allocated, also in runs and
   paths without an uncorrectable link. A page that a released frame leaves
   allocated is therefore recovered rather than reported, and the message
@@ -816,7 +854,9 @@ Known gaps
   of an R word not written since reset (``ism_queue_state_part``), and its
   stages were not compared with ``ism_queue_frame_state``.
 * The frame-state model checks neither the release unit nor the bound of 16
-  cycles from a copy's end to its count in ``U``.
+  cycles from a copy's end to its count in ``U``. Neither model holds an
+  account, so neither checks when a copy's charges are returned (see
+  Charges and the released-frame count).
 * The admission bands of the reference model rest on its assumed decision
   lag and free rate. A design that decides a cell later than 32 cycles after
   its last beat can fail a test although it follows the specification.

@@ -13,8 +13,8 @@ criteria are not met: `make synth` of the whole block misses the clock before re
 (by 80.7 ps at most), one chain still passes the input-to-output logic of two units (the allocator's
 free grant into a walker's held-page free), and a released frame can be counted in the shared use
 later than the specification's 16 cycles when the last finishes of many frames are raised together.
-`make model` and a layout of the whole small build were not run on this release. The known issues
-give each with its figure.
+`make model` passed every run within its five minutes, and a layout of the whole small build was not
+run on this release. The known issues give each with its figure.
 
 ```
         ingress AXI4-Stream x12                                      egress AXI4-Stream x12
@@ -125,7 +125,7 @@ elab, formal and mutants. `make formal` also needs SymbiYosys with Yosys and bit
 | `make coverage` | Line, branch and cover-point coverage of the RTL from the last `make test COVERAGE=1` |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make synth` | Synthesis of the large build at 425 MHz, slow corner, with the worst slack of every unit (not in CI) |
-| `make model` | Murphi models of the page ownership protocol (not in CI) |
+| `make model` | Murphi models of the page ownership protocol and of the frame-state and free-list pipelines, checked by `rumur` (not in CI) |
 | `make formal` | SymbiYosys proofs of the allocator, power manager, page audit, queue unit, reclaim share and pending commit on the formal build, and a random simulation of the proof harnesses |
 | `make mutants` | Planted-fault runs of the rows admitted to CI |
 | `make pnr` | Synthesis, then place and route on ASAP7 to GDS at the slow and fast corners, with a check of the reports (`PNR_UNIT`, `PNR_BUILD`; not in CI) |
@@ -183,7 +183,7 @@ The tool-specific recipes and their settings are described in `tools/README.rst`
 Every figure below was measured on the large build unless the row says otherwise. The make target
 names the run that measured it. For this release `.ci/run`, `make synth`, `make pnr` and
 `make equivalence` of every unit but `ism_ingress`, and the two netlist tests were run on the release
-RTL. `make model` ran only in part, and a layout of the whole small build was not run.
+RTL. `make model` ran in full outside CI, and a layout of the whole small build was not run.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
@@ -214,7 +214,7 @@ RTL. `make model` ran only in part, and a layout of the whole small build was no
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, row 35 proved equivalent again on this RTL, none waived; row 63, whose line the split of the cut-through record free removed, left the table and row 66 was drawn in its place | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.4% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
 | CI on a clean clone, 8 jobs | about half an hour | passed in 1,687 s: lint 36 s, test 1,405 s (324 passed, 4 skipped by size, 3 expected failures that are listed known issues), coverage 7 s, elab 3 s, formal 1,451 s beside the tests, mutants 230 s | `.ci/run` |
-| Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error: on the final models `make -C model pipeline` took 5.1 minutes on a loaded machine (frame state 446,944 and 1,206,604 states, free list 102,835), every deliberate model bug caught, the 11 of the frame state run again one by one; the whole `make model` passed in 24.0 minutes on the models before their last two changes; on this release only `ownership_abort_flush` (2,482,164 states, 287 s) and `ownership_link_sweep` (4,814,799 states, 257 s) were run again, both passed, and the run was stopped for the CI run | `make model` |
+| Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error in any of the 9 runs of `make model`, with two verifier threads on a machine at a load average of 18 to 30. The longest run took 182 s (`pipeline_frame_state_pair`, 1,206,604 states, 2,764,595 rules fired) and the next 167 s (`ownership_link_sweep`, 4,814,799 states, 21,483,204 rules fired). The whole `make model` took 19.2 minutes, and no run was cut down. `make -C model mutants` caught all 22 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
