@@ -119,7 +119,7 @@ module ism_admit_return
 
   // Clock the queue sums only in a cycle with a return and in the one after it, since they are
   // zero in every other cycle
-  assign release_now  = (return_valid_r != '0) || flush_return_valid_r;
+  assign release_now  = (return_valid_r != '0) || flush_return_valid_r || cut_return_valid_r;
   assign release_load = !i_rst_n || release_now || release_any_r;
 
   ism_clock_gate u_release_clock_gate (
