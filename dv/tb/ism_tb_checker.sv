@@ -339,9 +339,20 @@ module ism_tb_checker
   // cycle its pages are in U, three cycles after the queue unit's count as admission asserts. A
   // lone walker raises its finish only once it has freed the pages behind it, so the gap of a
   // frame released with its head page alone runs from the later of the return and that finish.
+  // A copy can return its charges after its frame is counted, which closes no gap, so each count
+  // is judged LATE_WINDOW cycles later with every return of its frame seen by then.
   localparam int COUNT_TO_USE = 3;
   localparam int READERS_WAIT = NUM_PORTS + 1 + (NUM_PORTS + 3) / 2;
   localparam int GAP_BOUND = 1 + READERS_WAIT + 4 + COUNT_TO_USE;
+  localparam int LATE_WINDOW = 1024;
+
+  typedef struct {
+    page_t       head;
+    longint      key;
+    int          counted;
+    int          request;
+    logic        head_only;
+  } counted_frame_t;
 
   logic [NUM_PORTS-1:0] walk_tag;
   logic [NUM_PORTS-1:0] return_tag;
@@ -353,119 +364,147 @@ module ism_tb_checker
     assign walk_head[port]  = g_egress[port].u_egress.u_walk.head_r;
   end
 
-  // Heads of each walker's current and previous walk, by tag
-  page_t [NUM_PORTS-1:0][1:0] head_by_tag_r;
-  logic  [1:0]                drop_return_r;
-  page_t [1:0]                drop_head_r;
-  logic                       flush_return_r;
-  page_t                      flush_head_r;
+  // Heads of each walker's current and previous walk, by tag, with the allocation of the head page
+  // that the walk belongs to. A walker can send its last beats after reclaim has freed the frame and
+  // the head page is allocated again, so a return counts only for its own allocation of the page.
+  page_t [NUM_PORTS-1:0][1:0]    head_by_tag_r;
+  int unsigned                   generation_by_tag_r[NUM_PORTS][2];
+  logic  [NUM_PORTS-1:0]         walk_tag_r;
+  int unsigned                   page_generation_r[NUM_PAGES];
+  logic  [1:0]                   drop_return_r;
+  page_t [1:0]                   drop_head_r;
+  logic                          flush_return_r;
+  page_t                         flush_head_r;
   logic  [COUNT_TO_USE-1:0][1:0] count_valid_r;
   logic  [COUNT_TO_USE-1:0][1:0] count_head_only_r;
   page_t [COUNT_TO_USE-1:0][1:0] count_head_r;
   // Request cycle of each count lane, in the cycles of this check
-  int                         count_request_r[COUNT_TO_USE][2];
-  int unsigned                return_cycle_r[NUM_PAGES];
-  bit                         return_seen_r [NUM_PAGES];
-  int unsigned                gap_cycle_r;
-  int unsigned                gap_worst_r;
-  int unsigned                gap_frames_r;
-  int unsigned                gap_unpaired_r;
-  int                         request_lag_worst_r;
-  int unsigned                head_only_worst_r;
+  int                            count_request_r[COUNT_TO_USE][2];
+  int                            last_return[longint];
+  counted_frame_t                counted_q[$];
+  int                            gap_cycle_r;
+  int                            gap_worst_r;
+  int unsigned                   gap_frames_r;
+  int unsigned                   gap_unpaired_r;
+  int unsigned                   gap_returned_later_r;
+  int                            request_lag_worst_r;
+  int                            head_only_worst_r;
+
+  function automatic longint frame_key(page_t head, int unsigned generation);
+    return (longint'(generation) << 20) | longint'(head);
+  endfunction
 
   initial begin
-    gap_worst_r    = 0;
-    gap_frames_r   = 0;
-    gap_unpaired_r = 0;
-    request_lag_worst_r = -1000;
-    head_only_worst_r = 0;
+    gap_worst_r          = 0;
+    gap_frames_r         = 0;
+    gap_unpaired_r       = 0;
+    gap_returned_later_r = 0;
+    request_lag_worst_r  = -1000;
+    head_only_worst_r    = 0;
+    walk_tag_r           = '0;
+    for (int page = 0; page < NUM_PAGES; page++) page_generation_r[page] = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      generation_by_tag_r[port][0] = 0;
+      generation_by_tag_r[port][1] = 0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       head_by_tag_r[port][walk_tag[port]] <= walk_head[port];
     end
-    drop_return_r  <= {drop_return_r[0], i_drop_return};
-    drop_head_r    <= {drop_head_r[0], i_drop_head};
-    flush_return_r <= i_flush_return;
-    flush_head_r   <= i_flush_head;
-    count_valid_r  <= {count_valid_r[COUNT_TO_USE-2:0], i_count_lane_valid};
-    count_head_r   <= {count_head_r[COUNT_TO_USE-2:0], i_count_lane_head};
+    drop_return_r     <= {drop_return_r[0], i_drop_return};
+    drop_head_r       <= {drop_head_r[0], i_drop_head};
+    flush_return_r    <= i_flush_return;
+    flush_head_r      <= i_flush_head;
+    count_valid_r     <= {count_valid_r[COUNT_TO_USE-2:0], i_count_lane_valid};
+    count_head_r      <= {count_head_r[COUNT_TO_USE-2:0], i_count_lane_head};
     count_head_only_r <= {count_head_only_r[COUNT_TO_USE-2:0], i_count_lane_head_only};
   end
 
-  // Record every return with the cycle it reaches admission, and check each count as it reaches U
+  // Record every return with the cycle it reaches admission, and each count as it reaches U
   always @(posedge i_clk) begin
     page_t head;
-    int unsigned gap;
+    longint key;
     int start;
+    int gap;
+    counted_frame_t frame;
     if (!checking) begin
       gap_cycle_r = 0;
+      last_return.delete();
+      counted_q.delete();
     end else begin
       gap_cycle_r = gap_cycle_r + 1;
       for (int lane = 0; lane < 2; lane++) begin
-        count_request_r[0][lane] <= int'(gap_cycle_r) -
-            int'(stamp_t'(i_queue_cycle - i_count_lane_stamp[lane]));
+        count_request_r[0][lane] <= gap_cycle_r - int'(stamp_t'(i_queue_cycle - i_count_lane_stamp[lane]));
       end
       for (int stage = 1; stage < COUNT_TO_USE; stage++) count_request_r[stage] <= count_request_r[stage-1];
-      if (i_alloc_valid) return_seen_r[alloc_page] = 1'b0;
+      if (i_alloc_valid) page_generation_r[alloc_page] = page_generation_r[alloc_page] + 1;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        if (walk_tag[port] != walk_tag_r[port])
+          generation_by_tag_r[port][walk_tag[port]] = page_generation_r[walk_head[port]];
+        walk_tag_r[port] = walk_tag[port];
         if (i_return_valid_at_admit[port]) begin
           head = (return_tag[port] == walk_tag[port]) ? walk_head[port] : head_by_tag_r[port][return_tag[port]];
-          return_cycle_r[head] = gap_cycle_r;
-          return_seen_r[head]  = 1'b1;
+          last_return[frame_key(head, generation_by_tag_r[port][return_tag[port]])] = gap_cycle_r;
         end
       end
       if (drop_return_r[1] != i_queue_return_valid && drop_return_r[1])
         $error("dropped copy's charges not at admission two cycles after its drop");
-      if (drop_return_r[1]) begin
-        return_cycle_r[drop_head_r[1]] = gap_cycle_r;
-        return_seen_r[drop_head_r[1]]  = 1'b1;
-      end
+      if (drop_return_r[1]) last_return[frame_key(drop_head_r[1], page_generation_r[drop_head_r[1]])] = gap_cycle_r;
       if (flush_return_r && !i_queue_return_valid)
         $error("flushed copy's charges not at admission a cycle after its removal");
-      if (flush_return_r) begin
-        return_cycle_r[flush_head_r] = gap_cycle_r;
-        return_seen_r[flush_head_r]  = 1'b1;
-      end
+      if (flush_return_r) last_return[frame_key(flush_head_r, page_generation_r[flush_head_r])] = gap_cycle_r;
       // The charges that a writer end returns follow its notice, so the notice stands in for them
-      if (i_writer_end_notify) begin
-        return_cycle_r[i_writer_end_head] = gap_cycle_r;
-        return_seen_r[i_writer_end_head]  = 1'b1;
-      end
+      if (i_writer_end_notify)
+        last_return[frame_key(i_writer_end_head, page_generation_r[i_writer_end_head])] = gap_cycle_r;
+
       for (int lane = 0; lane < 2; lane++) begin
         if (count_valid_r[COUNT_TO_USE-1][lane]) begin
           head = count_head_r[COUNT_TO_USE-1][lane];
-          if (!return_seen_r[head]) begin
-            gap_unpaired_r = gap_unpaired_r + 1;
-          end else begin
-            start = int'(return_cycle_r[head]);
-            if (count_head_only_r[COUNT_TO_USE-1][lane]) begin
-              if (gap_cycle_r - return_cycle_r[head] > head_only_worst_r)
-                head_only_worst_r = gap_cycle_r - return_cycle_r[head];
-              if (count_request_r[COUNT_TO_USE-1][lane] > start) start = count_request_r[COUNT_TO_USE-1][lane];
-            end else if (count_request_r[COUNT_TO_USE-1][lane] - start > request_lag_worst_r) begin
-              // Measure how late the request that ended a whole frame came after its last charge
-              // return, which the bound takes as at most zero
-              request_lag_worst_r = count_request_r[COUNT_TO_USE-1][lane] - start;
-            end
-            gap = gap_cycle_r - unsigned'(start);
-            gap_frames_r = gap_frames_r + 1;
-            if (gap > gap_worst_r) gap_worst_r = gap;
-            if (gap > GAP_BOUND)
-              $error("frame %0d in U %0d cycles after its last charge return, bound %0d", head, gap, GAP_BOUND);
-            return_seen_r[head] = 1'b0;
+          counted_q.push_back('{head: head, key: frame_key(head, page_generation_r[head]), counted: gap_cycle_r,
+                                request: count_request_r[COUNT_TO_USE-1][lane],
+                                head_only: count_head_only_r[COUNT_TO_USE-1][lane]});
+        end
+      end
+
+      // Judge each count once every return of its frame has had time to arrive
+      while (counted_q.size() != 0 && counted_q[0].counted + LATE_WINDOW <= gap_cycle_r) begin
+        frame = counted_q.pop_front();
+        if (!last_return.exists(frame.key)) begin
+          gap_unpaired_r = gap_unpaired_r + 1;
+        end else if (last_return[frame.key] > frame.counted) begin
+          gap_returned_later_r = gap_returned_later_r + 1;
+          last_return.delete(frame.key);
+        end else begin
+          start = last_return[frame.key];
+          last_return.delete(frame.key);
+          if (frame.head_only) begin
+            if (frame.counted - start > head_only_worst_r) head_only_worst_r = frame.counted - start;
+            if (frame.request > start) start = frame.request;
+          end else if (frame.request - start > request_lag_worst_r) begin
+            // Measure how late the request that ended a whole frame came after its last charge
+            // return, which the bound takes as at most zero
+            request_lag_worst_r = frame.request - start;
           end
+          gap = frame.counted - start;
+          gap_frames_r = gap_frames_r + 1;
+          if (gap > gap_worst_r) gap_worst_r = gap;
+          if (gap > GAP_BOUND)
+            $error("frame %0d in U %0d cycles after its last charge return, bound %0d", frame.head, gap,
+                   GAP_BOUND);
         end
       end
     end
   end
 
   final begin
-    $display("released-frame gap: worst %0d cycles over %0d frames, bound %0d, %0d counts with no return seen",
-             gap_worst_r, gap_frames_r, GAP_BOUND, gap_unpaired_r);
-    $display("released-frame gap: latest request of a whole frame %0d cycles after its last charge return, %s %0d",
-             request_lag_worst_r, "worst head page released alone from the return", head_only_worst_r);
+    $display("released-frame gap: worst %0d cycles over %0d frames, bound %0d; %0d frames with a charge return %s",
+             gap_worst_r, gap_frames_r, GAP_BOUND, gap_returned_later_r, "after the count");
+    $display("released-frame gap: %0d counts with no return seen, latest request of a whole frame %0d cycles %s %0d",
+             gap_unpaired_r, request_lag_worst_r,
+             "after its last charge return, worst head page released alone from the return",
+             head_only_worst_r);
   end
 
 endmodule
