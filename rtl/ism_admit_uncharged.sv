@@ -302,13 +302,24 @@ module ism_admit_uncharged
   // after the cycle it is offered, the fixed part of the released-frame bound
   localparam int COUNT_TO_USE = 3;
 
-  total_t port_release_now;
+  total_t                    port_release_now;
+  logic   [COUNT_TO_USE-1:0] use_check_on_r;
 
   assign port_release_now = port_release_r +
       (i_release_count_valid ? total_t'(i_release_count_pages) : '0);
 
+  // Start the check once the cycles it looks back on are all out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      use_check_on_r <= '0;
+    end else begin
+      use_check_on_r <= {use_check_on_r[COUNT_TO_USE-2:0], checks_on};
+    end
+  end
+
   a_release_count_in_use :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+  assert property (@(posedge i_clk)
+    disable iff (!i_rst_n || !checks_on || !use_check_on_r[COUNT_TO_USE-1])
     applied_release_r == $past(port_release_now, COUNT_TO_USE))
   else $error("%m: released pages not in U %0d cycles after their count", COUNT_TO_USE);
 
