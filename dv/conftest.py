@@ -36,6 +36,7 @@ LONGEST = (
     "test_top_flush.py::test_top_flush_beside_reader[small]",
     "test_top_copy_pool.py::test_top_copy_pool_kept[small]",
     "test_top_fairness.py::test_top_best_effort_share[large-yellow-2]",
+    "test_top_cut_copy.py::test_top_cut_copy_link_error_reservation[large]",
 )
 
 
