@@ -957,8 +957,7 @@ class MmuModel:
             self.version += 1
 
     def _stop_writer(self, frame):
-        # A writer left with no copy stores no more of its frame, but it ends only with the frame's last beat, and
-        # the ended copies keep their charges until then
+        # A writer left with no copy stores no more of its frame, but it ends only with the frame's last beat
         if frame.writer_stopped or not all(copy.flushed or copy.delivered for copy in frame.copies):
             return
         frame.writer_stopped = True
