@@ -337,7 +337,7 @@ module ism_alloc
 
   assign o_rebuild_start = bank_cut;
 
-  // Total free pages, counted a cycle after the take; the audit's count waits for the verdict
+  // Total free pages, counted at the take; the audit's count waits for the verdict
   always_comb begin
     dropped_sum = '0;
     entry_refused_sum = '0;
@@ -352,7 +352,7 @@ module ism_alloc
   assign unchecked_nxt = dropped_sum + entry_refused_sum;
   assign uncount_nxt   = (BANK_SUM_W + 1)'(unchecked_nxt) + (BANK_SUM_W + 1)'(verdict_refused);
 
-  // Count the frees that the slots took in the cycle before, so that no free request reaches the
+  // Add the frees that the slots took in the cycle before, so that no free request reaches the
   // count adders; the banks count a free at its grant
   // Select both totals with the allocation last, as it arrives late from the write pipeline.
   logic [PAGE_COUNT_W-1:0] free_count_kept;
@@ -402,7 +402,9 @@ module ism_alloc
     end
   end
 
-  assign o_free_count = free_count_r;
+  // Show the frees taken at the last edge at once, as the count at an edge includes every free
+  // taken at earlier edges
+  assign o_free_count = free_count_r + PAGE_COUNT_W'(take_sum_r);
   assign o_checked_free_count = checked_count_r;
 
   // Assertions
