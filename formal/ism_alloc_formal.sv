@@ -168,11 +168,6 @@ module ism_alloc_formal
   assign free_slot_page  = u_alloc.slot_page_r;
   assign free_slot_count = u_alloc.slot_count_r;
 
-  // Frees the slots took in the cycle before, which the total free count takes in now
-  page_count_t free_slot_recent;
-
-  assign free_slot_recent = page_count_t'(u_alloc.take_sum_r);
-
   always_comb begin
     free_slot_sum = '0;
     for (int source = 0; source < NUM_FREE_REQUESTERS; source++) begin
@@ -673,9 +668,8 @@ module ism_alloc_formal
 
   always_comb begin
     if (checks_on) begin
-      a_total : assert (free_count + free_slot_recent == page_count_t'(NUM_PAGES) - live_count +
-                        free_slot_sum);
-      a_bank_sum : assert (free_count + free_slot_recent == bank_sum + free_slot_sum);
+      a_total : assert (free_count == page_count_t'(NUM_PAGES) - live_count + free_slot_sum);
+      a_bank_sum : assert (free_count == bank_sum + free_slot_sum);
       a_free_slot_shape : assert (free_slot_shape_ok == '1);
       a_free_slots : assert (free_slots_ok);
       a_no_uncount : assert (u_alloc.uncount_r == '0 && u_alloc.unchecked_r == '0);
@@ -735,7 +729,7 @@ module ism_alloc_formal
   // Same checks as concurrent assertions for the simulator
   a_total_sim :
   assert property (@(posedge i_clk) disable iff (!checks_on)
-      free_count + free_slot_recent == page_count_t'(NUM_PAGES) - live_count + free_slot_sum)
+      free_count == page_count_t'(NUM_PAGES) - live_count + free_slot_sum)
   else
     $error(
         "%m: free count %0d with %0d live pages, %0d of them slotted",
@@ -745,8 +739,7 @@ module ism_alloc_formal
     );
 
   a_bank_sum_sim :
-  assert property (@(posedge i_clk) disable iff (!checks_on)
-      free_count + free_slot_recent == bank_sum + free_slot_sum)
+  assert property (@(posedge i_clk) disable iff (!checks_on) free_count == bank_sum + free_slot_sum)
   else
     $error(
         "%m: free count %0d differs from the bank and free slot sum %0d",

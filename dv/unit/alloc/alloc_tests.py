@@ -61,7 +61,6 @@ class Bench:
         self.swept = set()
         self.slotted = {}
         self.slotted_per_bank = [0] * self.banks
-        self.taken_last = 0
         self.rebuild_pushes = 0
         self.refusals = 0
 
@@ -178,10 +177,8 @@ class Bench:
         rebuilding = dut.o_rebuilding.value.to_unsigned()
         refused_slotted = not all(self.slotted.values())
         if rebuilding == 0 and not refused_slotted and self.cycle - self.refused_at > 5:
-            # The total counts a free one cycle after its slot takes it
-            assert free_count + len(self.live) + self.taken_last == self.num_pages, (
-                f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} + taken in the cycle before "
-                f"{self.taken_last} != {self.num_pages}"
+            assert free_count + len(self.live) == self.num_pages, (
+                f"cycle {self.cycle}: free count {free_count} + live {len(self.live)} != {self.num_pages}"
             )
             for bank in range(self.banks):
                 count = field(bank_counts, bank, self.count_w)
@@ -191,8 +188,7 @@ class Bench:
                     f"and {slotted} in free slots"
                 )
         elif rebuilding:
-            assert free_count + len(self.live) + self.taken_last <= self.num_pages
-        self.taken_last = 0
+            assert free_count + len(self.live) <= self.num_pages
 
         # Availability follows the power masks
         for bank in range(self.banks):
@@ -254,8 +250,7 @@ class Bench:
             self.rebuild_pushes += 1
         if int(dut.o_free_refused.value):
             self.refusals += 1
-        sweep_taken = int(dut.o_sweep_free_taken.value)
-        if sweep_taken:
+        if int(dut.o_sweep_free_taken.value):
             page = int(dut.o_sweep_free_page.value)
             assert page in self.live, f"cycle {self.cycle}: sweep frees page {page:#x}, which is not allocated"
             assert page not in self.free_pending.values(), f"cycle {self.cycle}: sweep frees page {page:#x} twice"
@@ -278,7 +273,6 @@ class Bench:
                 self.slotted_per_bank[self.bank_of(page)] -= 1
             else:
                 self.refused_at = self.cycle
-        self.taken_last = len(taken) + sweep_taken
         for source in taken:
             page = self.free_pending.pop(source)
             live = page in self.live
