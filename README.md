@@ -331,9 +331,18 @@ None of the issues below corrupts data or hangs the block.
   dry. The cover point `c_copy_pool_drop` is reached by the queue unit's `pool_exhaustion` case.
 - The frame state takes 192 register-file macros in `ism_queue` (three copies of each part, 32
   macros a copy), where the single record took 28, and the unit now holds 256 macros.
-- Each read-return group of `ism_bank` keeps its own copy of every bank's read register (8,192
-  flops a group, 32,768 in the large build), clocked in every cycle with no load enable or clock
-  gate.
+- The copies of the bank read registers in the read-return groups of `ism_bank` (32,768 flops) are
+  clocked only when their bank returns a read to the group, through 64 clock gates, but the bank
+  read registers of the slices (8,192 flops), the port read registers of the groups (6,144) and the
+  shared write data register (512) are still clocked in every cycle (Power notes of the
+  specification). With a gate of its own, each group's copy stays a register of its own in
+  `make synth`, which merged the four groups' copies into one while they were loaded in every
+  cycle, so the whole large build has about 24,600 more registers than before.
+- The gated copy takes the bank register's value on the gated clock's edge, and synthesis
+  elaboration (`make elab`) warns that this races in simulation and in the cells. In the cells the
+  clock tree and hold repair of the layout cover it (the group's layout meets hold at both corners).
+  The bank unit tests check every returned word on the simulator of `make test`, and the bank unit
+  was not run on the four-state simulator with the gate.
 - The layout of `ism_bank` is proved unit by unit: the wires from each bank's read register to the
   four return groups are timed only by the port budgets of the two modules, and the wrapper that
   holds the groups was not laid out.
@@ -347,8 +356,14 @@ None of the issues below corrupts data or hangs the block.
 - The released-frame tests leave out of their low bound on `SHARED_USE` the pages that only the
   copies of a running flush (and of one done in the last 16 cycles) pay for, because the 16 cycles
   run from each removal, which the testbench cannot see.
-- A data bank takes a write in its first cycle out of light sleep, which assumes the macro allows an
-  access in that cycle. A light-sleep setting of 0 also wakes a sleeping bank on the next edge.
+- No data or link macro takes an access within `LIGHT_SLEEP_WAKE` cycles (1 by default) after
+  light sleep ends, whatever ended it. A data bank in light sleep is no longer ready for writes, so
+  when every bank with cached pages sleeps, a write waits until the power manager's write wait has
+  woken one. A link access, and a reclaim read with `RECLAIM_SHARE` at 1, that finds its bank in
+  light sleep takes `LIGHT_SLEEP_WAKE - 1` cycles longer. The reclaim-share proofs and harness
+  simulation (`make formal`) pass at the default of 1, but the harness simulation failed (a reclaim
+  read waited 2 cycles at a share of 1) while the link waited one cycle more than it now does, so a
+  build with a wake time of 2 or more is expected to miss the reclaim share with light sleep.
 - `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
   counters wrap instead of saturating.
 - A write that arrives in the same cycle as a best-effort read of its bank waits one cycle or goes to
