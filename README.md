@@ -130,6 +130,7 @@ elab, formal and mutants. `make formal` also needs SymbiYosys with Yosys and bit
 | `make mutants` | Planted-fault runs of the rows admitted to CI |
 | `make pnr` | Synthesis, then place and route on ASAP7 to GDS at the slow and fast corners, with a check of the reports (`PNR_UNIT`, `PNR_BUILD`; not in CI) |
 | `make equivalence` | Equivalence of the routed netlist of the same `PNR_UNIT` and `PNR_BUILD` with the RTL (not in CI) |
+| `make equivalence-reference` | The RTL reference of the same `PNR_UNIT` and `PNR_BUILD` alone, refused if it holds an unknown value (not in CI) |
 | `make netlist-reset` | The synthesized small build from unknown register values through reset, with every control output checked afterwards (not in CI) |
 | `make netlist-test` | A multicast frame, a queue flush and a frame through the flushed queue on the synthesized small build (not in CI) |
 
@@ -157,7 +158,11 @@ comes from that synchronizer and is timed. The memory macros keep a halo of 10 u
 routed over their M4 pins, which the router otherwise reached with vias that broke the macros' M4
 spacing. The run fails on any unrouted net, router DRC violation, antenna violation after routing, or
 negative setup or hold slack at either corner. `make equivalence` then proves the routed netlist of the
-same module equal to the RTL, and only a proof passes. A layout takes every core of the machine unless
+same module equal to the RTL, and only a proof passes. No unknown value of the RTL may take any value
+in the proof, so the check refuses an RTL whose reference holds one: an unknown constant or case
+default, a case that relies on `unique` or `priority` to be full, or an index that can pass the end of
+its array. `make equivalence-reference` checks the reference of one unit for these in a few seconds,
+without a layout. A layout takes every core of the machine unless
 you set `PNR_CORES`.
 
 The release layout runs unit by unit at the large build, one unit under the top level at a time, and
@@ -250,24 +255,26 @@ Layout of each unit at the large build from `make pnr`, and equivalence of its r
 `make equivalence`, with the committed configuration and nothing on the make line. Every row was laid
 out on the RTL of this release, except `ism_ingress`, whose RTL is unchanged since its layout in the
 previous release. Cells count tap cells and hold buffers and leave out fill cells. Slack is in ps,
-setup / hold. Run time is synthesis plus layout, on 2 or 3 cores of a shared machine.
+setup / hold. Run time is synthesis plus layout, on 2 or 3 cores of a shared machine, and for
+`ism_audit`, `ism_egress`, `ism_stats` and `ism_write_pipe` on 8 cores of a machine loaded about four
+times over.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Antenna | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `ism_admit` | 87,606 | 0 | 11,405 | 57.7% | 0 | 0 | 0 | 58.7 / 68.5 | 891.2 / 15.9 | 18 + 626 s | pass | proved |
 | `ism_alloc` | 36,726 | 0 | 4,410 | 61.9% | 0 | 0 | 0 | 23.8 / 70.2 | 498.1 / 16.3 | 7 + 124 s | pass | proved |
-| `ism_audit` | 70,293 | 96 | 21,198 | 53.6% | 0 | 0 | 0 | 145.1 / 58.2 | 558.0 / 17.7 | 13 + 244 s | pass | proved |
+| `ism_audit` | 70,634 | 96 | 21,274 | 53.8% | 0 | 0 | 0 | 95.3 / 60.7 | 534.9 / 15.3 | 27 + 888 s | pass | proved |
 | `ism_bank_slice` (one of 16) | 34,366 | 14 | 49,170 | 30.9% | 0 | 0 | 0 | 114.8 / 48.3 | 535.2 / 30.4 | 1 + 108 s | pass | proved |
 | `ism_bank_return_group` (one of 4) | 47,520 | 0 | 6,409 | 69.3% | 0 | 0 | 0 | 1,243.5 / 87.7 | 1,455.2 / 12.8 | 17 + 684 s | pass | proved |
 | `ism_csr` | 76,215 | 0 | 8,638 | 67.1% | 0 | 0 | 0 | 301.4 / 59.6 | 782.8 / 13.5 | 21 + 416 s | pass | proved |
-| `ism_egress` (one of 12) | 14,136 | 0 | 1,781 | 60.1% | 0 | 0 | 0 | 418.2 / 59.8 | 690.8 / 20.4 | 4 + 118 s | pass | proved |
+| `ism_egress` (one of 12) | 14,182 | 0 | 1,781 | 60.1% | 0 | 0 | 0 | 386.8 / 62.3 | 703.3 / 21.5 | 4 + 167 s | pass | proved |
 | `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass (previous release) | proved (previous release) |
 | `ism_link` | 90,164 | 16 | 62,934 | 51.8% | 0 | 0 | 0 | 442.5 / 105.5 | 1,019.2 / 28.1 | 13 + 499 s | pass | proved |
 | `ism_power` | 3,621 | 0 | 398 | 66.6% | 0 | 0 | 0 | 72.0 / 65.2 | 503.6 / 20.7 | 1 + 51 s | pass | proved |
 | `ism_queue` | 403,807 | 256 | 304,792 | 31.1% | 0 | 0 | 0 | 94.5 / 56.4 | 453.3 / 18.9 | 187 + 3,392 s | pass | proved |
 | `ism_reclaim` | 2,153 | 0 | 259 | 60.8% | 0 | 0 | 0 | 825.9 / 57.1 | 885.9 / 21.2 | 2 + 137 s | pass | proved |
-| `ism_stats` | 67,157 | 10 | 11,066 | 52.8% | 0 | 0 | 0 | 822.4 / 51.6 | 1,254.2 / 19.4 | 21 + 256 s | pass | proved |
-| `ism_write_pipe` | 89,202 | 0 | 9,928 | 74.8% | 0 | 0 | 0 | 244.9 / 69.8 | 606.7 / 17.8 | 11 + 221 s | pass | proved |
+| `ism_stats` | 69,878 | 10 | 11,401 | 53.7% | 0 | 0 | 0 | 140.3 / 57.0 | 297.5 / 19.2 | 85 + 884 s | pass | proved |
+| `ism_write_pipe` | 89,192 | 0 | 9,905 | 74.0% | 0 | 0 | 0 | 250.5 / 69.7 | 609.9 / 14.7 | 19 + 612 s | pass | proved |
 
 The layout configuration sets utilization and halo for `ism_queue`, utilization for
 `ism_bank_slice` and the hold margin of 50 ps for `ism_link` by the design name. With the defaults,
@@ -337,11 +344,21 @@ None of the issues below corrupts data or hangs the block.
 - The layout of `ism_bank` is proved unit by unit: the wires from each bank's read register to the
   four return groups are timed only by the port budgets of the two modules, and the wrapper that
   holds the groups was not laid out.
-- Equivalence of `ism_admit`, `ism_egress`, `ism_queue` and `ism_write_pipe` lets an unknown value of
-  the RTL reference take any value, because the reference of each holds one (an index that can pass
-  the end of an array in admission and the queue unit, an unknown constant or default in the walker,
-  the queue unit and the write pipeline). Only the walker's was traced, to a multiplexer default of
-  the next state of `left_watch_r`.
+- `make equivalence`, which lets no unknown value of the RTL pass, was run on `ism_audit`,
+  `ism_egress`, `ism_stats` and `ism_write_pipe` and proved all four. The other rows of the layout
+  table come from the earlier check, which let an unknown value of the reference take any value, as
+  the references of `ism_admit` and `ism_queue` then held one, and the RTL of `ism_admit`, `ism_csr`
+  and `ism_queue` changed after their layouts.
+- Registers over 256 bits that are still clocked in cycles where they do not change: the admission
+  unit's per-queue depth accounts (1,536 bits), the levels of its two use trees (2,231 and 299, 2,208
+  and 276 bits), its thresholds (368 bits) and its registered walker returns (348 bits), the queue
+  unit's head counts (1,536 bits) and the settings check's reservation sum level (552 bits). The
+  admission settings, the admission queue release sums and the statistics deltas are clocked through
+  clock gates.
+- The elaboration check warns that the new clock gates take their enables from registers of the
+  same clock, which it reads as a race in simulation. The gate's latch holds the enable while the
+  clock is high, and the unit tests of the admission and statistics units pass on Verilator, but no
+  four-state simulation of these gates was run.
 - While reclaim's backlog is at its mark, grants of shared copies, flush removals, enqueues that need
   the frame state and writer ends wait, so multicast egress slows to reclaim's pace then.
 - The released-frame tests leave out of their low bound on `SHARED_USE` the pages that only the
