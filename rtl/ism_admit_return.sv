@@ -36,6 +36,10 @@ module ism_admit_return
   charge_t                                        flush_return_r;
   logic                                           cut_return_valid_r;
   charge_t                                        cut_return_r;
+  logic           [NUM_QUEUES-1:0]                flush_queue_hit_r;
+  logic           [NUM_QUEUES-1:0]                cut_queue_hit_r;
+  port_map_t                                      flush_port_hit_r;
+  port_map_t                                      cut_port_hit_r;
   queue_release_t [NUM_QUEUES-1:0]                queue_release_r;
   queue_release_t [NUM_QUEUES-1:0]                queue_release_nxt;
   port_release_t  [ NUM_PORTS-1:0][NUM_TERMS-1:0] port_term;
@@ -61,6 +65,26 @@ module ism_admit_return
     cut_return_r   <= i_cut_return;
   end
 
+  // Decode the queue and source port of the flush and cut returns ahead of their register, since
+  // either can meet a walker's return on one queue and the three-term sum leaves no time for a compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_queue_hit_r <= '0;
+      cut_queue_hit_r   <= '0;
+      flush_port_hit_r  <= '0;
+      cut_port_hit_r    <= '0;
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        flush_queue_hit_r[queue] <= i_flush_return_valid && (i_flush_return.queue_id == queue_t'(queue));
+        cut_queue_hit_r[queue]   <= i_cut_return_valid && (i_cut_return.queue_id == queue_t'(queue));
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        flush_port_hit_r[port] <= i_flush_return_valid && (i_flush_return.src_port == port_t'(port));
+        cut_port_hit_r[port]   <= i_cut_return_valid && (i_cut_return.src_port == port_t'(port));
+      end
+    end
+  end
+
   // Sum cells per queue, where only the port's own walker, the flush and a cut can meet
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
@@ -68,10 +92,10 @@ module ism_admit_return
       if (return_valid_r[queue/NUM_CLASSES] && (return_r[queue/NUM_CLASSES].queue_id == queue_t'(queue))) begin
         queue_release_nxt[queue] = queue_release_t'(return_r[queue/NUM_CLASSES].cells);
       end
-      if (flush_return_valid_r && (flush_return_r.queue_id == queue_t'(queue))) begin
+      if (flush_queue_hit_r[queue]) begin
         queue_release_nxt[queue] = queue_release_nxt[queue] + queue_release_t'(flush_return_r.cells);
       end
-      if (cut_return_valid_r && (cut_return_r.queue_id == queue_t'(queue))) begin
+      if (cut_queue_hit_r[queue]) begin
         queue_release_nxt[queue] = queue_release_nxt[queue] + queue_release_t'(cut_return_r.cells);
       end
     end
@@ -84,10 +108,8 @@ module ism_admit_return
         port_term[port][walker] = (return_valid_r[walker] && (return_r[walker].src_port == port_t'(port))) ?
             port_release_t'(return_r[walker].ingress_cells) : '0;
       end
-      port_term[port][NUM_PORTS] = (flush_return_valid_r && (flush_return_r.src_port == port_t'(port))) ?
-          port_release_t'(flush_return_r.ingress_cells) : '0;
-      port_term[port][NUM_PORTS+1] = (cut_return_valid_r && (cut_return_r.src_port == port_t'(port))) ?
-          port_release_t'(cut_return_r.ingress_cells) : '0;
+      port_term[port][NUM_PORTS] = flush_port_hit_r[port] ? port_release_t'(flush_return_r.ingress_cells) : '0;
+      port_term[port][NUM_PORTS+1] = cut_port_hit_r[port] ? port_release_t'(cut_return_r.ingress_cells) : '0;
     end
   end
 
@@ -169,6 +191,14 @@ module ism_admit_return
       i_flush_return_valid |-> int'(i_flush_return.queue_id) < NUM_QUEUES
       && int'(i_flush_return.src_port) < NUM_PORTS)
   else $error("%m: flush return outside the build");
+
+  a_hits_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (flush_queue_hit_r == (flush_return_valid_r ? NUM_QUEUES'(1) << flush_return_r.queue_id : '0)) &&
+      (cut_queue_hit_r == (cut_return_valid_r ? NUM_QUEUES'(1) << cut_return_r.queue_id : '0)) &&
+      (flush_port_hit_r == (flush_return_valid_r ? NUM_PORTS'(1) << flush_return_r.src_port : '0)) &&
+      (cut_port_hit_r == (cut_return_valid_r ? NUM_PORTS'(1) << cut_return_r.src_port : '0)))
+  else $error("%m: decoded flush or cut return differs from its register");
 
   a_cut_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
