@@ -14,7 +14,6 @@ from .admission import (
     Charge,
     Settings,
     SettingsTimeline,
-    UNCHARGED_DELAY,
     Verdict,
     combine,
 )
@@ -528,7 +527,7 @@ class MmuModel:
                 for entry in copy.lingering:
                     entry.due = max(min(entry.due, copy.cut_due), writer_end)
         if frame.early_frees is not None:
-            frame.early_frees[1] = writer_end + UNCHARGED_DELAY
+            frame.early_frees[1] = writer_end + self.geometry.released_gap
         for copy in frame.copies:
             if copy.flushed or copy.delivered:
                 self._release(copy)
@@ -929,7 +928,7 @@ class MmuModel:
         copy.cut_due = math.inf if open_ended else known + cycles
         if charge is not None and charge.live:
             copy.lingering.append(self.accounts.cut(charge, known, copy.cut_due))
-        entry = self._update_pages(frame, copy.cut_due - min(cycles, UNCHARGED_DELAY))
+        entry = self._update_pages(frame, copy.cut_due - min(cycles, self.geometry.released_gap))
         if entry is not None and open_ended:
             frame.unpaid_entry = entry
         self.bump("copies_cut")
@@ -948,7 +947,7 @@ class MmuModel:
 
     def _bound_unpaid(self, frame, copy):
         if frame.unpaid_entry is not None and frame.unpaid_entry[0] == math.inf:
-            frame.unpaid_entry[0] = copy.cut_due - min(copy.cut_cycles, UNCHARGED_DELAY)
+            frame.unpaid_entry[0] = copy.cut_due - min(copy.cut_cycles, self.geometry.released_gap)
 
     def _charge_on_the_way(self, copy, cycle):
         # A cell that admission decides before the cut arrives is charged and comes back with the cut
