@@ -229,38 +229,63 @@ module ism_csr_regs
     return global_write(write_valid, write_word, target) ? value & ~lanes : value;
   endfunction
 
+  // Count with and without the clear, and let the address decode only select. The decode of the
+  // held request otherwise sits in front of the 32-bit increment.
+  function automatic word_t count_or_clear(word_t value, logic clear, word_t lanes,
+                                           logic event_valid);
+    word_t kept;
+    word_t cleared;
+    kept = saturate_count(value, event_valid);
+    cleared = saturate_count(value & ~lanes, event_valid);
+    return clear ? cleared : kept;
+  endfunction
+
+  function automatic word_t add_or_clear(word_t value, logic clear, word_t lanes,
+                                         event_count_t events);
+    word_t kept;
+    word_t cleared;
+    kept = saturate_add(value, events);
+    cleared = saturate_add(value & ~lanes, events);
+    return clear ? cleared : kept;
+  endfunction
+
   always_comb begin
     logic                      global_access;
     word_t                     page_faults;
+    word_t                     page_faults_kept;
+    word_t                     page_faults_cleared;
     word_t                     capture;
     logic  [FLUSH_QUEUE_W-1:0] flush_queue;
     global_access = write && global_block;
 
     // Counters, cleared lanes first so that a same-cycle event counts
-    stall_cycles_nxt = saturate_count(
-        clear_lanes(stall_cycles_r, word, 8'(WORD_STALL_CYCLES), global_access, mask), i_stall);
-    link_corrected_nxt = saturate_add(
-      clear_lanes(
-        link_corrected_r, word, 8'(WORD_LINK_CORRECTED), global_access, mask
-      ),
-      i_link_corrected
-    );
-    link_uncorrectable_nxt = saturate_add(
-      clear_lanes(
-        link_uncorrectable_r, word, 8'(WORD_LINK_UNCORRECTABLE), global_access, mask
-      ),
-      i_link_uncorrectable
-    );
-    scrub_passes_nxt = saturate_count(clear_lanes(scrub_passes_r, word, 8'(WORD_SCRUB_PASSES),
-                                                  global_access, mask), i_scrub_pass);
-    list_cuts_nxt = saturate_add(
-        clear_lanes(list_cuts_r, word, 8'(WORD_LIST_CUTS), global_access, mask), i_list_cuts);
-    page_faults = clear_lanes({page_faults_free_r, page_faults_alloc_r}, word, 8'(WORD_PAGE_FAULTS),
-                              global_access, mask);
-    page_faults_nxt = {
+    stall_cycles_nxt = count_or_clear(stall_cycles_r,
+                                      global_write(global_access, word, 8'(WORD_STALL_CYCLES)),
+                                      mask, i_stall);
+    link_corrected_nxt = add_or_clear(link_corrected_r,
+                                      global_write(global_access, word, 8'(WORD_LINK_CORRECTED)),
+                                      mask, i_link_corrected);
+    link_uncorrectable_nxt = add_or_clear(
+        link_uncorrectable_r, global_write(global_access, word, 8'(WORD_LINK_UNCORRECTABLE)), mask,
+        i_link_uncorrectable);
+    scrub_passes_nxt = count_or_clear(scrub_passes_r,
+                                      global_write(global_access, word, 8'(WORD_SCRUB_PASSES)),
+                                      mask, i_scrub_pass);
+    list_cuts_nxt = add_or_clear(list_cuts_r,
+                                 global_write(global_access, word, 8'(WORD_LIST_CUTS)), mask,
+                                 i_list_cuts);
+    page_faults = {page_faults_free_r, page_faults_alloc_r};
+    page_faults_kept = {
       saturate_half(page_faults[31:16], event_count_t'(i_page_fault_frees)),
       saturate_half(page_faults[15:0], i_page_fault_allocs)
     };
+    page_faults = page_faults & ~mask;
+    page_faults_cleared = {
+      saturate_half(page_faults[31:16], event_count_t'(i_page_fault_frees)),
+      saturate_half(page_faults[15:0], i_page_fault_allocs)
+    };
+    page_faults_nxt = global_write(global_access, word, 8'(WORD_PAGE_FAULTS)) ?
+        page_faults_cleared : page_faults_kept;
 
     // Captures hold the first event after their valid bit is cleared
     capture = clear_lanes(link_capture_r, word, 8'(WORD_LINK_CAPTURE), global_access, mask);

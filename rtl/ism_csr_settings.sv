@@ -61,23 +61,19 @@ module ism_csr_settings
         };
       end
     end else if (word[7]) begin
-      // Compare every queue and port, so that no index passes the end of its array
+      // Compare every queue and port, so that no index passes the end of its array, and OR the
+      // one matching word in, which keeps the read a balanced tree
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (word[6:0] == 7'(queue)) begin
-          data = 32'(settings.admit.reservation[queue]);
-        end
+        data |= (word[6:0] == 7'(queue)) ? 32'(settings.admit.reservation[queue]) : '0;
       end
     end else if (word[7:4] == 4'(SETTING_PORT >> 4)) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (word[3:0] == 4'(port)) begin
-          data = {13'b0, settings.port_speed[port], 2'b0, settings.port_max_length[port]};
-        end
+        data |= (word[3:0] == 4'(port)) ?
+            {13'b0, settings.port_speed[port], 2'b0, settings.port_max_length[port]} : '0;
       end
     end else if (word[7:4] == 4'(SETTING_INGRESS_LIMIT >> 4)) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (word[3:0] == 4'(port)) begin
-          data = 32'(settings.admit.ingress_limit[port]);
-        end
+        data |= (word[3:0] == 4'(port)) ? 32'(settings.admit.ingress_limit[port]) : '0;
       end
     end else begin
       case (32'(word))
