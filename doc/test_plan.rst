@@ -45,7 +45,10 @@ A checker module bound into ``ism_top`` checks these in every cycle:
   and takes a frame as in ``U`` three cycles after the queue unit's count,
   which admission asserts. A frame released with its head page alone after
   a lone walker is checked from the later of its last charge return and the
-  walker's finish, as the specification gives. At the end of a run the
+  walker's finish, as the specification gives. A copy can return its
+  charges after its frame is counted, which closes no gap, so each count is
+  judged 1,024 cycles later, and the counts of the last 1,024 cycles of a
+  run are not judged. At the end of a run the
   checker prints the worst gap, the number of frames, how late the request
   of a whole frame came after its last charge return, and the worst gap of a
   head page released alone counted from the charge return.
@@ -195,8 +198,8 @@ Tests
        ports and the release count read from the descriptor, the design's
        assertion on the release count bound failed (14 cycles against 13)
        near cycle 2,011. With each release carrying its cells: 0.416 in and
-       0.830 out, every frame in ``U`` within 15 cycles of its last charge
-       return over 2,807 frames, against the bound of 28.
+       0.830 out, every frame in ``U`` within 14 cycles of its last charge
+       return over the 2,604 frames judged, against the bound of 28.
      - DR-11 (partly)
      - large
      - 792943

@@ -7,12 +7,12 @@ time-aware scheduler that sits outside the block. Everything runs in one core cl
 on ASAP7) except the APB register slave.
 
 Release 1.0 is not reached. Every feature of the requirements is in the RTL and tested at the top
-level, every unit passes its layout with the committed configuration and is proved equal to its
+level, every unit passed its layout with the committed configuration and was proved equal to its
 routed netlist, and the known issues at the end hold no data corruption or hang, but these release
 criteria are not met: `make synth` of the whole block misses the clock before repair in four units
-(by 80.7 ps at most), one chain still passes the input-to-output logic of two units (the allocator's
-free grant into a walker's held-page free), and a released frame can be counted in the shared use
-later than the specification's 16 cycles when the last finishes of many frames are raised together.
+(by 80.7 ps at most), and one chain still passes the input-to-output logic of two units (the
+allocator's free grant into a walker's held-page free). `ism_queue` was changed after its layout
+(the frame state now keeps each frame's cells), and its synthesis and layout were not run again.
 `make model` and a layout of the whole small build were not run on this release. The known issues
 give each with its figure.
 
@@ -67,9 +67,10 @@ give each with its figure.
   limits on shared cells, backlog refusal of best effort, and partial-frame discard. Shared use is
   recomputed by an adder tree five cycles behind the decision. A refused cut-through copy stays
   charged for every later cell of its frame, allocated pages that no queued copy pays for count in
-  the shared use from at most 16 cycles after their last copy ends until they are freed, also while
-  reclaim holds a released frame back, and the design checks in every cycle that free plus uncharged
-  pages never fall below the unused reservations.
+  the shared use from at most `NUM_PORTS + 9 + ⌈(NUM_PORTS + 2) / 2⌉` cycles (28 in the large build,
+  19 in the small) after their last copy's charges return until they are freed, also while reclaim
+  holds a released frame back, and the design checks in every cycle that free plus uncharged pages
+  never fall below the unused reservations.
 - A cut-through writer whose every copy has ended (flushed, dropped or ended by its walker) stops
   storing the frame, and charges of copies ended while their writer is active come back once, when
   the writer ends.
@@ -202,7 +203,7 @@ RTL. `make model` ran only in part, and a layout of the whole small build was no
 | Line rate through the frame state, large build: 64-byte frames to two egress ports, and broadcast | 0.420 cells a cycle out | 0.420 out for both, 1.05 and 0.88 frame-state operations a cycle | `make test` (`test_top_line_rate_shared[multicast_64]`, `[broadcast_64]`) |
 | Line rate through the frame state, large build: 65-byte cut-through broadcast, and cut-through multicast with a busy queue flushed every 600 cycles | 0.830 out, scaled to the copies delivered | 0.831 out; 0.416 in and 0.803 out against 0.415 and 0.801 outside the flushes | `make test` (`test_top_line_rate_shared[broadcast_65_cut_through]`, `[flush_mix]`) |
 | Frame-state accesses per memory copy per cycle in those tests | at most 1 read and 1 write | at most 1 and 1 in every copy | `make test` (`test_top_line_rate_shared`) |
-| 65-byte cut-through frames to two egress ports each at line rate, large build | 0.830 out, every released frame counted within 16 cycles | stopped by the design's count-bound assertion (14 cycles against 13), a known issue | `make test` (`test_top_line_rate_shared[multicast_65_cut_through]`) |
+| 65-byte cut-through frames to two egress ports each at line rate, large build | 0.830 out, every released frame in the shared use within 28 cycles of its last charge return | 0.416 in, 0.830 out, no loss; worst 14 cycles over the 2,604 of 2,807 released frames counted more than 1,024 cycles before the end of the run | `make test` (`test_top_line_rate_shared[multicast_65_cut_through]`) |
 | Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -80.7 ps (a bank slice's registered write ready); four units miss, per unit below | `make synth` |
 | Setup slack at 425 MHz estimated after repair | 0 ps or better | +25 ps, met | `make synth` |
 | Cells, registers, memory macros | | 811,516 cells, 177,718 registers, 602 macros | `make synth` |
@@ -301,17 +302,26 @@ None of the issues below corrupts data or hangs the block.
 - The small build was not laid out whole, and equivalence is proved unit by unit only (a run on the
   whole small build used more than 11 GB within three minutes and was stopped). The netlist tests
   run on the synthesized netlist, not on a routed one.
-- A released frame can be counted in `U` later than the specification's 16 cycles after its last
-  copy's charges return. The frame state's readers' port takes one frame a cycle, and it ends every
-  waiting copy of that frame in the same operation, but when the last finishes of several frames are
-  raised together the last of them waits for the others. The design asserts 13 cycles from a finish
-  request to the count output, which with admission's 3 cycles gives the 16 cycles. Twelve frames
-  whose last finishes are raised in one cycle are counted up to 17 cycles after the request
-  (`test_queue_large_distinct_last_finish_burst`, an expected failure), and 65-byte cut-through
-  frames to two egress ports each at line rate reached 14 cycles
-  (`test_top_line_rate_shared[multicast_65_cut_through]`, an expected failure). Serving the oldest
-  request first and counting at the frame state's decision, with the page count carried by each
-  operation instead of read from the descriptor, would shorten it.
+- The released-frame bound of the specification (28 cycles in the large build, 19 in the small)
+  does not hold for the head page of a frame that a lone walker ends, which the specification gives
+  as an exception. The walker raises its finish only after the pages behind it have passed the
+  allocator's free port, which has no fixed wait, so that page stays outside both the charges and
+  `U` from the walker's last beat until the bound after its finish. The testbench checks such a
+  frame from its finish and reports its gap from the charge return, which was at most 16 cycles in
+  the tests run (`test_top_line_rate_shared[flush_mix]`), so no longer wait was seen.
+- The testbench judges each released frame's gap 1,024 cycles after its count, so that a charge
+  return after the count is seen, and does not judge the frames counted in the last 1,024 cycles of
+  a run.
+- The bound also takes a walker's finish register in the queue unit as empty when the finish is
+  raised. A walker's next finish waits there while its previous one waits at the readers' port, so
+  a very short next copy could be counted later than the bound (found by reasoning). The queue
+  unit's assertion counts from the cycle the finish is raised and was not seen to fail.
+- The every-cycle check of the third invariant sees a scheduled copy's reservation back when its
+  charges return, while the copy's pages are still outside `U` for up to the released-frame bound.
+  With the commit margin fully used (sum of reservations plus `SHARED_SIZE` at `NUM_PAGES` − 512) and
+  the shared pool full, released scheduled frames of more than about 470 pages together in that
+  window (two 256-cell frames ending on two ports in the same cycles) would make the check fail
+  (found by reasoning, not tested).
 - A commit that lowers nothing applies at once, also when the shared use is above the new
   `SHARED_SIZE` by the overshoot that the delayed shared use allows. A pending commit can be applied
   by a recompute pass that started two cycles before the commit went pending, so cells admitted to
@@ -330,7 +340,14 @@ None of the issues below corrupts data or hangs the block.
   but no top-level test reaches it, because settings that a commit accepts never run the copy pool
   dry. The cover point `c_copy_pool_drop` is reached by the queue unit's `pool_exhaustion` case.
 - The frame state takes 192 register-file macros in `ism_queue` (three copies of each part, 32
-  macros a copy), where the single record took 28, and the unit now holds 256 macros.
+  macros a copy), where the single record took 28, and the unit held 256 macros in its layout. The
+  writer's part now also keeps each frame's cells, so its words grow from 40 to 112 bits in the
+  large build, and by the register-file wrapper's mapping it takes 64 macros a copy instead of 32.
+  The 16 descriptor macros, which nothing reads now, are gone, so the unit holds 336 macros by that
+  count. `make synth` and `make pnr` were not run on `ism_queue` after this change, and its layout
+  was congested between macros before it.
+- The end write of a cut-through frame's descriptor still holds back, in the same memory macro, the
+  placement of a first copy, although the descriptor is no longer stored.
 - Each read-return group of `ism_bank` keeps its own copy of every bank's read register (8,192
   flops a group, 32,768 in the large build), clocked in every cycle with no load enable or clock
   gate.
@@ -345,8 +362,8 @@ None of the issues below corrupts data or hangs the block.
 - While reclaim's backlog is at its mark, grants of shared copies, flush removals, enqueues that need
   the frame state and writer ends wait, so multicast egress slows to reclaim's pace then.
 - The released-frame tests leave out of their low bound on `SHARED_USE` the pages that only the
-  copies of a running flush (and of one done in the last 16 cycles) pay for, because the 16 cycles
-  run from each removal, which the testbench cannot see.
+  copies of a running flush (and of one done within the released-frame bound) pay for, because the
+  bound runs from each removal, which the testbench cannot see.
 - A data bank takes a write in its first cycle out of light sleep, which assumes the macro allows an
   access in that cycle. A light-sleep setting of 0 also wakes a sleeping bank on the next edge.
 - `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
@@ -377,6 +394,7 @@ None of the issues below corrupts data or hangs the block.
   A flush taking effect in the same cycle as a grant cannot be forced (the cover point
   `c_flush_meets_grant` is reached by a start in the cycle of a grant). The counter storm runs on the
   small build's 6 ports, and some per-queue counters (`PEAK_DEPTH` of flowing queues, copies of
-  frames with ingress errors) are checked as ranges. The 16-cycle bound on released frames is read
-  from registers, whose reads take 18 to 21 cycles, so a count up to about 45 cycles late can pass
-  `test_top_release_bound_single`.
+  frames with ingress errors) are checked as ranges. The released-frame bound is read from registers
+  in `test_top_release_bound_single`, whose reads take 18 to 21 cycles, so a count up to about 57
+  cycles after the last beat (48 in the small build) can pass there. The testbench's own check of
+  the bound, from each charge return at admission to the count in `U`, is exact.
