@@ -364,7 +364,7 @@ None of the issues below corrupts data or hangs the block.
   simulation (`make formal`) pass at the default of 1, but the harness simulation failed (a reclaim
   read waited 2 cycles at a share of 1) while the link waited one cycle more than it now does, so a
   build with a wake time of 2 or more is expected to miss the reclaim share with light sleep.
-- `test_top_idle_power[large]` fails since data banks in light sleep refuse writes: 2.042 link
+- `test_top_idle_power[large]` fails on this RTL with a wake time of 1: 2.042 link
   accesses per delivered cell at 20% load against the limit of 2 (chain writes 0.750, walker reads
   0.749, list pushes 0.272, null writes 0.272), with 2.00 of 16 banks awake and no stall in the
   step. The cause was not traced. The small build passes (2.00 of 8 awake), and the large build was
