@@ -76,7 +76,8 @@ module ism_queue
     output logic  o_flush_cut_valid,
     output port_t o_flush_cut_src,
     output port_t o_flush_cut_dest,
-    output page_t o_flush_cut_head
+    output page_t o_flush_cut_head,
+    output logic  o_flush_cut_lone
 );
 
   // Queue heads
@@ -256,6 +257,7 @@ module ism_queue
     port_t src;
     port_t dest;
     page_t head;
+    logic  lone;
   } cut_t;
 
   logic                           cut_room;
@@ -271,6 +273,10 @@ module ism_queue
   stamp_t      [   NUM_PORTS-1:0] finish_raised_r;
   logic                           walker_cut_valid;
   cut_t                           walker_cut;
+  logic                           walker_cut_valid_r;
+  port_t                          walker_cut_src_r;
+  port_t                          walker_cut_dest_r;
+  page_t                          walker_cut_head_r;
   logic                           flush_cut_push;
   logic                           drop_cut_push;
   cut_t                           flush_cut;
@@ -621,10 +627,10 @@ module ism_queue
       .o_flush_bound          (flush_lookup_bound),
       .o_flush_cells          (flush_lookup_cells),
       .o_flush_ingress_cells  (flush_lookup_ingress_cells),
-      .i_walker_cut_valid     (walker_cut_valid),
-      .i_walker_cut_src       (walker_cut.src),
-      .i_walker_cut_dest      (walker_cut.dest),
-      .i_walker_cut_head      (walker_cut.head),
+      .i_walker_cut_valid     (walker_cut_valid_r),
+      .i_walker_cut_src       (walker_cut_src_r),
+      .i_walker_cut_dest      (walker_cut_dest_r),
+      .i_walker_cut_head      (walker_cut_head_r),
       .o_owed_valid           (owed_valid),
       .o_owed                 (owed),
       .i_owed_ready           (owed_ready),
@@ -726,9 +732,10 @@ module ism_queue
   end
 
   // A registered finish that cuts its copy reaches the writer's record before the writer end.
-  // Hold the writer end of a source while such a finish waits, or arrives in this cycle.
+  // Hold the writer end of a source while such a finish waits, arrives in this cycle, or has its
+  // cut on the way to the records.
   always_comb begin
-    end_cut_pending = 1'b0;
+    end_cut_pending = walker_cut_valid_r && (walker_cut_src_r == end_slot_r.src_port);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if ((finish_held_r[port] && finish_cut_r[port] && (finish_src_r[port] == end_slot_r.src_port)) ||
           (i_finish_valid[port] && o_finish_ready[port] && i_finish_cut[port] &&
@@ -897,16 +904,41 @@ module ism_queue
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (finish_take[port] && finish_cut_r[port]) begin
         walker_cut_valid = 1'b1;
-        walker_cut       = '{src: finish_src_r[port], dest: PORT_W'(port), head: finish_head_r[port]};
+        walker_cut       = '{
+            src: finish_src_r[port],
+            dest: PORT_W'(port),
+            head: finish_head_r[port],
+            lone: finish_lone_r[port]
+        };
       end
     end
+  end
+
+  // Hand the walker's cut to the records from a register, off the frame state's arbitration
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walker_cut_valid_r <= 1'b0;
+    end else begin
+      walker_cut_valid_r <= walker_cut_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    walker_cut_src_r  <= walker_cut.src;
+    walker_cut_dest_r <= walker_cut.dest;
+    walker_cut_head_r <= walker_cut.head;
   end
 
   // Queue every cut: a removed bound copy, a dropped cut-through copy and a walker's
   assign flush_cut_push = flush_remove && flush_lookup_bound;
   assign drop_cut_push  = fire && enqueue_drop && enqueue_frame.cut_through;
-  assign flush_cut      = '{src: flush_lookup_copy.src_port, dest: flush_lookup_port, head: flush_lookup_copy.head};
-  assign drop_cut       = '{src: enqueue_frame.src_port, dest: enqueue_port, head: enqueue_frame.head};
+  assign flush_cut      = '{
+          src: flush_lookup_copy.src_port,
+          dest: flush_lookup_port,
+          head: flush_lookup_copy.head,
+          lone: 1'b0
+      };
+  assign drop_cut       = '{src: enqueue_frame.src_port, dest: enqueue_port, head: enqueue_frame.head, lone: 1'b0};
   assign cut_pop        = (cut_count_r != '0);
 
   assign cut_slot_flush  = cut_write_r;
@@ -943,6 +975,7 @@ module ism_queue
   assign o_flush_cut_src   = cut_fifo_r[cut_read_r].src;
   assign o_flush_cut_dest  = cut_fifo_r[cut_read_r].dest;
   assign o_flush_cut_head  = cut_fifo_r[cut_read_r].head;
+  assign o_flush_cut_lone  = cut_fifo_r[cut_read_r].lone;
 
   assign o_flushed_valid   = flush_remove;
   assign o_flushed_queue   = flush_queue;

@@ -1677,7 +1677,8 @@ async def walker_cut_meets_writer_end(dut):
                       if cut else "ordinary finish")
         await drain_and_calm(bench)
     bench.walker_cuts = False
-    assert None in offsets and -1 in offsets and any(offset is not None and offset < -2 for offset in offsets), \
+    # The records take the walker's cut a cycle after the frame state, and the writer end waits for it
+    assert None in offsets and -2 in offsets and any(offset is not None and offset < -3 for offset in offsets), \
         f"walker cuts did not reach the writer end, seen {sorted(offsets.items(), key=str)}"
     assert all(not count for count in bench.expected_returns.values()), "expected returns left"
 
