@@ -28,6 +28,7 @@ module ism_admit
     input port_t      i_flush_cut_src,
     input port_t      i_flush_cut_dest,
     input frame_tag_t i_flush_cut_tag,
+    input logic       i_flush_cut_lone,
 
     // Decision
     output logic                         o_decision_valid,
@@ -181,6 +182,7 @@ module ism_admit
       .i_flush_cut_src   (i_flush_cut_src),
       .i_flush_cut_dest  (i_flush_cut_dest),
       .i_flush_cut_tag   (i_flush_cut_tag),
+      .i_flush_cut_lone  (i_flush_cut_lone),
       .o_decision_valid  (o_decision_valid),
       .o_copies          (o_copies),
       .o_refused         (o_refused),

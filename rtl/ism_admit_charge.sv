@@ -34,6 +34,7 @@ module ism_admit_charge
     input port_t      i_flush_cut_src,
     input port_t      i_flush_cut_dest,
     input frame_tag_t i_flush_cut_tag,
+    input logic       i_flush_cut_lone,
 
     // Decision
     output logic                         o_decision_valid,
@@ -101,6 +102,7 @@ module ism_admit_charge
   logic                                         cut_pending_r;
   port_t                                        cut_src_r;
   port_t                                        cut_dest_r;
+  logic                                         cut_lone_r;
   port_map_t    [ NUM_PORTS-1:0]                paying_r;
   port_map_t    [ NUM_PORTS-1:0]                paying_nxt;
   cell_count_t  [ NUM_PORTS-1:0]                stored_r;
@@ -112,6 +114,7 @@ module ism_admit_charge
   cell_count_t                                  cut_cells;
   cell_count_t                                  cut_ingress;
   cell_count_t                                  cut_stored;
+  cell_count_t                                  cut_pages;
   class_t                                       cut_class;
   logic                                         cut_orphan;
   logic                                         cut_valid_r;
@@ -544,15 +547,19 @@ module ism_admit_charge
   always_ff @(posedge i_clk) begin
     cut_src_r           <= i_flush_cut_src;
     cut_dest_r          <= i_flush_cut_dest;
+    cut_lone_r          <= i_flush_cut_lone;
     last_stored_prior_r <= i_cell_first ? '0 : port_stored;
     last_first_r        <= i_cell_first;
     cut_out_src_r       <= cut_src_r;
     cut_out_dest_r      <= cut_dest_r;
-    cut_uncharged_r     <= cut_orphan ? cut_stored : '0;
+    cut_uncharged_r     <= cut_orphan ? cut_pages : '0;
   end
 
+  // A lone walker freed the pages it read and counts those it left behind a broken chain, so its
+  // cut leaves only the head page uncharged
+  assign cut_pages         = cut_lone_r ? cell_count_t'(1) : cut_stored;
   assign o_cut_pages_valid = cut_pending_r && cut_orphan;
-  assign o_cut_pages       = cut_stored;
+  assign o_cut_pages       = cut_pages;
 
   assign o_cut_valid     = cut_valid_r;
   assign o_cut_src       = cut_out_src_r;

@@ -179,6 +179,7 @@ class Bench:
         dut.i_flush_cut_src.value = 0
         dut.i_flush_cut_dest.value = 0
         dut.i_flush_cut_tag.value = 0
+        dut.i_flush_cut_lone.value = 0
         for name in ("i_release_count_valid", "i_release_count_pages", "i_discard_valid", "i_discard_ready",
                      "i_discard_pages", "i_held_valid", "i_held_pages", "i_held_free", "i_walker_left_valid",
                      "i_walker_left_pages", "i_reclaim_free_valid", "i_reclaim_free_ready", "i_reclaim_left_valid",
