@@ -100,6 +100,8 @@ module ism_top
   port_t                            flush_cut_src;
   port_t                            flush_cut_dest;
   page_t                            flush_cut_head;
+  logic                             flush_cut_lone;
+  logic                             admit_flush_cut_lone;
   logic                             admit_flush_cut_valid;
   port_t                            admit_flush_cut_src;
   port_t                            admit_flush_cut_dest;
@@ -388,10 +390,12 @@ module ism_top
       .i_flush_cut_src         (flush_cut_src),
       .i_flush_cut_dest        (flush_cut_dest),
       .i_flush_cut_head        (flush_cut_head),
+      .i_flush_cut_lone        (flush_cut_lone),
       .o_admit_flush_cut_valid (admit_flush_cut_valid),
       .o_admit_flush_cut_src   (admit_flush_cut_src),
       .o_admit_flush_cut_dest  (admit_flush_cut_dest),
       .o_admit_flush_cut_tag   (admit_flush_cut_tag),
+      .o_admit_flush_cut_lone  (admit_flush_cut_lone),
       .i_admit_cut_valid       (admit_cut_valid),
       .i_admit_cut_src         (admit_cut_src),
       .i_admit_cut_dest        (admit_cut_dest),
@@ -726,7 +730,8 @@ module ism_top
       .o_flush_cut_valid     (flush_cut_valid),
       .o_flush_cut_src       (flush_cut_src),
       .o_flush_cut_dest      (flush_cut_dest),
-      .o_flush_cut_head      (flush_cut_head)
+      .o_flush_cut_head      (flush_cut_head),
+      .o_flush_cut_lone      (flush_cut_lone)
   );
 
   // Egress walkers
@@ -843,6 +848,7 @@ module ism_top
       .i_flush_cut_src        (admit_flush_cut_src),
       .i_flush_cut_dest       (admit_flush_cut_dest),
       .i_flush_cut_tag        (admit_flush_cut_tag),
+      .i_flush_cut_lone       (admit_flush_cut_lone),
       .o_decision_valid       (decision_valid),
       .o_copies               (decision_copies),
       .o_refused              (decision_refused),

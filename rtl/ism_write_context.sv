@@ -50,10 +50,12 @@ module ism_write_context
     input  port_t      i_flush_cut_src,
     input  port_t      i_flush_cut_dest,
     input  page_t      i_flush_cut_head,
+    input  logic       i_flush_cut_lone,
     output logic       o_admit_cut_valid,
     output port_t      o_admit_cut_src,
     output port_t      o_admit_cut_dest,
     output frame_tag_t o_admit_cut_tag,
+    output logic       o_admit_cut_lone,
 
     // Cut taken at admission, whose charges came back there
     input logic        i_cut_taken_valid,
@@ -154,6 +156,7 @@ module ism_write_context
   port_t                       admit_cut_src_r;
   port_t                       admit_cut_dest_r;
   frame_tag_t                  admit_cut_tag_r;
+  logic                        admit_cut_lone_r;
 
   // Writer end output
   logic        [NUM_PORTS-1:0] end_request;
@@ -414,12 +417,14 @@ module ism_write_context
     admit_cut_src_r  <= i_flush_cut_src;
     admit_cut_dest_r <= i_flush_cut_dest;
     admit_cut_tag_r  <= cut_tag;
+    admit_cut_lone_r <= i_flush_cut_lone;
   end
 
   assign o_admit_cut_valid = admit_cut_valid_r;
   assign o_admit_cut_src   = admit_cut_src_r;
   assign o_admit_cut_dest  = admit_cut_dest_r;
   assign o_admit_cut_tag   = admit_cut_tag_r;
+  assign o_admit_cut_lone  = admit_cut_lone_r;
 
   assign o_writer_active   = ws_active_r;
   assign o_end_armed       = end_armed_r;

@@ -242,6 +242,7 @@ class Bench:
         dut.i_flush_cut_src.value = 0
         dut.i_flush_cut_dest.value = 0
         dut.i_flush_cut_head.value = 0
+        dut.i_flush_cut_lone.value = 0
         dut.i_admit_cut_valid.value = 0
         dut.i_admit_cut_src.value = 0
         dut.i_admit_cut_dest.value = 0
