@@ -561,9 +561,11 @@ before the cut with at least one copy admitted, also those whose page is
 allocated after the cut. Admission takes no further cell of the frame, so the
 writer stores no page after it. These pages stay in ``U`` until the writer end
 is taken by the records, and from then on they count as the pages of a released
-frame whose last reference was the writer end. A lone walker has freed most
-pages of its frame behind itself, and those pages still count in ``U`` from its
-cut to the writer end.
+frame whose last reference was the writer end. When the cut is a lone
+walker's, only the head page is counted at the cut, because the walker has
+freed the pages it read and counts itself those it left behind an
+uncorrectable link. Pages that the writer stores after such a walk stopped
+count in ``U`` from the writer end.
 
 No copy's end waits for reclaim. Released frames wait in the queue unit, and
 their pages are counted in ``U`` in the order of release, whatever reclaim
