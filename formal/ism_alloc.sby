@@ -8,7 +8,7 @@ lists_cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 14
+cover: depth 18
 lists_prove: mode prove
 lists_prove: depth 1
 lists_cover: mode cover
