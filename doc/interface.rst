@@ -646,10 +646,6 @@ Unit               Output                       Combinational from
                                                 and the readies, read responses,
                                                 chain-write completions, busy flags and
                                                 reports come from registers.
-``ism_alloc``      ``o_free_ready``,            ``i_free_valid``, ``i_free_page`` and
-                   ``o_check_valid``,           ``i_free_head``, because a free is
-                   ``o_check_page``,            granted and checked in the cycle it is
-                   ``o_check_head``             offered
 ``ism_alloc``      ``o_rebuild_start``          ``i_list_rvalid``,
                                                 ``i_list_uncorrectable`` and
                                                 ``i_bank_awake``, because a cut starts
@@ -677,9 +673,6 @@ Unit               Output                       Combinational from
                    ``o_chain_valid``,           its write
                    ``o_chain_next``
 ``ism_write_pipe`` ``o_cell_ready``             ``i_cell_valid`` and ``i_cell_info``
-``ism_egress``     ``o_held_free``              ``i_free_ready``, because a held page
-                                                counts as freed in the cycle the
-                                                allocator takes it, and ``i_tx_tready``
 ``ism_egress``     ``o_held_valid``,            ``i_tx_tready``, because a copy's charges
                    ``o_return_valid``           return with the last beat taken
 ``ism_egress``     ``o_finish_cut``             ``i_writer_end_notify`` and
@@ -692,17 +685,13 @@ Unit               Output                       Combinational from
                                                 The charge returns come from a register.
 ================== ============================ =========================================
 
-Except for the free handshake, each of these paths starts at registers of the
-unit that drives the input and ends in registers of the unit that takes the
-output. The allocator's offer (``o_alloc_available``, ``o_alloc_level``,
-``o_alloc_index``) comes from registers, and the audit takes the allocated page
-from the write pipeline's ``o_bank_write_page``.
-
-The free handshake is the exception. The free sources' requests come from
-their registers, but the allocator's grant drives ``o_free_ready``, and a
-walker's held-page free (``o_held_free`` of ``ism_egress_walk``) follows it in
-the same cycle into the admission unit's registers. That path passes the
-input-to-output logic of the allocator and of the walker.
+Each of these paths starts at registers of the unit that drives the input and
+ends in registers of the unit that takes the output. The allocator's offer
+(``o_alloc_available``, ``o_alloc_level``, ``o_alloc_index``), its free
+readies and its checks to the audit (``o_check_valid``, ``o_check_page``,
+``o_check_head``) come from registers, and the audit takes the allocated page
+from the write pipeline's ``o_bank_write_page``. A walker reports a held page's
+free (``o_held_free``) from a register.
 
 The allocator registers each bank's offer from the power state, the rebuild
 state and the cache level that the bank will have in the next cycle. The
@@ -714,6 +703,25 @@ the bank's free count before the power manager first tests the bank for its
 shutdown. A bank that wakes or returns from a drain is offered one cycle after
 its state changes. The list requests of a bank take the power state from
 registers as well.
+
+The allocator takes frees into these input slots:
+
+========================== =========================================== ======
+Requester                  Input slot                                  Depth
+========================== =========================================== ======
+Walker free                One slot per egress port                    2
+Reclaim free               One slot                                    2
+Sweep free                 One slot                                    2
+========================== =========================================== ======
+
+A free ready means that the source's slot has room, so every source can hand
+over a free in the same cycle. The allocator grants one free a cycle from the
+slots, round robin, to a slot whose bank has room for it, and the check to the
+audit goes out with the grant. The total free count (``o_free_count``) counts
+a free when its slot takes it, and the bank counts count it at its grant. A
+walker raises ``o_held_free`` in the cycle after the allocator takes a held
+page, and shows idle only after that. A sweep's drain waits for every free
+that a source had handed over or offered at the drain point to be granted.
 
 The link memory unit takes requests into these input slots:
 
