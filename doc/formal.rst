@@ -38,24 +38,35 @@ Two harnesses build the environment from free inputs, so that the same module
 can be driven by a random testbench in simulation:
 
 * ``formal/ism_alloc_formal.sv`` instantiates ``ism_alloc`` with its four
-  banks and the free arbiter.
+  banks, the free input slots and the free arbiter.
 * ``formal/ism_alloc_bank_formal.sv`` instantiates one ``ism_alloc_bank`` and
   takes frees directly, as the allocator hands them to a bank.
 
 Each harness keeps one shadow bit per page, set when a page is popped and
-cleared when its free is taken. It models the audit and the link memory, keeps
+cleared when its free reaches the bank: at the grant from its input slot in the
+four-bank harness, and when it is taken in the one-bank harness. It models the
+audit and the link memory, keeps
 a copy of each free list as an array (head first, moved by the bank's own push
 and pop decisions), and reads the bank's registers through the hierarchy. A
 free page can sit in the bump region, the cache, the push FIFO, a list, a
 pending list pop, the audit's verdict pipeline, the entry FIFO or the audit's
 entry queue, and the checks below name every one of these places.
 
+A page in a free input slot has left its source but has not reached its bank.
+The four-bank harness keeps it live until its grant, so every bank check sees
+it as allocated, and counts the slot contents apart: the slotted pages are
+live, no page sits in two slot entries, and the slot counts close the free
+count (``a_free_slots``, ``a_total``, ``a_bank_sum``). The slot entries are
+compared with one another only, not with the places of each bank, which keeps
+the induction at one step.
+
 The environment is assumed to behave as follows:
 
 * a reset is applied in the first cycle, and may be applied again at any time,
 * a pop is made only from a bank that shows ``o_alloc_available``,
-* a free source presents only live pages, at any time and on any source, and
-  a page is presented on at most one source in a cycle,
+* a free source presents only live pages that no input slot holds, at any
+  time and on any source, and a page is presented on at most one source in a
+  cycle,
 * the audit answers every free check exactly three cycles later and never
   refuses it, because no page is freed twice,
 * the audit takes cache entries at will, holds at most four per bank and
@@ -87,32 +98,43 @@ Properties
 ~~~~~~~~~~
 
 
-==================== ==================================================================
-Assertion            Meaning
-==================== ==================================================================
-``a_pop_not_live``   A popped page is never live, so no page is handed out twice.
-``a_total``          ``o_free_count`` equals 32 minus the number of live pages.
-``a_bank_sum``       ``o_free_count`` equals the sum of the bank free counts.
-``a_bank_total``     Each bank's free count equals 8 minus its live pages.
-``a_free_not_live``  No page held in any of the places listed above is live.
-``a_distinct``       No index is held in two of those places at once.
-``a_all_held``       Every page is either live or held somewhere in its bank.
-``a_bank_held``      The bank free count equals the number of pages it holds.
-``a_links``          The link entries join the list copy in order.
-``a_read_aligned``   A list read in flight carries the next pointer of its list head.
-``a_bank_shape``     Cache, FIFO and list pointers, levels, the frees awaiting a verdict
-                     and the entries at the audit agree.
-``a_bank_no_loss``   No page is counted as lost.
-``a_no_uncount``     No refusal or drop waits in the allocator's late count registers.
-``a_lists_idle``     At a cache as deep as the bank, the lists and push FIFO stay empty.
-==================== ==================================================================
+====================== ==================================================================
+Assertion              Meaning
+====================== ==================================================================
+``a_pop_not_live``     A popped page is never live, so no page is handed out twice.
+``a_total``            ``o_free_count`` equals 32 minus the number of live pages, plus the
+                       pages in the free input slots.
+``a_bank_sum``         ``o_free_count`` equals the sum of the bank free counts and the
+                       free input slot counts.
+``a_free_slots``       Every page in a free input slot is live, and no page is in two
+                       slot entries.
+``a_free_slot_shape``  Each free input slot holds at most two pages, and its pointers
+                       agree with its count.
+``a_bank_total``       Each bank's free count equals 8 minus its live pages.
+``a_free_not_live``    No page held in any of the places listed above is live.
+``a_distinct``         No index is held in two of those places at once.
+``a_all_held``         Every page is either live or held somewhere in its bank.
+``a_bank_held``        The bank free count equals the number of pages it holds.
+``a_links``            The link entries join the list copy in order.
+``a_read_aligned``     A list read in flight carries the next pointer of its list head.
+``a_bank_shape``       Cache, FIFO and list pointers, levels, the frees awaiting a verdict
+                       and the entries at the audit agree.
+``a_bank_no_loss``     No page is counted as lost.
+``a_no_uncount``       No refusal or drop waits in the allocator's late count registers.
+``a_lists_idle``       At a cache as deep as the bank, the lists and push FIFO stay empty.
+====================== ==================================================================
 
 Requirement (1), free plus allocated pages equal to the total, is
 ``a_total`` with ``a_bank_total``. Requirement (2), no page on a free list and
 in a live chain at once, is ``a_free_not_live`` with ``a_pop_not_live``.
 ``a_distinct`` and ``a_all_held`` state that nothing is duplicated or lost. The
-other assertions strengthen the induction. ``a_total``, ``a_bank_sum`` and
-``a_no_uncount`` are checked by the four-bank harness only. The number of live pages in ``a_total``
+other assertions strengthen the induction. ``a_total``, ``a_bank_sum``,
+``a_free_slots``, ``a_free_slot_shape`` and ``a_no_uncount`` are checked by the
+four-bank harness only. A slotted page that is granted leaves the slots, so
+``a_free_slots`` with ``a_total`` states that no free is lost or duplicated
+between a source and its bank. The order in which a slot hands over its frees
+is not part of page conservation and is checked in simulation only, by the
+allocator's ``a_slot_order``. The number of live pages in ``a_total``
 is summed from the per-bank counts, so that ``a_total`` follows from the bank
 checks by addition.
 
@@ -386,6 +408,29 @@ those of ``alloc_lists_prove``, measured in an earlier run beside
 allocator's refill mark changed, and of ``audit_deep_bmc`` and
 ``reclaim_share_sleep_prove``, each measured alone. The target is about 10 minutes, and it is met.
 
+The allocator rows above predate the free input slots. With the slots, the
+allocator tasks were run one at a time on a machine whose load average was 21
+to 28 on 8 cores, and no whole ``make formal`` run was made:
+
+================================ ============== ================ ==============================
+Make target                      Run time       Processor time   Result
+================================ ============== ================ ==============================
+``alloc_prove``                  1081 s         286 s            PASS, k = 1
+``alloc_bank_lists_prove``       265 s          188 s            PASS, k = 1
+``alloc_bank_prove``             40 s                            PASS, k = 1
+``alloc_cover``                  52 s                            PASS, every cover reached
+``alloc_lists_cover``            208 s                           PASS, every cover reached
+``alloc_bank_lists_cover``       98 s                            PASS, every cover reached
+================================ ============== ================ ==============================
+
+The run time of ``alloc_prove`` follows the machine's load, and its processor
+time is the steadier figure: a run on the RTL before the last change to the
+total free count took 654 s and 280 s of processor time. At the load of the earlier ``make formal`` run it
+would be expected near 300 s, but this was not measured, and at the load above
+it came within 120 s of the limit. With the slots, a free reaches the cache two
+cycles later, so ``alloc_cover`` searches 18 cycles, and a full cache is reached
+at cycle 14 (12 with a 4-entry cache), a full free input slot at cycle 10.
+
 With the allocator refilling its cache to half, the first list push is reached
 at cycle 13, the first list pop at cycle 20 and the first link response at
 cycle 22 in the one-bank harness with a 4-entry cache, so both list covers run
@@ -473,8 +518,10 @@ Open work
 ---------
 
 ``make -C formal open`` runs ``alloc_lists_prove`` and ``audit_deep_bmc`` with
-a limit of their own (``OPEN_TIMEOUT``, 2400 s). Both pass, but their run times
-are far above the target, so they are not part of ``make formal``.
+a limit of their own (``OPEN_TIMEOUT``, 2400 s). Both passed before the
+allocator's free input slots, but their run times are far above the target, so
+they are not part of ``make formal``. ``alloc_lists_prove`` has not been run
+with the slots.
 
 The inductions of the allocator need bitwuzla. With yices, the four-bank
 induction at the formal build had not finished after five minutes and the
@@ -507,9 +554,10 @@ copies a queue, not a proof of the bound.
 These parts are not checked by any proof:
 
 * the allocator's refused frees and refused cache entries, list cuts, the
-  rebuild, rebuild pushes, the retirement of lost pages, bank sleep, restart
-  and the drain flag of the free sources (the allocator proofs model the
-  audit),
+  lost count formed in the cycle after a cut, the rebuild, rebuild pushes, the
+  retirement of lost pages, bank sleep, restart, the order in which a free
+  input slot hands over its frees and the drain flag of the free sources (the
+  allocator proofs model the audit),
 * the audit's rebuild and leak sweep,
 * the queue unit's cut-through copies, writer ends, copy-pool drops, charge
   returns and head exports other than ``o_q_nonempty``,
