@@ -10,8 +10,7 @@ Release 1.0 is not reached. Every feature of the requirements is in the RTL and 
 level, every unit passes its layout with the committed configuration and is proved equal to its
 routed netlist, and the known issues at the end hold no data corruption or hang, but these release
 criteria are not met: `make synth` of the whole block misses the clock before repair in four units
-(by 80.7 ps at most), one chain still passes the input-to-output logic of two units (the allocator's
-free grant into a walker's held-page free), and a released frame can be counted in the shared use
+(by 80.7 ps at most), and a released frame can be counted in the shared use
 later than the specification's 16 cycles when the last finishes of many frames are raised together.
 `make model` and a layout of the whole small build were not run on this release. The known issues
 give each with its figure.
@@ -289,15 +288,21 @@ None of the issues below corrupts data or hangs the block.
 - `make synth` of the whole large build misses 425 MHz before repair in four units, by 80.7 ps at
   most, and its estimate after repair meets the clock with 25 ps to spare (per-unit table above). The
   failing paths are the registered write ready and busy flags of a bank slice, whose next value is
-  formed from the read slots' next heads, reclaim's free request into the allocator's bank free
-  count, and the write path's allocation into the audit's live count and the allocator's lost count.
-  The slack before repair of such paths moves by up to about 150 ps from run to run.
-- One chain still passes the input-to-output logic of two units: the allocator grants a free
-  (`o_free_ready`, combinational from the free requests) and a walker's held-page free
-  (`o_held_free`, one gate from that ready) follows into the admission unit's registers in the same
-  cycle. Free-request slots in the allocator remove it and passed the allocator's unit tests and
-  harness simulation, but the four-bank allocator proof did not finish within its 1,200 s limit with
-  them in two runs, so they are not in this release.
+  formed from the read slots' next heads, and the write path's allocation into the audit's live
+  count. The slack before repair of such paths moves by up to about 150 ps from run to run. With the
+  free input slots, the allocator's counts taking the allocation last and the lost count formed a
+  cycle after a cut, a run on nearly the release RTL gave +49.4 ps in `ism_alloc` (a bank free count,
+  from a slot's read pointer) and +76.1 ps in `ism_egress` (a walker's held-page count), and missed
+  only in `ism_stats` (-43.1 ps). That run preceded the last change to `ism_alloc`, the adder that
+  adds the frees taken at the last edge to `o_free_count`, which was not synthesized.
+- A walker reports a held page's free (`o_held_free`) from a register, a cycle after the allocator
+  takes it, and shows idle only after that, so a lone walker whose last free was a held page takes
+  its next grant one cycle later. A free verdict that meets a full cache in the cycle of a pop of
+  that bank goes to a list, because the pop is left out of the cache room check for timing.
+- The four-bank allocator proof keeps a page in a free input slot live until its grant and checks the
+  slot contents apart from the bank places. The order in which a slot hands over its frees is checked
+  in simulation only (`a_slot_order`), and no proof covers the drain flag of the free sources or the
+  lost count, which a bank now forms in the cycle after a list cut.
 - The small build was not laid out whole, and equivalence is proved unit by unit only (a run on the
   whole small build used more than 11 GB within three minutes and was stopped). The netlist tests
   run on the synthesized netlist, not on a routed one.
@@ -369,7 +374,8 @@ None of the issues below corrupts data or hangs the block.
   bounded. The queue proof takes store-and-forward frames only and cannot fill the release output,
   and no proof covers the audit's rebuild and sweep, cut-through copies and writer ends in the
   queue, or a flush finishing within its bound (the harness simulation checks it). The four-bank
-  allocator proof with lists (`make -C formal open`) is not in CI.
+  allocator proof with lists (`make -C formal open`) is not in CI and was not run on the RTL with
+  the free input slots.
 - `test_top_page_faults_in_one_cycle` is an expected failure: the design takes one free a cycle,
   which the specification does not require, and a refused allocation shows at no port, so two page
   faults in one cycle cannot be made from the ports. The register file's unit test drives that case.
