@@ -10,7 +10,9 @@ plan against the requirements, rows R3-1 to R3-5 from a review of the rule
 that returns a copy's charges when it ends, made when the third invariant was
 seen to fail with more than the commit margin of released scheduled pages
 waiting for reclaim, and rows R5-1 to R5-6 from a review of the frame state
-split into two parts and of the registers added between units. Nothing was simulated to find them, except row R4-1,
+split into two parts and of the registers added between units, and rows R6-1 and R6-2 from
+a review of the gap between a released frame's charge return and its count in the shared use, and
+of the charges that a cut-through copy keeps after its cut. Nothing was simulated to find them, except row R4-1,
 which a top-level test written from the specification found and which was
 then worked through in the same way.
 
@@ -252,3 +254,17 @@ that test is in the suite and passes.
      - Each part is kept in three copies of two-port register files, one for each port that reads it. Every copy takes every write of its part, and the read that a write into a word of several entries costs is the read that the writing port already makes in its own copy.
      - The line-rate tests of R5-1, with frame-state accesses counted per memory copy
      - ``test_top_line_rate_shared`` (accesses counted per memory copy) and the frame-state unit case ``macro_accesses``
+
+   * - R6-1
+     - A scheduled queue with a reservation of 8 sends an 8-cell cut-through frame. Its walker's finish waits behind eleven other walkers and a flush at the frame state's readers' port, and the frame is counted in the shared use long after its last beat. With the copy's charges held until the frame state takes that finish, the next 8-cell frame to the now empty queue is refused although the reservation is free. With the charges returned at the last beat, the count of the released pages missed the 16 cycles that the specification promised, because the readers' port alone can wait 20 cycles.
+     - Scheduled loss, bound missed
+     - Charges still return at the last beat. The specification derives the gap from that return to the count in the shared use from its own waits, ``NUM_PORTS + 9 + ⌈(NUM_PORTS + 2) / 2⌉`` cycles (28 in the large build), and shows that the commit margin covers the cells admitted in that time plus the overshoot. Each release carries its frame's cells, so no descriptor read follows the frame state, and the queue unit counts the releases of both frame-state ports in one cycle. The bound is asserted in the queue unit, in admission and end to end by the testbench.
+     - The queue unit's burst of last finishes of distinct frames and the two-way cut-through multicast at line rate against the derived bound, and a top-level case in which twelve walkers and a flush end distinct frames together, with the reserved-page check on
+     - The queue unit's ``test_queue_large_distinct_last_finish_burst``, ``test_top_line_rate_shared[multicast_65_cut_through]`` and ``test_top_release_burst_distinct_frames`` (large build)
+
+   * - R6-2
+     - A unicast scheduled cut-through copy of a 16,383-byte frame is flushed, or loses its walk to a double-bit link error, at cell 3 while the writer is at cell 5. The copy kept its charges until the writer end, about 5,600 cycles later, so a scheduled frame that fits the reservation of the now empty queue was refused meanwhile.
+     - Scheduled loss
+     - Admission returns every charge of a cut copy when the cut reaches it, within a time per source that the specification gives (7 cycles after a copy-pool drop, ``NUM_PORTS + 9`` after a flush removal, ``NUM_PORTS + 10 + ⌈(NUM_PORTS + 2) / 2⌉`` after a walker's finish). Only a cut that reaches admission after the frame's last cell was decided returns at the writer end. Pages that no copy pays for from then on count in the shared use from the cut.
+     - A flush of a scheduled queue during a long cut-through write followed by a scheduled frame within the reservation, the same after a double-bit error ends the walk, and a multicast cut-through frame with one copy cut and one delivered, every account exact
+     - ``test_top_cut_copy_flush_reservation``, ``test_top_cut_copy_link_error_reservation`` and ``test_top_cut_copy_multicast_exact`` (large build), and the admission and queue unit cases ``flush_cuts``, ``cuts_back_to_back``, ``cut_meets_frame_end``, ``walker_cut_meets_writer_end`` and ``flush_meets_writer_end``
