@@ -71,9 +71,11 @@ give each with its figure.
   19 in the small) after their last copy's charges return until they are freed, also while reclaim
   holds a released frame back, and the design checks in every cycle that free plus uncharged pages
   never fall below the unused reservations.
-- A cut-through writer whose every copy has ended (flushed, dropped or ended by its walker) stops
-  storing the frame, and charges of copies ended while their writer is active come back once, when
-  the writer ends.
+- A cut-through copy that ends while its writer is active (flushed, dropped or ended by its walker)
+  returns its charges when the cut reaches admission, within 7 to `NUM_PORTS + 10 +
+  ⌈(NUM_PORTS + 2) / 2⌉` cycles of its end by source, so its reservation is free for the next frame
+  long before a jumbo frame ends. A writer whose every copy has ended stops storing the frame, and
+  its pages count in the shared use from the cut.
 - Per-bank free lists threaded through the link memory, with prefetched free-page caches and bump
   pointers, so no initialization pass is needed after reset.
 - A bank power manager that drains the highest awake bank when the lower ones have room and wakes the
