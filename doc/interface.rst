@@ -1567,7 +1567,8 @@ Register                  Bits     Meaning
                                    before any bank can start to drain.
 ``PRESSURE``              15:0     ``LIMIT``: wake a bank when writes waited for
                                    a bank slot in more than this many cycles of
-                                   one window
+                                   one window. A wait for a bank's light-sleep
+                                   wake does not count.
 ``PRESSURE``              31:16    ``WINDOW``: window length in cycles. A drain
                                    needs every window of the dwell at or below
                                    a quarter of ``LIMIT``.
@@ -1700,11 +1701,13 @@ The bank decides each access one cycle before its macro takes it, so a read
 that wakes the bank leaves the slot after ``LIGHT_SLEEP_WAKE`` cycles, in the
 next cycle at the default of 1.
 A bank in light sleep, or in a cycle in which a write it takes would reach the
-macro within the wake time, does not raise its write ready, so writes go to
-the awake banks. When no awake bank can take a write, the write waits, the
-power manager raises the write wait of the banks that hold pages, and a
-sleeping bank among them is ready for the write ``LIGHT_SLEEP_WAKE`` cycles
-after the wait is raised.
+macro within the wake time, does not raise its write ready. The write path
+still ranks it with the ready banks by its cached free pages, and when it ranks
+first the write waits for it rather than going to another bank, so the frees
+of its pages keep returning to its cache. The power manager raises the write
+wait of the banks that hold pages, and the sleeping bank is ready for the write
+``LIGHT_SLEEP_WAKE`` cycles after the wait is raised. A write that waits only
+for its bank's wake does not count toward the ``PRESSURE`` limit.
 
 Each link bank enters and leaves light sleep by the same rule, counting
 cycles with no access of its own, and ``LINK_LIGHT_SLEEP`` shows which link

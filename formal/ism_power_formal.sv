@@ -12,6 +12,7 @@ module ism_power_formal
     input logic            [NUM_BANKS-1:0] i_free_want,
     input logic            [NUM_BANKS-1:0] i_busy,
     input logic                            i_alloc_stall,
+    input logic                            i_alloc_wake,
     input logic            [NUM_BANKS-1:0] i_alloc_available
 );
 
@@ -42,6 +43,7 @@ module ism_power_formal
       .i_link_busy       ('0),
       .i_list_busy       ('0),
       .i_alloc_stall     (i_alloc_stall),
+      .i_alloc_wake      (i_alloc_wake),
       .i_alloc_available (i_alloc_available),
       .o_bank_awake      (awake),
       .o_bank_draining   (draining),

@@ -11,6 +11,7 @@ module ism_bank
 
     // Cell writes
     output logic       [NUM_BANKS-1:0] o_write_ready,
+    output logic       [NUM_BANKS-1:0] o_write_asleep,
     input  logic                       i_write_valid,
     input  page_t                      i_write_page,
     input  cell_data_t                 i_write_data,
@@ -178,6 +179,7 @@ module ism_bank
         .i_write_wait      (i_write_wait[bank]),
         .i_light_sleep_idle(i_light_sleep_idle),
         .o_write_ready     (o_write_ready[bank]),
+        .o_write_asleep    (o_write_asleep[bank]),
         .i_write_valid     (i_write_valid),
         .i_write_page      (i_write_page),
         .i_write_data      (write_data_r),

@@ -25,6 +25,7 @@ module ism_bank_arbiter
     input  logic                   i_write_hit,
     input  index_t                 i_write_index,
     output logic                   o_write_ready,
+    output logic                   o_write_asleep,
 
     // Memory controls
     output logic   o_memory_enable,
@@ -89,9 +90,11 @@ module ism_bank_arbiter
   turn_e turn_nxt;
 
   logic  write_ready_r;
+  logic  write_asleep_r;
 
-  assign write_turn    = (turn_r == TURN_WRITE) && i_write_wait;
-  assign o_write_ready = write_ready_r;
+  assign write_turn     = (turn_r == TURN_WRITE) && i_write_wait;
+  assign o_write_ready  = write_ready_r;
+  assign o_write_asleep = write_asleep_r;
   assign write_go      = i_write_hit && o_write_ready;
 
   // Pick reads round robin within the winning priority. Each port checks the ports below it
@@ -158,6 +161,7 @@ module ism_bank_arbiter
   logic [NUM_PORTS-1:0] load_block;
   logic [NUM_PORTS-1:0] next_block;
   logic                 write_ready_nxt;
+  logic                 write_asleep_nxt;
 
   assign next_write_turn = (turn_nxt == TURN_WRITE) && i_next_write_wait;
   assign head_block = i_first_request | i_scheduled_request |
@@ -167,15 +171,21 @@ module ism_bank_arbiter
   assign next_block = (head_block & ~i_head_load) | (load_block & i_head_load);
   assign write_ready_nxt = !i_next_shutdown && light_awake_next && (next_block == '0);
 
+  // Flag a bank that would be ready but for light sleep or its wake time, so the write path can
+  // keep it as its choice and wait
+  assign write_asleep_nxt = !i_next_shutdown && !light_awake_next && (next_block == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r     <= '0;
-      turn_r        <= TURN_WRITE;
-      write_ready_r <= 1'b0;
+      rr_mask_r      <= '0;
+      turn_r         <= TURN_WRITE;
+      write_ready_r  <= 1'b0;
+      write_asleep_r <= 1'b0;
     end else begin
-      rr_mask_r     <= rr_mask_nxt;
-      turn_r        <= turn_nxt;
-      write_ready_r <= write_ready_nxt;
+      rr_mask_r      <= rr_mask_nxt;
+      turn_r         <= turn_nxt;
+      write_ready_r  <= write_ready_nxt;
+      write_asleep_r <= write_asleep_nxt;
     end
   end
 
@@ -224,6 +234,18 @@ module ism_bank_arbiter
       o_write_ready == write_ready_state)
   else $error("%m: registered write ready %b, present state gives %b", o_write_ready,
               write_ready_state);
+
+  // The same for the flag of a bank that waits only for its wake
+  logic write_asleep_state;
+
+  assign write_asleep_state = !i_shutdown && !light_awake && !first_any && !scheduled_any &&
+      (!best_effort_any || write_turn);
+
+  a_write_asleep_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_write_asleep == write_asleep_state)
+  else $error("%m: registered write sleep flag %b, present state gives %b", o_write_asleep,
+              write_asleep_state);
 `endif
 
   // The write ready already leaves out every cycle with a read grant

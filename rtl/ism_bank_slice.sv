@@ -13,6 +13,7 @@ module ism_bank_slice
 
     // Cell writes, with the data already registered
     output logic       o_write_ready,
+    output logic       o_write_asleep,
     input  logic       i_write_valid,
     input  page_t      i_write_page,
     input  cell_data_t i_write_data,
@@ -118,6 +119,7 @@ module ism_bank_slice
       .i_write_hit               (write_hit),
       .i_write_index             (page_index(i_write_page)),
       .o_write_ready             (o_write_ready),
+      .o_write_asleep            (o_write_asleep),
       .o_memory_enable           (memory_enable),
       .o_memory_write            (memory_write),
       .o_memory_index            (memory_index),

@@ -18,6 +18,7 @@ module ism_power
 
     // Page waits of the write pipeline
     input logic i_alloc_stall,
+    input logic i_alloc_wake,
     input logic [NUM_BANKS-1:0] i_alloc_available,
 
     // Power state
@@ -96,6 +97,7 @@ module ism_power
   logic                          pressure_pending_r;
   logic                          pressure_pending_nxt;
   logic                          write_wait_r;
+  logic                          pressure_wait_r;
   logic                          page_wake_r;
   logic                          wake_request_r;
   bank_mask_t                    bank_busy;
@@ -204,14 +206,17 @@ module ism_power
   end
 
   // Split the page waits: a wait with no page in the allocation set asks for a wake, and a wait
-  // for a free bank slot counts as pressure
+  // for a free bank slot counts as pressure. A wait for the chosen bank's light-sleep wake holds
+  // the writes like any other but is no pressure, as the bank is idle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_wait_r <= 1'b0;
-      page_wake_r  <= 1'b0;
+      write_wait_r    <= 1'b0;
+      pressure_wait_r <= 1'b0;
+      page_wake_r     <= 1'b0;
     end else begin
-      write_wait_r <= i_alloc_stall && (i_alloc_available != '0);
-      page_wake_r  <= i_alloc_stall && (i_alloc_available == '0);
+      write_wait_r    <= i_alloc_stall && (i_alloc_available != '0);
+      pressure_wait_r <= i_alloc_stall && (i_alloc_available != '0) && !i_alloc_wake;
+      page_wake_r     <= i_alloc_stall && (i_alloc_available == '0);
     end
   end
 
@@ -223,13 +228,13 @@ module ism_power
   assign window_end = ({1'b0, window_position_r} + WINDOW_W'(1)) >=
       {1'b0, i_settings.pressure_window};
   assign pressure_hit = (pressure_count_r > i_settings.pressure_limit) ||
-      ((pressure_count_r == i_settings.pressure_limit) && write_wait_r);
+      ((pressure_count_r == i_settings.pressure_limit) && pressure_wait_r);
   assign pressure_quiet = (pressure_count_r < pressure_quarter) ||
-      ((pressure_count_r == pressure_quarter) && !write_wait_r);
+      ((pressure_count_r == pressure_quarter) && !pressure_wait_r);
 
   always_comb begin
     window_position_nxt  = window_position_r + setting_t'(1);
-    pressure_count_nxt   = pressure_count_r + setting_t'(write_wait_r);
+    pressure_count_nxt   = pressure_count_r + setting_t'(pressure_wait_r);
     pressure_pending_nxt = pressure_hit || (pressure_pending_r && !window_end);
     if (window_end) begin
       window_position_nxt = '0;

@@ -166,6 +166,7 @@ module ism_top
   // Status nets
   logic          [          NUM_PORTS-1:0][              2:0] ingress_error;
   logic                                                       alloc_stall;
+  logic                                                       alloc_wake;
   logic          [          NUM_BANKS-1:0][ BANK_COUNT_W-1:0] bank_free_count;
   logic          [       PAGE_COUNT_W-1:0]                    free_count;
   logic                                                       enqueue_backlog;
@@ -259,6 +260,7 @@ module ism_top
 
   // Data writes
   logic          [          NUM_BANKS-1:0]                    bank_write_ready;
+  logic          [          NUM_BANKS-1:0]                    bank_write_asleep;
   logic                                                       bank_write_valid;
   page_t                                                      bank_write_page;
   cell_data_t                                                 bank_write_data;
@@ -394,7 +396,9 @@ module ism_top
       .o_alloc_valid           (alloc_valid),
       .o_alloc_bank            (alloc_bank),
       .o_alloc_stall           (alloc_stall),
+      .o_alloc_wake            (alloc_wake),
       .i_bank_write_ready      (bank_write_ready),
+      .i_bank_write_asleep     (bank_write_asleep),
       .o_bank_write_valid      (bank_write_valid),
       .o_bank_write_page       (bank_write_page),
       .o_bank_write_data       (bank_write_data),
@@ -539,6 +543,7 @@ module ism_top
       .i_link_busy       (link_busy),
       .i_list_busy       (list_busy),
       .i_alloc_stall     (alloc_stall),
+      .i_alloc_wake      (alloc_wake),
       .i_alloc_available (alloc_available),
       .o_bank_awake      (bank_powered_up),
       .o_bank_draining   (bank_draining),
@@ -653,6 +658,7 @@ module ism_top
       .i_write_wait      (bank_write_wait),
       .i_light_sleep_idle(settings.light_sleep_idle),
       .o_write_ready     (bank_write_ready),
+      .o_write_asleep    (bank_write_asleep),
       .i_write_valid     (bank_write_valid),
       .i_write_page      (bank_write_page),
       .i_write_data      (bank_write_data),

@@ -26,9 +26,11 @@ module ism_write_alloc
     output logic                                      o_alloc_valid,
     output bank_t                                     o_alloc_bank,
     output logic                                      o_alloc_stall,
+    output logic                                      o_alloc_wake,
 
     // Data writes
     input  logic       [NUM_BANKS-1:0] i_bank_write_ready,
+    input  logic       [NUM_BANKS-1:0] i_bank_write_asleep,
     output logic                       o_bank_write_valid,
     output page_t                      o_bank_write_page,
     output cell_data_t                 o_bank_write_data,
@@ -114,6 +116,7 @@ module ism_write_alloc
   logic        [NUM_BANKS-1:0]                bank_eligible;
   logic        [NUM_BANKS-1:0]                bank_winner;
   logic                                       bank_any;
+  logic                                       bank_wake;
   bank_t                                      winner_bank;
   index_t                                     winner_index;
   page_t                                      new_page;
@@ -201,8 +204,12 @@ module ism_write_alloc
     end
   end
 
-  assign bank_eligible = i_alloc_available & i_bank_write_ready;
-  assign bank_any      = (bank_eligible != '0);
+  // Rank a bank that waits only for its light-sleep wake with the ready ones, and wait for it
+  // when it ranks first. Taking the next ready bank instead would leave the fuller cache idle and
+  // send its frees to the free list.
+  assign bank_eligible = i_alloc_available & (i_bank_write_ready | i_bank_write_asleep);
+  assign bank_any      = ((bank_winner & i_bank_write_ready) != '0);
+  assign bank_wake     = ((bank_winner & ~i_bank_write_ready) != '0);
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -258,6 +265,7 @@ module ism_write_alloc
   assign o_alloc_valid = cell_fire && cell_place;
   assign o_alloc_bank = winner_bank;
   assign o_alloc_stall = cell_valid && cell_place && !bank_any;
+  assign o_alloc_wake = cell_valid && cell_place && bank_wake;
 
   assign o_bank_write_valid = cell_fire && cell_place;
   assign o_bank_write_page = new_page;
@@ -361,7 +369,7 @@ module ism_write_alloc
   a_one_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
       bank_winner
-  ) && (bank_any == (bank_winner != '0)))
+  ) && ((bank_eligible != '0) == (bank_winner != '0)) && !(bank_any && bank_wake))
   else $error("%m: bank choice is not one-hot");
 
   a_alloc_is_write :

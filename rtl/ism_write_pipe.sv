@@ -51,9 +51,11 @@ module ism_write_pipe
     output logic                                      o_alloc_valid,
     output bank_t                                     o_alloc_bank,
     output logic                                      o_alloc_stall,
+    output logic                                      o_alloc_wake,
 
     // Data writes
     input  logic       [NUM_BANKS-1:0] i_bank_write_ready,
+    input  logic       [NUM_BANKS-1:0] i_bank_write_asleep,
     output logic                       o_bank_write_valid,
     output page_t                      o_bank_write_page,
     output cell_data_t                 o_bank_write_data,
@@ -223,7 +225,9 @@ module ism_write_pipe
       .o_alloc_valid         (o_alloc_valid),
       .o_alloc_bank          (o_alloc_bank),
       .o_alloc_stall         (o_alloc_stall),
+      .o_alloc_wake          (o_alloc_wake),
       .i_bank_write_ready    (i_bank_write_ready),
+      .i_bank_write_asleep   (i_bank_write_asleep),
       .o_bank_write_valid    (o_bank_write_valid),
       .o_bank_write_page     (o_bank_write_page),
       .o_bank_write_data     (o_bank_write_data),

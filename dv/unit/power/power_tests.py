@@ -94,6 +94,7 @@ class Bench:
         dut.i_list_busy.value = 0
         dut.i_alloc_stall.value = 0
         dut.i_alloc_available.value = 0
+        dut.i_alloc_wake.value = 0
 
     async def reset(self, settings=None, cycles=4):
         """Core reset: the allocator frees every page, and the model restarts."""

@@ -223,6 +223,7 @@ class Bench:
         dut.i_alloc_level.value = 0
         dut.i_alloc_index.value = 0
         dut.i_bank_write_ready.value = 0
+        dut.i_bank_write_asleep.value = 0
         dut.i_chain_ready.value = 0
         dut.i_chain_done.value = 0
         dut.i_chain_done_tag.value = 0

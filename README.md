@@ -357,19 +357,17 @@ None of the issues below corrupts data or hangs the block.
   copies of a running flush (and of one done in the last 16 cycles) pay for, because the 16 cycles
   run from each removal, which the testbench cannot see.
 - No data or link macro takes an access within `LIGHT_SLEEP_WAKE` cycles (1 by default) after
-  light sleep ends, whatever ended it. A data bank in light sleep is no longer ready for writes, so
-  when every bank with cached pages sleeps, a write waits until the power manager's write wait has
-  woken one. A link access, and a reclaim read with `RECLAIM_SHARE` at 1, that finds its bank in
+  light sleep ends, whatever ended it. A data bank in light sleep is no longer ready for writes, but
+  the write path still ranks it by its cached pages, and when it ranks first a write waits up to
+  `LIGHT_SLEEP_WAKE + 1` cycles for it, also while another bank is ready. Taking the next ready bank
+  instead would leave the fuller cache idle and send its frees through the free list. That wait
+  does not count as bank-slot pressure. A link access, and a reclaim read with `RECLAIM_SHARE` at 1, that finds its bank in
   light sleep takes `LIGHT_SLEEP_WAKE - 1` cycles longer. The reclaim-share proofs and harness
   simulation (`make formal`) pass at the default of 1, but the harness simulation failed (a reclaim
   read waited 2 cycles at a share of 1) while the link waited one cycle more than it now does, so a
   build with a wake time of 2 or more is expected to miss the reclaim share with light sleep.
-- `test_top_idle_power[large]` fails on this RTL with a wake time of 1: 2.042 link
-  accesses per delivered cell at 20% load against the limit of 2 (chain writes 0.750, walker reads
-  0.749, list pushes 0.272, null writes 0.272), with 2.00 of 16 banks awake and no stall in the
-  step. The cause was not traced. The small build passes (2.00 of 8 awake), and the large build was
-  not run with a wake time of 2, nor were `test_top_drain_under_cut_through` and
-  `test_top_jumbo_across_banks`.
+  `make formal` was not run after the write path began to wait for a sleeping bank, and `make synth`
+  was not run on it either, so the longer bank choice before the write's fire is not timed.
 - `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
   counters wrap instead of saturating.
 - A write that arrives in the same cycle as a best-effort read of its bank waits one cycle or goes to
