@@ -14,6 +14,7 @@ module ism_power_sim
   logic            [NUM_BANKS-1:0] free_want;
   logic            [NUM_BANKS-1:0] busy;
   logic                            alloc_stall;
+  logic                            alloc_wake;
   logic            [NUM_BANKS-1:0] alloc_available;
 
   ism_power_formal u_harness (
@@ -24,6 +25,7 @@ module ism_power_sim
       .i_free_want      (free_want),
       .i_busy           (busy),
       .i_alloc_stall    (alloc_stall),
+      .i_alloc_wake     (alloc_wake),
       .i_alloc_available(alloc_available)
   );
 
@@ -73,6 +75,7 @@ module ism_power_sim
     free_want = '0;
     busy = '0;
     alloc_stall = 1'b0;
+    alloc_wake = 1'b0;
     alloc_available = '0;
     alloc_rate = 50;
     free_rate = 50;
@@ -119,6 +122,8 @@ module ism_power_sim
       if (alloc_stall && $urandom_range(11, 0) >= 2) begin
         alloc_available = NUM_BANKS'($urandom_range((1 << NUM_BANKS) - 1, 1));
       end
+      // A quarter of the slot waits are for a bank's light-sleep wake
+      alloc_wake = (alloc_available != '0) && ($urandom_range(3, 0) == 0);
 
       if ((cycle + 1) % REPORT_EVERY == 0) begin
         $display("ism_power_sim: cycle %0d, %0d drains, %0d shutdowns, %0d wakes", cycle + 1,
