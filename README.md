@@ -366,8 +366,10 @@ None of the issues below corrupts data or hangs the block.
   simulation (`make formal`) pass at the default of 1, but the harness simulation failed (a reclaim
   read waited 2 cycles at a share of 1) while the link waited one cycle more than it now does, so a
   build with a wake time of 2 or more is expected to miss the reclaim share with light sleep.
-  `make formal` was not run after the write path began to wait for a sleeping bank, and `make synth`
-  was not run on it either, so the longer bank choice before the write's fire is not timed.
+  Since the write path waits for a sleeping bank, only the power manager's proof, cover and harness
+  simulation of `make formal` were run, and `make synth`, `make pnr` and `make equivalence` were
+  not, so the longer path from the bank choice to the write's fire in `ism_write_alloc` is not
+  timed.
 - `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
   counters wrap instead of saturating.
 - A write that arrives in the same cycle as a best-effort read of its bank waits one cycle or goes to
