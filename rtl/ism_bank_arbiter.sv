@@ -95,7 +95,7 @@ module ism_bank_arbiter
   assign write_turn     = (turn_r == TURN_WRITE) && i_write_wait;
   assign o_write_ready  = write_ready_r;
   assign o_write_asleep = write_asleep_r;
-  assign write_go      = i_write_hit && o_write_ready;
+  assign write_go       = i_write_hit && o_write_ready;
 
   // Pick reads round robin within the winning priority. Each port checks the ports below it
   // directly rather than through a chain, as the grants feed the slot refill and the write ready.
