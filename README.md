@@ -337,6 +337,15 @@ None of the issues below corrupts data or hangs the block.
   the shared pool full, released scheduled frames of more than about 470 pages together in that
   window (two 256-cell frames ending on two ports in the same cycles) would make the check fail
   (found by reasoning, not tested).
+- A cut that reaches admission after its frame's last cell was decided returns its charges at the
+  writer end, as before, and that end can wait at the release hold, so those charges have no time
+  bound. Cuts that take effect still send a zero charge at the writer end, which takes a
+  charge-return slot, and a walker's cut waits a cycle more for each flush removal of a bound copy
+  in the cycles before it, while the cut queue is short of room.
+- The pages of a frame left with no paying copy by a cut leave `U` at the writer-end notice and come
+  back with the release count, within the released-frame bound. After a lone walker's broken walk,
+  the pages the writer stores before the cut reaches admission are in neither `Q` nor `U` until the
+  writer end (found by reading, not tested).
 - A commit that lowers nothing applies at once, also when the shared use is above the new
   `SHARED_SIZE` by the overshoot that the delayed shared use allows. A pending commit can be applied
   by a recompute pass that started two cycles before the commit went pending, so cells admitted to
@@ -444,4 +453,10 @@ None of the issues below corrupts data or hangs the block.
   frames with ingress errors) are checked as ranges. The released-frame bound is read from registers
   in `test_top_release_bound_single`, whose reads take 18 to 21 cycles, so a count up to about 57
   cycles after the last beat (48 in the small build) can pass there. The testbench's own check of
-  the bound, from each charge return at admission to the count in `U`, is exact.
+  the bound, from each charge return at admission to the count in `U`, is exact. The release burst test lets the twelve walkers finish in one cycle, but a flush removal
+  cannot be pinned to that cycle from the ports, and a copy-pool drop cannot be made under settings
+  that a commit accepts, so neither is shown to meet the finishes; no frames arrive during the
+  burst. It holds the egress ports through a private reset hook of the stream sink of
+  cocotbext-axi, whose pause still takes a beat. The cut-copy tests take a lone walker's finish as
+  the later of its last beat and its last free, which the specification does not bound, and no
+  top-level test drops a cut-through copy for lack of a copy entry.
