@@ -198,7 +198,6 @@ class Accounts:
         self.allocated = None
         self.returns = 0
         self.lingering = []
-        self.early_frees = []
 
     # Charges of one copy
     def charge(self, charge, cycle, shared_low, shared_high, sure):
@@ -288,10 +287,6 @@ class Accounts:
             self.ingress_high[entry.src] -= entry.ingress
         self.lingering = kept
 
-    def freed_early(self, cycle):
-        """Pages that a lone walker freed behind a cut copy and that still count as uncharged."""
-        return sum(entry[0] for entry in self.early_frees if entry[1] is None or entry[1] > cycle)
-
     # Pages charged to at least one queue, per frame the longest charge of its live copies
     def set_frame_pages(self, frame, low, high, ended=None):
         """Set a frame's charged pages, and return the record of the pages that lost their last paying copy, whose
@@ -333,7 +328,7 @@ class Accounts:
         allocated = self.allocated()
         late = self.recent_all.sum(cycle)
         return Band(max(0, allocated - self.pages_high - self.unpaid(cycle)),
-                    max(0, allocated - self.pages_low + late + sending) + self.freed_early(cycle))
+                    max(0, allocated - self.pages_low + late + sending))
 
     # Shared use
     def shared_use(self, reservation, cycle):
@@ -350,7 +345,7 @@ class Accounts:
         late = self.recent_all.sum(cycle)
         unpaid = self.unpaid(cycle)
         uncharged = Band(max(0, allocated - self.pages_high - unpaid),
-                         max(0, allocated - self.pages_low + late) + self.freed_early(cycle))
+                         max(0, allocated - self.pages_low + late))
 
         # Every allocated page not in a reserved part counts in U, whatever the open decisions were, once it is paid
         # for or its last paying copy ended long enough ago
@@ -384,7 +379,7 @@ class Accounts:
     def uncharged_high(self, cycle):
         if self.allocated is None:
             return 0
-        return max(0, self.allocated() - self.pages_low + self.recent_all.sum(cycle)) + self.freed_early(cycle)
+        return max(0, self.allocated() - self.pages_low + self.recent_all.sum(cycle))
 
     def queue_band(self, queue, cycle, src, in_flight, returns, growth):
         """Q as the decision can see it. Cells of other ports charged here may not be decided there yet, copies

@@ -81,7 +81,6 @@ class Frame:
     charges: list = field(default_factory=list)
     pages_low: int = 0
     pages_high: int = 0
-    early_frees: list | None = None
     unpaid_entry: list | None = None
 
     @property
@@ -526,8 +525,6 @@ class MmuModel:
                     self._bound_unpaid(frame, copy)
                 for entry in copy.lingering:
                     entry.due = max(min(entry.due, copy.cut_due), writer_end)
-        if frame.early_frees is not None:
-            frame.early_frees[1] = writer_end + self.geometry.released_gap
         for copy in frame.copies:
             if copy.flushed or copy.delivered:
                 self._release(copy)
@@ -1059,10 +1056,7 @@ class MmuModel:
                        if other.frame.cut_through and not other.frame.ended_copies)
         self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals, open_ended=not paid)
 
-        # A lone walker may have freed the pages it read but the head, which count as uncharged until the writer end
-        if not paid and cells > 1:
-            frame.early_frees = [cells - 1, None]
-            self.accounts.early_frees.append(frame.early_frees)
+        # A lone walker's cut counts only the head page in U, as the walker frees the pages it read
         self._stop_writer(frame)
 
     def _release(self, copy, cycle=None):

@@ -162,7 +162,7 @@ async def check_accounts(env, queues=None, quiet=True):
     allocated = env.allocated_pages()
     accounts = model.accounts
     low = max(0, allocated - accounts.pages_high)
-    high = allocated - accounts.pages_low + accounts.freed_early(env.cycle())
+    high = allocated - accounts.pages_low
     if not low <= uncharged <= high:
         mismatches.append(f"UNCHARGED_PAGES {uncharged}, model {low} to {high} of {allocated} allocated")
     band = accounts.shared_use(model.settings.reservation, env.cycle())

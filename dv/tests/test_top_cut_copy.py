@@ -72,7 +72,7 @@ async def uncharged_after_writer_end(env, label, frame_end):
     cycle = env.cycle()
     reserved = sum(min(high, limit) for high, limit in zip(accounts.queue_high, model.settings.reservation))
     low = max(0, after - accounts.pages_high - accounts.unpaid(cycle))
-    high = before - accounts.pages_low + accounts.freed_early(cycle)
+    high = before - accounts.pages_low
     env.log.info("%s: UNCHARGED_PAGES %d and SHARED_USE %d from %d cycles after the last beat, %d to %d pages "
                  "allocated", label, uncharged, shared, env.cycle() - frame_end, before, after)
     if not low <= uncharged <= high:
