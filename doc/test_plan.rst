@@ -647,11 +647,11 @@ Tests
      - A cut-through frame of 120 cells from a slow writer, with one copy
        flushed after 12 cells while the other copy reads behind the writer,
        while the other copy is held, and when the flushed copy is the only
-       one. ``DEPTH`` of the flushed queue must not grow after the flush while
-       16 more cells are written. It must not read zero while the writer is
-       active, because the removed copy keeps its charges until the writer
-       ends, also when it was the only copy, and it must read zero after the
-       writer's end. With the writer paused, the accounts are compared with
+       one. ``DEPTH`` of the flushed queue must read zero and the model's value
+       from the flush's cut-return time after ``FLUSH_STATUS`` shows the
+       flush done, because the cut returns every charge of the removed copy,
+       also when it was the only copy. It must stay zero while 16 more cells
+       are written with the writer active, and after the writer's end. With the writer paused, the accounts are compared with
        the model. The other copy arrives whole, and the lone case returns
        every page.
      - DR-3 (flush part)
@@ -1018,10 +1018,10 @@ Tests
        copy, then one with two copies, is flushed in mid-write. After the
        flush of a copy with another still queued the writer goes on, and
        after the flush of the last one no page is allocated for the rest of
-       the frame. The removed copies keep their charges until the writer
-       ends with the frame's last beat, so ``DEPTH`` of the flushed queues
-       must be within the model and above zero once the writer has stopped,
-       and unchanged just before the last beat. After it ``DEPTH`` reads
+       the frame. Each removed copy returns every charge at its cut, so
+       ``DEPTH`` of each flushed queue must be within the model and zero from
+       the flush's cut-return time after ``FLUSH_STATUS`` shows the flush
+       done, once the writer has stopped, and just before the last beat. After it ``DEPTH`` reads
        zero, and the accounts, ``UNCHARGED_PAGES`` included, are compared
        with the model.
      - R3-2
@@ -1047,10 +1047,13 @@ Tests
        writer, and no page is allocated for the rest of the frame. With the
        source held at cell 30, every account is compared with the model, the
        allocated pages of ``free_count``, the page ledger and ``FREE_PAGES``
-       must agree, and ``DEPTH`` of each queue must not read zero, because a
-       copy that its walker ends while the writer is active keeps its
-       charges until the writer ends. After the last beat these checks are
-       repeated with ``DEPTH`` at zero, and ``UNCHARGED_PAGES`` and
+       must agree, and ``DEPTH`` of each queue must read zero and the model's
+       value, because a copy that its walker ends while the writer is active
+       returns every charge at its cut. The accounts are read from the
+       walker's cut-return time after the later of the last beat of the
+       broken copies and, for the lone walker, its free of the last page
+       before the broken one. After the last beat these checks are repeated
+       with ``DEPTH`` at zero, and ``UNCHARGED_PAGES`` and
        ``SHARED_USE`` must equal the pages left behind the link. After a
        sweep frees them, ``DEPTH`` of each queue and every account read
        zero.
@@ -1083,8 +1086,11 @@ Tests
        walker's free of the last page before the broken one, and must read
        zero. The scheduled frame of 120 cells must be admitted and leave
        whole, and once the writer has ended the pages past the link are left
-       for a sweep, which frees exactly them before every account reads
-       zero.
+       for a sweep. The page ledger takes the pages stored for the broken
+       frame before the scheduled frame is sent, so the pages that the
+       scheduled frame takes again after the lone walker's frees are not
+       counted as the broken frame's. The sweep frees exactly the pages past
+       the link, and then every account reads zero.
      - none
      - large
      - fixed per test
@@ -1380,14 +1386,13 @@ reach admission after the last cell was decided, and the charges stay in the
 high bounds until the decision lag and 2 cycles after that beat. A register
 read shows the accounts of some cycle of its access, so the model drops a
 return from the high bounds only once it was due before the access started.
-The pages that a lone walker freed behind a cut copy still count as uncharged
-until the writer end, which only the high bound of ``UNCHARGED_PAGES`` and
-``SHARED_USE`` allows for, because the model does not know how many it
-freed. The specification gives no bound from a frame's last beat at the port
+A lone walker's cut counts only the head page in ``U``, so the pages that the
+walker freed leave the model's bounds of ``UNCHARGED_PAGES`` and
+``SHARED_USE`` with their frees. The specification gives no bound from a frame's last beat at the port
 to its writer's end, so the tests read the returned charges no earlier than
 the decision lag and 2 cycles after that beat. ``test_top_cut_copy_*`` pause
 the writer before the cut, so that no cell is on the cut's way and every
-account but the uncharged pages of a lone walker's frame has one value.
+account has one value.
 
 In ``test_top_release_burst_distinct_frames`` the testbench drives
 ``i_tx_tready`` of every egress port itself. A walker raises its finish no

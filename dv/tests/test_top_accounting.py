@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import ClassProfile, ModelError, Verdict, queue_of  # noqa: E402
 from model.geometry import BEATS_PER_CELL, CELL_BYTES  # noqa: E402
+from model.mmu import cut_return_cycles  # noqa: E402
 from model.pages import Injection  # noqa: E402
 from tb.admission import (  # noqa: E402
     apply_settings,
@@ -122,9 +123,9 @@ async def pause_at(env, spec, cells, limit=20_000):
             env.fail(f"frame of stream 0x{spec.stream:03x} did not reach cell {cells}")
 
 
-async def kept_charges(env, label, queues, when):
-    """Read DEPTH of flushed queues whose writer is still active. Each removed copy keeps the cells it was charged
-    before the cut, so the reading is within the model and above zero."""
+async def cut_charges(env, label, queues, when):
+    """Read DEPTH of flushed queues whose writer is still active. Each removed copy returned every charge at its
+    cut, so the reading is within the model and zero."""
     depths = []
     for queue in queues:
         depth = await register(env, "DEPTH", queue)
@@ -132,9 +133,9 @@ async def kept_charges(env, label, queues, when):
         depths.append(depth)
         env.log.info("%s, %s: DEPTH of flushed queue %d reads %d, model %d to %d", label, when, queue, depth,
                      band.low, band.high)
-        if not depth or not band.low <= depth <= band.high:
+        if depth or not band.low <= depth <= band.high:
             env.defer(f"{label}, {when}: DEPTH of flushed queue {queue} reads {depth}, model {band.low} to "
-                      f"{band.high}, while the removed copy keeps its charges until the writer ends")
+                      f"{band.high}, where the removed copy returned every charge at its cut")
     return depths
 
 
@@ -413,7 +414,11 @@ async def flush_stops_writer(dut):
         for number, port in enumerate(destinations):
             queue = queue_of(port, SCHEDULED)
             await flush(env, queue)
-            await env.cycles(64)
+            done = env.cycle()
+            await env.cycles(done + cut_return_cycles(env.geometry, "flush") - env.cycle())
+            await cut_charges(env, label, [queue], f"{cut_return_cycles(env.geometry, 'flush')} cycles after the "
+                              f"flush of queue {queue} was done")
+            await env.cycles(done + 64 - env.cycle())
             allocs = env.counters()["allocs"]
             seen = frame.cells_seen
             await env.cycles(600)
@@ -427,19 +432,19 @@ async def flush_stops_writer(dut):
                 env.defer(f"{label}: {stored} pages allocated after the last copy was flushed at cell {seen}")
             if not last and not stored:
                 env.fail(f"{label}: the writer stopped with a copy still queued")
-        # The removed copies keep their charges while the stopped writer takes the rest of the frame
+        # The removed copies hold no charge while the stopped writer takes the rest of the frame
         flushed = [queue_of(port, SCHEDULED) for port in destinations]
         await compare_accounts(env, f"{label}, writer stopped", queues=flushed)
-        kept = await kept_charges(env, label, flushed, "writer stopped")
+        kept = await cut_charges(env, label, flushed, "writer stopped")
         if env.model.rx[src] is not frame:
             env.fail(f"{label}: the frame ended before the charges of the removed copies were read")
 
-        # Hold the frame just before its last beat, where the charges must still be kept
+        # Hold the frame just before its last beat, where no charge may have come back
         allocs = env.counters()["allocs"]
         env.set_ingress_gaps(1.0, [src])
         await pause_at(env, spec, cells - 1)
         await env.cycles(64)
-        held = await kept_charges(env, label, flushed, "before the last beat")
+        held = await cut_charges(env, label, flushed, "before the last beat")
         if env.model.rx[src] is not frame:
             env.fail(f"{label}: the frame ended before the charges were read at its last cell")
         if held != kept:
@@ -572,18 +577,36 @@ async def broken_while_writing(env, label, src, destinations, cells, at, paused_
         env.defer(f"{label}: {stored} pages allocated with the writer stopped at cell {frame.stop_cell} and the "
                   f"source held at cell {frame.cells_seen}, expected {at + 2} to {frame.stop_cell + CELLS_ON_THE_WAY}")
 
-    # Writer still active: each copy keeps what it was charged before the walk ended until the writer ends
+    # A lone walker raises its finish once its last free has passed the free port, so its cut is timed from the
+    # later of its last beat and that free. Walkers that were not lone raise it by their last beat.
+    ends = [delivery for delivery in env.model.deliveries if delivery.copy.frame is frame]
+    if len(ends) != len(destinations):
+        env.fail(f"{label}: {len(ends)} of the {len(destinations)} broken copies seen leaving")
+    request = max(delivery.last_cycle for delivery in ends)
+    if len(destinations) == 1:
+        behind = set(page for _, page in env.pages.alloc_log[mark + 1:mark + at])
+        freed = {page: cycle for cycle, source, page in env.pages.free_log
+                 if source == destinations[0] and page in behind}
+        if not behind <= set(freed):
+            env.defer(f"{label}: the lone walker freed {len(freed)} of the {len(behind)} pages behind it")
+        request = max([request] + list(freed.values()))
+    env.model.walker_finished(frame, request)
+    due = request + cut_return_cycles(env.geometry, "walker")
+    await env.cycles(due - env.cycle())
+
+    # Writer still active: each copy returned every charge at its cut
     await compare_accounts(env, f"{label}, walks stopped", queues=queues)
     uncharged = await env.read("UNCHARGED_PAGES")
     allocated = await page_total(env, f"{label}, walks stopped")
     env.log.info("%s: UNCHARGED_PAGES %d with %d pages allocated and the writer active", label, uncharged, allocated)
     for queue in queues:
         depth = await register(env, "DEPTH", queue)
-        env.log.info("%s: DEPTH of queue %d reads %d with the writer active, model %s", label, queue, depth,
-                     env.model.depth(queue))
-        if not depth:
-            env.defer(f"{label}: DEPTH of queue {queue} reads 0 with the writer active, where the copy that ended at "
-                      f"the broken link keeps its charges until the writer ends")
+        band = env.model.depth(queue)
+        env.log.info("%s: DEPTH of queue %d reads %d with the writer active, %d cycles after the cut's time, model %d "
+                     "to %d", label, queue, depth, env.cycle() - due, band.low, band.high)
+        if depth or not band.low <= depth <= band.high:
+            env.defer(f"{label}: DEPTH of queue {queue} reads {depth} with the writer active, model {band.low} to "
+                      f"{band.high}, where the copy that ended at the broken link returned every charge at its cut")
 
     # Let the rest of the frame go, which is taken and dropped without a page
     env.resume(spec)

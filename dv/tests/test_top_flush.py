@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import queue_of  # noqa: E402
 from model.admission import DECISION_LAG  # noqa: E402
 from model.geometry import CELL_BYTES  # noqa: E402
-from model.mmu import FLUSH_EFFECT_CYCLES  # noqa: E402
+from model.mmu import FLUSH_EFFECT_CYCLES, cut_return_cycles  # noqa: E402
 from tb.admission import check_accounts, hold_ports, read_counter, register  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.flush import (  # noqa: E402
@@ -137,13 +137,22 @@ async def flush_cut_through_writer(dut):
         if not frame.cut_through:
             env.fail(f"frame of stream 0x{spec.stream:03x} not taken as cut-through")
         await flush(env, queue)
+        done = env.cycle()
         flushed_counts[queue] = flushed_counts.get(queue, 0) + 1
         if env.model.rx[src] is not frame:
             env.fail("the writer finished before the flush was done, so the case was not reached")
         written = frame.cells_seen
+
+        # The cut returns every charge of the removed copy within the flush's cut time of the removal
+        await env.cycles(done + cut_return_cycles(env.geometry, "flush") - env.cycle())
         after_flush = await register(env, "DEPTH", queue)
-        env.log.info("flush done with %d of %d cells written, DEPTH of the flushed queue %d", written, cells,
-                     after_flush)
+        band = env.model.depth(queue)
+        env.log.info("flush done with %d of %d cells written, DEPTH of the flushed queue %d from %d cycles after the "
+                     "status showed it done, model %d to %d", written, cells, after_flush,
+                     cut_return_cycles(env.geometry, "flush"), band.low, band.high)
+        if after_flush or not band.low <= after_flush <= band.high:
+            env.fail(f"{label}: DEPTH of the flushed queue {queue} reads {after_flush} with the writer active, "
+                     f"model {band.low} to {band.high}, where the cut returns every charge of the removed copy")
 
         # Let the writer store more cells, then stop it and compare the accounts
         await env.wait_for(lambda: frame.cells_seen >= written + 16, 20_000, "16 more cells written", step=8)
@@ -157,13 +166,13 @@ async def flush_cut_through_writer(dut):
             env.fail(f"DEPTH of the flushed queue {queue} grew from {after_flush} to {depth} after the flush, so "
                      f"admission still charges the removed copy")
 
-        # The removed copy keeps what it was charged until the writer ends, also when it was the only copy
+        # The removed copy keeps no charge after the cut, also when it was the only copy
         band = env.model.depth(queue)
         env.log.info("%s: DEPTH of the flushed queue %d with the writer active, model %d to %d", label, depth,
                      band.low, band.high)
-        if not depth:
-            env.fail(f"DEPTH of the flushed queue {queue} reads 0 with the writer active, model {band.low} to "
-                     f"{band.high}, so the removed copy returned its charges before the writer ended")
+        if depth or not band.low <= depth <= band.high:
+            env.fail(f"{label}: DEPTH of the flushed queue {queue} reads {depth} with the writer active, model "
+                     f"{band.low} to {band.high}, where the cut returned every charge of the removed copy")
         watched = [queue] + ([queue_of(other, class_id)] if other is not None else [])
         await check_accounts(env, queues=watched)
         env.set_ingress_gaps(0.3, [src])
