@@ -1388,7 +1388,13 @@ read shows the accounts of some cycle of its access, so the model drops a
 return from the high bounds only once it was due before the access started.
 A lone walker's cut counts only the head page in ``U``, so the pages that the
 walker freed leave the model's bounds of ``UNCHARGED_PAGES`` and
-``SHARED_USE`` with their frees. The specification gives no bound from a frame's last beat at the port
+``SHARED_USE`` with their frees. The walker counts the pages it left behind
+the broken link when the walk stops, and the writer end those stored after
+that. The model does not see when the walk stopped, so its low bounds leave
+out the frame's pages past the one that the broken link points to until the
+released-frame gap after the writer end. A test that holds the walker's port
+until the writer is paused tells the model that every page stored by then
+was stored before the walk, and those pages count at the cut. The specification gives no bound from a frame's last beat at the port
 to its writer's end, so the tests read the returned charges no earlier than
 the decision lag and 2 cycles after that beat. ``test_top_cut_copy_*`` pause
 the writer before the cut, so that no cell is on the cut's way and every

@@ -195,6 +195,7 @@ class Accounts:
         self.history = deque()
         self.unpaid_log = deque()
         self.unpaid_open = {}
+        self.late_after_walk = {}
         self.allocated = None
         self.returns = 0
         self.lingering = []
@@ -316,8 +317,16 @@ class Accounts:
             log.popleft()
         for key in [key for key, (ended, _) in self.unpaid_open.items() if ended < oldest]:
             del self.unpaid_open[key]
-        entries = list(log) + list(self.unpaid_open.values())
+        for key in [key for key, (ended, _) in self.late_after_walk.items() if ended < oldest]:
+            del self.late_after_walk[key]
+        entries = list(log) + list(self.unpaid_open.values()) + list(self.late_after_walk.values())
         return sum(pages for ended, pages in entries if ended >= cycle - window)
+
+    def late_pages(self, cycle):
+        """Pages that a frame's writer may have stored after its lone walker stopped at a broken link, which count
+        in U only from the writer end."""
+        gap = self.geometry.released_gap
+        return sum(pages for ended, pages in self.late_after_walk.values() if ended >= cycle - gap)
 
     def may_end_unpaid(self, key, ended, pages):
         """Pages that an open decision may leave unpaid, the latest such decision of a frame replacing the earlier."""

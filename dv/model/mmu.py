@@ -82,6 +82,8 @@ class Frame:
     pages_low: int = 0
     pages_high: int = 0
     unpaid_entry: list | None = None
+    late_walk: dict | None = None
+    walk_before: int = 0
 
     @property
     def cells_seen(self):
@@ -525,6 +527,8 @@ class MmuModel:
                     self._bound_unpaid(frame, copy)
                 for entry in copy.lingering:
                     entry.due = max(min(entry.due, copy.cut_due), writer_end)
+        if frame.late_walk is not None:
+            frame.late_walk["entry"][0] = writer_end
         for copy in frame.copies:
             if copy.flushed or copy.delivered:
                 self._release(copy)
@@ -950,6 +954,9 @@ class MmuModel:
         # A cell that admission decides before the cut arrives is charged and comes back with the cut
         if cycle < copy.cut_due and not copy.frame.ended_copies:
             copy.lingering.append(self.accounts.linger(copy.queue, copy.frame.src, 1, 1, copy.cut_due))
+            if copy.frame.late_walk is not None and copy.frame.late_walk["copy"] is copy:
+                copy.frame.late_walk["stored"] += 1
+                self._late_pages(copy.frame)
             self.version += 1
 
     def _stop_writer(self, frame):
@@ -1056,8 +1063,28 @@ class MmuModel:
                        if other.frame.cut_through and not other.frame.ended_copies)
         self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals, open_ended=not paid)
 
-        # A lone walker's cut counts only the head page in U, as the walker frees the pages it read
+        # A lone walker's cut counts only the head page in U, as the walker frees the pages it read. It counts those
+        # it left behind the link when the walk stops, and the writer end those stored after that.
+        if not paid and copy.charge is not None:
+            entry = [math.inf, 0]
+            frame.late_walk = {"before": max(cells + 1, frame.walk_before), "stored": copy.charge.cells,
+                               "copy": copy, "entry": entry}
+            self.accounts.late_after_walk[frame.number] = entry
+            self._late_pages(frame)
         self._stop_writer(frame)
+
+    def _late_pages(self, frame):
+        # Pages past those the link reached, which may be stored after the walk stopped
+        walk = frame.late_walk
+        walk["entry"][1] = max(0, walk["stored"] - walk["before"])
+
+    def walk_stopped_after(self, frame, pages):
+        """The testbench saw this many pages of a frame stored before its walkers began, so before a walk stopped."""
+        frame.walk_before = max(frame.walk_before, pages)
+        if frame.late_walk is not None:
+            frame.late_walk["before"] = max(frame.late_walk["before"], pages)
+            self._late_pages(frame)
+            self.version += 1
 
     def _release(self, copy, cycle=None):
         # A copy returns its charges once, when its last beat is taken or when it is known to be dropped

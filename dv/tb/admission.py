@@ -161,7 +161,7 @@ async def check_accounts(env, queues=None, quiet=True):
     shared = await register(env, "SHARED_USE") & 0xFFFF
     allocated = env.allocated_pages()
     accounts = model.accounts
-    low = max(0, allocated - accounts.pages_high)
+    low = max(0, allocated - accounts.pages_high - accounts.late_pages(env.cycle()))
     high = allocated - accounts.pages_low
     if not low <= uncharged <= high:
         mismatches.append(f"UNCHARGED_PAGES {uncharged}, model {low} to {high} of {allocated} allocated")

@@ -281,6 +281,7 @@ async def cut_copy_link_error_reservation(dut):
     # The walker stops at the broken link while the writer is active, which cuts the copy
     ends = []
     env.tx_listeners.append(lambda delivery: delivery.copy.frame is frame and ends.append(delivery))
+    env.model.walk_stopped_after(frame, len(env.pages.alloc_log) - mark)
     hold_ports(env, [])
     await env.wait_for(lambda: ends, 40_000, "broken copy ended", step=1)
     hold_ports(env, [port])
