@@ -1064,8 +1064,9 @@ class MmuModel:
         self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals, open_ended=not paid)
 
         # A lone walker's cut counts only the head page in U, as the walker frees the pages it read. It counts those
-        # it left behind the link when the walk stops, and the writer end those stored after that.
-        if not paid and copy.charge is not None:
+        # it left behind the link when the walk stops, and the writer end those stored after that. A refused copy
+        # is cut short by admission and never lone.
+        if not paid and copy.charge is not None and copy.refused_cell is None:
             entry = [math.inf, 0]
             frame.late_walk = {"before": max(cells + 1, frame.walk_before), "stored": copy.charge.cells,
                                "copy": copy, "entry": entry}
