@@ -81,8 +81,9 @@ class Frame:
     charges: list = field(default_factory=list)
     pages_low: int = 0
     pages_high: int = 0
-    early_frees: list | None = None
     unpaid_entry: list | None = None
+    late_walk: dict | None = None
+    walk_before: int = 0
 
     @property
     def cells_seen(self):
@@ -526,8 +527,8 @@ class MmuModel:
                     self._bound_unpaid(frame, copy)
                 for entry in copy.lingering:
                     entry.due = max(min(entry.due, copy.cut_due), writer_end)
-        if frame.early_frees is not None:
-            frame.early_frees[1] = writer_end + self.geometry.released_gap
+        if frame.late_walk is not None:
+            frame.late_walk["entry"][0] = writer_end
         for copy in frame.copies:
             if copy.flushed or copy.delivered:
                 self._release(copy)
@@ -953,6 +954,9 @@ class MmuModel:
         # A cell that admission decides before the cut arrives is charged and comes back with the cut
         if cycle < copy.cut_due and not copy.frame.ended_copies:
             copy.lingering.append(self.accounts.linger(copy.queue, copy.frame.src, 1, 1, copy.cut_due))
+            if copy.frame.late_walk is not None and copy.frame.late_walk["copy"] is copy:
+                copy.frame.late_walk["stored"] += 1
+                self._late_pages(copy.frame)
             self.version += 1
 
     def _stop_writer(self, frame):
@@ -1059,11 +1063,29 @@ class MmuModel:
                        if other.frame.cut_through and not other.frame.ended_copies)
         self._cut(copy, cycle, cut_return_cycles(self.geometry, "walker") + removals, open_ended=not paid)
 
-        # A lone walker may have freed the pages it read but the head, which count as uncharged until the writer end
-        if not paid and cells > 1:
-            frame.early_frees = [cells - 1, None]
-            self.accounts.early_frees.append(frame.early_frees)
+        # A lone walker's cut counts only the head page in U, as the walker frees the pages it read. It counts those
+        # it left behind the link when the walk stops, and the writer end those stored after that. A refused copy
+        # is cut short by admission and never lone.
+        if not paid and copy.charge is not None and copy.refused_cell is None:
+            entry = [math.inf, 0]
+            frame.late_walk = {"before": max(cells + 1, frame.walk_before), "stored": copy.charge.cells,
+                               "copy": copy, "entry": entry}
+            self.accounts.late_after_walk[frame.number] = entry
+            self._late_pages(frame)
         self._stop_writer(frame)
+
+    def _late_pages(self, frame):
+        # Pages past those the link reached, which may be stored after the walk stopped
+        walk = frame.late_walk
+        walk["entry"][1] = max(0, walk["stored"] - walk["before"])
+
+    def walk_stopped_after(self, frame, pages):
+        """The testbench saw this many pages of a frame stored before its walkers began, so before a walk stopped."""
+        frame.walk_before = max(frame.walk_before, pages)
+        if frame.late_walk is not None:
+            frame.late_walk["before"] = max(frame.late_walk["before"], pages)
+            self._late_pages(frame)
+            self.version += 1
 
     def _release(self, copy, cycle=None):
         # A copy returns its charges once, when its last beat is taken or when it is known to be dropped

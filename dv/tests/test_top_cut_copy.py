@@ -72,7 +72,7 @@ async def uncharged_after_writer_end(env, label, frame_end):
     cycle = env.cycle()
     reserved = sum(min(high, limit) for high, limit in zip(accounts.queue_high, model.settings.reservation))
     low = max(0, after - accounts.pages_high - accounts.unpaid(cycle))
-    high = before - accounts.pages_low + accounts.freed_early(cycle)
+    high = before - accounts.pages_low
     env.log.info("%s: UNCHARGED_PAGES %d and SHARED_USE %d from %d cycles after the last beat, %d to %d pages "
                  "allocated", label, uncharged, shared, env.cycle() - frame_end, before, after)
     if not low <= uncharged <= high:
@@ -281,6 +281,7 @@ async def cut_copy_link_error_reservation(dut):
     # The walker stops at the broken link while the writer is active, which cuts the copy
     ends = []
     env.tx_listeners.append(lambda delivery: delivery.copy.frame is frame and ends.append(delivery))
+    env.model.walk_stopped_after(frame, len(env.pages.alloc_log) - mark)
     hold_ports(env, [])
     await env.wait_for(lambda: ends, 40_000, "broken copy ended", step=1)
     hold_ports(env, [port])
