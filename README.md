@@ -7,14 +7,12 @@ time-aware scheduler that sits outside the block. Everything runs in one core cl
 on ASAP7) except the APB register slave.
 
 Release 1.0 is not reached. Every feature of the requirements is in the RTL and tested at the top
-level, every unit passed its layout with the committed configuration and was proved equal to its
-routed netlist, and the known issues at the end hold no data corruption or hang, but these release
-criteria are not met: `make synth` of the whole block misses the clock before repair in four units
-(by 80.7 ps at most). `ism_queue` was changed after its layout
-(the frame state now keeps each frame's cells), and its synthesis and layout were not run again.
-`make model` passed every run within its five minutes, and a layout of the whole small build was not
-run on this release. The known issues
-give each with its figure.
+level, and the known issues at the end hold no data corruption or hang, but these release criteria
+are not met: `make synth` of the whole block misses the clock before repair in three units (by 121.2
+ps at most), the layouts and equivalence proofs of `ism_link`, `ism_power` and `ism_queue` were not
+run on this release's RTL, and several registers wider than 256 bits in admission, the queue unit,
+the settings check and the bank unit are still clocked in cycles where they do not change.
+A layout of the whole small build was not run. The known issues give each with its figure.
 
 ```
         ingress AXI4-Stream x12                                      egress AXI4-Stream x12
@@ -189,9 +187,9 @@ The tool-specific recipes and their settings are described in `tools/README.rst`
 ## Results
 
 Every figure below was measured on the large build unless the row says otherwise. The make target
-names the run that measured it. For this release `.ci/run`, `make synth`, `make pnr` and
-`make equivalence` of every unit but `ism_ingress`, and the two netlist tests were run on the release
-RTL. `make model` ran in full outside CI, and a layout of the whole small build was not run.
+names the run that measured it. For this release `.ci/run`, `make synth` (twice) and `make model` were
+run on the release RTL, and `make pnr` and `make equivalence` on the units that the layout table
+names. The two netlist tests and a layout of the whole small build were not run.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
@@ -211,73 +209,83 @@ RTL. `make model` ran in full outside CI, and a layout of the whole small build 
 | Line rate through the frame state, large build: 65-byte cut-through broadcast, and cut-through multicast with a busy queue flushed every 600 cycles | 0.830 out, scaled to the copies delivered | 0.831 out; 0.416 in and 0.803 out against 0.415 and 0.801 outside the flushes | `make test` (`test_top_line_rate_shared[broadcast_65_cut_through]`, `[flush_mix]`) |
 | Frame-state accesses per memory copy per cycle in those tests | at most 1 read and 1 write | at most 1 and 1 in every copy | `make test` (`test_top_line_rate_shared`) |
 | 65-byte cut-through frames to two egress ports each at line rate, large build | 0.830 out, every released frame in the shared use within 28 cycles of its last charge return | 0.416 in, 0.830 out, no loss; worst 14 cycles over the 2,604 of 2,807 released frames counted more than 1,024 cycles before the end of the run | `make test` (`test_top_line_rate_shared[multicast_65_cut_through]`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -80.7 ps (a bank slice's registered write ready); four units miss, per unit below | `make synth` |
-| Setup slack at 425 MHz estimated after repair | 0 ps or better | +25 ps, met | `make synth` |
-| Cells, registers, memory macros | | 811,516 cells, 177,718 registers, 602 macros | `make synth` |
-| Area | | 1,207,149 um2, memory macros included | `make synth` |
+| Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -121.2 ps (the cut queue of `ism_queue`); three units miss, per unit below | `make synth` |
+| Setup slack at 425 MHz estimated after repair | 0 ps or better | +1 ps, met | `make synth` |
+| Cells, registers, memory macros | | 871,322 cells, 204,073 registers, 682 macros | `make synth` |
+| Area | | 1,190,574 um2, memory macros included | `make synth` |
 | Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 9 cycles over 458 grants | `make test` (`test_top_multicast_under_overload`) |
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.275 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | 55 of 55 run rows killed, row 35 proved equivalent again on this RTL, none waived; row 63, whose line the split of the cut-through record free removed, left the table and row 66 was drawn in its place | `make mutants` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | see the CI row; row 35 proved equivalent again on the admission RTL of this release (digest 3162c9b4753d64bb), none waived | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.4% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
 | CI on a clean clone, 8 jobs | about half an hour | passed in 1,687 s: lint 36 s, test 1,405 s (324 passed, 4 skipped by size, 3 expected failures that are listed known issues), coverage 7 s, elab 3 s, formal 1,451 s beside the tests, mutants 230 s | `.ci/run` |
 | Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error in any of the 9 runs of `make model`, with two verifier threads on a machine at a load average of 18 to 30. The longest run took 182 s (`pipeline_frame_state_pair`, 1,206,604 states, 2,764,595 rules fired) and the next 167 s (`ownership_link_sweep`, 4,814,799 states, 21,483,204 rules fired). The whole `make model` took 19.2 minutes, and no run was cut down. `make -C model mutants` caught all 22 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
-| Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 14 modules pass with the committed configuration, 13 laid out on this RTL and `ism_ingress`, whose RTL is unchanged, in the previous release | `make pnr` |
+| Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 14 modules pass with the committed configuration; 7 laid out on this release's RTL or on RTL whose own files are unchanged since, 2 on this release's RTL before its last change, and 5 in the previous release, 3 of which have changed since | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
-| Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table | `make equivalence` |
-| Synthesized small build from unknown values through reset | every control output known after the initialization | known in every cycle from cycle 36, when the checks start after the reset's release, to the end at cycle 466, `ID` read back | `make netlist-reset` |
-| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | both copies of the multicast frame received whole, the flush removed one copy, the frame through the flushed queue received, passed at cycle 248 | `make netlist-test` |
+| Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table, the 9 of this release with no freedom for an unknown value of the reference | `make equivalence` |
+| Synthesized small build from unknown values through reset | every control output known after the initialization | not run on this release | `make netlist-reset` |
+| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | not run on this release | `make netlist-test` |
 
 Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires),
-measured on the RTL of this release in 864 s at two threads on a loaded machine. Synthesis estimates
-that the layout would meet the clock with 25 ps to spare. The slack before repair of a path that
-synthesis does not see as critical moves from run to run by up to about 150 ps (the admission charge
-loop gave -27.7, -166.6, -140.0 and +64.1 ps in four runs of nearly the same RTL).
+measured twice at three threads on a loaded machine: on the release RTL (721 s), and on the RTL
+before the last change to the bank choice of a write in light sleep, which touched `ism_bank`,
+`ism_power` and `ism_write_pipe` only (2,076 s). Synthesis estimates that the layout would meet the
+clock with 1 and 6 ps to spare. The slack before repair of a path that synthesis does not see as
+critical moves from run to run by up to about 200 ps.
 
-| Unit | Worst slack (ps) | Worst endpoint |
-|---|---|---|
-| `ism_bank` | -80.7 | registered write ready of a bank slice, from the read-slot priorities; busy flags -59.2; read return +1,620.3 |
-| `ism_alloc` | -76.3 | free count of a bank, from reclaim's free request; lost count from the write path's allocation -43.1 |
-| `ism_audit` | -61.6 | live-page count, from the write path's allocation |
-| `ism_queue` | -1.6 | owed flags of a cut-through record |
-| `ism_egress` | +13.0 | walker's held-page count |
-| `ism_csr` | +40.5 | uncorrectable link error count, from the core reset |
-| `ism_admit` | +64.1 | charge loop |
-| `ism_link` | +103.2 | coded request queue of a bank |
-| `ism_stats` | +136.4 | counter read-modify-write |
-| `ism_ingress` | +398.6 | cell FIFO |
-| `ism_write_pipe` | +401.4 | admission stage |
-| `ism_power` | +476.8 | allocation set |
-| `ism_reclaim` | +579.4 | free count |
+| Unit | Release RTL (ps) | Earlier run (ps) | Worst endpoint on the release RTL |
+|---|---|---|---|
+| `ism_queue` | -121.2 | -111.5 | cut queue entries, from the count of waiting cuts; the earlier run's was the registered charge return |
+| `ism_audit` | -51.9 | -30.4 | live-page count, from the write path's allocation |
+| `ism_alloc` | -12.0 | -196.8 | free count of a bank, from a free input slot's read pointer |
+| `ism_admit` | +61.2 | +123.5 | charge loop |
+| `ism_egress` | +90.1 | +88.2 | walker's held-page count |
+| `ism_link` | +92.5 | +176.8 | coded request queue of a bank |
+| `ism_csr` | +99.2 | +87.5 | uncorrectable link error count |
+| `ism_stats` | +275.4 | +145.1 | counter read-modify-write |
+| `ism_bank` | +304.5 | +243.9 | round-robin mask of a bank arbiter |
+| `ism_ingress` | +330.8 | +340.6 | beat count |
+| `ism_write_pipe` | +361.9 | +273.0 | admission stage |
+| `ism_power` | +409.0 | +394.4 | allocation set |
+| `ism_reclaim` | +859.1 | +874.5 | state |
+
+Synthesis keeps the platform's integrated clock gate for the 338 clock gates of the design, which
+the platform's list of cells kept out of synthesis otherwise holds, and warns that it does so.
 
 Layout of each unit at the large build from `make pnr`, and equivalence of its routed netlist from
-`make equivalence`, with the committed configuration and nothing on the make line. Every row was laid
-out on the RTL of this release, except `ism_ingress`, whose RTL is unchanged since its layout in the
-previous release. Cells count tap cells and hold buffers and leave out fill cells. Slack is in ps,
-setup / hold. Run time is synthesis plus layout, on 2 or 3 cores of a shared machine, and for
-`ism_audit`, `ism_egress`, `ism_stats` and `ism_write_pipe` on 8 cores of a machine loaded about four
-times over.
+`make equivalence`, with the committed configuration and nothing on the make line. The rows of
+`ism_admit`, `ism_alloc`, `ism_csr` and `ism_egress` were laid out on the release RTL, and those of
+`ism_audit`, `ism_stats` and `ism_bank_return_group` on RTL whose own files are unchanged since. The
+rows of `ism_bank_slice` and `ism_write_pipe` come from this release's RTL before the last change
+to the bank choice of a write in light sleep. The rows of `ism_link`, `ism_power` and `ism_queue`
+come from the previous release, and their RTL has changed since (the light-sleep wake time, the write
+wait of a bank in light sleep, the released frames' cells, the cut returns and the grant's queue
+select), so they were not laid out or proved on this release. `ism_ingress` and `ism_reclaim` come
+from the previous release too, with their own files unchanged. Equivalence in the rows laid out in
+this release refuses an unknown value in the reference, and the older rows let it take any value.
+Cells count tap cells and hold buffers and leave out fill cells. Slack is in ps, setup / hold. Run
+time is synthesis plus layout, on 2 or 3 cores of a machine loaded two to four times over.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Antenna | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ism_admit` | 87,606 | 0 | 11,405 | 57.7% | 0 | 0 | 0 | 58.7 / 68.5 | 891.2 / 15.9 | 18 + 626 s | pass | proved |
-| `ism_alloc` | 36,726 | 0 | 4,410 | 61.9% | 0 | 0 | 0 | 23.8 / 70.2 | 498.1 / 16.3 | 7 + 124 s | pass | proved |
+| `ism_admit` | 103,401 | 0 | 13,142 | 57.0% | 0 | 0 | 0 | 45.5 / 65.9 | 887.8 / 16.9 | 55 + 451 s | pass | proved |
+| `ism_alloc` | 39,246 | 0 | 4,718 | 62.2% | 0 | 0 | 0 | 257.7 / 74.5 | 726.9 / 16.7 | 254 + 1,444 s | pass | proved |
 | `ism_audit` | 70,634 | 96 | 21,274 | 53.8% | 0 | 0 | 0 | 95.3 / 60.7 | 534.9 / 15.3 | 27 + 888 s | pass | proved |
-| `ism_bank_slice` (one of 16) | 34,366 | 14 | 49,170 | 30.9% | 0 | 0 | 0 | 114.8 / 48.3 | 535.2 / 30.4 | 1 + 108 s | pass | proved |
-| `ism_bank_return_group` (one of 4) | 47,520 | 0 | 6,409 | 69.3% | 0 | 0 | 0 | 1,243.5 / 87.7 | 1,455.2 / 12.8 | 17 + 684 s | pass | proved |
-| `ism_csr` | 76,215 | 0 | 8,638 | 67.1% | 0 | 0 | 0 | 301.4 / 59.6 | 782.8 / 13.5 | 21 + 416 s | pass | proved |
-| `ism_egress` (one of 12) | 14,182 | 0 | 1,781 | 60.1% | 0 | 0 | 0 | 386.8 / 62.3 | 703.3 / 21.5 | 4 + 167 s | pass | proved |
+| `ism_bank_slice` (one of 16, before the last change) | 32,991 | 14 | 49,035 | 30.9% | 0 | 0 | 0 | 109.5 / 37.1 | 543.9 / 17.7 | 3 + 389 s | pass | proved |
+| `ism_bank_return_group` (one of 4) | 47,176 | 0 | 6,438 | 69.5% | 0 | 0 | 0 | 1,255.9 / 82.9 | 1,469.0 / 13.5 | 17 + 849 s | pass | proved |
+| `ism_csr` | 83,259 | 0 | 9,272 | 65.8% | 0 | 0 | 0 | 150.0 / 60.2 | 841.9 / 18.3 | 45 + 491 s | pass | proved |
+| `ism_egress` (one of 12) | 14,189 | 0 | 1,781 | 60.1% | 0 | 0 | 0 | 449.5 / 68.0 | 707.4 / 19.8 | 60 + 1,539 s | pass | proved |
 | `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass (previous release) | proved (previous release) |
-| `ism_link` | 90,164 | 16 | 62,934 | 51.8% | 0 | 0 | 0 | 442.5 / 105.5 | 1,019.2 / 28.1 | 13 + 499 s | pass | proved |
-| `ism_power` | 3,621 | 0 | 398 | 66.6% | 0 | 0 | 0 | 72.0 / 65.2 | 503.6 / 20.7 | 1 + 51 s | pass | proved |
-| `ism_queue` | 403,807 | 256 | 304,792 | 31.1% | 0 | 0 | 0 | 94.5 / 56.4 | 453.3 / 18.9 | 187 + 3,392 s | pass | proved |
-| `ism_reclaim` | 2,153 | 0 | 259 | 60.8% | 0 | 0 | 0 | 825.9 / 57.1 | 885.9 / 21.2 | 2 + 137 s | pass | proved |
+| `ism_link` (previous release) | 90,164 | 16 | 62,934 | 51.8% | 0 | 0 | 0 | 442.5 / 105.5 | 1,019.2 / 28.1 | 13 + 499 s | pass (previous release) | proved (previous release) |
+| `ism_power` (previous release) | 3,621 | 0 | 398 | 66.6% | 0 | 0 | 0 | 72.0 / 65.2 | 503.6 / 20.7 | 1 + 51 s | pass (previous release) | proved (previous release) |
+| `ism_queue` (previous release) | 403,807 | 256 | 304,792 | 31.1% | 0 | 0 | 0 | 94.5 / 56.4 | 453.3 / 18.9 | 187 + 3,392 s | pass (previous release) | proved (previous release) |
+| `ism_reclaim` (previous release) | 2,153 | 0 | 259 | 60.8% | 0 | 0 | 0 | 825.9 / 57.1 | 885.9 / 21.2 | 2 + 137 s | pass (previous release) | proved (previous release) |
 | `ism_stats` | 69,878 | 10 | 11,401 | 53.7% | 0 | 0 | 0 | 140.3 / 57.0 | 297.5 / 19.2 | 85 + 884 s | pass | proved |
-| `ism_write_pipe` | 89,192 | 0 | 9,905 | 74.0% | 0 | 0 | 0 | 250.5 / 69.7 | 609.9 / 14.7 | 19 + 612 s | pass | proved |
+| `ism_write_pipe` (before the last change) | 89,966 | 0 | 10,025 | 74.5% | 0 | 0 | 0 | 239.4 / 64.5 | 596.6 / 17.0 | 16 + 301 s | pass | proved |
 
 The layout configuration sets utilization and halo for `ism_queue`, utilization for
 `ism_bank_slice` and the hold margin of 50 ps for `ism_link` by the design name. With the defaults,
@@ -296,16 +304,15 @@ the flow deletes before the final DEF. The later `ism_stats` layout was not read
 
 None of the issues below corrupts data or hangs the block.
 
-- `make synth` of the whole large build misses 425 MHz before repair in four units, by 80.7 ps at
-  most, and its estimate after repair meets the clock with 25 ps to spare (per-unit table above). The
-  failing paths are the registered write ready and busy flags of a bank slice, whose next value is
-  formed from the read slots' next heads, and the write path's allocation into the audit's live
-  count. The slack before repair of such paths moves by up to about 150 ps from run to run. With the
-  free input slots, the allocator's counts taking the allocation last and the lost count formed a
-  cycle after a cut, a run on nearly the release RTL gave +49.4 ps in `ism_alloc` (a bank free count,
-  from a slot's read pointer) and +76.1 ps in `ism_egress` (a walker's held-page count), and missed
-  only in `ism_stats` (-43.1 ps). That run preceded the last change to `ism_alloc`, the adder that
-  adds the frees taken at the last edge to `o_free_count`, which was not synthesized.
+- `make synth` of the whole large build misses 425 MHz before repair in three units, by 121.2 ps at
+  most on the release RTL, and its estimate after repair meets the clock with 1 ps to spare
+  (per-unit table above). The failing paths are the cut queue of `ism_queue` (its entries, from the
+  count of waiting cuts, after the walker's cut was moved into a register before the records), the
+  write path's allocation into the audit's live-page count, and a bank's free count in `ism_alloc`
+  from a free input slot's read pointer. Each of these met the clock in a run on its own branch
+  (the owed flags of a cut-through record +153.3 ps, the live count +11.5 ps, the allocator +49.4
+  ps), and the slack before repair of such paths moves by up to about 200 ps from run to run (the
+  allocator's free count gave +49.4, -12.0 and -196.8 ps in three runs of nearly the same RTL).
 - A walker reports a held page's free (`o_held_free`) from a register, a cycle after the allocator
   takes it, and shows idle only after that, so a lone walker whose last free was a held page takes
   its next grant one cycle later. A free verdict that meets a full cache in the cycle of a pop of
@@ -387,11 +394,13 @@ None of the issues below corrupts data or hangs the block.
 - The layout of `ism_bank` is proved unit by unit: the wires from each bank's read register to the
   four return groups are timed only by the port budgets of the two modules, and the wrapper that
   holds the groups was not laid out.
-- `make equivalence`, which lets no unknown value of the RTL pass, was run on `ism_audit`,
-  `ism_egress`, `ism_stats` and `ism_write_pipe` and proved all four. The other rows of the layout
-  table come from the earlier check, which let an unknown value of the reference take any value, as
-  the references of `ism_admit` and `ism_queue` then held one, and the RTL of `ism_admit`, `ism_csr`
-  and `ism_queue` changed after their layouts.
+- `make equivalence`, which lets no unknown value of the RTL reference pass, proved the routed
+  netlists of `ism_admit`, `ism_alloc`, `ism_audit`, `ism_bank_slice`, `ism_bank_return_group`,
+  `ism_csr`, `ism_egress`, `ism_stats` and `ism_write_pipe` laid out in this release. The rows of
+  `ism_ingress`, `ism_link`, `ism_power`, `ism_queue` and `ism_reclaim` come from the earlier check,
+  which let an unknown value of the reference take any value, and the RTL of `ism_link`,
+  `ism_power` and `ism_queue` changed after their layouts. The reference step finds no unknown
+  value in any of the 14 units on this RTL.
 - Registers over 256 bits that are still clocked in cycles where they do not change: the admission
   unit's per-queue depth accounts (1,536 bits), the levels of its two use trees (2,231 and 299, 2,208
   and 276 bits), its thresholds (368 bits) and its registered walker returns (348 bits), the queue
