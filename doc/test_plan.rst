@@ -508,7 +508,9 @@ Tests
      - Pairs of frames from one port. Frame A is a cut-through frame with a
        ``tkeep`` hole in cell 2, whose one copy (lone) or two copies end with
        ``abort`` long before its last beat, so that its writer's end releases
-       it. Zero to seven one-cell frames follow, and then frame B, a two-copy
+       it. The test sets ``LIGHT_SLEEP_IDLE`` to its largest value first, so
+       that no bank enters light sleep between the pairs. Zero to seven
+       one-cell frames follow, and then frame B, a two-copy
        multicast frame granted on both ports at once or one after the other
        and released by the later finish. The head pages are taken from
        ``alloc_valid``, ``alloc_bank``, ``alloc_index`` and ``walk``. The

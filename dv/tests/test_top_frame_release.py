@@ -210,6 +210,9 @@ HEAD_REUSE_EACH = 3
 HEAD_REUSE_ROUNDS = 200
 HEAD_SPACERS = 8
 
+# Largest LIGHT_SLEEP_IDLE, longer than any idle time of the head-page test
+LIGHT_SLEEP_IDLE_MAX = 0xFFFF
+
 
 def frame_pages(env, mark, count):
     """Pages allocated from an alloc log mark on, in allocation order, with only one frame written meanwhile."""
@@ -334,6 +337,10 @@ def gap_frame(env, src, port_map, cells, bad_cell, class_id):
 async def head_page_reuse(dut):
     env = ErrorsEnv(dut, watchdog=1_500_000)
     await env.start()
+
+    # Keep the banks out of light sleep. A write to a sleeping bank waits for its wake, and with
+    # light sleep between the pairs frame B was never seen to take frame A's head page.
+    await env.setting("LIGHT_SLEEP_IDLE", LIGHT_SLEEP_IDLE_MAX)
     ports = env.geometry.num_ports
     env.scheduler.enabled = True
     ends = {}

@@ -455,6 +455,13 @@ None of the issues below corrupts data or hangs the block.
 - `test_top_page_faults_in_one_cycle` is an expected failure: the design takes one free a cycle,
   which the specification does not require, and a refused allocation shows at no port, so two page
   faults in one cycle cannot be made from the ports. The register file's unit test drives that case.
+- `test_top_head_page_reuse` keeps every bank out of light sleep (`LIGHT_SLEEP_IDLE` at its largest
+  value). With light sleep between its pairs, a write waits for its bank's wake, and frame B never
+  took frame A's head page in 200 pairs, so the reuse of a head page released by a writer end is
+  not reached at the top with light sleep on. The cause of the changed page order was not traced.
+- `test_top_page_faults_in_one_cycle[small]`, an expected failure, passed unexpectedly in the last
+  CI run, since frees now reach the audit through the allocator's input slots. Its mark was kept
+  until it passes on more than one run.
 - Test limits: a scrubber write-back meeting a newer write of its entry is not observable at the top.
   A flush taking effect in the same cycle as a grant cannot be forced (the cover point
   `c_flush_meets_grant` is reached by a start in the cycle of a grant). The counter storm runs on the
