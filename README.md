@@ -217,7 +217,7 @@ names. The two netlist tests and a layout of the whole small build were not run.
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.275 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | every row run in CI killed, row 35 proved equivalent again on the admission RTL of this release (digest 3162c9b4753d64bb), none waived |  `make mutants` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | every row run in CI killed, row 35 proved equivalent again on the admission RTL of this release (digest 3162c9b4753d64bb), none waived | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.4% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
 | CI on a clean clone, 8 jobs | about half an hour | on the release RTL before the last test change, 2,833 s on a loaded machine: lint 66 s, test 2,529 s (349 passed, 4 skipped by size, 1 unexpected pass of an expected failure, and `test_top_head_page_reuse` failed, whose stimulus was changed after it as the known issues say), coverage 10 s, elab 4 s, formal 2,609 s beside the tests (17 proofs and the harness simulation, 1,147 s of its own), mutants 216 s | `.ci/run` |
 | Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error in any of the 9 runs of `make model`, with two verifier threads on a machine at a load average of 18 to 30. The longest run took 182 s (`pipeline_frame_state_pair`, 1,206,604 states, 2,764,595 rules fired) and the next 167 s (`ownership_link_sweep`, 4,814,799 states, 21,483,204 rules fired). The whole `make model` took 19.2 minutes, and no run was cut down. `make -C model mutants` caught all 22 deliberate model bugs | `make model` |
