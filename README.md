@@ -218,8 +218,8 @@ names. The two netlist tests and a layout of the whole small build were not run.
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.275 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | every row run in CI killed, row 35 proved equivalent again on the admission RTL of this release (digest 3162c9b4753d64bb), none waived | `make mutants` |
-| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.4% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | on the release RTL before the last test change, 2,833 s on a loaded machine: lint 66 s, test 2,529 s (349 passed, 4 skipped by size, 1 unexpected pass of an expected failure, and `test_top_head_page_reuse` failed, whose stimulus was changed after it as the known issues say), coverage 10 s, elab 4 s, formal 2,609 s beside the tests (17 proofs and the harness simulation, 1,147 s of its own), mutants 216 s | `.ci/run` |
+| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.5% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
+| CI on a clean clone, 8 jobs | about half an hour | passed in 2,302 s: lint 53 s, test 2,015 s (350 passed, 4 skipped by size, 1 unexpected pass of an expected failure), coverage 10 s, elab 4 s, formal 2,082 s beside the tests (17 proofs and the harness simulation, 755 s of its own), mutants 212 s | `.ci/run` |
 | Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error in any of the 9 runs of `make model`, with two verifier threads on a machine at a load average of 18 to 30. The longest run took 182 s (`pipeline_frame_state_pair`, 1,206,604 states, 2,764,595 rules fired) and the next 167 s (`ownership_link_sweep`, 4,814,799 states, 21,483,204 rules fired). The whole `make model` took 19.2 minutes, and no run was cut down. `make -C model mutants` caught all 22 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
