@@ -466,19 +466,24 @@ Scheduled, ``Q < R``          Always. Reserved cells are exempt from every
                               other limit, including ``I(p)`` and the backlog.
 Scheduled, ``Q >= R``         Only if the class has overflow enabled, under
                               the best-effort rule with the class's alpha
-Best effort                   ``Q < alpha × (S − U)`` and ``I(p)`` below the
-                              port's ingress limit
+Best effort                   ``Q < ⌊alpha × (S − U)⌋`` and ``I(p)`` below
+                              the port's ingress limit
 ============================= ================================================
 
 Alpha is ``2^k`` with ``k`` from −6 to 3, set per class for green and for
-yellow cells. A red frame (color 2 or 3) is refused at its first cell for every
+yellow cells. The product ``alpha × (S − U)`` is rounded down to a whole
+cell, so with a negative ``k`` its fraction is dropped (``SHARED_SIZE`` 319,
+alpha 1/64 and an empty pool admit 4 cells). A red frame (color 2 or 3) is refused at its first cell for every
 copy, scheduled copies within their reservation included. When more copies wait
 in the enqueue backlog than the backlog mark, every best-effort copy of a frame
 that starts then is refused at its first cell. Scheduled copies are never
-refused for backlog. The enqueue backlog drains at least one copy per cycle.
+refused for backlog. The enqueue backlog drains at least one copy per cycle,
+except that enqueues of multicast and cut-through frames wait while the
+released frames waiting for reclaim are at their mark, and keep one cycle in
+three while a flush is held up (see Leak sweep, audit and flush).
 
 A scheduled queue above its reservation is compared like a best-effort queue,
-with its whole ``Q`` against ``alpha × (S − U)``. All copies of one cell are
+with its whole ``Q`` against ``⌊alpha × (S − U)⌋``. All copies of one cell are
 decided against the same ``I(p)``, the value before that cell's charges. A
 frame that ends with an ingress error returns the charges of its
 store-and-forward copies when its last cell, the one that carries the error, is
@@ -494,6 +499,8 @@ exact.
 
 A refused cell ends that copy only:
 
+* A copy refused at the first cell of its frame is never enqueued and is
+  dropped, also for a cut-through frame.
 * For a store-and-forward frame, the copy is dropped. Its earlier charges are
   returned at once, and the other copies go on. A frame left with no copy is
   discarded as a whole.
@@ -711,7 +718,8 @@ and all stream and scheduler ports. The APB domain (``i_pclk``,
 core. The block is timed for ``i_clk`` at 425 MHz and ``i_pclk`` at up to
 100 MHz. The bridge itself works at any ratio of the two clocks from
 ``i_pclk`` at a quarter of ``i_clk`` to four times ``i_clk``, so a faster APB
-clock needs only the APB side timed again. Each reset input passes through a two-stage synchronizer that asserts at
+clock needs only the APB side timed again. ``i_pclk`` may stop between
+accesses. Each reset input passes through a two-stage synchronizer that asserts at
 once and releases on the clock, so you can assert and release it at any time
 relative to its clock, and even a pulse shorter than a cycle resets the domain.
 Behind the synchronizer, reset is synchronous and active low. Internal state
@@ -1236,7 +1244,13 @@ Power notes
 -----------
 
 Idle data and link banks save power by light sleep and shutdown, as the bank
-registers describe. The clock tree saves power where wide registers are
+registers describe. The memory macros of the reference flow have no
+light-sleep, shutdown or retention pins, so their wrapper only blocks the
+macro's chip enable in light sleep and shutdown, and no SRAM of the
+synthesized or routed netlist enters a low-power state. A production mapping
+must drive the macro's own sleep and shutdown pins, with a wake time from
+light sleep within ``LIGHT_SLEEP_WAKE`` and a power-up time within
+``WAKE_LATENCY``. The clock tree saves power where wide registers are
 clocked only in the cycles in which they load. A register with a load enable
 is placed behind a clock gate, the wrapper ``ism_clock_gate``, with one gate
 for each enable, and synthesis maps the wrapper to the library's integrated
@@ -1452,7 +1466,9 @@ domain and reach the APB side through a request and acknowledge handshake.
   that ends with ``PSLVERR`` has no effect, and a read returns zero. Near a
   core reset edge the APB side learns of the reset a few cycles late, so an
   access that starts within 4 ``i_pclk`` cycles of the assertion or of the end
-  of initialization can end either way.
+  of initialization can end either way. An access that waits for the core
+  when the core reset asserts ends with ``PSLVERR``, or normally if the core
+  answered first.
 * Writes honour ``PSTRB``. A byte lane whose strobe is low is not written, and
   a command or clear bit in that lane has no effect. A write with every strobe
   low changes nothing. A write to a WC register clears the byte lanes whose
@@ -1554,8 +1570,8 @@ Bits     Name             Description
 31:16    ``APPLIED``      Number of commits applied since reset, wraps
 ======== ================ =====================================================
 
-The reason bits 8 to 13 belong to the last refused ``APPLY``. They are cleared
-by the next ``APPLY``.
+The reason bits 8 to 13 belong to the last refused ``APPLY``. Every reason
+that holds is set. They are cleared by the next ``APPLY``.
 
 ``STATUS`` fields:
 
@@ -1978,7 +1994,13 @@ Offset Name                    Type Counts
 0x00   ``ADMIT_FRAMES``        WC   Copies whose cells were all admitted
 0x08   ``ADMIT_CELLS``         WC   Cells admitted and charged to the queue
 0x10   ``DROP_CELLS``          WC   Cells not stored for a refused copy, the
-                                    refused cell and every later one
+                                    refused cell and every later one. A
+                                    cut-through copy that is flushed, dropped
+                                    for lack of a copy entry or ended by its
+                                    walker while its writer is active also
+                                    counts every cell of its frame decided
+                                    after its cut reaches admission, stored or
+                                    not
 0x18   ``DROP_THRESHOLD``      WC   Copies refused by the reservation or the
                                     shared threshold
 0x20   ``DROP_INGRESS_LIMIT``  WC   Copies refused by the ingress limit
@@ -1989,3 +2011,9 @@ Offset Name                    Type Counts
 0x48   ``PEAK_DEPTH``          WC   Highest ``Q`` since cleared, in cells
 0x50   ``DEPTH``               RO   Current ``Q`` in cells, 32 bits, one word
 ====== ======================= ==== ===========================================
+
+A copy refused for several reasons counts once, under the first of
+``DROP_RED``, ``DROP_BACKLOG``, ``DROP_THRESHOLD`` and ``DROP_INGRESS_LIMIT``.
+For a copy of a frame with an ingress error, whether it counts in
+``ADMIT_FRAMES``, and whether its bad cell counts in ``ADMIT_CELLS`` and
+``PEAK_DEPTH``, is free.

@@ -79,7 +79,11 @@ A layout of the whole small build was not run. The known issues give each with i
 - A bank power manager that drains the highest awake bank when the lower ones have room and wakes the
   next one on a free-page mark, write pressure or an empty allocation set. Idle awake data and link
   banks also enter light sleep, whether or not they hold cached free pages, through one light-sleep
-  counter, with status registers and residency counters for both.
+  counter, with status registers and residency counters for both. The reference flow's memory macros
+  have no light-sleep, shutdown or retention pins, so the mapped wrapper only blocks their chip enable,
+  and no SRAM of the synthesized or routed netlist enters a low-power state. A production macro
+  mapping must add the macro's sleep and shutdown pins, a wake time within `LIGHT_SLEEP_WAKE` and a
+  power-up time within `WAKE_LATENCY`.
 - Link memory with SECDED, inline correction, error counters and capture, a background scrubber that
   writes corrected entries back, and single- and double-bit error injection for test.
 - Bank arbiters that give the first cell of a granted frame and scheduled-class reads priority, with
