@@ -228,7 +228,7 @@ names. The two netlist tests and a layout of the whole small build were not run.
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
-| Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 14 modules pass with the committed configuration; 7 laid out on this release's RTL or on RTL whose own files are unchanged since, 2 on this release's RTL before its last change, and 5 in the previous release, 3 of which have changed since | `make pnr` |
+| Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | unmet for the block: each unit's ports are timed against a budget of 30% of the period outside on each side, so a path through two units can take up to 140% of the period and pass both layouts, and the assembled units were not timed. 14 of 14 modules pass their own layout with the committed configuration; 7 laid out on this release's RTL or on RTL whose own files are unchanged since, 2 on this release's RTL before its last change, and 5 in the previous release, 3 of which have changed since | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
 | Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table, the 9 of this release with no freedom for an unknown value of the reference | `make equivalence` |
 | Synthesized small build from unknown values through reset | every control output known after the initialization | not run on this release | `make netlist-reset` |
@@ -308,6 +308,12 @@ the flow deletes before the final DEF. The later `ism_stats` layout was not read
 
 None of the issues below corrupts data or hangs the block.
 
+- The unit layouts do not sign off the block's timing. The layout constraints give every unit port
+  30% of the period outside the unit on each side, so a register-to-register path through two units
+  can take up to 140% of the period, and the wire between the units is timed by neither layout. No
+  budget derived from each port's partner was set, and the routed units were not timed assembled.
+  `make synth` of the whole block misses on such a path (the write pipeline's allocation into the
+  audit's live-page count, -51.9 ps on the release RTL), while both units pass their layouts.
 - `make synth` of the whole large build misses 425 MHz before repair in three units, by 121.2 ps at
   most on the release RTL, and its estimate after repair meets the clock with 1 ps to spare
   (per-unit table above). The failing paths are the cut queue of `ism_queue` (its entries, from the
