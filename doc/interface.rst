@@ -1240,6 +1240,13 @@ design and by top-level tests on the small build:
   released frames waiting for reclaim are at their mark are not counted,
   because reclaim drains at its own share of link bandwidth.
 
+The time in which reclaim frees a released chain of ``n`` pages has no bound
+beyond the ``RECLAIM_SHARE`` slot of each read. Reclaim reads the chain one
+link at a time, and each read gets a link slot within ``RECLAIM_SHARE`` cycles
+once it is at the head of reclaim's input slot, but the chain also waits for
+the chains released before it, and each free waits for its turn among the
+allocator's free slots.
+
 Power notes
 -----------
 
