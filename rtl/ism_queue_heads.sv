@@ -419,14 +419,13 @@ module ism_queue_heads
   assign o_single_next = single_nxt;
   assign o_head_fetch  = linked_r & ~single_r;
 
-  // Exports
+  // Export the cached head. While the next copy loads after a grant, the cache still holds the
+  // granted copy, and its writer end still reaches it, so the export describes that frame.
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       o_q_nonempty[queue]   = (count[queue] != '0);
-      o_q_head_bound[queue] = head_ready_r[queue] && bound_r[queue];
-      if (!head_ready_r[queue]) begin
-        o_q_head_length[queue] = LEN_W'(MAX_FRAME_LEN);
-      end else if (bound_r[queue]) begin
+      o_q_head_bound[queue] = linked_r[queue] && bound_r[queue];
+      if (bound_r[queue]) begin
         o_q_head_length[queue] = '0;
         for (int port = 0; port < NUM_PORTS; port++) begin
           if (head_copy_r[queue].src_port == PORT_W'(port)) begin

@@ -8,10 +8,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
-from queue_model import MAX_FRAME_LEN, Geometry, cells_of, field, join
+from queue_model import Geometry, cells_of, field, join
 
 WATCHDOG_CYCLES = 40000
 LONE_LATENCY = 8
+# Samples after a grant in which the export can still describe the granted frame: the cycle that registers
+# the grant and 5 more
+LOAD_CYCLES = 6
 # Cycles from a new request to its earliest grant, because the port is chosen a cycle ahead
 GRANT_LAG = 2
 STALL_LIMIT = 300
@@ -110,6 +113,7 @@ class Bench:
         self.next_ident = 0
         self.queues = [[] for _ in range(geo.queues)]
         self.history = [[] for _ in range(geo.queues)]
+        self.last_granted = [None] * geo.queues
         self.free_heads = list(range(geo.pages))
         self.rng.shuffle(self.free_heads)
         self.walkers = [Walker() for _ in range(geo.ports)]
@@ -427,6 +431,7 @@ class Bench:
         nonempty = int(dut.o_q_nonempty.value)
         lengths = int(dut.o_q_head_length.value)
         bounds = int(dut.o_q_head_bound.value)
+        ready = int(dut.u_heads.head_ready_r.value)
         for queue in range(geo.queues):
             flag = nonempty >> queue & 1
             model = self.queues[queue]
@@ -438,12 +443,17 @@ class Bench:
             assert model, f"cycle {self.cycle}: queue {queue} non-empty but the model holds nothing"
             length = field(lengths, queue, 14)
             bound = bounds >> queue & 1
-            if length == MAX_FRAME_LEN and not bound:
-                assert not exact, f"cycle {self.cycle}: queue {queue} head not cached after settling"
-                continue
             if queue == self.flushing:
                 continue
-            frame = model[0]
+            if ready >> queue & 1:
+                frame = model[0]
+            else:
+                # The next copy is loading, and the export still describes the granted frame
+                assert not exact, f"cycle {self.cycle}: queue {queue} head not cached after settling"
+                frame, granted_at = self.last_granted[queue]
+                waited = self.cycle - granted_at
+                assert waited <= LOAD_CYCLES, f"cycle {self.cycle}: queue {queue} loads its head for {waited} cycles"
+                self.stats["load_cycles"] = max(self.stats.get("load_cycles", 0), waited)
             want_bound = frame.bound_at(self.cycle, export=True)
             assert bound == int(want_bound), f"cycle {self.cycle}: queue {queue} bound {bound}, frame {frame.ident}"
             want = self.max_length[frame.src] if want_bound else frame.final_length(queue // geo.classes)
@@ -620,6 +630,7 @@ class Bench:
         assert self.queues[queue], f"cycle {self.cycle}: grant of empty queue {queue}"
         assert queue != self.flushing, f"cycle {self.cycle}: grant of queue {queue} while it is flushed"
         frame = self.queues[queue].pop(0)
+        self.last_granted[queue] = (frame, self.cycle)
         self.history[queue].append((self.cycle, "grant", frame.ident, frame.head))
         self.outstanding -= 1
         walk = geo.walk.unpack(field(int(dut.o_walk.value), port, geo.walk.width))
