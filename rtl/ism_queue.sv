@@ -17,6 +17,9 @@ module ism_queue
     output logic   o_enqueue_ready,
     output logic   o_enqueue_backlog,
 
+    // Cut-through writers, with the copies that admission refused so far
+    input writer_state_t [NUM_PORTS-1:0] i_writer_state,
+
     // Cut-through writer ends
     input  logic        i_writer_end_valid,
     input  writer_end_t i_writer_end,
@@ -107,6 +110,8 @@ module ism_queue
   logic                           grant_op_valid_r;
   page_t                          grant_op_head_r;
   port_t                          grant_op_port_r;
+  port_t                          grant_op_src_r;
+  logic                           grant_op_refused;
 
   // Head fetch
   logic                           fetch_next_valid;
@@ -126,6 +131,7 @@ module ism_queue
   logic                           install_cut;
   logic                           grant_op_cut_r;
   logic                           grant_cut;
+  port_t                          grant_src;
   logic                           entry_free_valid;
   page_t                          entry_free;
 
@@ -647,13 +653,35 @@ module ism_queue
   assign o_writer_end_notify = notify;
   assign o_writer_end_notice = notice;
 
-  // Select the granted copy's cut flag by comparing every port
+  // Select the granted copy's cut flag and source by comparing every port
   always_comb begin
     grant_cut = 1'b0;
+    grant_src = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (grant_port == PORT_W'(port)) begin
         grant_cut = o_walk[port].copy.cut;
+        grant_src = o_walk[port].copy.src_port;
       end
+    end
+  end
+
+  // Find a refusal of the granted copy that its record takes only at the writer end. The writer
+  // state holds it until the end slot takes the end, and the slot and then the notice hold it
+  // until the heads and records have it, so the three together leave no gap. The check runs a
+  // cycle after the grant, off the late grant select.
+  always_comb begin
+    grant_op_refused = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (grant_op_src_r == PORT_W'(port)) begin
+        grant_op_refused = i_writer_state[port].active && (i_writer_state[port].head == grant_op_head_r) &&
+            i_writer_state[port].cut[grant_op_port_r];
+      end
+    end
+    if (end_slot_valid_r && (end_slot_r.head == grant_op_head_r) && end_slot_r.cut[grant_op_port_r]) begin
+      grant_op_refused = 1'b1;
+    end
+    if (notify && (notice.head == grant_op_head_r) && notice.cut[grant_op_port_r]) begin
+      grant_op_refused = 1'b1;
     end
   end
 
@@ -669,6 +697,7 @@ module ism_queue
   always_ff @(posedge i_clk) begin
     grant_op_head_r <= grant_head;
     grant_op_port_r <= grant_port;
+    grant_op_src_r  <= grant_src;
     grant_op_cut_r  <= grant_cut;
   end
 
@@ -809,7 +838,7 @@ module ism_queue
       .i_grant_valid      (grant_op_valid_r),
       .i_grant_head       (grant_op_head_r),
       .i_grant_port       (grant_op_port_r),
-      .i_grant_cut        (grant_op_cut_r),
+      .i_grant_cut        (grant_op_cut_r || grant_op_refused),
       .o_lone_valid       (o_walk_lone_valid),
       .o_lone             (o_walk_lone),
       .i_init_valid       (fire && init_needed),

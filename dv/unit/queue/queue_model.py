@@ -79,6 +79,10 @@ class Geometry:
             ("ingress_cells", self.ports * self.cell_count_w), ("cut", self.ports),
             ("cut_cells", self.ports * self.cell_count_w),
         ])
+        self.writer_state = Layout([
+            ("active", 1), ("head", self.page_w), ("committed", self.cell_count_w), ("cut", self.ports),
+            ("cut_cells", self.ports * self.cell_count_w), ("cut_ingress_cells", self.ports * self.cell_count_w),
+        ])
         self.release = Layout([("head", self.page_w), ("cells", self.cell_count_w), ("head_only", 1)])
         self.queue_w = clog2(self.queues)
         self.charge = Layout([

@@ -124,6 +124,8 @@ class Bench:
         self.end_slot = None
         self.expect_notify = None
         self.admission_cuts = True
+        # Copies cut at admission show in the writer state while their writer is active
+        self.writer_refusals = True
         self.last_removal = None
         # Walkers that end a bound copy before its writer end cut it, as a refusal or a broken chain would
         self.walker_cuts = False
@@ -185,6 +187,7 @@ class Bench:
         dut.i_enqueue_frame.value = 0
         dut.i_writer_end_valid.value = 0
         dut.i_writer_end.value = 0
+        dut.i_writer_state.value = 0
         dut.i_deq_valid.value = 0
         dut.i_deq_class.value = 0
         dut.i_walker_idle.value = 0
@@ -289,6 +292,7 @@ class Bench:
         if self.pending_end is not None:
             frame = self.pending_end
             dut.i_writer_end.value = geo.writer_end.pack(**frame.end_word_fields(geo))
+        self.drive_writer_state()
 
         # Scheduler requests, held until granted
         for port in range(geo.ports):
@@ -322,6 +326,22 @@ class Bench:
         dut.i_open.value = self.open
         dut.i_flush_start.value = int(self.flush_start is not None)
         dut.i_flush_queue.value = self.flush_start or 0
+
+    def drive_writer_state(self):
+        """Publish each open cut-through frame's writer until the end slot takes its end. Admission refuses the
+        copies of a frame's cut map early in the frame when the bench says so, so they show before any grant."""
+        geo = self.geo
+        words = []
+        for port in range(geo.ports):
+            frame = self.ct_open[port]
+            if frame is None:
+                words.append(0)
+                continue
+            refused = frame.cut if self.writer_refusals else {}
+            words.append(geo.writer_state.pack(
+                active=1, head=frame.head, cut=sum(1 << d for d in refused),
+                cut_cells=join([refused.get(d, 0) for d in range(geo.ports)], geo.cell_count_w)))
+        self.dut.i_writer_state.value = join(words, geo.writer_state.width)
 
     def drive_requests(self):
         geo = self.geo
@@ -664,9 +684,12 @@ class Bench:
         frame.granted += 1
         if frame.shared:
             remaining = frame.copies - frame.state_ended
-            # A copy cut by admission is never lone, since the frame holds cells past its cut
-            cut = not bound and frame.cut_through and port in frame.cut
+            # A copy cut by admission is never lone, since the frame holds cells past its cut. Without the writer
+            # state the grant sees the cut only once the writer end reached the head.
+            cut = frame.cut_through and port in frame.cut and (self.writer_refusals or not bound)
             frame.lone = int(remaining == 1 and not cut)
+            if remaining == 1 and cut and bound:
+                self.stats["refused_last_bound"] = self.stats.get("refused_last_bound", 0) + 1
             walker.lone_expected = frame.lone
         walker.state = "busy"
         walker.frame = frame
@@ -1365,6 +1388,58 @@ async def writer_end_after_handover(dut):
     assert not watch.live, f"frame states never released: {sorted(watch.live)}"
     assert backed >= rounds // 2, f"only {backed} of {rounds} cut-through frames found the enqueue FIFO backed up"
     assert watch.counts["writer end"] == rounds, f"{watch.counts['writer end']} writer ends for {rounds} frames"
+
+
+@cocotb.test()
+async def refused_copy_granted_last(dut):
+    """A copy that admission refused under its active writer is granted after every other copy has ended, and
+    is not lone, because the frame holds cells past its cut."""
+    bench = Bench(dut, "refused_copy_granted_last")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.enqueue_on = False
+    bench.schedule_on = False
+    bench.walk_delays = [1, 4]
+    rounds = 12
+    for round_index in range(rounds):
+        # Hand over a cut-through frame whose last copy admission refused, and keep its writer open
+        dests = sorted(rng.sample(range(geo.ports), rng.randint(2, geo.ports)))
+        refused = rng.choice(dests)
+        frame = await new_frame_when_room(bench, dests=dests, cut_through=True)
+        frame.cut = {refused: rng.randint(1, 20)}
+        await hand_over(bench, frame)
+        frame.end_at = 10 ** 9
+
+        # Let every other copy go and end
+        for _ in range(200):
+            for port in dests:
+                queue = geo.queue_of(port, frame.class_id)
+                if port != refused and bench.queues[queue] and bench.queues[queue][0] is frame and \
+                        bench.walkers[port].state == "idle":
+                    bench.requests[port] = frame.class_id
+                    bench.aimed[port] = True
+            await bench.step()
+            if frame.state_ended == len(dests) - 1:
+                break
+        assert frame.state_ended == len(dests) - 1, f"round {round_index}: other copies did not end"
+
+        # Grant the refused copy while its writer is still active, then end the writer
+        before = bench.stats.get("refused_last_bound", 0)
+        while bench.stats.get("refused_last_bound", 0) == before:
+            bench.aim_at(frame)
+            await bench.step()
+        walker = bench.walkers[refused]
+        while walker.state == "busy" and not walker.lone_seen:
+            await bench.step()
+        assert not frame.lone, f"round {round_index}: refused copy on port {refused} granted as lone"
+        frame.end_at = bench.cycle
+        await bench.drain()
+        dut._log.info("round %d, cycle %d: frame to ports %s, port %s refused, granted last and not lone",
+                      round_index, bench.cycle, dests, refused)
+        bench.schedule_on = False
+    dut._log.info("done at cycle %d: %s", bench.cycle, bench.stats)
+    assert bench.stats.get("refused_last_bound", 0) == rounds
 
 
 @cocotb.test()

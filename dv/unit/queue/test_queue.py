@@ -34,7 +34,7 @@ def test_frame_state(testcase):
 @pytest.mark.parametrize(
     "testcase",
     ["random_traffic", "broadcast_finish_burst", "distinct_last_finish_burst", "backlog_flag", "pool_exhaustion", "pool_cache_refill", "fix_race",
-     "writer_end_after_handover", "grant_at_first_ready", "enqueue_behind_grant", "flush_idle_queue",
+     "writer_end_after_handover", "refused_copy_granted_last", "grant_at_first_ready", "enqueue_behind_grant", "flush_idle_queue",
      "flush_meets_grant", "flush_meets_enqueue", "flush_multicast_reader", "flush_bound_copy",
      "flush_meets_writer_end", "walker_cut_meets_writer_end", "flush_refused",
      "flush_under_load", "random_traffic_with_flushes", "release_backlog"],
