@@ -695,6 +695,7 @@ module ism_top
       .i_enqueue_frame       (enqueue_frame),
       .o_enqueue_ready       (enqueue_ready),
       .o_enqueue_backlog     (enqueue_backlog),
+      .i_writer_state        (writer_state),
       .i_writer_end_valid    (writer_end_valid),
       .i_writer_end          (writer_end),
       .o_writer_end_ready    (writer_end_ready),
