@@ -21,6 +21,8 @@ module ism_ingress
     input  logic       i_cell_ready,
     output cell_data_t o_cell_data,
     output cell_info_t o_cell_info,
+    // Maximum length in force at the cell's frame's first beat, which no later beat exceeds
+    output length_t    o_cell_limit,
 
     // Error pulse {error bit, over length, tkeep gap}
     output logic [2:0] o_error
@@ -39,6 +41,7 @@ module ism_ingress
   // Cell FIFO storage
   cell_data_t                    fifo_data_r    [FIFO_DEPTH];
   cell_info_t                    fifo_info_r    [FIFO_DEPTH];
+  length_t                       fifo_limit_r   [FIFO_DEPTH];
 
   // Control state
   fifo_ptr_t                     write_ptr_r;
@@ -55,6 +58,10 @@ module ism_ingress
   logic                          drop_nxt;
   length_t                       length_r;
   length_t                       length_nxt;
+  length_t                       limit_r;
+  length_t                       limit_nxt;
+  length_t                       first_limit_r;
+  length_t                       first_limit_nxt;
   rx_user_t                      user_r;
   rx_user_t                      user_nxt;
   logic        [            2:0] error_r;
@@ -68,6 +75,7 @@ module ism_ingress
   logic        [BEAT_BYTE_W-1:0] beat_bytes;
   logic                          keep_ok;
   length_t                       frame_bytes;
+  length_t                       frame_limit;
   logic        [      LEN_W : 0] headroom;
   logic                          keep_gap;
   logic                          over_length;
@@ -99,9 +107,13 @@ module ism_ingress
   assign frame_bytes = (first_beat ? '0 : length_r) + LEN_W'(beat_bytes);
   assign keep_gap    = !keep_ok;
 
+  // Hold a frame to the maximum at its first beat, lowered by any later commit but never
+  // raised, so that the queue can export that first maximum as a bound of the frame
+  assign frame_limit = first_beat ? i_max_length : limit_r;
+
   // Compare the beat with the room left rather than the sum, so tkeep reaches the
   // verdict through the byte count alone. A negative room means the limit fell.
-  assign headroom    = {1'b0, i_max_length} - (first_beat ? '0 : {1'b0, length_r});
+  assign headroom    = {1'b0, frame_limit} - (first_beat ? '0 : {1'b0, length_r});
   assign over_length = headroom[LEN_W] || ((LEN_W + 1)'(beat_bytes) > headroom);
   assign error_bit   = i_rx_tlast && i_rx_tuser.error;
   assign beat_bad    = keep_gap || over_length || error_bit;
@@ -130,10 +142,17 @@ module ism_ingress
     first_cell_nxt = first_cell_r;
     drop_nxt       = drop_r;
     length_nxt     = length_r;
+    limit_nxt      = (limit_r < i_max_length) ? limit_r : i_max_length;
+    first_limit_nxt = first_limit_r;
     user_nxt       = user_r;
     error_nxt      = '0;
 
     // Assemble beats
+    if (beat_take && first_beat) begin
+      limit_nxt       = i_max_length;
+      first_limit_nxt = i_max_length;
+    end
+
     if (beat_take) begin
       length_nxt = frame_bytes;
       user_nxt   = frame_user;
@@ -170,6 +189,8 @@ module ism_ingress
       first_cell_r <= 1'b1;
       drop_r       <= 1'b0;
       length_r     <= '0;
+      limit_r      <= '0;
+      first_limit_r <= '0;
       user_r       <= '0;
       error_r      <= '0;
     end else begin
@@ -180,6 +201,8 @@ module ism_ingress
       first_cell_r <= first_cell_nxt;
       drop_r       <= drop_nxt;
       length_r     <= length_nxt;
+      limit_r      <= limit_nxt;
+      first_limit_r <= first_limit_nxt;
       user_r       <= user_nxt;
       error_r      <= error_nxt;
     end
@@ -191,12 +214,14 @@ module ism_ingress
     if (beat_take) begin
       fifo_data_r[write_ptr_r][beat_r*BEAT_W+:BEAT_W] <= i_rx_tdata;
       fifo_info_r[write_ptr_r] <= push_info;
+      fifo_limit_r[write_ptr_r] <= first_beat ? i_max_length : first_limit_r;
     end
   end
 
   assign o_cell_valid = (count_r != '0);
   assign o_cell_data  = fifo_data_r[read_ptr_r];
   assign o_cell_info  = fifo_info_r[read_ptr_r];
+  assign o_cell_limit = fifo_limit_r[read_ptr_r];
   assign o_error      = error_r;
 
 `ifndef SYNTHESIS
@@ -240,6 +265,11 @@ module ism_ingress
   assert property (@(posedge i_clk) disable iff (check_off)
     o_cell_valid && o_cell_info.bad |-> o_cell_info.last)
   else $error("%m: bad cell not marked last");
+
+  a_frame_within_first_limit :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    beat_take && !over_length |-> frame_bytes <= (first_beat ? i_max_length : first_limit_r))
+  else $error("%m: frame grew past the maximum length of its first beat");
 
   a_closed_no_ready :
   assert property (@(posedge i_clk) disable iff (check_off) !i_open |-> !o_rx_tready)
