@@ -16,6 +16,7 @@ module ism_write_pipe
     // Cell byte counts and the error bit are not needed past the ingress
     input  cell_info_t [NUM_PORTS-1:0] i_cell_info,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  length_t    [NUM_PORTS-1:0] i_cell_limit,
 
     // Admission request and decision
     output logic                        o_admit_valid,
@@ -84,6 +85,8 @@ module ism_write_pipe
 
     // Cut-through writers
     output writer_state_t [NUM_PORTS-1:0] o_writer_state,
+    // Maximum length in force at the first beat of each port's latest cut-through frame
+    output length_t       [NUM_PORTS-1:0] o_writer_limit,
     output logic                          o_writer_end_valid,
     output writer_end_t                   o_writer_end,
     input  logic                          i_writer_end_ready,
@@ -93,6 +96,9 @@ module ism_write_pipe
     output release_t o_discard,
     input  logic     i_discard_ready
 );
+
+  // Cut-through frame limits
+  length_t [NUM_PORTS-1:0] writer_limit_r;
 
   // Pick
   logic                        pick_enable;
@@ -347,6 +353,24 @@ module ism_write_pipe
       .o_frame       (hold_frame),
       .i_frame_ready (hold_ready)
   );
+
+  // Keep the maximum length of each port's latest cut-through frame from its first cell. The
+  // pick holds back such a cell while the port's writer is active, so the register names the
+  // active writer's frame until its end is taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writer_limit_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (o_cell_ready[port] && i_cell_valid[port] && i_cell_info[port].first && !i_cell_info[port].last &&
+            i_cell_info[port].user.cut_through) begin
+          writer_limit_r[port] <= i_cell_limit[port];
+        end
+      end
+    end
+  end
+
+  assign o_writer_limit = writer_limit_r;
 
   // Register the frame to the queue unit
   assign hold_ready        = !enqueue_valid_r || i_enqueue_ready;
