@@ -351,8 +351,12 @@ Signal              Meaning
 ``o_q_head_bound``  The head frame is cut-through and its writer has not finished
 =================== ============================================================
 
-While ``o_q_head_bound`` is high, ``o_q_head_length`` shows the maximum frame
-length of the frame's ingress port, which is an upper bound. When the writer
+While ``o_q_head_bound`` is high, ``o_q_head_length`` shows an upper bound,
+the maximum frame length of the frame's ingress port that was in force at the
+frame's first beat. A commit can lower the maximum for the rest of a frame
+already begun but never raises it, so the frame sent is never longer than this
+bound. From the cycle in which the block has taken the writer's end, the bound
+shows the frame's final length. When the writer
 finishes, the export is refreshed to the final length and the bound flag
 falls. For an aborted cut-through frame the final length is 64 times the
 number of cells stored.

@@ -71,6 +71,7 @@ module ism_queue_formal
       .o_enqueue_ready       (enqueue_ready),
       .o_enqueue_backlog     (enqueue_backlog),
       .i_writer_state        ('0),
+      .i_writer_limit        ('0),
       .i_writer_end_valid    (1'b0),
       .i_writer_end          ('0),
       .o_writer_end_ready    (writer_end_ready),

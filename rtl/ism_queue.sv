@@ -6,7 +6,7 @@ module ism_queue
     input logic      i_clk,
     input logic      i_rst_n,
     input logic      i_open,
-    // Only the class, backlog and length settings are used here
+    // Only the class and backlog settings are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input settings_t i_settings,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -19,6 +19,7 @@ module ism_queue
 
     // Cut-through writers, with the copies that admission refused so far
     input writer_state_t [NUM_PORTS-1:0] i_writer_state,
+    input length_t       [NUM_PORTS-1:0] i_writer_limit,
 
     // Cut-through writer ends
     input  logic        i_writer_end_valid,
@@ -428,7 +429,9 @@ module ism_queue
   ism_queue_heads u_heads (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
-      .i_port_max_length      (i_settings.port_max_length),
+      .i_writer_limit         (i_writer_limit),
+      .i_end_valid            (end_slot_valid_r),
+      .i_end                  (end_slot_r),
       .i_grant_valid          (grant),
       .i_grant_queues         (grant_queues),
       .i_grant_queue          (grant_queue),

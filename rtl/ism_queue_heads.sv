@@ -5,7 +5,13 @@ module ism_queue_heads
 (
     input logic                    i_clk,
     input logic                    i_rst_n,
-    input length_t [NUM_PORTS-1:0] i_port_max_length,
+    // Bound of each port's active cut-through frame, and the writer end held for the records
+    input length_t     [NUM_PORTS-1:0] i_writer_limit,
+    input logic                        i_end_valid,
+    // Only the head, length and cuts of the held end are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input writer_end_t                 i_end,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Grant
     input logic                    i_grant_valid,
@@ -26,7 +32,7 @@ module ism_queue_heads
 
     // Writer end notice
     input logic        i_notify,
-    // The notice is matched to a head by its source port, so its head is not read
+    // Only the source, head, length and cuts of the notice are read
     /* verilator lint_off UNUSEDSIGNAL */
     input writer_end_t i_notice,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -421,15 +427,29 @@ module ism_queue_heads
 
   // Export the cached head. While the next copy loads after a grant, the cache still holds the
   // granted copy, and its writer end still reaches it, so the export describes that frame.
+  // A bound head shows its frame's first-beat maximum. Once the writer end is held for the
+  // records or noticed, the port's limit can already be the next frame's, so the final length
+  // of the held end or the notice is shown instead.
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic  end_held;
+      logic  end_noticed;
+      port_t dest;
+      dest                  = PORT_W'(queue / NUM_CLASSES);
+      end_held              = i_end_valid && (i_end.head == head_copy_r[queue].head);
+      end_noticed           = i_notify && (i_notice.head == head_copy_r[queue].head);
       o_q_nonempty[queue]   = (count[queue] != '0);
       o_q_head_bound[queue] = linked_r[queue] && bound_r[queue];
-      if (bound_r[queue]) begin
+      if (bound_r[queue] && end_noticed) begin
+        o_q_head_length[queue] = i_notice.cut[dest] ?
+            (length_t'(i_notice.cut_cells[dest]) << CELL_SHIFT) : i_notice.length;
+      end else if (bound_r[queue] && end_held) begin
+        o_q_head_length[queue] = i_end.cut[dest] ? (length_t'(i_end.cut_cells[dest]) << CELL_SHIFT) : i_end.length;
+      end else if (bound_r[queue]) begin
         o_q_head_length[queue] = '0;
         for (int port = 0; port < NUM_PORTS; port++) begin
           if (head_copy_r[queue].src_port == PORT_W'(port)) begin
-            o_q_head_length[queue] = i_port_max_length[port];
+            o_q_head_length[queue] = i_writer_limit[port];
           end
         end
       end else begin

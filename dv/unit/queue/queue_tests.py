@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
-from queue_model import Geometry, cells_of, field, join
+from queue_model import MAX_FRAME_LEN, Geometry, cells_of, field, join
 
 WATCHDOG_CYCLES = 40000
 LONE_LATENCY = 8
@@ -188,6 +188,7 @@ class Bench:
         dut.i_writer_end_valid.value = 0
         dut.i_writer_end.value = 0
         dut.i_writer_state.value = 0
+        dut.i_writer_limit.value = 0
         dut.i_deq_valid.value = 0
         dut.i_deq_class.value = 0
         dut.i_walker_idle.value = 0
@@ -253,6 +254,7 @@ class Bench:
         if cut_through:
             self.ct_open[src] = frame
             frame.end_length = rng.randint(65, 4000)
+            frame.limit = rng.randint(frame.end_length, MAX_FRAME_LEN)
             frame.end_aborted = int(rng.random() < 0.2)
             if frame.end_aborted:
                 frame.end_length = rng.randint(0, frame.end_length)
@@ -342,6 +344,9 @@ class Bench:
                 active=1, head=frame.head, cut=sum(1 << d for d in refused),
                 cut_cells=join([refused.get(d, 0) for d in range(geo.ports)], geo.cell_count_w)))
         self.dut.i_writer_state.value = join(words, geo.writer_state.width)
+        # A port without an open frame shows a limit that no bound head may take
+        limits = [self.ct_open[port].limit if self.ct_open[port] is not None else 1 for port in range(geo.ports)]
+        self.dut.i_writer_limit.value = join(limits, 14)
 
     def drive_requests(self):
         geo = self.geo
@@ -476,7 +481,11 @@ class Bench:
                 self.stats["load_cycles"] = max(self.stats.get("load_cycles", 0), waited)
             want_bound = frame.bound_at(self.cycle, export=True)
             assert bound == int(want_bound), f"cycle {self.cycle}: queue {queue} bound {bound}, frame {frame.ident}"
-            want = self.max_length[frame.src] if want_bound else frame.final_length(queue // geo.classes)
+            # A bound head shows its frame's limit until the end slot holds its writer end
+            if want_bound and frame.notify_cycle != self.cycle and self.end_slot is not frame:
+                want = frame.limit
+            else:
+                want = frame.final_length(queue // geo.classes)
             assert length == want, f"cycle {self.cycle}: queue {queue} head length {length}, want {want}"
 
     def check_finishes(self):
