@@ -198,6 +198,7 @@ module ism_top
   logic          [          NUM_PORTS-1:0]                    cell_ready;
   cell_data_t    [          NUM_PORTS-1:0]                    cell_data;
   cell_info_t    [          NUM_PORTS-1:0]                    cell_info;
+  length_t       [          NUM_PORTS-1:0]                    cell_limit;
   logic          [          NUM_PORTS-1:0]                    rx_tready;
   logic          [          NUM_PORTS-1:0]                    tx_tvalid;
   logic          [         NUM_QUEUES-1:0]                    q_nonempty;
@@ -285,6 +286,7 @@ module ism_top
   frame_t                                                     enqueue_frame;
   logic                                                       enqueue_ready;
   writer_state_t [          NUM_PORTS-1:0]                    writer_state;
+  length_t       [          NUM_PORTS-1:0]                    writer_limit;
   logic                                                       writer_end_valid;
   writer_end_t                                                writer_end;
   logic                                                       writer_end_ready;
@@ -357,6 +359,7 @@ module ism_top
         .i_cell_ready(cell_ready[port]),
         .o_cell_data (cell_data[port]),
         .o_cell_info (cell_info[port]),
+        .o_cell_limit(cell_limit[port]),
         .o_error     (ingress_error[port])
     );
   end
@@ -373,6 +376,7 @@ module ism_top
       .o_cell_ready            (cell_ready),
       .i_cell_data             (cell_data),
       .i_cell_info             (cell_info),
+      .i_cell_limit            (cell_limit),
       .o_admit_valid           (admit_valid),
       .o_admit_port            (admit_port),
       .o_admit_first           (admit_first),
@@ -425,6 +429,7 @@ module ism_top
       .o_enqueue_frame         (enqueue_frame),
       .i_enqueue_ready         (enqueue_ready),
       .o_writer_state          (writer_state),
+      .o_writer_limit          (writer_limit),
       .o_writer_end_valid      (writer_end_valid),
       .o_writer_end            (writer_end),
       .i_writer_end_ready      (writer_end_ready),
@@ -696,6 +701,7 @@ module ism_top
       .o_enqueue_ready       (enqueue_ready),
       .o_enqueue_backlog     (enqueue_backlog),
       .i_writer_state        (writer_state),
+      .i_writer_limit        (writer_limit),
       .i_writer_end_valid    (writer_end_valid),
       .i_writer_end          (writer_end),
       .o_writer_end_ready    (writer_end_ready),
