@@ -12,6 +12,9 @@ from queue_model import MAX_FRAME_LEN, Geometry, cells_of, field, join
 
 WATCHDOG_CYCLES = 40000
 LONE_LATENCY = 8
+# Samples after a grant in which the export can still describe the granted frame: the cycle that registers
+# the grant and 5 more
+LOAD_CYCLES = 6
 # Cycles from a new request to its earliest grant, because the port is chosen a cycle ahead
 GRANT_LAG = 2
 STALL_LIMIT = 300
@@ -110,6 +113,7 @@ class Bench:
         self.next_ident = 0
         self.queues = [[] for _ in range(geo.queues)]
         self.history = [[] for _ in range(geo.queues)]
+        self.last_granted = [None] * geo.queues
         self.free_heads = list(range(geo.pages))
         self.rng.shuffle(self.free_heads)
         self.walkers = [Walker() for _ in range(geo.ports)]
@@ -120,6 +124,8 @@ class Bench:
         self.end_slot = None
         self.expect_notify = None
         self.admission_cuts = True
+        # Copies cut at admission show in the writer state while their writer is active
+        self.writer_refusals = True
         self.last_removal = None
         # Walkers that end a bound copy before its writer end cut it, as a refusal or a broken chain would
         self.walker_cuts = False
@@ -181,6 +187,8 @@ class Bench:
         dut.i_enqueue_frame.value = 0
         dut.i_writer_end_valid.value = 0
         dut.i_writer_end.value = 0
+        dut.i_writer_state.value = 0
+        dut.i_writer_limit.value = 0
         dut.i_deq_valid.value = 0
         dut.i_deq_class.value = 0
         dut.i_walker_idle.value = 0
@@ -246,6 +254,7 @@ class Bench:
         if cut_through:
             self.ct_open[src] = frame
             frame.end_length = rng.randint(65, 4000)
+            frame.limit = rng.randint(frame.end_length, MAX_FRAME_LEN)
             frame.end_aborted = int(rng.random() < 0.2)
             if frame.end_aborted:
                 frame.end_length = rng.randint(0, frame.end_length)
@@ -285,6 +294,7 @@ class Bench:
         if self.pending_end is not None:
             frame = self.pending_end
             dut.i_writer_end.value = geo.writer_end.pack(**frame.end_word_fields(geo))
+        self.drive_writer_state()
 
         # Scheduler requests, held until granted
         for port in range(geo.ports):
@@ -318,6 +328,25 @@ class Bench:
         dut.i_open.value = self.open
         dut.i_flush_start.value = int(self.flush_start is not None)
         dut.i_flush_queue.value = self.flush_start or 0
+
+    def drive_writer_state(self):
+        """Publish each open cut-through frame's writer until the end slot takes its end. Admission refuses the
+        copies of a frame's cut map early in the frame when the bench says so, so they show before any grant."""
+        geo = self.geo
+        words = []
+        for port in range(geo.ports):
+            frame = self.ct_open[port]
+            if frame is None:
+                words.append(0)
+                continue
+            refused = frame.cut if self.writer_refusals else {}
+            words.append(geo.writer_state.pack(
+                active=1, head=frame.head, cut=sum(1 << d for d in refused),
+                cut_cells=join([refused.get(d, 0) for d in range(geo.ports)], geo.cell_count_w)))
+        self.dut.i_writer_state.value = join(words, geo.writer_state.width)
+        # A port without an open frame shows a limit that no bound head may take
+        limits = [self.ct_open[port].limit if self.ct_open[port] is not None else 1 for port in range(geo.ports)]
+        self.dut.i_writer_limit.value = join(limits, 14)
 
     def drive_requests(self):
         geo = self.geo
@@ -427,6 +456,7 @@ class Bench:
         nonempty = int(dut.o_q_nonempty.value)
         lengths = int(dut.o_q_head_length.value)
         bounds = int(dut.o_q_head_bound.value)
+        ready = int(dut.u_heads.head_ready_r.value)
         for queue in range(geo.queues):
             flag = nonempty >> queue & 1
             model = self.queues[queue]
@@ -438,15 +468,24 @@ class Bench:
             assert model, f"cycle {self.cycle}: queue {queue} non-empty but the model holds nothing"
             length = field(lengths, queue, 14)
             bound = bounds >> queue & 1
-            if length == MAX_FRAME_LEN and not bound:
-                assert not exact, f"cycle {self.cycle}: queue {queue} head not cached after settling"
-                continue
             if queue == self.flushing:
                 continue
-            frame = model[0]
+            if ready >> queue & 1:
+                frame = model[0]
+            else:
+                # The next copy is loading, and the export still describes the granted frame
+                assert not exact, f"cycle {self.cycle}: queue {queue} head not cached after settling"
+                frame, granted_at = self.last_granted[queue]
+                waited = self.cycle - granted_at
+                assert waited <= LOAD_CYCLES, f"cycle {self.cycle}: queue {queue} loads its head for {waited} cycles"
+                self.stats["load_cycles"] = max(self.stats.get("load_cycles", 0), waited)
             want_bound = frame.bound_at(self.cycle, export=True)
             assert bound == int(want_bound), f"cycle {self.cycle}: queue {queue} bound {bound}, frame {frame.ident}"
-            want = self.max_length[frame.src] if want_bound else frame.final_length(queue // geo.classes)
+            # A bound head shows its frame's limit until the end slot holds its writer end
+            if want_bound and frame.notify_cycle != self.cycle and self.end_slot is not frame:
+                want = frame.limit
+            else:
+                want = frame.final_length(queue // geo.classes)
             assert length == want, f"cycle {self.cycle}: queue {queue} head length {length}, want {want}"
 
     def check_finishes(self):
@@ -620,6 +659,7 @@ class Bench:
         assert self.queues[queue], f"cycle {self.cycle}: grant of empty queue {queue}"
         assert queue != self.flushing, f"cycle {self.cycle}: grant of queue {queue} while it is flushed"
         frame = self.queues[queue].pop(0)
+        self.last_granted[queue] = (frame, self.cycle)
         self.history[queue].append((self.cycle, "grant", frame.ident, frame.head))
         self.outstanding -= 1
         walk = geo.walk.unpack(field(int(dut.o_walk.value), port, geo.walk.width))
@@ -653,9 +693,12 @@ class Bench:
         frame.granted += 1
         if frame.shared:
             remaining = frame.copies - frame.state_ended
-            # A copy cut by admission is never lone, since the frame holds cells past its cut
-            cut = not bound and frame.cut_through and port in frame.cut
+            # A copy cut by admission is never lone, since the frame holds cells past its cut. Without the writer
+            # state the grant sees the cut only once the writer end reached the head.
+            cut = frame.cut_through and port in frame.cut and (self.writer_refusals or not bound)
             frame.lone = int(remaining == 1 and not cut)
+            if remaining == 1 and cut and bound:
+                self.stats["refused_last_bound"] = self.stats.get("refused_last_bound", 0) + 1
             walker.lone_expected = frame.lone
         walker.state = "busy"
         walker.frame = frame
@@ -1354,6 +1397,58 @@ async def writer_end_after_handover(dut):
     assert not watch.live, f"frame states never released: {sorted(watch.live)}"
     assert backed >= rounds // 2, f"only {backed} of {rounds} cut-through frames found the enqueue FIFO backed up"
     assert watch.counts["writer end"] == rounds, f"{watch.counts['writer end']} writer ends for {rounds} frames"
+
+
+@cocotb.test()
+async def refused_copy_granted_last(dut):
+    """A copy that admission refused under its active writer is granted after every other copy has ended, and
+    is not lone, because the frame holds cells past its cut."""
+    bench = Bench(dut, "refused_copy_granted_last")
+    geo = bench.geo
+    rng = bench.rng
+    await bench.reset()
+    bench.enqueue_on = False
+    bench.schedule_on = False
+    bench.walk_delays = [1, 4]
+    rounds = 12
+    for round_index in range(rounds):
+        # Hand over a cut-through frame whose last copy admission refused, and keep its writer open
+        dests = sorted(rng.sample(range(geo.ports), rng.randint(2, geo.ports)))
+        refused = rng.choice(dests)
+        frame = await new_frame_when_room(bench, dests=dests, cut_through=True)
+        frame.cut = {refused: rng.randint(1, 20)}
+        await hand_over(bench, frame)
+        frame.end_at = 10 ** 9
+
+        # Let every other copy go and end
+        for _ in range(200):
+            for port in dests:
+                queue = geo.queue_of(port, frame.class_id)
+                if port != refused and bench.queues[queue] and bench.queues[queue][0] is frame and \
+                        bench.walkers[port].state == "idle":
+                    bench.requests[port] = frame.class_id
+                    bench.aimed[port] = True
+            await bench.step()
+            if frame.state_ended == len(dests) - 1:
+                break
+        assert frame.state_ended == len(dests) - 1, f"round {round_index}: other copies did not end"
+
+        # Grant the refused copy while its writer is still active, then end the writer
+        before = bench.stats.get("refused_last_bound", 0)
+        while bench.stats.get("refused_last_bound", 0) == before:
+            bench.aim_at(frame)
+            await bench.step()
+        walker = bench.walkers[refused]
+        while walker.state == "busy" and not walker.lone_seen:
+            await bench.step()
+        assert not frame.lone, f"round {round_index}: refused copy on port {refused} granted as lone"
+        frame.end_at = bench.cycle
+        await bench.drain()
+        dut._log.info("round %d, cycle %d: frame to ports %s, port %s refused, granted last and not lone",
+                      round_index, bench.cycle, dests, refused)
+        bench.schedule_on = False
+    dut._log.info("done at cycle %d: %s", bench.cycle, bench.stats)
+    assert bench.stats.get("refused_last_bound", 0) == rounds
 
 
 @cocotb.test()
