@@ -437,12 +437,15 @@ accounts are these.
   A store-and-forward copy ends when its last beat is taken, when it is
   flushed, or when it is refused. A cut-through copy ends when its last beat
   is taken or when it is flushed. A refused or aborted cut-through copy is
-  already queued, so it keeps its charges until it ends, and it is charged
-  for the refused cell and every later cell that the writer stores for its
-  frame as well, although it does not send them. Such a cell is charged as an
-  admitted cell would be, to ``Q`` and, for its shared part, to ``I(p)``. It is
-  never refused and does not count as admitted in the statistics. Every queued
-  copy of a frame therefore pays for every page of the frame.
+  already queued, so it keeps its charges until it ends. From the refused
+  cell on it is also charged for each cell of its frame that another copy
+  admits, although it does not send them. The writer stores exactly these
+  cells, and a cell that no copy admits is neither stored nor charged to any
+  copy, so the refused cell itself is charged only when another copy admits
+  it. Such a cell is charged as an admitted cell would be, to ``Q`` and, for
+  its shared part, to ``I(p)``. It is never refused and does not count as
+  admitted in the statistics. Every queued copy of a frame therefore pays for
+  every page that is stored for the frame.
 * ``R``: reservation of a queue (register ``RESERVATION``). Only queues of
   scheduled classes may have a reservation. The reserved part of a queue is
   ``min(Q, R)``, and the rest is shared.
@@ -501,8 +504,8 @@ A refused cell ends that copy only:
   flag and a final cell count of its own, is sent with the cells admitted
   before the refusal and ends with ``abort``. The writer goes on for the other
   copies, which are sent whole. The copy also keeps the number of cells it was
-  charged for, which is larger than the number it sends, and returns that
-  number to ``Q`` when it ends.
+  charged for, which is larger than the number it sends when another copy
+  admitted the refused cell, and returns that number to ``Q`` when it ends.
 
 A cut-through copy that ends while its writer is still active (flushed,
 dropped for lack of a copy entry, or ended by its walker) is cut at admission.

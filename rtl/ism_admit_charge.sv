@@ -186,6 +186,7 @@ module ism_admit_charge
   port_map_t                                    take;
   port_map_t                                    refuse;
   port_map_t                                    hold;
+  logic                                         cell_stored;
   port_map_t                                    charge;
   port_map_t                                    refund;
   drop_reason_e [ NUM_PORTS-1:0]                reason;
@@ -372,10 +373,9 @@ module ism_admit_charge
       take[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && admit;
       refuse[copy] = candidates[copy] && !cut_now[copy] && !i_cell_discard && !admit;
 
-      // A queued cut-through copy is charged for its refused cell and every later one until cut
+      // A queued cut-through copy stays held from its refused cell until it is cut
       hold[copy] = (held[copy] && !cut_now[copy] && !i_cell_discard) ||
           (refuse[copy] && cell_cut && !i_cell_first);
-      charge[copy] = take[copy] || hold[copy];
 
       // Store-and-forward copies that end here hand back what they hold
       refund[copy] = !cell_cut && candidates[copy] && (refuse[copy] || i_cell_discard);
@@ -390,6 +390,15 @@ module ism_admit_charge
         reason[copy] = DROP_INGRESS_LIMIT;
       end
 
+    end
+  end
+
+  // Charge a held copy only for a cell that the writer stores. A later cell that no copy takes
+  // is not stored, and neither is the rest of its frame.
+  always_comb begin
+    cell_stored = take != '0;
+    for (int copy = 0; copy < NUM_PORTS; copy++) begin
+      charge[copy] = take[copy] || (hold[copy] && cell_stored);
     end
   end
 
@@ -628,7 +637,7 @@ module ism_admit_charge
       decision_valid_r <= i_cell_valid;
       copies_r <= take;
       refused_r <= refuse;
-      held_out_r <= hold;
+      held_out_r <= hold & charge;
       for (int copy = 0; copy < NUM_PORTS; copy++) begin
         reason_r[copy] <= refuse[copy] ? reason[copy] : DROP_THRESHOLD;
       end

@@ -228,16 +228,19 @@ class AdmitModel:
                 frame.cut[copy] = record
                 reported[copy] = record.ingress_cells
 
-            # A cut-through copy refused after its first cell stays queued, and is charged for that
-            # cell and every later one like an admitted copy
+            # A cut-through copy refused after its first cell stays queued, and is charged like an
+            # admitted copy for that cell and every later one that the writer stores. The writer
+            # stores a later cell only when some copy takes it.
             charges = []
+            stored = not cell.discard and any(chosen.values())
             if not cell.discard:
                 for copy, taken in chosen.items():
                     if taken:
                         charges.append(frame.copies[copy])
                     elif frame.cut_through and not cell.first:
                         frame.held[copy] = frame.copies.pop(copy)
-                charges += list(frame.held.values())
+                if stored:
+                    charges += list(frame.held.values())
 
             # Charge against the accounts before the cell
             shared = [self.depth[record.queue] >= settings.reservation[record.queue] for record in charges]
@@ -250,7 +253,7 @@ class AdmitModel:
                     charged += 1
             self.ingress[cell.port] += charged
             self.stored = bool(charges)
-            self.held_now = set(frame.held) if not cell.discard else set()
+            self.held_now = set(frame.held) if stored else set()
             for copy in chosen:
                 record = frame.copies.get(copy) or frame.held[copy]
                 reported[copy] = record.ingress_cells
@@ -291,7 +294,9 @@ class AdmitModel:
             assert dest not in frame.returned, f"copy {src} to {dest} cut twice"
             if self.frames.get(src) is frame:
                 self.pending_cuts[src] |= 1 << dest
-            record = frame.copies.get(dest) or frame.held.get(dest) or frame.cut[dest]
+            # A copy that ended at a cell of this edge, such as a discard, still takes its cut
+            ended_here = {copy: record for copy, record, ended_frame in ended if ended_frame is frame}
+            record = frame.copies.get(dest) or frame.held.get(dest) or frame.cut.get(dest) or ended_here[dest]
             cut_returns.append(Charge(record.queue, src, record.cells, record.ingress_cells))
             frame.returned.add(dest)
             frame.paying.discard(dest)

@@ -993,6 +993,63 @@ async def refused_cut_through_charged(dut):
 
 
 @cocotb.test()
+async def refused_cut_through_stored(dut):
+    """A held cut-through copy is charged only for the cells that the writer stores, which are the cells
+    that another copy takes. A copy refused at a cell that no copy takes is charged for none from there,
+    and a held copy cut after that point returns exactly the stored cells it was charged for."""
+    bench = Bench(dut)
+    await bench.reset()
+    short, roomy, cells = 1, 2, 12
+    klass = scheduled_without_overflow(bench, {short: 4, roomy: 8})
+    bench.return_chance = 0.0
+    short_queue = bench.model.queue_of(short, klass)
+    roomy_queue = bench.model.queue_of(roomy, klass)
+
+    # Check the only copy, refused at cell 4, which the writer does not store
+    dut._log.info("only copy, refused at cell 4")
+    for index, cell in enumerate(frame_cells(0, 1 << short, klass, cells)):
+        await bench.cycle(cell)
+        assert int(dut.o_held.value) == 0, f"cell {index}: a copy held on charge for a cell nobody takes"
+    await bench.run(None, 3)
+    charged = depth_of(bench, short_queue)
+    dut._log.info("only copy charged %d cells", charged)
+    assert charged == 4, f"only copy charged {charged} cells, stored 4"
+    await bench.drain()
+
+    # Check two copies, held from cell 4 while the other takes cells up to cell 7
+    dut._log.info("two copies, refused at cells 4 and 8")
+    bench.return_chance = 0.0
+    held_cells = 0
+    for index, cell in enumerate(frame_cells(0, 1 << short | 1 << roomy, klass, cells)):
+        await bench.cycle(cell)
+        held_cells += int(dut.o_held.value) >> short & 1
+    await bench.run(None, 3)
+    charged = {short: depth_of(bench, short_queue), roomy: depth_of(bench, roomy_queue)}
+    dut._log.info("charges %s, short copy held on charge for %d cells", charged, held_cells)
+    assert charged == {short: 8, roomy: 8}, f"charges {charged}, stored 8"
+    assert held_cells == 4, f"short copy held on charge for {held_cells} cells, stored 4 after its refusal"
+    await bench.drain()
+
+    # Cut the held copy after the last stored cell and before the frame's last cell
+    dut._log.info("two copies, held copy cut after the last stored cell")
+    bench.return_chance = 0.0
+    frame = frame_cells(0, 1 << short | 1 << roomy, klass, cells)
+    for cell in frame[:10]:
+        await bench.cycle(cell)
+    returns = bench.model.cut_returns
+    await bench.cycle(None, cut=(0, short, bench.model.frames[0].tag))
+    for cell in frame[10:]:
+        await bench.cycle(cell)
+    await bench.run(None, 4)
+    charged = {short: depth_of(bench, short_queue), roomy: depth_of(bench, roomy_queue)}
+    dut._log.info("charges after the cut %s", charged)
+    assert bench.model.cut_returns - returns == 1, "cut of the held copy not taken at admission"
+    assert charged == {short: 0, roomy: 8}, f"charges {charged} after the cut"
+    bench.report("refused_cut_through_stored")
+    await bench.drain()
+
+
+@cocotb.test()
 async def cuts_back_to_back(dut):
     """Cuts of a refused copy and of another copy of the same frame on the next cycle both take effect, with
     and without a cell of the frame between them, and a cut with a cell of its frame in the same cycle

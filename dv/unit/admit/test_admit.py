@@ -38,6 +38,7 @@ CASES = [
     "random_traffic",
     "flush_cuts",
     "refused_cut_through_charged",
+    "refused_cut_through_stored",
     "cuts_back_to_back",
     "uncharged_sources",
     "cut_meets_frame_end",
