@@ -536,7 +536,7 @@ module ism_write_context
   port_map_t [NUM_PORTS-1:0] live_r;
   logic      [NUM_PORTS-1:0][3:0] late_r;
 
-  // Count the decided cells of each writer's frame, and how each copy was cut. A copy
+  // Count the stored cells of each writer's frame, and how each copy was cut. A copy
   // refused and never cut afterwards is charged for every one of them.
   cell_count_t               frame_cells_r[NUM_PORTS];
   port_map_t   [NUM_PORTS-1:0] refused_held_r;
@@ -555,7 +555,7 @@ module ism_write_context
         refused_held_r[port] <= '0;
         recut_r[port]        <= '0;
       end else if (update_select[port] && ct_r[port]) begin
-        frame_cells_r[port] <= frame_cells_r[port] + CELL_COUNT_W'(!i_update_bad);
+        frame_cells_r[port] <= frame_cells_r[port] + CELL_COUNT_W'(i_update_place);
         for (int dest = 0; dest < NUM_PORTS; dest++) begin
           if (!i_update_first && i_update_refused[dest]) begin
             if (cut_r[port][dest]) begin
@@ -632,8 +632,9 @@ module ism_write_context
     i_update_ct_start |-> (update_select & (ws_active_r | end_armed_r)) == '0)
   else $error("%m: cut-through frame started over an unfinished writer");
 
-  // A refused copy is charged for the whole frame, and a copy cut while live for the
-  // cells it took, which are the cells it sends
+  // A refused copy is charged for every stored cell of its frame, and a copy cut while live
+  // for the cells it took, which are the cells it sends. A copy refused at a cell that no copy
+  // took is charged for no cell after it, so it is checked as a copy cut while live.
   for (genvar dest = 0; dest < NUM_PORTS; dest++) begin : g_dest_checks
     a_refused_charge :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -650,7 +651,7 @@ module ism_write_context
 
     a_recut_charge :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      end_load && end_cut[dest] && end_recut[dest] |->
+      end_load && end_cut[dest] && end_refused_held[dest] && end_recut[dest] |->
           (end_charged[dest] > end_cut_cells[dest]) && (end_charged[dest] <= end_frame_cells))
     else $error("%m: refused copy to port %0d cut again charged %0d cells", dest, end_charged[dest]);
   end
