@@ -322,58 +322,68 @@ module ism_admit_uncharged
     end
   end
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, because a reset clears the totals they compare with values from before it.
+  localparam int COUNT_TO_USE = 3;
+  localparam int LOOK_BACK = (COUNT_TO_USE > ADD_LATENCY) ? COUNT_TO_USE : ADD_LATENCY;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   a_release_added :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) applied_release_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
+      applied_release_r == $past(
       port_release_r, ADD_LATENCY
   ))
   else $error("%m: released pages not counted %0d edges after their release count", ADD_LATENCY);
 
   // Check that a release count is in the uncharged pages, and so in U, from the third cycle
   // after the cycle it is offered, the fixed part of the released-frame bound
-  localparam int COUNT_TO_USE = 3;
-
-  total_t                    port_release_now;
-  logic   [COUNT_TO_USE-1:0] use_check_on_r;
+  total_t port_release_now;
 
   assign port_release_now = port_release_r +
       (i_release_count_valid ? total_t'(i_release_count_pages) : '0);
 
-  // Start the check once the cycles it looks back on are all out of reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      use_check_on_r <= '0;
-    end else begin
-      use_check_on_r <= {use_check_on_r[COUNT_TO_USE-2:0], checks_on};
-    end
-  end
-
   a_release_count_in_use :
-  assert property (@(posedge i_clk)
-    disable iff (!i_rst_n || !checks_on || !use_check_on_r[COUNT_TO_USE-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
     applied_release_r == $past(port_release_now, COUNT_TO_USE))
   else $error("%m: released pages not in U %0d cycles after their count", COUNT_TO_USE);
 
   a_discard_added :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) applied_discard_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
+      applied_discard_r == $past(
       port_discard_r, ADD_LATENCY
   ))
   else $error("%m: discarded pages not counted %0d edges after their chain", ADD_LATENCY);
 
   a_held_added :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) applied_held_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
+      applied_held_r == $past(
       port_held_r, ADD_LATENCY
   ))
   else $error("%m: held pages not counted %0d edges after their walker", ADD_LATENCY);
 
   a_walker_left_added :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
       applied_walker_left_r == $past(
       port_walker_left_r, ADD_LATENCY
   ))
   else $error("%m: pages left by a walker not counted %0d edges later", ADD_LATENCY);
 
   a_reclaim_left_added :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
       applied_reclaim_left_r == $past(
       port_reclaim_left_r, ADD_LATENCY
   ))
@@ -382,7 +392,8 @@ module ism_admit_uncharged
   // Pages of a frame left with no paying copy are counted within the same edges as a release,
   // and taken out again only as many as were counted
   a_cut_added :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) (applied_cut_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
+      (applied_cut_r == $past(
       port_cut_r, ADD_LATENCY
   )) && (applied_end_r == $past(
       port_end_r, ADD_LATENCY

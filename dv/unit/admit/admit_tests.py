@@ -1276,6 +1276,47 @@ async def uncharged_sources(dut):
 
 
 @cocotb.test()
+async def uncharged_reset(dut):
+    """Resets of one to seven edges while every source of uncharged pages is busy. The count starts again
+    from zero, the checks that compare it with the events of earlier edges stay quiet across each reset, and
+    the traffic after the last reset drains to zero."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(int(os.environ.get("ADMIT_SEED", "1")))
+    dut.i_walker_idle.value = 0
+    dut.i_reclaim_busy.value = 1
+    for edges in (1, 2, 3, 5, 7):
+        sources = UnchargedSources(bench, rng)
+        for _ in range(200):
+            await sources.cycle(adding=True)
+        dut._log.info("uncharged reset: %d pages counted, reset for %d edges", sources.uncharged, edges)
+        dut.i_rst_n.value = 0
+        for _ in range(edges):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        assert int(dut.o_uncharged.value) == 0, f"uncharged pages left after a reset of {edges} edges"
+
+    # Run and drain once more after the last reset
+    sources = UnchargedSources(bench, rng)
+    for _ in range(200):
+        await sources.cycle(adding=True)
+    spins = 0
+    while sources.pending():
+        await sources.cycle(adding=False)
+        spins += 1
+        assert spins < 200_000, "uncharged pages never drained"
+    for _ in range(UNCHARGED_LATENCY + 2):
+        await sources.cycle(adding=False)
+    dut.i_walker_idle.value = (1 << bench.ports) - 1
+    dut.i_reclaim_busy.value = 0
+    for _ in range(4):
+        await sources.cycle(adding=False)
+    assert int(dut.o_uncharged.value) == 0, "uncharged pages left after the drain"
+    dut._log.info("uncharged reset: every reset cleared the count, and the last traffic drained")
+
+
+@cocotb.test()
 async def cut_meets_frame_end(dut):
     """Cuts of the only copy of a cut-through frame, and of one copy of two, one cycle before the frame's
     last cell, in its cycle and one cycle after it. A cut taken at admission returns every charge of its

@@ -41,6 +41,7 @@ CASES = [
     "refused_cut_through_stored",
     "cuts_back_to_back",
     "uncharged_sources",
+    "uncharged_reset",
     "cut_meets_frame_end",
 ]
 SEEDS = {"large": 41, "small": 43}
