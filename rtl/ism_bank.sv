@@ -350,6 +350,25 @@ module ism_bank
       i_write_valid |=> (write_data_r === $past(i_write_data)))
   else $error("%m: write data not registered");
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, so that none of them compares a value from before a reset.
+  localparam int LOOK_BACK = BANK_READ_LATENCY;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
     // Track the reads of the slot apart from its own control, to catch a lost or doubled read
     logic [1:0] waiting_r;
@@ -421,7 +440,7 @@ module ism_bank
     else $error("%m: read data of port %0d late or missing", port);
 
     a_read_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
         o_read_rvalid[port] |-> $past(read_pop[port], BANK_READ_LATENCY))
     else $error("%m: read data of port %0d without a request", port);
 

@@ -301,8 +301,27 @@ module ism_bank_slice
       read_accept |-> ##SLICE_READ_LATENCY (o_data_port == $past(o_read_grant, SLICE_READ_LATENCY)))
   else $error("%m: read of bank %0d missing from its bank register", BANK);
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, so that none of them compares a value from before a reset.
+  localparam int LOOK_BACK = SLICE_READ_LATENCY;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   a_data_no_spurious :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
       (o_data_port != '0) |-> $past(read_accept, SLICE_READ_LATENCY))
   else $error("%m: bank %0d register holds data without a read", BANK);
 

@@ -149,9 +149,28 @@ module ism_csr_apb
       .o_enable(checks_on)
   );
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, so that none of them compares a value from before a reset.
+  localparam int LOOK_BACK = 1;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_pclk) begin
+    if (!i_prst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   // Hold the check off in reset, which abandons a request
   a_request_held :
-  assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on) ($past(
+  assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on || !look_back_on) ($past(
       request_r & ~acknowledge
   ) & ~request_r) == '0)
   else $error("%m: request dropped before its acknowledge");
@@ -163,7 +182,7 @@ module ism_csr_apb
   else $error("%m: request launched beside another");
 
   a_request_stable :
-  assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on)
+  assert property (@(posedge i_pclk) disable iff (!i_prst_n || !checks_on || !look_back_on)
       (request_r != '0) && $past(
       request_r != '0
   ) |-> $stable(

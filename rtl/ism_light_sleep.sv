@@ -118,10 +118,29 @@ module ism_light_sleep #(
       i_stay_awake |=> !sleep_r)
   else $error("%m: light-sleep exit took more than one cycle");
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, so that none of them compares a value from before a reset.
+  localparam int LOOK_BACK = (AWAKE_LEAST > 2) ? AWAKE_LEAST - 1 : 1;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   // Raise the awake flag exactly after AWAKE_LEAST cycles out of light sleep
   for (genvar back = 1; back < AWAKE_LEAST; back++) begin : g_awake_checks
     a_awake_after_exit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
         o_awake |-> !$past(sleep_r, back))
     else $error("%m: awake flag raised %0d cycles after light sleep", back);
   end

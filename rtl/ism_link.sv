@@ -672,6 +672,25 @@ module ism_link
     else $error("%m: list read response of bank %0d out of step with its grant", bank);
   end
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, so that none of them compares a value from before a reset.
+  localparam int LOOK_BACK = LINK_READ_LATENCY;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   // Walker reads answer exactly LINK_READ_LATENCY cycles after the grant from the slot
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_walk_checks
     a_walk_latency :
@@ -680,7 +699,7 @@ module ism_link
     else $error("%m: walker %0d response missing", port);
 
     a_walk_no_spurious :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
         o_walk_rvalid[port] |-> $past(walk_served[port], LINK_READ_LATENCY))
     else $error("%m: walker %0d response without a request", port);
 
@@ -713,7 +732,7 @@ module ism_link
   else $error("%m: reclaim response missing");
 
   a_reclaim_no_spurious :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
       o_reclaim_rvalid |-> $past(reclaim_served, LINK_READ_LATENCY))
   else $error("%m: reclaim response without a request");
 
@@ -736,7 +755,7 @@ module ism_link
 
   // Reclaim shows itself busy from the cycle before each read
   a_reclaim_busy_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
       i_reclaim_valid |-> $past(i_reclaim_busy))
   else $error("%m: reclaim read without busy in the cycle before");
 `endif

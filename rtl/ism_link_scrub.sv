@@ -140,9 +140,28 @@ module ism_link_scrub
   else $error("%m: scrubber request at index %0d of bank %0d outside the written entries",
       index_r, bank_r);
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, so that none of them compares a value from before a reset.
+  localparam int LOOK_BACK = 1;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   // Reads are at least one interval apart
   a_interval :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
       request_r |-> $past(enabled) && (elapsed_r >= $past(i_interval)))
   else $error("%m: scrubber request before its interval");
   // verilog_format: on

@@ -592,8 +592,27 @@ module ism_top
         (data_busy | link_busy | list_busy) & (bank_waking | bank_shutdown)
     );
 
+  // Count the edges since reset up to the longest look-back below. The checks that look back wait
+  // for it, so that none of them compares a value from before a reset.
+  localparam int LOOK_BACK = 1;
+
+  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+
+  look_back_t since_reset_r;
+  logic       look_back_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      since_reset_r <= '0;
+    end else if (!look_back_on) begin
+      since_reset_r <= since_reset_r + look_back_t'(1);
+    end
+  end
+
+  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+
   a_link_access_powered :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !power_checks_on)
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !power_checks_on || !look_back_on)
       (link_access_valid & $past(
       bank_waking | bank_shutdown
   )) == '0)
@@ -1059,7 +1078,7 @@ module ism_top
   end
 
   a_pages_conserved :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || !look_back_on)
       (audit_rebuilding == '0) && ($past(
       audit_rebuilding
   ) == '0) && !fault_valid &&
@@ -1067,7 +1086,7 @@ module ism_top
   else $error("%m: %0d free and %0d allocated pages", checked_free_count, audit_allocated);
 
   a_rebuild_agrees :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on)
+  assert property (@(posedge i_clk) disable iff (!core_rst_n || !checks_on || !look_back_on)
       (bank_rebuilding & ~audit_rebuilding & ~$past(
       rebuild_start
   )) == '0)
