@@ -91,12 +91,16 @@ class Frame:
     def admitted(self, dest):
         """Cells charged to a copy, as the admission stand-in reports them."""
         if self.held(dest):
-            return self.good_cells
+            return self.kept
         return min(self.refuse.get(dest, len(self.cells)), self.good_cells)
 
     def held(self, dest):
-        """A cut-through copy refused after its first cell is charged for the rest of its frame."""
+        """A cut-through copy refused after its first cell is charged for the cells stored after it."""
         return dest in self.cut_map() and dest not in self.flush_cut
+
+    def charged_at_refusal(self, dest):
+        """A held copy pays for its refused cell only when another copy takes it, so that it is stored."""
+        return self.held(dest) and self.cut_map()[dest] < self.kept
 
     def cut_map(self):
         """Cut-through copies refused after their first cell and before any bad cell."""
@@ -449,9 +453,10 @@ class Bench:
                         frame.orphan_pages = pages
                     self.admit_cut_next = (frame, dest, pages)
 
-        # A refused cut-through copy is charged for its refused cell and every later one
+        # A refused cut-through copy is charged for its refused cell and every later one that another
+        # copy takes, which are the cells that are stored
         held = 0
-        if frame.cut_through and not discard:
+        if frame.cut_through and not discard and taken:
             for dest, cell in frame.cut_map().items():
                 if cell <= index and dest not in frame.flush_cut:
                     held |= 1 << dest
@@ -540,7 +545,7 @@ class Bench:
         for dest in range(self.ports):
             if (cuts["cut"] >> dest) & 1:
                 assert dest in cut, f"cycle {self.cycle}: port {port} shows copy {dest} cut"
-                want = {"cut_cells": cut[dest], "cut_ingress": cut[dest] + int(frame.held(dest))}
+                want = {"cut_cells": cut[dest], "cut_ingress": cut[dest] + int(frame.charged_at_refusal(dest))}
                 for name in ("cut_cells", "cut_ingress"):
                     value = slice_of(cuts[name], dest, self.count_w)
                     assert value == want[name], f"cycle {self.cycle}: copy {dest} {name} {value}, want {want[name]}"
@@ -628,7 +633,7 @@ class Bench:
                 if dest in cut:
                     assert slice_of(got["cut_cells"], dest, self.count_w) == cut[dest]
                     charged = slice_of(got["charged_cells"], dest, self.count_w)
-                    want = frame.good_cells if frame.held(dest) else cut[dest]
+                    want = frame.kept if frame.held(dest) else cut[dest]
                     assert charged == want, \
                         f"{where}: frame {frame.number} copy {dest} charged {charged} cells, want {want}"
         assert self.walk_ok(frame, len(frame.pages)), f"{where}: writer end before chain writes were done"
