@@ -993,6 +993,63 @@ async def refused_cut_through_charged(dut):
 
 
 @cocotb.test()
+async def refused_cut_through_stored(dut):
+    """A held cut-through copy is charged only for the cells that the writer stores, which are the cells
+    that another copy takes. A copy refused at a cell that no copy takes is charged for none from there,
+    and a held copy cut after that point returns exactly the stored cells it was charged for."""
+    bench = Bench(dut)
+    await bench.reset()
+    short, roomy, cells = 1, 2, 12
+    klass = scheduled_without_overflow(bench, {short: 4, roomy: 8})
+    bench.return_chance = 0.0
+    short_queue = bench.model.queue_of(short, klass)
+    roomy_queue = bench.model.queue_of(roomy, klass)
+
+    # Check the only copy, refused at cell 4, which the writer does not store
+    dut._log.info("only copy, refused at cell 4")
+    for index, cell in enumerate(frame_cells(0, 1 << short, klass, cells)):
+        await bench.cycle(cell)
+        assert int(dut.o_held.value) == 0, f"cell {index}: a copy held on charge for a cell nobody takes"
+    await bench.run(None, 3)
+    charged = depth_of(bench, short_queue)
+    dut._log.info("only copy charged %d cells", charged)
+    assert charged == 4, f"only copy charged {charged} cells, stored 4"
+    await bench.drain()
+
+    # Check two copies, held from cell 4 while the other takes cells up to cell 7
+    dut._log.info("two copies, refused at cells 4 and 8")
+    bench.return_chance = 0.0
+    held_cells = 0
+    for index, cell in enumerate(frame_cells(0, 1 << short | 1 << roomy, klass, cells)):
+        await bench.cycle(cell)
+        held_cells += int(dut.o_held.value) >> short & 1
+    await bench.run(None, 3)
+    charged = {short: depth_of(bench, short_queue), roomy: depth_of(bench, roomy_queue)}
+    dut._log.info("charges %s, short copy held on charge for %d cells", charged, held_cells)
+    assert charged == {short: 8, roomy: 8}, f"charges {charged}, stored 8"
+    assert held_cells == 4, f"short copy held on charge for {held_cells} cells, stored 4 after its refusal"
+    await bench.drain()
+
+    # Cut the held copy after the last stored cell and before the frame's last cell
+    dut._log.info("two copies, held copy cut after the last stored cell")
+    bench.return_chance = 0.0
+    frame = frame_cells(0, 1 << short | 1 << roomy, klass, cells)
+    for cell in frame[:10]:
+        await bench.cycle(cell)
+    returns = bench.model.cut_returns
+    await bench.cycle(None, cut=(0, short, bench.model.frames[0].tag))
+    for cell in frame[10:]:
+        await bench.cycle(cell)
+    await bench.run(None, 4)
+    charged = {short: depth_of(bench, short_queue), roomy: depth_of(bench, roomy_queue)}
+    dut._log.info("charges after the cut %s", charged)
+    assert bench.model.cut_returns - returns == 1, "cut of the held copy not taken at admission"
+    assert charged == {short: 0, roomy: 8}, f"charges {charged} after the cut"
+    bench.report("refused_cut_through_stored")
+    await bench.drain()
+
+
+@cocotb.test()
 async def cuts_back_to_back(dut):
     """Cuts of a refused copy and of another copy of the same frame on the next cycle both take effect, with
     and without a cell of the frame between them, and a cut with a cell of its frame in the same cycle
@@ -1216,6 +1273,47 @@ async def uncharged_sources(dut):
     assert int(dut.o_uncharged.value) == 0, "uncharged pages left after the drain"
     assert all(total > 0 for total in sources.adds.values()), f"a source never added pages: {sources.adds}"
     dut._log.info("uncharged sources: pages added %s, all counted and drained", sources.adds)
+
+
+@cocotb.test()
+async def uncharged_reset(dut):
+    """Resets of one to seven edges while every source of uncharged pages is busy. The count starts again
+    from zero, the checks that compare it with the events of earlier edges stay quiet across each reset, and
+    the traffic after the last reset drains to zero."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(int(os.environ.get("ADMIT_SEED", "1")))
+    dut.i_walker_idle.value = 0
+    dut.i_reclaim_busy.value = 1
+    for edges in (1, 2, 3, 5, 7):
+        sources = UnchargedSources(bench, rng)
+        for _ in range(200):
+            await sources.cycle(adding=True)
+        dut._log.info("uncharged reset: %d pages counted, reset for %d edges", sources.uncharged, edges)
+        dut.i_rst_n.value = 0
+        for _ in range(edges):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        assert int(dut.o_uncharged.value) == 0, f"uncharged pages left after a reset of {edges} edges"
+
+    # Run and drain once more after the last reset
+    sources = UnchargedSources(bench, rng)
+    for _ in range(200):
+        await sources.cycle(adding=True)
+    spins = 0
+    while sources.pending():
+        await sources.cycle(adding=False)
+        spins += 1
+        assert spins < 200_000, "uncharged pages never drained"
+    for _ in range(UNCHARGED_LATENCY + 2):
+        await sources.cycle(adding=False)
+    dut.i_walker_idle.value = (1 << bench.ports) - 1
+    dut.i_reclaim_busy.value = 0
+    for _ in range(4):
+        await sources.cycle(adding=False)
+    assert int(dut.o_uncharged.value) == 0, "uncharged pages left after the drain"
+    dut._log.info("uncharged reset: every reset cleared the count, and the last traffic drained")
 
 
 @cocotb.test()

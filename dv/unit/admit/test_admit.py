@@ -38,8 +38,10 @@ CASES = [
     "random_traffic",
     "flush_cuts",
     "refused_cut_through_charged",
+    "refused_cut_through_stored",
     "cuts_back_to_back",
     "uncharged_sources",
+    "uncharged_reset",
     "cut_meets_frame_end",
 ]
 SEEDS = {"large": 41, "small": 43}
