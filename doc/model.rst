@@ -778,7 +778,10 @@ Best effort                     Admitted while ``Q < alpha × (S − U)`` and
 A store-and-forward copy is charged cell by cell as the frame arrives. A
 refused cell drops the copy, returns its charges at once, and a frame left
 with no copy is discarded. A refused cut-through copy is cut at the refused
-cell, is sent with ``abort`` and keeps its charges until its last beat. A
+cell, is sent with ``abort`` and keeps its charges until its last beat. It
+is charged for the refused cell and each later one only when the writer
+stores that cell, which needs another copy that admits it. A cell that only an
+open decision admits gives the refused copy an open charge. A
 frame with an ingress error returns the charges of its copies by its last
 beat. Each copy records the shared cells it charged to ``I(p)`` and returns
 exactly those. Returning a copy's charges twice is a model error, and when

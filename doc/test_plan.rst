@@ -353,6 +353,15 @@ Tests
      - DR-3 (charges), R2-3 (partly), R3-1
      - small
      - 948218
+   * - ``test_top_refused_cut_through_stored_cells``
+     - A 12-cell cut-through frame to one best-effort queue that holds 96
+       one-cell frames, with ``SHARED_SIZE`` 200 and alpha 1, one cell every
+       128 cycles. The lone copy is refused at cell 4 and no later cell is
+       stored, so ``DEPTH`` and ``SHARED_USE`` must read 100 and
+       ``INGRESS_SHARED`` the 4 stored cells while the copy waits.
+     - DR-3 (charges)
+     - small
+     - 383412
    * - ``test_top_charges_returned``
      - Random unicast, multicast and cut-through frames of every class and
        colour, some with the error bit, with reservations, a pool of 1,536

@@ -372,9 +372,13 @@ class MmuModel:
     def _next_cell(self, frame, cell, cycle):
         copies = frame.copies if frame.cut_through else frame.pending
         self.cell_copies = 0
+        refused = []
+        stored_sure = stored_maybe = False
         for copy in list(copies):
             # A cut copy may still be charged for a cell that admission decides before the cut reaches it
             if copy.cut_known is not None:
+                if cycle < copy.cut_due and not frame.ended_copies:
+                    stored_maybe = True
                 self._charge_on_the_way(copy, cycle)
                 continue
 
@@ -384,18 +388,30 @@ class MmuModel:
                 continue
             if copy.refused_cell is None:
                 self._decide_cell(frame, copy, cell, cycle)
-            elif frame.cut_through:
-                self._charge_refused(frame, copy, cycle)
+                if copy.refused_cell is None:
+                    stored_sure |= self.last_verdict is Verdict.ADMIT
+                    stored_maybe = True
+                    continue
+            if frame.cut_through:
+                refused.append(copy)
+
+        # Refused copies pay for the cell only when the writer stores it, which needs a copy that admits it
+        if stored_maybe:
+            for copy in refused:
+                self._charge_refused(frame, copy, cycle, stored_sure)
         self._update_pages(frame)
 
-    def _charge_refused(self, frame, copy, cycle):
-        """Charge a later cell to a refused cut-through copy, which stays queued and pays for the whole frame.
+    def _charge_refused(self, frame, copy, cycle, stored=True):
+        """Charge a stored cell to a refused cut-through copy, which stays queued and pays for every page of its
+        frame. A cell that only an open decision admits may not be stored, so its charge is open.
 
         No decision is made. The specification does not say whether such a cell counts in I(p) where it falls in
         the shared part, so the model accepts both.
         """
         if copy.charge is None or not copy.charge.live:
             return
+        if not stored:
+            self.accounts.unsure(copy.charge, copy.charge.cells)
         shared = []
         for settings in self.timeline.all():
             reserved = settings.reservation[copy.queue]
@@ -405,13 +421,14 @@ class MmuModel:
             depth = self.accounts.queue_band(copy.queue, cycle, frame.src, 0, 0, 0)
             within = depth.below(reserved, reserved)
             shared += [0] if within is Verdict.ADMIT else [1] if within is Verdict.REFUSE else [0, 1]
-        self.accounts.charge(copy.charge, cycle, 0, max(shared), copy.charge.sure)
+        self.accounts.charge(copy.charge, cycle, 0, max(shared), copy.charge.sure and stored)
         self.bump("refused_cells_charged")
         self.version += 1
 
     def _decide_cell(self, frame, copy, cell, cycle):
         """Decide one cell of a copy and charge it. Return False when the copy is dropped."""
         verdict, shared_low, shared_high, reason = self._decide(frame, copy, cell, cycle)
+        self.last_verdict = verdict
         if verdict is not Verdict.ADMIT:
             copy.open_reasons |= self.open_reasons
         for listener in self.decision_listeners:
@@ -423,11 +440,10 @@ class MmuModel:
             self.bump("copies_refused")
             self.bump("refused_" + reason)
             if frame.cut_through and cell > 0:
-                # A refused cut-through copy is sent cut short, and stays charged for the refused cell and every
-                # later one until its last beat
+                # A refused cut-through copy is sent cut short, and stays charged until its last beat. The caller
+                # charges it the refused cell once the cell's other copies are decided.
                 copy.expected = bytes(frame.data[: cell * CELL_BYTES])
                 copy.abort = True
-                self._charge_refused(frame, copy, cycle)
                 return True
             if copy.charge is not None:
                 self.accounts.give_back(copy.charge, cycle, early=True)

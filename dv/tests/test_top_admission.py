@@ -1,5 +1,6 @@
 # Admission: colours, ingress limits, refused copies, returned charges, discards and backlog
 
+import itertools
 import sys
 from pathlib import Path
 
@@ -9,7 +10,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import queue_of  # noqa: E402
-from model.geometry import CELL_BYTES  # noqa: E402
+from model.geometry import BEATS_PER_CELL, CELL_BYTES  # noqa: E402
 from tb.admission import (  # noqa: E402
     apply_settings,
     check_accounts,
@@ -313,6 +314,69 @@ async def backlog_storm(dut):
     await check_idle_accounts(env)
 
 
+@cocotb.test()
+async def refused_cut_through_stored_cells(dut):
+    env = TopEnv(dut, watchdog=200_000)
+    await env.start()
+    forwarding = env.forwarding
+    port = 0
+    filler_src = 1
+    cut_src = 2
+    class_id = 3
+    queue = queue_of(port, class_id)
+    fillers = 96
+    cells = 12
+
+    # Best effort with alpha 1 in a pool of 200, so the queue takes cells while Q < 100
+    await apply_settings(env, settings_with(env, shared_size=200))
+    env.scheduler.enabled = True
+    hold_ports(env, [port])
+    env.log.info("%d one-cell frames from port %d to queue %d", fillers, filler_src, queue)
+    await send_all(env, [forwarding.unicast(filler_src, port, CELL_BYTES, class_id=class_id, color=GREEN)
+                         for _ in range(fillers)])
+
+    # The lone copy is refused partway, and no copy is left to admit the rest. Give the source one cell of beats
+    # every 128 cycles, so that the shared use in each compare has settled since the cell before and the model
+    # decides every cell exactly.
+    env.sources[cut_src].set_pause_generator(itertools.cycle([False] * BEATS_PER_CELL + [True] * 120))
+    env.log.info("cut-through frame of %d cells from port %d to queue %d alone", cells, cut_src, queue)
+    spec = forwarding.unicast(cut_src, port, cells * CELL_BYTES - 5, class_id=class_id, color=GREEN,
+                              cut_through=True)
+    await send_all(env, [spec], limit=20_000)
+    env.sources[cut_src].clear_pause_generator()
+    await env.cycles(200)
+    copies = [copy for copy in refused(env) if copy.frame.user.stream == spec.stream]
+    env.log.info("model: %s", env.model.frame_story(spec.stream))
+    if len(copies) != 1 or not copies[0].frame.cut_through:
+        env.fail(f"cut-through copy not refused partway for sure: {[copy.describe() for copy in copies]}")
+    refused_cell = copies[0].refused_cell
+    stored = fillers + refused_cell
+    env.log.info("copy refused at cell %d, %d cells stored in all", refused_cell, stored)
+
+    # The copy pays for the cells that were stored, and no more
+    await check_accounts(env, queues=[queue])
+    depth = await register(env, "DEPTH", queue)
+    shared = await register(env, "SHARED_USE") & 0xFFFF
+    uncharged = await register(env, "UNCHARGED_PAGES") & 0xFFFF
+    allocated = env.allocated_pages()
+    band = env.model.depth(queue)
+    env.log.info("copy queued: DEPTH %d, SHARED_USE %d, UNCHARGED_PAGES %d, %d pages allocated, model DEPTH %d to %d",
+                 depth, shared, uncharged, allocated, band.low, band.high)
+    assert band.low == band.high == stored, f"model DEPTH {band.low} to {band.high}, {stored} cells stored"
+    assert allocated == stored, f"{allocated} pages allocated for {stored} admitted cells"
+    assert depth == stored, f"DEPTH {depth} with {stored} cells stored"
+    assert shared == stored, f"SHARED_USE {shared} with {stored} cells stored"
+    assert uncharged == 0, f"UNCHARGED_PAGES {uncharged} with every stored page charged"
+
+    # The copy leaves cut short, and every account returns to zero
+    hold_ports(env, [])
+    await env.drain(limit=60_000)
+    await check_idle_accounts(env)
+    sent = [d for d in env.model.deliveries if d.copy is copies[0]]
+    assert sent and sent[0].abort and sent[0].length == refused_cell * CELL_BYTES, "refused copy not sent cut short"
+    env.log.info("refused copy sent with %d bytes and abort", sent[0].length)
+
+
 @pytest.mark.parametrize("which", ["small"])
 def test_top_red_frames(which):
     run_top(which, __file__, "red_frames")
@@ -346,3 +410,8 @@ def test_top_discard_mid_frame(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_backlog_storm(which):
     run_top(which, __file__, "backlog_storm")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_refused_cut_through_stored_cells(which):
+    run_top(which, __file__, "refused_cut_through_stored_cells")
