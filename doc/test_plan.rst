@@ -258,6 +258,15 @@ Tests
      - DR-8
      - small
      - 84461
+   * - ``test_top_core_reset_releasing_frames``
+     - Core resets while short unicast and multicast frames are sent and
+       released: a pulse between two rising edges, then 2 to 7 cycles, then
+       a pulse again. The first register reads after each reset must find
+       every page free and every account at zero, no assertion may fail, and
+       the traffic after the last reset is checked by the model.
+     - none
+     - small
+     - 299670
    * - ``test_top_apb_reset``
      - APB resets alone in mid-traffic. The datapath and ``o_irq`` carry on,
        and later accesses complete.

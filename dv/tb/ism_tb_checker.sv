@@ -90,13 +90,15 @@ module ism_tb_checker
     if (!i_rst_n && reset_edges_r != 2'd3) reset_edges_r <= reset_edges_r + 2'd1;
   end
 
-  // The core reset takes effect at the first edge with the input low and releases two edges later
-  always_ff @(posedge i_clk) begin
-    sync_r <= i_rst_n ? {sync_r[0], 1'b1} : 2'b00;
+  // The core reset asserts at once, as the synchronizer does, so a pulse between two edges is seen, and releases
+  // two edges later
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
     if (!i_rst_n) begin
+      sync_r <= 2'b00;
       edge_r <= '0;
-    end else if (edge_r != '1) begin
-      edge_r <= edge_r + 6'd1;
+    end else begin
+      sync_r <= {sync_r[0], 1'b1};
+      if (edge_r != '1) edge_r <= edge_r + 6'd1;
     end
   end
 

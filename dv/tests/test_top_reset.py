@@ -5,12 +5,14 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from model.geometry import CELL_BYTES  # noqa: E402
+from tb.admission import check_idle_accounts, register  # noqa: E402
 from tb.bench import run_top  # noqa: E402
-from tb.env import TopEnv  # noqa: E402
+from tb.env import CLOCK_PS, CLOSED_EDGES, TopEnv  # noqa: E402
 from tb.traffic import GREEN, YELLOW  # noqa: E402
 
 EARLIEST_EDGE = 19
@@ -74,6 +76,82 @@ async def core_reset_short_pulse(dut):
     await resets_in_traffic(dut, [2, 1, 1, 2])
 
 
+def releasing_traffic(env, frames):
+    """Short frames, half of them multicast, so that copies end and frames are released in most cycles."""
+    rng = env.rng
+    forwarding = env.forwarding
+    ports = env.geometry.num_ports
+    for _ in range(frames):
+        src = rng.randrange(ports)
+        port_map = forwarding.random_map(0.5)
+        env.send(forwarding.frame(src, port_map, rng.randint(1, 10 * CELL_BYTES), class_id=rng.randrange(8),
+                                  color=GREEN, cut_through=rng.random() < 0.3))
+
+
+async def pulse_core_reset(env, length):
+    """Drop i_rst_n for a number of cycles from a falling edge, or for 0 cycles for a pulse between two rising
+    edges, and wait until the ports open."""
+    dut = env.dut
+    if length:
+        await FallingEdge(dut.i_clk)
+    else:
+        await RisingEdge(dut.i_clk)
+        await Timer(CLOCK_PS // 6, unit="ps")
+    env.flush_sinks()
+    dut.i_rst_n.value = 0
+    env.model.reset()
+    env.scheduler.reset()
+    for source in env.sources:
+        source.clear()
+    if length:
+        await ClockCycles(dut.i_clk, length)
+        await FallingEdge(dut.i_clk)
+    else:
+        await Timer(CLOCK_PS // 3, unit="ps")
+    env.flush_sinks()
+    env.model.reset()
+    dut.i_rst_n.value = 1
+    env.release_cycle = env.cycle() + 1
+    env.first_beat = {}
+
+    # The synchronizer can add a cycle when the input moves away from the edge
+    await ClockCycles(dut.i_clk, CLOSED_EDGES + (0 if length else 1))
+
+
+@cocotb.test()
+async def core_reset_releasing_frames(dut):
+    env = TopEnv(dut, watchdog=400_000)
+    await env.start()
+    ports = env.geometry.num_ports
+    pages = env.geometry.num_pages
+    rng = env.rng
+    env.scheduler.enabled = True
+
+    for length in [0, 2, 3, 4, 5, 6, 7, 0]:
+        # Reset while copies end and their frames are released
+        releasing_traffic(env, 12 * ports)
+        await env.cycles(rng.randint(200, 700))
+        pulse = "a pulse shorter than a cycle" if length == 0 else f"{length} cycles"
+        env.log.info("core reset of %s at cycle %d with %d frames delivered", pulse, env.cycle(),
+                     env.model.stats.get("delivered", 0))
+        await pulse_core_reset(env, length)
+
+        # The first register accesses after the initialization find every account at zero
+        free = await register(env, "FREE_PAGES")
+        uncharged = await register(env, "UNCHARGED_PAGES") & 0xFFFF
+        shared = await register(env, "SHARED_USE") & 0xFFFF
+        reserved = await register(env, "RESERVED_USE") & 0xFFFF
+        env.log.info("after the reset: FREE_PAGES %d, UNCHARGED_PAGES %d, SHARED_USE %d, RESERVED_USE %d", free,
+                     uncharged, shared, reserved)
+        assert (free, uncharged, shared, reserved) == (pages, 0, 0, 0), "accounts not cleared by the reset"
+
+    # Traffic after the last reset is checked by the model, and every account returns to zero
+    releasing_traffic(env, 8 * ports)
+    await env.drain(limit=200_000)
+    await check_idle_accounts(env)
+    env.log.info("traffic after the resets drained: %s", env.model.stats)
+
+
 @cocotb.test()
 async def apb_reset_mid_traffic(dut):
     env = TopEnv(dut, watchdog=300_000)
@@ -130,6 +208,11 @@ def test_top_core_reset(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_core_reset_short_pulse(which):
     run_top(which, __file__, "core_reset_short_pulse")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_core_reset_releasing_frames(which):
+    run_top(which, __file__, "core_reset_releasing_frames")
 
 
 @pytest.mark.parametrize("which", ["small"])
