@@ -522,6 +522,17 @@ Tests
      - R5-3
      - small
      - 152075
+   * - ``test_top_refused_copy_granted_last``
+     - A 40-cell cut-through frame to two best-effort queues that hold 25
+       and 10 one-cell frames, with ``SHARED_SIZE`` 75 and one cell every 128
+       cycles, so that the copies are refused at cells 5 and 10 before their
+       grants. The copy refused later is sent first and the other one next,
+       both while the writer runs. No walker may free a page, and once the
+       writer ends every page must be free and ``AUDIT_ALLOCATED`` and every
+       account zero.
+     - none
+     - small
+     - 163212
    * - ``test_top_head_page_reuse``
      - Pairs of frames from one port. Frame A is a cut-through frame with a
        ``tkeep`` hole in cell 2, whose one copy (lone) or two copies end with

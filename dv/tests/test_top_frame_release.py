@@ -1,5 +1,6 @@
 # Frame release around the writer's end, lone walkers cut by admission and head pages taken again
 
+import itertools
 import sys
 from pathlib import Path
 
@@ -11,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import queue_of  # noqa: E402
 from model.geometry import BEATS_PER_CELL, CELL_BYTES, cells_of  # noqa: E402
 from model.mmu import FLUSH_EFFECT_CYCLES  # noqa: E402
-from tb.admission import apply_settings, hold_ports, register, settings_with  # noqa: E402
+from tb.admission import apply_settings, check_idle_accounts, hold_ports, register, settings_with  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.errors import ErrorsEnv  # noqa: E402
 from tb.flush import check_flushed, wait_flush, write_flush  # noqa: E402
@@ -203,6 +204,11 @@ CUT_VARIANTS = (("fast writer, slow reader", 1.0, 0.3), ("slow writer, fast read
                 ("writer and reader at full rate", 1.0, 1.0))
 REUSE_FRAMES = 80
 
+# Two copies refused at different cells before their grants
+REFUSED_SHARED_SIZE = 75
+REFUSED_FILLERS = (25, 10)
+REFUSED_CELLS = 40
+
 # Head page of a frame released by its writer taken by a two-copy multicast frame
 HEAD_A_CELLS = 24
 HEAD_FINISH_MARGIN = 64
@@ -324,6 +330,82 @@ async def refused_lone_walker(dut):
     env.finish()
 
 
+@cocotb.test()
+async def refused_copy_granted_last(dut):
+    env = ErrorsEnv(dut, watchdog=400_000)
+    await env.start()
+    src, filler_src = 0, 3
+    first, second = 1, 2
+    first_queue = queue_of(first, CUT_CLASS)
+    second_queue = queue_of(second, CUT_CLASS)
+    env.scheduler.enabled = True
+    hold_ports(env, [first, second])
+
+    # With S = 75 and alpha 1, queues holding 25 and 10 cells refuse the frame's copies at cells 5 and 10
+    await apply_settings(env, settings_with(env, shared_size=REFUSED_SHARED_SIZE))
+    for port, count in ((first, REFUSED_FILLERS[0]), (second, REFUSED_FILLERS[1])):
+        for _ in range(count):
+            env.send(env.forwarding.unicast(filler_src, port, CELL_BYTES, class_id=CUT_CLASS))
+    await env.wait_for(env.sources_idle, 20_000, "one-cell frames sent")
+    await env.cycles(200)
+
+    # One cell every 128 cycles keeps each decision exact and the writer running long after both refusals
+    env.log.info("cut-through frame of %d cells from port %d to ports %d and %d", REFUSED_CELLS, src, first, second)
+    spec = env.forwarding.frame(src, 1 << first | 1 << second, REFUSED_CELLS * CELL_BYTES - 5, class_id=CUT_CLASS,
+                                cut_through=True)
+    alloc_mark = len(env.pages.alloc_log)
+    free_mark = len(env.pages.free_log)
+    walk_mark = len(env.pages.walks)
+    env.sources[src].set_pause_generator(itertools.cycle([False] * BEATS_PER_CELL + [True] * 120))
+    env.send(spec)
+
+    def refused_copies():
+        return {copy.port: copy for copy in env.model.refused if copy.frame.user.stream == spec.stream}
+
+    await env.wait_for(lambda: len(refused_copies()) == 2, 20_000, "both copies refused")
+    await env.cycles(64)
+    cells = {port: copy.refused_cell for port, copy in refused_copies().items()}
+    env.log.info("copies refused at cells %s", cells)
+    if not 1 < cells[first] < cells[second]:
+        env.fail(f"copies refused at cells {cells}, not first on port {first} and later on port {second}")
+    frame = env.model.rx[src]
+    if frame is None or frame.user.stream != spec.stream:
+        env.fail("the writer ended before the copies were sent")
+
+    # The copy refused later goes first, then the other one while the writer still runs
+    ends = {}
+    env.tx_listeners.append(lambda delivery: delivery.copy.frame is frame and ends.setdefault(delivery.copy.port,
+                                                                                             delivery))
+    for port, held in ((second, [first]), (first, [])):
+        hold_ports(env, held)
+        await env.wait_for(lambda: port in ends, 20_000, f"copy on port {port} sent")
+        walks = [walk for walk in env.pages.walks[walk_mark:] if walk.port == port and walk.stream == spec.stream]
+        delivery = ends[port]
+        env.log.info("copy on port %d granted at cycle %s with the bound flag %s, %d bytes sent with abort %d", port,
+                     walks[0].cycle if walks else None, walks[0].bound if walks else None, delivery.length,
+                     delivery.abort)
+        if len(walks) != 1 or not walks[0].bound or env.model.rx[src] is not frame:
+            env.fail(f"the copy on port {port} was not granted and sent while the writer was active")
+        if not delivery.abort or delivery.length != cells[port] * CELL_BYTES:
+            env.fail(f"the copy on port {port} left with {delivery.length} bytes, abort {int(delivery.abort)}")
+
+    # The frame is released whole once the writer ends, so no walker frees a page and every page returns
+    await env.wait_for(env.sources_idle, 20_000, "rest of the frame taken")
+    env.sources[src].clear_pause_generator()
+    left = await wait_free(env)
+    env.catch_up()
+    pages = {page for _, page in env.pages.alloc_log[alloc_mark:]}
+    by_walker = [page for _, source, page in env.pages.free_log[free_mark:] if source in (first, second)
+                 and page in pages]
+    env.log.info("%d pages stored for the frame, %d freed by walkers, %d still allocated", len(pages),
+                 len(by_walker), left)
+    if by_walker:
+        env.defer(f"walkers of copies cut by admission freed pages {sorted(hex(page) for page in by_walker)}")
+    await env.check_pages("frame with both copies refused", 0)
+    await check_idle_accounts(env)
+    env.finish()
+
+
 def gap_frame(env, src, port_map, cells, bad_cell, class_id):
     """Cut-through frame with a tkeep hole in a full beat of one cell, which aborts every copy there."""
     length = cells * CELL_BYTES - 7
@@ -433,6 +515,11 @@ def test_top_flush_around_writer_end(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_refused_lone_walker(which):
     run_top(which, __file__, "refused_lone_walker")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_refused_copy_granted_last(which):
+    run_top(which, __file__, "refused_copy_granted_last")
 
 
 @pytest.mark.parametrize("which", ["small"])
