@@ -815,6 +815,18 @@ Tests
      - DR-6
      - small
      - 785106
+   * - ``test_top_automatic_sweep_late_pages``
+     - With ``SWEEP_AUTO`` set, 20 lone cut-through frames of 1,500 to
+       3,000 bytes each have their first link written with a double-bit
+       error, with the source giving one cell every 10 to 48 cycles or a
+       beat in 15% to 40% of cycles, so that the writer still stores when
+       the walk stops and the block starts its sweep. Once each sweep is
+       done, every page must be free and ``AUDIT_ALLOCATED``,
+       ``UNCHARGED_PAGES`` and ``SHARED_USE`` must read zero. The block starts
+       the sweeps, so the page ledger is not used here.
+     - none
+     - small
+     - 917945
    * - ``test_top_sweep_blocked``
      - A sweep with a timeout of 3,000 cycles while an old-epoch frame waits
        on a queue that is not served ends blocked (``SWEEP_STATUS.BLOCKED``,

@@ -1,5 +1,6 @@
 # Leak sweep: under multicast traffic with slow reclaim, blocked by an old frame, and after a core reset
 
+import itertools
 import sys
 from pathlib import Path
 
@@ -8,12 +9,18 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from tb.admission import hold_ports  # noqa: E402
+from model.geometry import BEATS_PER_CELL  # noqa: E402
+from model.pages import Injection  # noqa: E402
+from tb.admission import check_idle_accounts, hold_ports  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.errors import COUNTER_DELAY, ErrorsEnv  # noqa: E402
 
 SLOW_RECLAIM = 255
 SHORT_TIMEOUT = 3_000
+
+# Cycles per cell of the broken frame's source, then shares of cycles with a beat offered
+CELL_PERIODS = (10, 12, 14, 15, 16, 17, 18, 20, 22, 24, 28, 32, 40, 48)
+BEAT_SHARES = (0.15, 0.2, 0.25, 0.3, 0.35, 0.4)
 
 
 async def leak(env, label, src, destinations, cells, at, held=()):
@@ -143,6 +150,88 @@ async def sweep_after_reset(dut):
     env.finish()
 
 
+async def pages_back(env, label, limit=SHORT_TIMEOUT):
+    """Wait for every page to be free, then read the page and account registers. Return the faults found."""
+    total = env.geometry.num_pages
+    waited = 0
+    while env.free_count() != total and waited < limit:
+        await env.cycles(32)
+        waited += 32
+    await env.cycles(COUNTER_DELAY)
+    readings = {name: await env.read(name) & 0xFFFF for name in ("AUDIT_ALLOCATED", "UNCHARGED_PAGES", "SHARED_USE")}
+    readings["allocated"] = env.allocated_pages()
+    env.log.info("%s: %s", label, readings)
+    return {name: value for name, value in readings.items() if value}
+
+
+@cocotb.test()
+async def automatic_sweep_late_pages(dut):
+    env = ErrorsEnv(dut, watchdog=2_000_000)
+
+    # The block starts each sweep by itself, which the page ledger cannot follow, so the pages are checked at the
+    # registers and the free count instead
+    env.catch_up = lambda: None
+    await env.start()
+    await env.setting("SCRUB_INTERVAL", 0)
+    await env.write("SWEEP_AUTO", 1)
+    env.scheduler.enabled = True
+    rng = env.rng
+    src, dest = 1, 4
+    paces = [("cell", period) for period in CELL_PERIODS] + [("share", share) for share in BEAT_SHARES]
+
+    for round_number, (kind, pace) in enumerate(paces):
+        # A lone cut-through frame whose first link is written with a double-bit error
+        length = rng.randint(1500, 3000)
+        label = f"round {round_number}"
+        spec = env.forwarding.unicast(src, dest, length, class_id=2, cut_through=True)
+        await env.clear_irqs()
+        injection = Injection("chain", True)
+        await env.arm(injection)
+        env.model.break_chain(spec.stream, (length + 63) // 64, 1)
+        if kind == "cell":
+            env.sources[src].set_pause_generator(itertools.cycle([False] * BEATS_PER_CELL
+                                                                 + [True] * (pace - BEATS_PER_CELL)))
+            pacing = f"one cell every {pace} cycles"
+        else:
+            env.set_ingress_gaps(pace, [src])
+            pacing = f"a beat in {pace:.0%} of cycles"
+        env.log.info("%s: lone cut-through frame of %d bytes to port %d, %s", label, length, dest, pacing)
+        env.send(spec)
+
+        # The walk stops on the link and the block sweeps while the writer still stores
+        await env.wait_for(env.sources_idle, 40_000, f"{label}: frame sent")
+        env.set_ingress_gaps(1.0, [src])
+        await env.wait_fired(injection)
+        await env.wait_settled(20_000)
+        env.flush_sinks()
+        start = env.cycle()
+        while (status := await env.fields("SWEEP_STATUS"))["BUSY"]:
+            if env.cycle() - start > 40_000:
+                env.fail(f"{label}: sweep still busy after 40000 cycles")
+            await env.cycles(128)
+        seen = await env.irqs()
+        env.log.info("%s: SWEEP_STATUS %s, interrupts %s", label, status, sorted(seen))
+        if not {"WALK_UNCORRECTABLE", "SWEEP_DONE"} <= seen:
+            env.defer(f"{label}: interrupts {sorted(seen)} after the broken walk, no automatic sweep done")
+
+        # Every page of the broken frame is back once the sweep is done
+        faults = await pages_back(env, f"{label}, after the automatic sweep")
+        if faults:
+            env.defer(f"{label}: with {pacing}, the automatic sweep left {faults}")
+
+            # Sweep again by hand, so that the next round starts clean
+            await env.write("SWEEP_CTRL", 1)
+            while (await env.fields("SWEEP_STATUS"))["BUSY"]:
+                await env.cycles(128)
+            left = await pages_back(env, f"{label}, after a sweep by hand")
+            if left:
+                env.fail(f"{label}: a sweep by hand left {left}")
+
+    await env.drain(limit=60_000)
+    await check_idle_accounts(env)
+    env.finish()
+
+
 @pytest.mark.parametrize("which", ["small"])
 def test_top_sweep_under_multicast(which):
     run_top(which, __file__, "sweep_under_multicast")
@@ -156,3 +245,8 @@ def test_top_sweep_blocked(which):
 @pytest.mark.parametrize("which", ["small"])
 def test_top_sweep_after_reset(which):
     run_top(which, __file__, "sweep_after_reset")
+
+
+@pytest.mark.parametrize("which", ["small"])
+def test_top_automatic_sweep_late_pages(which):
+    run_top(which, __file__, "automatic_sweep_late_pages")
