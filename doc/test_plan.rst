@@ -258,6 +258,15 @@ Tests
      - DR-8
      - small
      - 84461
+   * - ``test_top_core_reset_releasing_frames``
+     - Core resets while short unicast and multicast frames are sent and
+       released: a pulse between two rising edges, then 2 to 7 cycles, then
+       a pulse again. The first register reads after each reset must find
+       every page free and every account at zero, no assertion may fail, and
+       the traffic after the last reset is checked by the model.
+     - none
+     - small
+     - 299670
    * - ``test_top_apb_reset``
      - APB resets alone in mid-traffic. The datapath and ``o_irq`` carry on,
        and later accesses complete.
@@ -353,6 +362,15 @@ Tests
      - DR-3 (charges), R2-3 (partly), R3-1
      - small
      - 948218
+   * - ``test_top_refused_cut_through_stored_cells``
+     - A 12-cell cut-through frame to one best-effort queue that holds 96
+       one-cell frames, with ``SHARED_SIZE`` 200 and alpha 1, one cell every
+       128 cycles. The lone copy is refused at cell 4 and no later cell is
+       stored, so ``DEPTH`` and ``SHARED_USE`` must read 100 and
+       ``INGRESS_SHARED`` the 4 stored cells while the copy waits.
+     - DR-3 (charges)
+     - small
+     - 383412
    * - ``test_top_charges_returned``
      - Random unicast, multicast and cut-through frames of every class and
        colour, some with the error bit, with reservations, a pool of 1,536
@@ -504,6 +522,17 @@ Tests
      - R5-3
      - small
      - 152075
+   * - ``test_top_refused_copy_granted_last``
+     - A 40-cell cut-through frame to two best-effort queues that hold 25
+       and 10 one-cell frames, with ``SHARED_SIZE`` 75 and one cell every 128
+       cycles, so that the copies are refused at cells 5 and 10 before their
+       grants. The copy refused later is sent first and the other one next,
+       both while the writer runs. No walker may free a page, and once the
+       writer ends every page must be free and ``AUDIT_ALLOCATED`` and every
+       account zero.
+     - none
+     - small
+     - 163212
    * - ``test_top_head_page_reuse``
      - Pairs of frames from one port. Frame A is a cut-through frame with a
        ``tkeep`` hole in cell 2, whose one copy (lone) or two copies end with
@@ -786,6 +815,18 @@ Tests
      - DR-6
      - small
      - 785106
+   * - ``test_top_automatic_sweep_late_pages``
+     - With ``SWEEP_AUTO`` set, 20 lone cut-through frames of 1,500 to
+       3,000 bytes each have their first link written with a double-bit
+       error, with the source giving one cell every 10 to 48 cycles or a
+       beat in 15% to 40% of cycles, so that the writer still stores when
+       the walk stops and the block starts its sweep. Once each sweep is
+       done, every page must be free and ``AUDIT_ALLOCATED``,
+       ``UNCHARGED_PAGES`` and ``SHARED_USE`` must read zero. The block starts
+       the sweeps, so the page ledger is not used here.
+     - none
+     - small
+     - 917945
    * - ``test_top_sweep_blocked``
      - A sweep with a timeout of 3,000 cycles while an old-epoch frame waits
        on a queue that is not served ends blocked (``SWEEP_STATUS.BLOCKED``,
