@@ -221,6 +221,7 @@ module ism_egress_stream
   logic                         at_last_beat;
   logic                         more_cells;
   logic                         load_ok;
+  logic                         last_taken;
   logic                         beat_emit;
   logic                         beat_filler;
   logic                         beat_last;
@@ -269,6 +270,7 @@ module ism_egress_stream
   assign more_cells = (out_cell_r + cell_count_t'(1)) < i_walk_commit;
 
   assign load_ok = !tx_valid_r || i_tx_tready;
+  assign last_taken = tx_valid_r && i_tx_tready && tx_last_r;
 
   always_comb begin
     beat_emit   = 1'b0;
@@ -335,8 +337,10 @@ module ism_egress_stream
       end
     end
 
-    // Count frames between grant and last beat
-    frames_nxt = frames_r + FRAMES_W'(i_walk_start) - FRAMES_W'(beat_emit && beat_last);
+    // Count frames from the grant until their last beat is taken. A frame whose last beat waits in
+    // the output register still owes its return, and the one-bit walk tag names it only while at
+    // most two frames are counted.
+    frames_nxt = frames_r + FRAMES_W'(i_walk_start) - FRAMES_W'(last_taken);
   end
 
   always_ff @(posedge i_clk) begin
@@ -379,7 +383,7 @@ module ism_egress_stream
   assign o_tx_tlast = tx_last_r;
   assign o_tx_tuser = tx_user_r;
 
-  assign o_return_valid = tx_valid_r && i_tx_tready && tx_last_r && !tx_owed_r;
+  assign o_return_valid = last_taken && !tx_owed_r;
   assign o_return = tx_charge_r;
   assign o_return_tag = tx_tag_r;
 
@@ -417,6 +421,12 @@ module ism_egress_stream
   a_frames_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) frames_r <= FRAMES_W'(2))
   else $error("%m: more than two frames in the stream");
+
+  // A walk may start only when at most one older frame still owes its return
+  a_start_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_walk_start |-> frames_r <= FRAMES_W'(1))
+  else $error("%m: walk started while two frames owe their returns");
 
   // Egress stream
   a_tx_held :

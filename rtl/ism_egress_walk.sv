@@ -965,6 +965,22 @@ module ism_egress_walk
   else $error("%m: walk started with a free of the last walk still waiting");
 
 
+  // Take one charge return per walk
+  logic return_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || walk_start) begin
+      return_seen_r <= 1'b0;
+    end else if (i_return_taken) begin
+      return_seen_r <= 1'b1;
+    end
+  end
+
+  a_one_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_return_taken |-> !return_seen_r)
+  else $error("%m: second charge return taken by one walk");
+
   a_held_freed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) walk_start |-> held_r == '0)
   else $error("%m: walk started with %0d held pages not freed", held_r);

@@ -268,6 +268,8 @@ class Env:
         self.broken_ends = {"filler": 0, "stored": 0}
         self.returns = 0
         self.cuts = 0
+        self.held_balance = 0
+        self.held_reports = 0
 
     def random_foreign_page(self):
         while True:
@@ -408,6 +410,8 @@ class Env:
         frame = self.walk_frame
         progress = False
 
+        self.check_held()
+
         if int(dut.o_read_valid.value) and self.read_ready:
             self.on_read(int(dut.o_read_page.value), int(dut.o_read_prio.value))
             progress = True
@@ -460,6 +464,31 @@ class Env:
                 self.gap_left = self.rng.randrange(self.grant_gap + 1)
         if self.walk_frame is not None and idle and self.walk_frame.grant_cycle < self.cycle:
             self.fail("walker idle during a walk")
+
+    def check_held(self):
+        """A lone walker reports the pages it still holds at its own charge return, and no other."""
+        dut = self.dut
+        if int(dut.o_held_free.value):
+            self.held_balance -= 1
+        frame = self.walk_frame
+        taken = int(dut.o_tx_tvalid.value) and self.tx_ready and int(dut.o_tx_tlast.value)
+        own = bool(taken and int(dut.o_return_valid.value) and frame is not None and self.tx_queue
+                   and self.tx_queue[0] is frame)
+        expected = 0
+        if own and frame.lone and frame.error_cell is None:
+            # Pages not yet taken by the allocator before this cycle, the head of a shared frame aside
+            expected = frame.sent_cells - frame.next_free + (0 if frame.shared else 1)
+        reported = int(dut.o_held_valid.value)
+        pages = int(dut.o_held_pages.value) if reported else 0
+        if reported and not own:
+            sending = self.tx_queue[0].number if self.tx_queue else None
+            walking = frame.number if frame is not None else None
+            self.fail(f"held pages reported at the return of frame {sending} during the walk of frame {walking}")
+        if pages != expected:
+            self.fail(f"frame {frame.number}: {pages} held pages reported at its return, expected {expected}")
+        if reported:
+            self.held_balance += pages
+            self.held_reports += 1
 
     def describe(self):
         parts = []
@@ -721,11 +750,15 @@ class Env:
             self.cycle += 1
             self.drive()
             await ReadOnly()
+            self.check_held()
             for name in ("o_read_valid", "o_link_valid", "o_free_valid", "o_finish_valid", "o_tx_tvalid"):
                 if int(getattr(dut, name).value):
                     self.fail(f"{name} high after the last frame")
-            if not int(dut.o_idle.value):
+            # The walker stays busy in the cycle that reports its last held free
+            if not int(dut.o_idle.value) and not int(dut.o_held_free.value):
                 self.fail("walker not idle after the last frame")
+        if self.held_balance != 0:
+            self.fail(f"{self.held_balance} held pages reported and never freed")
 
 
 class FrameMaker:
@@ -911,6 +944,43 @@ async def uncorrectable_link_filler(dut):
                   fillers, env.broken_ends["stored"])
     if fillers == 0:
         raise CheckError("no broken chain ended on a filler beat")
+
+
+@cocotb.test()
+async def held_return_behind_last_beat(dut):
+    """A long frame's last beat waits on tready while two short lone frames follow it."""
+
+    def frames(maker):
+        rng = maker.rng
+        result = []
+        for _ in range(30):
+            long_options = dict(shared=rng.random() < 0.3, lone=True, hold_last=True)
+            result.append(maker.make(rng.randint(2, 6) * CELL_BYTES - rng.randrange(CELL_BYTES), **long_options))
+            for _ in range(2):
+                result.append(maker.make(rng.randint(1, CELL_BYTES), shared=rng.random() < 0.3, lone=True))
+        return result
+
+    hold = {"frame": None, "since": 0}
+
+    def tready(env):
+        # Hold a long frame's last beat until the walk two frames on starts, or 40 cycles at most
+        if not env.tx_queue:
+            return True
+        frame = env.tx_queue[0]
+        if not getattr(frame, "hold_last", False) or len(frame.beats) != -(-frame.sent_length // BEAT_BYTES) - 1:
+            return True
+        if hold["frame"] is not frame:
+            hold.update(frame=frame, since=env.cycle)
+        later = env.walk_frame
+        if later is not None and later.number >= frame.number + 2 and later.grant_cycle < env.cycle - 1:
+            return True
+        return env.cycle - hold["since"] >= 40
+
+    env = await start(dut, "held_return_behind_last_beat", frames, p_read=1.0, p_link=1.0, p_free=0.3,
+                      grant_gap=0, tready=tready)
+    dut._log.info("%d held-page reports, all at their own walk's return", env.held_reports)
+    if env.held_reports == 0:
+        raise CheckError("no lone walker held pages at its return")
 
 
 @cocotb.test()
