@@ -220,6 +220,7 @@ module ism_egress_stream
   logic                         sel_owed;
   logic                         at_last_beat;
   logic                         more_cells;
+  logic                         early_beat;
   logic                         load_ok;
   logic                         last_taken;
   logic                         beat_emit;
@@ -269,6 +270,10 @@ module ism_egress_stream
   // not its last once the writer has committed the next one.
   assign more_cells = (out_cell_r + cell_count_t'(1)) < i_walk_commit;
 
+  // Send a beat of such a frame ahead of the next commit when it cannot end the frame. An abort or
+  // a cut ends a copy with a whole cell, and the head cell of a cut-through frame is never its last.
+  assign early_beat = (out_beat_r != BEAT_IDX_W'(BEATS_PER_CELL - 1)) && (out_cell_r == '0);
+
   assign load_ok = !tx_valid_r || i_tx_tready;
   assign last_taken = tx_valid_r && i_tx_tready && tx_last_r;
 
@@ -288,7 +293,7 @@ module ism_egress_stream
       beat_last   = 1'b1;
       beat_abort  = 1'b1;
       pop         = load_ok && head_mine;
-    end else if (head_mine && (sel_end_known || more_cells)) begin
+    end else if (head_mine && (sel_end_known || more_cells || early_beat)) begin
       beat_emit  = load_ok;
       beat_last  = sel_end_known && at_last_beat;
       beat_abort = beat_last && sel_writer_aborted;

@@ -999,6 +999,34 @@ async def first_beat_latency(dut):
         raise CheckError(f"first beat after {max(latencies)} cycles")
 
 
+@cocotb.test()
+async def cut_through_first_beat(dut):
+    """A cut-through copy starts its head cell within the first-beat limit while its writer stalls."""
+
+    def frames(maker):
+        rng = maker.rng
+        result = []
+        for _ in range(24):
+            length = rng.randint(CELL_BYTES + 1, 6 * CELL_BYTES)
+            options = dict(cut_through=True, lone=rng.random() < 0.5)
+            pick = rng.random()
+            if pick < 0.25:
+                options.update(abort_at=rng.randint(1, cells_of(length) - 1))
+            elif pick < 0.5:
+                options.update(cut_at=rng.randint(1, cells_of(length) - 1))
+            result.append(maker.make(length, **options))
+        return result
+
+    # The writer commits each later cell up to 120 cycles after the one before
+    env = await start(dut, "cut_through_first_beat", frames, p_read=1.0, tready=lambda env: True,
+                      grant_gap=6, wait_tx_before_grant=True, writer_gap=120)
+    latencies = [frame.first_beat_cycle - frame.grant_cycle for frame in env.frames]
+    dut._log.info("grant to first beat of a cut-through copy: min %d, max %d cycles (target below %d)",
+                  min(latencies), max(latencies), FIRST_BEAT_TARGET)
+    if max(latencies) >= FIRST_BEAT_TARGET:
+        raise CheckError(f"first beat after {max(latencies)} cycles")
+
+
 async def line_rate(dut, length, paced):
     def frames(maker):
         return [maker.make(length, **random_sharing(maker, {})) for _ in range(120)]
