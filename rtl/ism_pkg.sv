@@ -213,11 +213,13 @@ package ism_pkg;
     logic   bound;
   } walk_t;
 
-  // Cut-through writer state published per ingress port, with the copies refused so far
+  // Cut-through writer state published per ingress port, with the copies refused so far. Until
+  // last_placed is set, every committed cell is full and not the frame's last.
   typedef struct packed {
     logic                        active;
     page_t                       head;
     cell_count_t                 committed;
+    logic                        last_placed;
     port_map_t                   cut;
     cell_count_t [NUM_PORTS-1:0] cut_cells;
     cell_count_t [NUM_PORTS-1:0] cut_ingress_cells;

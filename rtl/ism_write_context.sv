@@ -115,6 +115,8 @@ module ism_write_context
   page_t                       ws_head_nxt     [NUM_PORTS];
   cell_count_t                 ws_committed_r  [NUM_PORTS];
   cell_count_t                 ws_committed_nxt[NUM_PORTS];
+  logic        [NUM_PORTS-1:0] ws_last_r;
+  logic        [NUM_PORTS-1:0] ws_last_nxt;
   cell_count_t                 ct_cells_r      [NUM_PORTS];
   cell_count_t                 ct_cells_nxt    [NUM_PORTS];
   logic        [NUM_PORTS-1:0] end_armed_r;
@@ -266,6 +268,7 @@ module ism_write_context
     ws_active_nxt    = ws_active_r;
     ws_head_nxt      = ws_head_r;
     ws_committed_nxt = ws_committed_r;
+    ws_last_nxt      = ws_last_r;
     ct_cells_nxt     = ct_cells_r;
     end_armed_nxt    = end_armed_r;
     ct_queued_nxt    = ct_queued_r;
@@ -303,6 +306,7 @@ module ism_write_context
           ws_active_nxt[port]    = 1'b1;
           ws_head_nxt[port]      = i_update_page;
           ws_committed_nxt[port] = '0;
+          ws_last_nxt[port]      = 1'b0;
           ct_cells_nxt[port]     = CELL_COUNT_W'(1);
           ct_queued_nxt[port]    = 1'b0;
           cut_nxt[port]          = '0;
@@ -349,6 +353,7 @@ module ism_write_context
         // refused one is full, and a frame with no copy left stored nothing after it.
         if (i_update_ct_end) begin
           end_armed_nxt[port]   = 1'b1;
+          ws_last_nxt[port]     = 1'b1;
           end_aborted_nxt[port] = i_update_bad || i_update_empty || drop_r[port];
           if (i_update_bad || i_update_empty || drop_r[port]) begin
             end_length_nxt[port] = length_t'(ct_cells_r[port]) << CELL_SHIFT;
@@ -380,6 +385,7 @@ module ism_write_context
       o_writer_state[port].active            = ws_active_r[port];
       o_writer_state[port].head              = ws_head_r[port];
       o_writer_state[port].committed         = ws_committed_r[port];
+      o_writer_state[port].last_placed       = ws_last_r[port];
       o_writer_state[port].cut               = cut_r[port];
       o_writer_state[port].cut_cells         = cut_cells_r[port];
       o_writer_state[port].cut_ingress_cells = cut_ingress_r[port];
@@ -477,6 +483,7 @@ module ism_write_context
       drop_r        <= '0;
       ct_r          <= '0;
       ws_active_r   <= '0;
+      ws_last_r     <= '0;
       end_armed_r   <= '0;
       ct_queued_r   <= '0;
       end_mask_r    <= '0;
@@ -501,6 +508,7 @@ module ism_write_context
       end_valid_r    <= end_valid_nxt;
       pending_r      <= pending_nxt;
       ws_committed_r <= ws_committed_nxt;
+      ws_last_r      <= ws_last_nxt;
       ws_head_r      <= ws_head_nxt;
       ct_cells_r     <= ct_cells_nxt;
       cut_r          <= cut_nxt;
