@@ -84,6 +84,7 @@ module ism_egress
   stream_t     walk_stream;
   class_t      walk_class;
   cell_count_t walk_commit;
+  logic        walk_writer_open;
   port_t       walk_src_port;
   cell_count_t walk_ingress_cells;
   logic        walk_charge_cut;
@@ -141,6 +142,7 @@ module ism_egress
       .o_stream            (walk_stream),
       .o_class             (walk_class),
       .o_commit            (walk_commit),
+      .o_writer_open       (walk_writer_open),
       .o_src_port          (walk_src_port),
       .o_ingress_cells     (walk_ingress_cells),
       .o_charge_cut        (walk_charge_cut),
@@ -167,6 +169,7 @@ module ism_egress
       .i_walk_stream        (walk_stream),
       .i_walk_class         (walk_class),
       .i_walk_commit        (walk_commit),
+      .i_walk_writer_open   (walk_writer_open),
       .i_walk_src_port      (walk_src_port),
       .i_walk_ingress_cells (walk_ingress_cells),
       .i_walk_charge_cut    (walk_charge_cut),

@@ -18,6 +18,7 @@ module ism_egress_stream
     input stream_t     i_walk_stream,
     input class_t      i_walk_class,
     input cell_count_t i_walk_commit,
+    input logic        i_walk_writer_open,
     input port_t       i_walk_src_port,
     input cell_count_t i_walk_ingress_cells,
     input logic        i_walk_charge_cut,
@@ -271,8 +272,10 @@ module ism_egress_stream
   assign more_cells = (out_cell_r + cell_count_t'(1)) < i_walk_commit;
 
   // Send a beat of such a frame ahead of the next commit when it cannot end the frame. An abort or
-  // a cut ends a copy with a whole cell, and the head cell of a cut-through frame is never its last.
-  assign early_beat = (out_beat_r != BEAT_IDX_W'(BEATS_PER_CELL - 1)) && (out_cell_r == '0);
+  // a cut ends a copy with a whole cell. The head cell of a cut-through frame is never its last,
+  // nor is any cell stored before the writer places the frame's last cell.
+  assign early_beat = (out_beat_r != BEAT_IDX_W'(BEATS_PER_CELL - 1))
+                    && ((out_cell_r == '0) || i_walk_writer_open);
 
   assign load_ok = !tx_valid_r || i_tx_tready;
   assign last_taken = tx_valid_r && i_tx_tready && tx_last_r;

@@ -72,6 +72,7 @@ module ism_egress_walk
     output stream_t     o_stream,
     output class_t      o_class,
     output cell_count_t o_commit,
+    output logic        o_writer_open,
     output port_t       o_src_port,
     output cell_count_t o_ingress_cells,
     output logic        o_charge_cut,
@@ -141,6 +142,7 @@ module ism_egress_walk
   cell_count_t   commit_nxt;
   logic          writer_live_r;
   logic          writer_live_nxt;
+  logic          writer_open_r;
   logic          owed_r;
   logic          owed_nxt;
   cell_count_t   ingress_r;
@@ -756,6 +758,17 @@ module ism_egress_walk
     end
   end
 
+  // Note a writer that has not placed its frame's last cell. Its flag comes with the committed count
+  // that the same cycle takes, so every cell the stream holds is then full and not the last.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || walk_start) begin
+      writer_open_r <= 1'b0;
+    end else begin
+      writer_open_r <= ((walk_state_r == WALK_RUN) || (walk_state_r == WALK_FINISH)) && writer_live_r
+                     && writer_match && !writer_r.last_placed;
+    end
+  end
+
   // Page ring, slot = cell index modulo its depth
   always_ff @(posedge i_clk) begin
     if (walk_start) begin
@@ -780,6 +793,7 @@ module ism_egress_walk
   assign o_stream         = stream_r;
   assign o_class          = class_r;
   assign o_commit         = (end_known_r && settling) ? last_cell + cell_count_t'(1) : commit_r;
+  assign o_writer_open    = writer_open_r;
   assign o_src_port       = src_r;
   assign o_ingress_cells  = ingress_r;
   assign o_charge_cut     = charge_cut_r;

@@ -35,7 +35,7 @@ LINK_READ_LATENCY = 2
 
 WALK_W = CELL_COUNT_W + PAGE_W + LEN_W + STREAM_W + PORT_W + 4 + CELL_COUNT_W + CLASS_W + 2
 CUT_W = NUM_PORTS + 2 * NUM_PORTS * CELL_COUNT_W
-WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + CUT_W
+WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + 1 + CUT_W
 # The notice leads with the pages its frame's cuts left uncharged, which the egress unit does not use
 NOTICE_W = CELL_COUNT_W + NUM_PORTS * CELL_COUNT_W + PAGE_W + PORT_W + LEN_W + 1 + CUT_W
 TX_USER_W = STREAM_W + CLASS_W + 1
@@ -156,7 +156,8 @@ class Writer:
         self.target = frame.abort_at if frame.abort_at is not None else frame.cells
         self.cut_cycle = None
         self.committed = 0
-        self.published = deque([0] * (lag + 1), maxlen=lag + 1)
+        # Committed count and last-placed flag, shown after the lag
+        self.published = deque([(0, 0)] * (lag + 1), maxlen=lag + 1)
         self.state = "writing"
         self.next_commit = env.cycle
         self.hold_after_first = not frame.end_before_grant
@@ -191,7 +192,8 @@ class Writer:
                     env.link[frame.pages[index - 1]] = frame.pages[index]
                 self.committed += 1
                 self.next_commit = env.cycle + 1 + env.rng.randrange(self.gap_max + 1)
-        self.published.append(self.committed)
+        # The last cell is placed before its commit, here one commit ahead
+        self.published.append((self.committed, int(self.committed + 1 >= self.target)))
 
     def cut_word(self, ingress_last):
         # Cut map, cut cells and ingress cells of the walker's port 0, the others random
@@ -214,9 +216,11 @@ class Writer:
         if self.drop_cycle is not None and self.env.cycle >= self.drop_cycle:
             if self.other_head is not None:
                 return pack([(1, 1), (self.other_head, PAGE_W), (self.env.rng.randrange(4), CELL_COUNT_W),
-                             (self.env.rng.getrandbits(CUT_W), CUT_W)])
-            return pack([(0, 1), (self.frame.head, PAGE_W), (self.committed, CELL_COUNT_W), (0, CUT_W)])
-        return pack([(1, 1), (self.frame.head, PAGE_W), (self.published[0], CELL_COUNT_W),
+                             (self.env.rng.randrange(2), 1), (self.env.rng.getrandbits(CUT_W), CUT_W)])
+            return pack([(0, 1), (self.frame.head, PAGE_W), (self.committed, CELL_COUNT_W),
+                         (self.env.rng.randrange(2), 1), (0, CUT_W)])
+        committed, last_placed = self.published[0]
+        return pack([(1, 1), (self.frame.head, PAGE_W), (committed, CELL_COUNT_W), (last_placed, 1),
                      (self.cut_word(True), CUT_W)])
 
     def notice_word(self):
@@ -270,6 +274,7 @@ class Env:
         self.cuts = 0
         self.held_balance = 0
         self.held_reports = 0
+        self.early_beats = 0
 
     def random_foreign_page(self):
         while True:
@@ -345,7 +350,8 @@ class Env:
                 state = self.writer.state_word()
             else:
                 state = pack([(rng.randrange(2), 1), (self.random_foreign_page(), PAGE_W),
-                              (rng.randrange(1 << CELL_COUNT_W), CELL_COUNT_W), (rng.getrandbits(CUT_W), CUT_W)])
+                              (rng.randrange(1 << CELL_COUNT_W), CELL_COUNT_W), (rng.randrange(2), 1),
+                              (rng.getrandbits(CUT_W), CUT_W)])
             word |= state << (port * WRITER_STATE_W)
         dut.i_writer_state.value = word
 
@@ -636,6 +642,10 @@ class Env:
             self.beat_hook(keep, last)
         if frame.first_beat_cycle is None:
             frame.first_beat_cycle = self.cycle
+        # Count beats of a later cell sent before the writer committed the next cell
+        cell = len(frame.beats) // BEATS_PER_CELL
+        if cell > 0 and self.writer is not None and self.writer.frame is frame and self.writer.committed <= cell + 1:
+            self.early_beats += 1
         frame.beats.append((data, keep, last, user))
         if last:
             frame.last_beat_cycle = self.cycle
@@ -1023,8 +1033,11 @@ async def cut_through_first_beat(dut):
     latencies = [frame.first_beat_cycle - frame.grant_cycle for frame in env.frames]
     dut._log.info("grant to first beat of a cut-through copy: min %d, max %d cycles (target below %d)",
                   min(latencies), max(latencies), FIRST_BEAT_TARGET)
+    dut._log.info("%d beats of later cells sent ahead of the next cell's commit", env.early_beats)
     if max(latencies) >= FIRST_BEAT_TARGET:
         raise CheckError(f"first beat after {max(latencies)} cycles")
+    if env.early_beats == 0:
+        raise CheckError("no beat of a later cell left ahead of the next cell's commit")
 
 
 async def line_rate(dut, length, paced):
