@@ -18,6 +18,7 @@ module ism_egress_stream
     input stream_t     i_walk_stream,
     input class_t      i_walk_class,
     input cell_count_t i_walk_commit,
+    input logic        i_walk_writer_open,
     input port_t       i_walk_src_port,
     input cell_count_t i_walk_ingress_cells,
     input logic        i_walk_charge_cut,
@@ -220,7 +221,9 @@ module ism_egress_stream
   logic                         sel_owed;
   logic                         at_last_beat;
   logic                         more_cells;
+  logic                         early_beat;
   logic                         load_ok;
+  logic                         last_taken;
   logic                         beat_emit;
   logic                         beat_filler;
   logic                         beat_last;
@@ -268,7 +271,14 @@ module ism_egress_stream
   // not its last once the writer has committed the next one.
   assign more_cells = (out_cell_r + cell_count_t'(1)) < i_walk_commit;
 
+  // Send a beat of such a frame ahead of the next commit when it cannot end the frame. An abort or
+  // a cut ends a copy with a whole cell. The head cell of a cut-through frame is never its last,
+  // nor is any cell stored before the writer places the frame's last cell.
+  assign early_beat = (out_beat_r != BEAT_IDX_W'(BEATS_PER_CELL - 1))
+                    && ((out_cell_r == '0) || i_walk_writer_open);
+
   assign load_ok = !tx_valid_r || i_tx_tready;
+  assign last_taken = tx_valid_r && i_tx_tready && tx_last_r;
 
   always_comb begin
     beat_emit   = 1'b0;
@@ -286,7 +296,7 @@ module ism_egress_stream
       beat_last   = 1'b1;
       beat_abort  = 1'b1;
       pop         = load_ok && head_mine;
-    end else if (head_mine && (sel_end_known || more_cells)) begin
+    end else if (head_mine && (sel_end_known || more_cells || early_beat)) begin
       beat_emit  = load_ok;
       beat_last  = sel_end_known && at_last_beat;
       beat_abort = beat_last && sel_writer_aborted;
@@ -335,8 +345,10 @@ module ism_egress_stream
       end
     end
 
-    // Count frames between grant and last beat
-    frames_nxt = frames_r + FRAMES_W'(i_walk_start) - FRAMES_W'(beat_emit && beat_last);
+    // Count frames from the grant until their last beat is taken. A frame whose last beat waits in
+    // the output register still owes its return, and the one-bit walk tag names it only while at
+    // most two frames are counted.
+    frames_nxt = frames_r + FRAMES_W'(i_walk_start) - FRAMES_W'(last_taken);
   end
 
   always_ff @(posedge i_clk) begin
@@ -379,7 +391,7 @@ module ism_egress_stream
   assign o_tx_tlast = tx_last_r;
   assign o_tx_tuser = tx_user_r;
 
-  assign o_return_valid = tx_valid_r && i_tx_tready && tx_last_r && !tx_owed_r;
+  assign o_return_valid = last_taken && !tx_owed_r;
   assign o_return = tx_charge_r;
   assign o_return_tag = tx_tag_r;
 
@@ -417,6 +429,12 @@ module ism_egress_stream
   a_frames_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) frames_r <= FRAMES_W'(2))
   else $error("%m: more than two frames in the stream");
+
+  // A walk may start only when at most one older frame still owes its return
+  a_start_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_walk_start |-> frames_r <= FRAMES_W'(1))
+  else $error("%m: walk started while two frames owe their returns");
 
   // Egress stream
   a_tx_held :

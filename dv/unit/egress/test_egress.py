@@ -35,7 +35,7 @@ LINK_READ_LATENCY = 2
 
 WALK_W = CELL_COUNT_W + PAGE_W + LEN_W + STREAM_W + PORT_W + 4 + CELL_COUNT_W + CLASS_W + 2
 CUT_W = NUM_PORTS + 2 * NUM_PORTS * CELL_COUNT_W
-WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + CUT_W
+WRITER_STATE_W = 1 + PAGE_W + CELL_COUNT_W + 1 + CUT_W
 # The notice leads with the pages its frame's cuts left uncharged, which the egress unit does not use
 NOTICE_W = CELL_COUNT_W + NUM_PORTS * CELL_COUNT_W + PAGE_W + PORT_W + LEN_W + 1 + CUT_W
 TX_USER_W = STREAM_W + CLASS_W + 1
@@ -156,7 +156,8 @@ class Writer:
         self.target = frame.abort_at if frame.abort_at is not None else frame.cells
         self.cut_cycle = None
         self.committed = 0
-        self.published = deque([0] * (lag + 1), maxlen=lag + 1)
+        # Committed count and last-placed flag, shown after the lag
+        self.published = deque([(0, 0)] * (lag + 1), maxlen=lag + 1)
         self.state = "writing"
         self.next_commit = env.cycle
         self.hold_after_first = not frame.end_before_grant
@@ -191,7 +192,8 @@ class Writer:
                     env.link[frame.pages[index - 1]] = frame.pages[index]
                 self.committed += 1
                 self.next_commit = env.cycle + 1 + env.rng.randrange(self.gap_max + 1)
-        self.published.append(self.committed)
+        # The last cell is placed before its commit, here one commit ahead
+        self.published.append((self.committed, int(self.committed + 1 >= self.target)))
 
     def cut_word(self, ingress_last):
         # Cut map, cut cells and ingress cells of the walker's port 0, the others random
@@ -214,9 +216,11 @@ class Writer:
         if self.drop_cycle is not None and self.env.cycle >= self.drop_cycle:
             if self.other_head is not None:
                 return pack([(1, 1), (self.other_head, PAGE_W), (self.env.rng.randrange(4), CELL_COUNT_W),
-                             (self.env.rng.getrandbits(CUT_W), CUT_W)])
-            return pack([(0, 1), (self.frame.head, PAGE_W), (self.committed, CELL_COUNT_W), (0, CUT_W)])
-        return pack([(1, 1), (self.frame.head, PAGE_W), (self.published[0], CELL_COUNT_W),
+                             (self.env.rng.randrange(2), 1), (self.env.rng.getrandbits(CUT_W), CUT_W)])
+            return pack([(0, 1), (self.frame.head, PAGE_W), (self.committed, CELL_COUNT_W),
+                         (self.env.rng.randrange(2), 1), (0, CUT_W)])
+        committed, last_placed = self.published[0]
+        return pack([(1, 1), (self.frame.head, PAGE_W), (committed, CELL_COUNT_W), (last_placed, 1),
                      (self.cut_word(True), CUT_W)])
 
     def notice_word(self):
@@ -268,6 +272,9 @@ class Env:
         self.broken_ends = {"filler": 0, "stored": 0}
         self.returns = 0
         self.cuts = 0
+        self.held_balance = 0
+        self.held_reports = 0
+        self.early_beats = 0
 
     def random_foreign_page(self):
         while True:
@@ -343,7 +350,8 @@ class Env:
                 state = self.writer.state_word()
             else:
                 state = pack([(rng.randrange(2), 1), (self.random_foreign_page(), PAGE_W),
-                              (rng.randrange(1 << CELL_COUNT_W), CELL_COUNT_W), (rng.getrandbits(CUT_W), CUT_W)])
+                              (rng.randrange(1 << CELL_COUNT_W), CELL_COUNT_W), (rng.randrange(2), 1),
+                              (rng.getrandbits(CUT_W), CUT_W)])
             word |= state << (port * WRITER_STATE_W)
         dut.i_writer_state.value = word
 
@@ -408,6 +416,8 @@ class Env:
         frame = self.walk_frame
         progress = False
 
+        self.check_held()
+
         if int(dut.o_read_valid.value) and self.read_ready:
             self.on_read(int(dut.o_read_page.value), int(dut.o_read_prio.value))
             progress = True
@@ -460,6 +470,31 @@ class Env:
                 self.gap_left = self.rng.randrange(self.grant_gap + 1)
         if self.walk_frame is not None and idle and self.walk_frame.grant_cycle < self.cycle:
             self.fail("walker idle during a walk")
+
+    def check_held(self):
+        """A lone walker reports the pages it still holds at its own charge return, and no other."""
+        dut = self.dut
+        if int(dut.o_held_free.value):
+            self.held_balance -= 1
+        frame = self.walk_frame
+        taken = int(dut.o_tx_tvalid.value) and self.tx_ready and int(dut.o_tx_tlast.value)
+        own = bool(taken and int(dut.o_return_valid.value) and frame is not None and self.tx_queue
+                   and self.tx_queue[0] is frame)
+        expected = 0
+        if own and frame.lone and frame.error_cell is None:
+            # Pages not yet taken by the allocator before this cycle, the head of a shared frame aside
+            expected = frame.sent_cells - frame.next_free + (0 if frame.shared else 1)
+        reported = int(dut.o_held_valid.value)
+        pages = int(dut.o_held_pages.value) if reported else 0
+        if reported and not own:
+            sending = self.tx_queue[0].number if self.tx_queue else None
+            walking = frame.number if frame is not None else None
+            self.fail(f"held pages reported at the return of frame {sending} during the walk of frame {walking}")
+        if pages != expected:
+            self.fail(f"frame {frame.number}: {pages} held pages reported at its return, expected {expected}")
+        if reported:
+            self.held_balance += pages
+            self.held_reports += 1
 
     def describe(self):
         parts = []
@@ -607,6 +642,10 @@ class Env:
             self.beat_hook(keep, last)
         if frame.first_beat_cycle is None:
             frame.first_beat_cycle = self.cycle
+        # Count beats of a later cell sent before the writer committed the next cell
+        cell = len(frame.beats) // BEATS_PER_CELL
+        if cell > 0 and self.writer is not None and self.writer.frame is frame and self.writer.committed <= cell + 1:
+            self.early_beats += 1
         frame.beats.append((data, keep, last, user))
         if last:
             frame.last_beat_cycle = self.cycle
@@ -721,11 +760,15 @@ class Env:
             self.cycle += 1
             self.drive()
             await ReadOnly()
+            self.check_held()
             for name in ("o_read_valid", "o_link_valid", "o_free_valid", "o_finish_valid", "o_tx_tvalid"):
                 if int(getattr(dut, name).value):
                     self.fail(f"{name} high after the last frame")
-            if not int(dut.o_idle.value):
+            # The walker stays busy in the cycle that reports its last held free
+            if not int(dut.o_idle.value) and not int(dut.o_held_free.value):
                 self.fail("walker not idle after the last frame")
+        if self.held_balance != 0:
+            self.fail(f"{self.held_balance} held pages reported and never freed")
 
 
 class FrameMaker:
@@ -914,6 +957,43 @@ async def uncorrectable_link_filler(dut):
 
 
 @cocotb.test()
+async def held_return_behind_last_beat(dut):
+    """A long frame's last beat waits on tready while two short lone frames follow it."""
+
+    def frames(maker):
+        rng = maker.rng
+        result = []
+        for _ in range(30):
+            long_options = dict(shared=rng.random() < 0.3, lone=True, hold_last=True)
+            result.append(maker.make(rng.randint(2, 6) * CELL_BYTES - rng.randrange(CELL_BYTES), **long_options))
+            for _ in range(2):
+                result.append(maker.make(rng.randint(1, CELL_BYTES), shared=rng.random() < 0.3, lone=True))
+        return result
+
+    hold = {"frame": None, "since": 0}
+
+    def tready(env):
+        # Hold a long frame's last beat until the walk two frames on starts, or 40 cycles at most
+        if not env.tx_queue:
+            return True
+        frame = env.tx_queue[0]
+        if not getattr(frame, "hold_last", False) or len(frame.beats) != -(-frame.sent_length // BEAT_BYTES) - 1:
+            return True
+        if hold["frame"] is not frame:
+            hold.update(frame=frame, since=env.cycle)
+        later = env.walk_frame
+        if later is not None and later.number >= frame.number + 2 and later.grant_cycle < env.cycle - 1:
+            return True
+        return env.cycle - hold["since"] >= 40
+
+    env = await start(dut, "held_return_behind_last_beat", frames, p_read=1.0, p_link=1.0, p_free=0.3,
+                      grant_gap=0, tready=tready)
+    dut._log.info("%d held-page reports, all at their own walk's return", env.held_reports)
+    if env.held_reports == 0:
+        raise CheckError("no lone walker held pages at its return")
+
+
+@cocotb.test()
 async def first_beat_latency(dut):
     """Cycles from the grant to the first beat at an idle port with tready high."""
 
@@ -927,6 +1007,37 @@ async def first_beat_latency(dut):
                   min(latencies), max(latencies), FIRST_BEAT_TARGET)
     if max(latencies) >= FIRST_BEAT_TARGET:
         raise CheckError(f"first beat after {max(latencies)} cycles")
+
+
+@cocotb.test()
+async def cut_through_first_beat(dut):
+    """A cut-through copy starts its head cell within the first-beat limit while its writer stalls."""
+
+    def frames(maker):
+        rng = maker.rng
+        result = []
+        for _ in range(24):
+            length = rng.randint(CELL_BYTES + 1, 6 * CELL_BYTES)
+            options = dict(cut_through=True, lone=rng.random() < 0.5)
+            pick = rng.random()
+            if pick < 0.25:
+                options.update(abort_at=rng.randint(1, cells_of(length) - 1))
+            elif pick < 0.5:
+                options.update(cut_at=rng.randint(1, cells_of(length) - 1))
+            result.append(maker.make(length, **options))
+        return result
+
+    # The writer commits each later cell up to 120 cycles after the one before
+    env = await start(dut, "cut_through_first_beat", frames, p_read=1.0, tready=lambda env: True,
+                      grant_gap=6, wait_tx_before_grant=True, writer_gap=120)
+    latencies = [frame.first_beat_cycle - frame.grant_cycle for frame in env.frames]
+    dut._log.info("grant to first beat of a cut-through copy: min %d, max %d cycles (target below %d)",
+                  min(latencies), max(latencies), FIRST_BEAT_TARGET)
+    dut._log.info("%d beats of later cells sent ahead of the next cell's commit", env.early_beats)
+    if max(latencies) >= FIRST_BEAT_TARGET:
+        raise CheckError(f"first beat after {max(latencies)} cycles")
+    if env.early_beats == 0:
+        raise CheckError("no beat of a later cell left ahead of the next cell's commit")
 
 
 async def line_rate(dut, length, paced):
