@@ -1119,6 +1119,17 @@ Tests
      - none
      - large
      - fixed per test
+   * - ``test_top_export_after_grant``
+     - Two stored frames on one queue and one grant, then a stored frame
+       with a slow cut-through frame behind it and one grant, then mixed
+       traffic on a few queues. An export checker samples every queue at
+       every edge. With the bound flag low the length must be exactly the
+       head frame's, or in the load time after a grant the granted or the
+       next frame's, and with the flag high no frame that it can describe
+       may be longer.
+     - none
+     - small
+     - fixed per test
 
 Cover points
 ------------
