@@ -1130,6 +1130,19 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_bound_after_max_length_commit``
+     - Slow cut-through frames of 1,700 to 2,500 bytes under a maximum
+       length of 3,000. A commit lowers it to 1,500 just after a cell
+       boundary of the frame, and the queue is granted while the writer
+       runs, then commits alternate between both maxima under 24 frames
+       from two ports. With the bound flag high at the grant or in any cycle
+       before, no frame sent may be longer than the export. The frames
+       sent are compared with those offered, whole or aborted at a cell,
+       and not with the model, which does not follow a maximum length that
+       changes within a frame.
+     - none
+     - small
+     - fixed per test
 
 Cover points
 ------------

@@ -17,11 +17,12 @@ class ExportChecker:
     length must be exactly that frame's length. With the flag high, that frame must be no longer than the
     export. Frame lengths are known only once a frame has left, so each stretch of one export value is
     checked when the frames it can describe have been sent. Flushes are not followed, so a test that flushes
-    a queue must not use this checker.
+    a queue must not use this checker. With bound_only set, only values with the bound flag high are checked.
     """
 
-    def __init__(self, env):
+    def __init__(self, env, bound_only=False):
         self.env = env
+        self.bound_only = bound_only
         self.dut = env.dut
         queues = env.geometry.num_queues
         self.queues = queues
@@ -115,6 +116,8 @@ class ExportChecker:
                 remaining.append(run)
                 continue
             frames = [sent[candidate] for candidate in candidates]
+            if self.bound_only and not bound:
+                continue
             fits = any(length >= frame for frame in frames) if bound else length in frames
             self.checked += 1
             if not fits:
