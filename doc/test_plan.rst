@@ -1143,6 +1143,26 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_cut_first_beat_slow_writer``
+     - A class 6 cut-through frame of 1,239 bytes to a port whose request is
+       held, with the ingress offering a beat in 10, 25, 40 and 60% of
+       cycles. The copy is granted as soon as it is queued, and its first
+       beat must be taken within 20 cycles of the grant while the later
+       cells are still arriving.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_cut_first_beat_burst``
+     - Class 6 cut-through frames of 127 bytes from port 8 to ten ports,
+       each round behind a broadcast burst of green and red frames from the
+       other ports whose queues stay closed. Every first beat at an idle
+       port must be taken within 20 cycles of its grant. In the runs made so
+       far no grant came before the second cell was stored, so the case
+       passes on the current design (worst 9 cycles) and does not reach the
+       late first beat that a burst can cause.
+     - none
+     - large
+     - fixed per test
 
 Cover points
 ------------
