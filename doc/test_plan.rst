@@ -1163,6 +1163,17 @@ Tests
      - none
      - large
      - fixed per test
+   * - ``test_top_held_last_beat_returns``
+     - A multi-cell frame A and two short frames B and C, all unicast, on
+       one queue of one port. A test sink holds ``i_tx_tready`` low on A's
+       last beat until 0 to 2 cycles after C's grant, so C's walk starts
+       while that beat is still in the port's output. The port is then
+       granted once more, and after the drain ``UNCHARGED_PAGES`` and
+       ``SHARED_USE`` must read 0 and every account must match the model.
+       The RTL assertions on held pages run throughout.
+     - none
+     - small
+     - fixed per test
 
 Cover points
 ------------
