@@ -18,6 +18,10 @@ ingress port on the granted queue, so any interleaving of ingress ports is
 accepted and the order of one ingress port is enforced. The export seen at the
 grant (``o_q_head_length`` and ``o_q_head_bound``) is checked against the
 frame that left.
+The export tests also sample the export of every queue at every edge and
+check each value against the frames that later leave that queue. This
+checker runs only in those tests, because it does not follow flushes and has
+not been run under the other tests.
 
 A checker module bound into ``ism_top`` checks these in every cycle:
 
