@@ -1171,7 +1171,9 @@ Tests
      - A multi-cell frame A and two short frames B and C, all unicast, on
        one queue of one port. A test sink holds ``i_tx_tready`` low on A's
        last beat until 0 to 2 cycles after C's grant, so C's walk starts
-       while that beat is still in the port's output. The port is then
+       while that beat is still in the port's output. A port that does not
+       take C while it holds that beat is released after 200 cycles, and
+       the case then does not reach the overlap. The port is then
        granted once more, and after the drain ``UNCHARGED_PAGES`` and
        ``SHARED_USE`` must read 0 and every account must match the model.
        The RTL assertions on held pages run throughout.
