@@ -18,6 +18,10 @@ ingress port on the granted queue, so any interleaving of ingress ports is
 accepted and the order of one ingress port is enforced. The export seen at the
 grant (``o_q_head_length`` and ``o_q_head_bound``) is checked against the
 frame that left.
+The export tests also sample the export of every queue at every edge and
+check each value against the frames that later leave that queue. This
+checker runs only in those tests, because it does not follow flushes and has
+not been run under the other tests.
 
 A checker module bound into ``ism_top`` checks these in every cycle:
 
@@ -1159,6 +1163,63 @@ Tests
        worst scheduled first beat, which must be at most 20 cycles.
      - none
      - large
+     - fixed per test
+   * - ``test_top_export_after_grant``
+     - Two stored frames on one queue and one grant, then a stored frame
+       with a slow cut-through frame behind it and one grant, then mixed
+       traffic on a few queues. An export checker samples every queue at
+       every edge. With the bound flag low the length must be exactly the
+       head frame's, or in the load time after a grant the granted or the
+       next frame's, and with the flag high no frame that it can describe
+       may be longer.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_bound_after_max_length_commit``
+     - Slow cut-through frames of 1,700 to 2,500 bytes under a maximum
+       length of 3,000. A commit lowers it to 1,500 just after a cell
+       boundary of the frame, and the queue is granted while the writer
+       runs, then commits alternate between both maxima under 24 frames
+       from two ports. With the bound flag high at the grant or in any cycle
+       before, no frame sent may be longer than the export. The frames
+       sent are compared with those offered, whole or aborted at a cell,
+       and not with the model, which does not follow a maximum length that
+       changes within a frame.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_cut_first_beat_slow_writer``
+     - A class 6 cut-through frame of 1,239 bytes to a port whose request is
+       held, with the ingress offering a beat in 10, 25, 40 and 60% of
+       cycles. The copy is granted as soon as it is queued, and its first
+       beat must be taken within 20 cycles of the grant while the later
+       cells are still arriving.
+     - none
+     - small
+     - fixed per test
+   * - ``test_top_cut_first_beat_burst``
+     - Class 6 cut-through frames of 127 bytes from port 8 to ten ports,
+       each round behind a broadcast burst of green and red frames from the
+       other ports whose queues stay closed. Every first beat at an idle
+       port must be taken within 20 cycles of its grant. In the runs made so
+       far no grant came before the second cell was stored, so the case
+       passes on the current design (worst 9 cycles) and does not reach the
+       late first beat that a burst can cause.
+     - none
+     - large
+     - fixed per test
+   * - ``test_top_held_last_beat_returns``
+     - A multi-cell frame A and two short frames B and C, all unicast, on
+       one queue of one port. A test sink holds ``i_tx_tready`` low on A's
+       last beat until 0 to 2 cycles after C's grant, so C's walk starts
+       while that beat is still in the port's output. A port that does not
+       take C while it holds that beat is released after 200 cycles, and
+       the case then does not reach the overlap. The port is then
+       granted once more, and after the drain ``UNCHARGED_PAGES`` and
+       ``SHARED_USE`` must read 0 and every account must match the model.
+       The RTL assertions on held pages run throughout.
+     - none
+     - small
      - fixed per test
 
 Cover points
