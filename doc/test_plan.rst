@@ -777,6 +777,17 @@ Tests
      - DR-9 (scrubber)
      - small
      - 983378
+   * - ``test_top_scrub_power``
+     - The scrubber at an interval of 1 while banks shut down and wake. With
+       every bank awake (``DWELL`` 64, ``WAKE_LATENCY`` 20), held frames put
+       a page in every bank, then ``MIN_AWAKE`` 2 drains six banks under
+       light traffic and ``MIN_AWAKE`` 8 wakes them again, in four rounds.
+       The bank monitor and the design's assertions must see no access to a
+       shut-down or waking bank, and the link error counters, the capture and
+       the error interrupts must stay clear.
+     - none
+     - small
+     - 1, 2
    * - ``test_top_sweep_under_multicast``
      - Pages left by a lone walker and by reclaim, then three sweeps each in
        two rounds under multicast traffic with reclaim at its slowest
