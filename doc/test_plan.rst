@@ -605,6 +605,18 @@ Tests
      - DR-13
      - small, large
      - 29300
+   * - ``test_top_page_stall_free``
+     - Light traffic with the buffer nearly free, in four starts joined by
+       core resets. Each start sends a frame of 60 to 1,518 bytes on every
+       port in the first open cycle, then 30 bursts on one to three ports with idle gaps
+       of 40 to 400 cycles, with ``LIGHT_SLEEP_IDLE`` at 64 in one case and 0
+       in the other. Pressure wakes are turned off (limit equal to the
+       window), so ``STALL_CYCLES`` must read 0, ``PAGE_STALL`` must stay
+       clear, no bank may wake and ``BANK_AWAKE`` must read 0x3 after each
+       start.
+     - none
+     - small, large
+     - fixed per test
    * - ``test_top_drain_under_cut_through``
      - Held frames fill the awake banks under the highest one to fewer than
        192 free pages, with more banks awake than the minimum, so a
