@@ -270,6 +270,23 @@ Tests
      - none
      - small
      - 415920
+   * - ``test_top_apb_reset_write``
+     - APB resets around every phase of a write at four ``i_pclk`` periods
+       (a quarter, a third, once and four times the core clock's). Writes to
+       ``RESERVATION`` of the last queue, ``IRQ_ENABLE`` and
+       ``SWEEP_TIMEOUT`` each follow a write of the inverted data to the RW
+       register whose address differs most, and in half the cases a write to
+       the unmapped inverted address. ``i_presetn`` falls in the setup
+       phase, 1 ps and an eighth of a period before and after the launch edge
+       and later edges, and 1 ps around the completing edge, for half a cycle
+       or three cycles. A read in the first cycle after the release must
+       complete with the old or the new value, and every RW register must then
+       hold its known value, the target old or new whole. A zero-delay
+       simulation cannot make flops resolve apart, so this test cannot show a
+       write torn by a reset that meets the launch edge.
+     - none
+     - small
+     - fixed per test
    * - ``test_top_power_up_state``
      - Traffic after the power-up reset from a random start state, with the
        closed-port check active from the first edge of that reset.
