@@ -283,6 +283,23 @@ Tests
      - none
      - small
      - 415920
+   * - ``test_top_apb_reset_write``
+     - APB resets around every phase of a write at four ``i_pclk`` periods
+       (a quarter, a third, once and four times the core clock's). Writes to
+       ``RESERVATION`` of the last queue, ``IRQ_ENABLE`` and
+       ``SWEEP_TIMEOUT`` each follow a write of the inverted data to the RW
+       register whose address differs most, and in half the cases a write to
+       the unmapped inverted address. ``i_presetn`` falls in the setup
+       phase, 1 ps and an eighth of a period before and after the launch edge
+       and later edges, and 1 ps around the completing edge, for half a cycle
+       or three cycles. A read in the first cycle after the release must
+       complete with the old or the new value, and every RW register must then
+       hold its known value, the target old or new whole. A zero-delay
+       simulation cannot make flops resolve apart, so this test cannot show a
+       write torn by a reset that meets the launch edge.
+     - none
+     - small
+     - fixed per test
    * - ``test_top_power_up_state``
      - Traffic after the power-up reset from a random start state, with the
        closed-port check active from the first edge of that reset.
@@ -638,6 +655,18 @@ Tests
      - DR-13
      - small, large
      - 29300
+   * - ``test_top_page_stall_free``
+     - Light traffic with the buffer nearly free, in four starts joined by
+       core resets. Each start sends a frame of 60 to 1,518 bytes on every
+       port in the first open cycle, then 30 bursts on one to three ports with idle gaps
+       of 40 to 400 cycles, with ``LIGHT_SLEEP_IDLE`` at 64 in one case and 0
+       in the other. Pressure wakes are turned off (limit equal to the
+       window), so ``STALL_CYCLES`` must read 0, ``PAGE_STALL`` must stay
+       clear, no bank may wake and ``BANK_AWAKE`` must read 0x3 after each
+       start.
+     - none
+     - small, large
+     - fixed per test
    * - ``test_top_drain_under_cut_through``
      - Held frames fill the awake banks under the highest one to fewer than
        192 free pages, with more banks awake than the minimum, so a
@@ -810,6 +839,17 @@ Tests
      - DR-9 (scrubber)
      - small
      - 983378
+   * - ``test_top_scrub_power``
+     - The scrubber at an interval of 1 while banks shut down and wake. With
+       every bank awake (``DWELL`` 64, ``WAKE_LATENCY`` 20), held frames put
+       a page in every bank, then ``MIN_AWAKE`` 2 drains six banks under
+       light traffic and ``MIN_AWAKE`` 8 wakes them again, in four rounds.
+       The bank monitor and the design's assertions must see no access to a
+       shut-down or waking bank, and the link error counters, the capture and
+       the error interrupts must stay clear.
+     - none
+     - small
+     - 1, 2
    * - ``test_top_sweep_under_multicast``
      - Pages left by a lone walker and by reclaim, then three sweeps each in
        two rounds under multicast traffic with reclaim at its slowest
