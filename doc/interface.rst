@@ -1338,6 +1338,11 @@ signals are high.
    * - ``alloc_stall``
      - 1
      - A cell waited for a page or a bank slot in this cycle
+   * - ``alloc_exhausted``
+     - 1
+     - No bank of the allocation set (awake, not draining, not rebuilt)
+       counts a free page. The cycles with ``alloc_stall`` and this net
+       high are the ones that ``STALL_CYCLES`` counts.
    * - ``u_queue.u_frame_state.access_read``
      - 6
      - Read enable of each frame-state macro copy in this cycle, bit 0 to 5:

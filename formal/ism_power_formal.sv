@@ -13,7 +13,8 @@ module ism_power_formal
     input logic            [NUM_BANKS-1:0] i_busy,
     input logic                            i_alloc_stall,
     input logic                            i_alloc_wake,
-    input logic            [NUM_BANKS-1:0] i_alloc_available
+    input logic            [NUM_BANKS-1:0] i_alloc_available,
+    input logic                            i_alloc_exhausted
 );
 
   localparam int STATE_W = 2;
@@ -45,6 +46,7 @@ module ism_power_formal
       .i_alloc_stall     (i_alloc_stall),
       .i_alloc_wake      (i_alloc_wake),
       .i_alloc_available (i_alloc_available),
+      .i_alloc_exhausted (i_alloc_exhausted),
       .o_bank_awake      (awake),
       .o_bank_draining   (draining),
       .o_bank_drain_start(drain_start),

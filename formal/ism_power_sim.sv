@@ -16,6 +16,7 @@ module ism_power_sim
   logic                            alloc_stall;
   logic                            alloc_wake;
   logic            [NUM_BANKS-1:0] alloc_available;
+  logic                            alloc_exhausted;
 
   ism_power_formal u_harness (
       .i_clk            (clk),
@@ -26,7 +27,8 @@ module ism_power_sim
       .i_busy           (busy),
       .i_alloc_stall    (alloc_stall),
       .i_alloc_wake     (alloc_wake),
-      .i_alloc_available(alloc_available)
+      .i_alloc_available(alloc_available),
+      .i_alloc_exhausted(alloc_exhausted)
   );
 
   initial clk = 1'b0;
@@ -77,6 +79,7 @@ module ism_power_sim
     alloc_stall = 1'b0;
     alloc_wake = 1'b0;
     alloc_available = '0;
+    alloc_exhausted = 1'b0;
     alloc_rate = 50;
     free_rate = 50;
     busy_rate = 20;
@@ -116,14 +119,17 @@ module ism_power_sim
         free_want[bank]  = $urandom_range(99, 0) < free_rate;
         busy[bank]       = ($urandom_range(99, 0) < busy_rate) && !u_harness.shutdown[bank];
       end
-      // Wait for a bank slot in about 10 % of the cycles and for a wake in about 2 %
+      // Wait for a bank slot in about 10 % of the cycles, and with no bank offered in about 2 %
       alloc_stall = $urandom_range(99, 0) < 12;
       alloc_available = '0;
       if (alloc_stall && $urandom_range(11, 0) >= 2) begin
         alloc_available = NUM_BANKS'($urandom_range((1 << NUM_BANKS) - 1, 1));
       end
-      // A quarter of the slot waits are for a bank's light-sleep wake
+      // A quarter of the slot waits are for a bank's light-sleep wake. Three quarters of the waits
+      // with no bank offered find no free page in the allocation set, and the rest find the caches
+      // briefly empty.
       alloc_wake = (alloc_available != '0) && ($urandom_range(3, 0) == 0);
+      alloc_exhausted = alloc_stall && (alloc_available == '0) && ($urandom_range(3, 0) != 0);
 
       if ((cycle + 1) % REPORT_EVERY == 0) begin
         $display("ism_power_sim: cycle %0d, %0d drains, %0d shutdowns, %0d wakes", cycle + 1,

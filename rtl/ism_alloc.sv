@@ -14,6 +14,7 @@ module ism_alloc
 
     // Allocation
     output logic   [NUM_BANKS-1:0]                    o_alloc_available,
+    output logic                                      o_alloc_exhausted,
     output logic   [NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] o_alloc_level,
     output index_t [NUM_BANKS-1:0]                    o_alloc_index,
     input  logic                                      i_alloc_valid,
@@ -127,6 +128,7 @@ module ism_alloc
   logic             [          NUM_BANKS-1:0]                      bank_lost_ack_r;
   logic             [          NUM_BANKS-1:0]                      bank_lost_ack_nxt;
   logic             [          NUM_BANKS-1:0]                      bank_cut;
+  logic             [          NUM_BANKS-1:0]                      bank_holds_free;
   bank_count_t                                                     lost_pick;
 
   // Totals
@@ -327,6 +329,7 @@ module ism_alloc
         .i_list_rdata        (i_list_rdata[bank]),
         .i_list_uncorrectable(i_list_uncorrectable[bank]),
         .o_free_count        (o_bank_free_count[bank]),
+        .o_holds_free        (bank_holds_free[bank]),
         .o_lost_count        (bank_lost[bank]),
         .i_lost_ack          (bank_lost_ack_r[bank]),
         .o_bump              (o_bank_bump[bank]),
@@ -336,6 +339,11 @@ module ism_alloc
   end
 
   assign o_rebuild_start = bank_cut;
+
+  // Report an allocation set with no free page in any bank, as against caches that are only
+  // briefly empty. A bank under rebuild gives no page, so its free pages do not count.
+  assign o_alloc_exhausted = (bank_holds_free & i_bank_awake & ~i_bank_draining & ~o_rebuilding) ==
+      '0;
 
   // Total free pages, counted at the take; the audit's count waits for the verdict
   always_comb begin
@@ -511,6 +519,11 @@ module ism_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_alloc_valid |-> o_alloc_available[i_alloc_bank])
   else $error("%m: allocation from bank %0d, which has no page", i_alloc_bank);
+
+  a_exhausted_no_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_alloc_valid |-> !o_alloc_exhausted)
+  else $error("%m: page allocated from an allocation set reported without free pages");
 
   a_verdict_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

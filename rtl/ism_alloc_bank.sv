@@ -56,6 +56,7 @@ module ism_alloc_bank
 
     // Counts
     output logic [BANK_COUNT_W-1:0] o_free_count,
+    output logic                    o_holds_free,
     output logic [BANK_COUNT_W-1:0] o_lost_count,
     input  logic                    i_lost_ack,
     output logic [BANK_COUNT_W-1:0] o_bump,
@@ -182,6 +183,8 @@ module ism_alloc_bank
   // Counts
   bank_count_t                         free_count_r;
   bank_count_t                         free_count_nxt;
+  logic                                holds_free_r;
+  logic                                holds_free_nxt;
   bank_count_t                         lost_r;
   bank_count_t                         lost_nxt;
   logic                                cut_r;
@@ -494,6 +497,10 @@ module ism_alloc_bank
     end
   end
 
+  // Flag a nonzero free count from a register, with the late pop selecting last
+  assign holds_free_nxt = i_restart ||
+      (i_pop ? (free_count_popped != '0) : (free_count_kept != '0));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cache_head_r <= '0;
@@ -523,6 +530,7 @@ module ism_alloc_bank
       push_allowed_r <= 1'b0;
       lost_r <= '0;
       free_count_r <= bank_count_t'(PAGES_PER_BANK);
+      holds_free_r <= 1'b1;
     end else begin
       cache_head_r <= cache_head_nxt;
       cache_tail_r <= cache_tail_nxt;
@@ -551,6 +559,7 @@ module ism_alloc_bank
       push_allowed_r <= i_awake;
       lost_r <= lost_nxt;
       free_count_r <= free_count_nxt;
+      holds_free_r <= holds_free_nxt;
     end
   end
 
@@ -575,6 +584,7 @@ module ism_alloc_bank
   assign o_entry_refused = entry_refused;
   assign o_rebuilding = rebuild_r;
   assign o_free_count = free_count_r;
+  assign o_holds_free = holds_free_r;
   assign o_lost_count = lost_r;
   assign o_bump = bump_r;
   assign o_cut = cut;
@@ -599,6 +609,11 @@ module ism_alloc_bank
       bank_count_t'(level_r) + bank_count_t'(reserved_r) + bank_count_t'(push_count_r) +
       bank_count_t'(pending_r) + bank_count_t'(entry_count_r) +
       bank_count_t'(entry_checking) + lost_r;
+
+  a_holds_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      holds_free_r == (free_count_r != '0))
+  else $error("%m: free flag %0d disagrees with the free count %0d", holds_free_r, free_count_r);
 
   a_lost_at_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

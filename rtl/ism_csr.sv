@@ -79,7 +79,7 @@ module ism_csr
 
     // Raw status events, registered here
     input logic                                      i_alloc_stall,
-    input logic       [NUM_BANKS-1:0]                i_alloc_available,
+    input logic                                      i_alloc_exhausted,
     input logic       [NUM_PORTS-1:0]                i_walk_link_rvalid,
     input logic       [NUM_PORTS-1:0]                i_walk_link_uncorrectable,
     input logic       [NUM_BANKS-1:0]                i_list_rvalid,
@@ -176,7 +176,7 @@ module ism_csr
       .i_clk                    (i_clk),
       .i_rst_n                  (i_rst_n),
       .i_alloc_stall            (i_alloc_stall),
-      .i_alloc_available        (i_alloc_available),
+      .i_alloc_exhausted        (i_alloc_exhausted),
       .i_walk_link_rvalid       (i_walk_link_rvalid),
       .i_walk_link_uncorrectable(i_walk_link_uncorrectable),
       .i_list_rvalid            (i_list_rvalid),

@@ -8,8 +8,8 @@ module ism_csr_events
     input logic i_rst_n,
 
     // Page waits of the write pipeline
-    input logic                 i_alloc_stall,
-    input logic [NUM_BANKS-1:0] i_alloc_available,
+    input logic i_alloc_stall,
+    input logic i_alloc_exhausted,
 
     // Link and queue events
     input logic         [NUM_PORTS-1:0] i_walk_link_rvalid,
@@ -93,7 +93,7 @@ module ism_csr_events
       no_destination_r <= '0;
       list_cuts_r      <= '0;
     end else begin
-      page_stall_r <= i_alloc_stall && (i_alloc_available == '0);
+      page_stall_r <= i_alloc_stall && i_alloc_exhausted;
       irq_event_r  <= irq_event_nxt;
       for (int port = 0; port < NUM_PORTS; port++) begin
         tx_aborted_r[port] <= i_tx_tvalid[port] && i_tx_tready[port] && i_tx_tlast[port] &&

@@ -20,6 +20,7 @@ module ism_power
     input logic i_alloc_stall,
     input logic i_alloc_wake,
     input logic [NUM_BANKS-1:0] i_alloc_available,
+    input logic i_alloc_exhausted,
 
     // Power state
     output logic [NUM_BANKS-1:0] o_bank_awake,
@@ -205,9 +206,10 @@ module ism_power
     end
   end
 
-  // Split the page waits: a wait with no page in the allocation set asks for a wake, and a wait
-  // for a free bank slot counts as pressure. A wait for the chosen bank's light-sleep wake holds
-  // the writes like any other but is no pressure, as the bank is idle.
+  // Split the page waits: a wait with no free page in the allocation set asks for a wake, and a
+  // wait for a free bank slot counts as pressure. A wait for the chosen bank's light-sleep wake
+  // holds the writes like any other but is no pressure, as the bank is idle. A wait while the
+  // caches are only briefly empty is neither.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_wait_r    <= 1'b0;
@@ -216,7 +218,7 @@ module ism_power
     end else begin
       write_wait_r    <= i_alloc_stall && (i_alloc_available != '0);
       pressure_wait_r <= i_alloc_stall && (i_alloc_available != '0) && !i_alloc_wake;
-      page_wake_r     <= i_alloc_stall && (i_alloc_available == '0);
+      page_wake_r     <= i_alloc_stall && i_alloc_exhausted;
     end
   end
 

@@ -205,6 +205,7 @@ module ism_top
 
   // Allocation
   logic          [          NUM_BANKS-1:0]                    alloc_available;
+  logic                                                       alloc_exhausted;
   logic          [          NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] alloc_level;
   index_t        [          NUM_BANKS-1:0]                    alloc_index;
   logic                                                       alloc_valid;
@@ -442,6 +443,7 @@ module ism_top
       .i_bank_drain_start  (bank_drain_start),
       .i_bank_restart      (bank_restart),
       .o_alloc_available   (alloc_available),
+      .o_alloc_exhausted   (alloc_exhausted),
       .o_alloc_level       (alloc_level),
       .o_alloc_index       (alloc_index),
       .i_alloc_valid       (alloc_valid),
@@ -557,6 +559,7 @@ module ism_top
       .i_alloc_stall     (alloc_stall),
       .i_alloc_wake      (alloc_wake),
       .i_alloc_available (alloc_available),
+      .i_alloc_exhausted (alloc_exhausted),
       .o_bank_awake      (bank_powered_up),
       .o_bank_draining   (bank_draining),
       .o_bank_drain_start(bank_drain_start),
@@ -975,7 +978,7 @@ module ism_top
       .i_ingress_shared         (ingress_shared),
       .i_queue_depth            (queue_depth),
       .i_alloc_stall            (alloc_stall),
-      .i_alloc_available        (alloc_available),
+      .i_alloc_exhausted        (alloc_exhausted),
       .i_walk_link_rvalid       (walk_link_rvalid),
       .i_walk_link_uncorrectable(walk_link_uncorrectable),
       .i_list_rvalid            (list_rvalid),

@@ -70,6 +70,7 @@ class Bench:
         self.allocs = 0
         self.frees = 0
         self.stall_cycles = 0
+        self.exhausted_stalls = 0
         self.list_accesses = 0
         self.null_writes = 0
         self.pushes = 0
@@ -190,6 +191,19 @@ class Bench:
         elif rebuilding:
             assert free_count + len(self.live) <= self.num_pages
 
+        # The allocation set is exhausted exactly when none of its banks counts a free page, a bank under
+        # rebuild left out
+        exhausted = int(dut.o_alloc_exhausted.value)
+        holding = [
+            b for b in range(self.banks)
+            if self.awake[b] and not self.draining[b] and not (rebuilding >> b) & 1 and field(bank_counts, b, self.count_w)
+        ]
+        assert exhausted == int(not holding), (
+            f"cycle {self.cycle}: exhausted flag {exhausted} with banks {holding} holding free pages"
+        )
+        if exhausted:
+            assert available == 0, f"cycle {self.cycle}: exhausted allocation set offers banks {available:#x}"
+
         # Availability follows the power masks
         for bank in range(self.banks):
             if (available >> bank) & 1:
@@ -208,6 +222,7 @@ class Bench:
                 choice = alloc_policy(candidates)
         elif alloc_policy:
             self.stall_cycles += 1
+            self.exhausted_stalls += exhausted
         dut.i_alloc_valid.value = int(choice is not None)
         dut.i_alloc_bank.value = choice or 0
 
@@ -345,13 +360,14 @@ class Bench:
             await self.step(alloc_policy="fullest")
             idle = idle + 1 if self.allocs == before else 0
             assert self.cycle - start < limit, "watchdog: drain"
+        assert int(self.dut.o_alloc_exhausted.value), "allocation set drained but not reported exhausted"
         return self.dut.o_free_count.value.to_unsigned()
 
     def report(self, label):
         self.dut._log.info(
             f"{label}: {self.cycle} cycles, {self.allocs} allocs, {self.frees} frees, "
             f"{self.null_writes} null writes, {self.pushes} pushes, {self.pops} pops, "
-            f"{self.stall_cycles} alloc stall cycles, {len(self.live)} live"
+            f"{self.stall_cycles} alloc stall cycles ({self.exhausted_stalls} with no free page), {len(self.live)} live"
         )
 
 

@@ -12,6 +12,7 @@ module ism_alloc_unit
     input logic [NUM_BANKS-1:0] i_bank_restart,
 
     output logic   [NUM_BANKS-1:0]                    o_alloc_available,
+    output logic                                      o_alloc_exhausted,
     output logic   [NUM_BANKS-1:0][CACHE_LEVEL_W-1:0] o_alloc_level,
     output index_t [NUM_BANKS-1:0]                    o_alloc_index,
     input  logic                                      i_alloc_valid,
@@ -111,6 +112,7 @@ module ism_alloc_unit
       .i_bank_drain_start  (i_bank_drain_start),
       .i_bank_restart      (i_bank_restart),
       .o_alloc_available   (o_alloc_available),
+      .o_alloc_exhausted   (o_alloc_exhausted),
       .o_alloc_level       (o_alloc_level),
       .o_alloc_index       (o_alloc_index),
       .i_alloc_valid       (i_alloc_valid),

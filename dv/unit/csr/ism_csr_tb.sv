@@ -190,7 +190,7 @@ module ism_csr_tb
       .i_ingress_shared         (i_ingress_shared),
       .i_queue_depth            (i_queue_depth),
       .i_alloc_stall            (i_stall),
-      .i_alloc_available        ('0),
+      .i_alloc_exhausted        (1'b1),
       .i_walk_link_rvalid       ('0),
       .i_walk_link_uncorrectable('0),
       .i_list_rvalid            (list_cut),

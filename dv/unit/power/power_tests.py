@@ -51,6 +51,7 @@ class Bench:
         self.backlog = 8
         self.policy = "fullest"
         self.forced_request = False
+        self.brief_empty = False
 
         # Page model of the allocator
         self.free = [self.pages] * self.banks
@@ -65,6 +66,7 @@ class Bench:
         self.lost = 0
         self.allocated = 0
         self.empty_stalls = 0
+        self.brief_stalls = 0
         self.wait_cycles = 0
         self.previous = None
         self.previous_inputs = None
@@ -94,6 +96,7 @@ class Bench:
         dut.i_list_busy.value = 0
         dut.i_alloc_stall.value = 0
         dut.i_alloc_available.value = 0
+        dut.i_alloc_exhausted.value = 0
         dut.i_alloc_wake.value = 0
 
     async def reset(self, settings=None, cycles=4):
@@ -233,7 +236,11 @@ class Bench:
         allocation = bits(self.offer)
         assert self.offer & ~self.allocation_mask(seen) == 0, f"cycle {self.cycle}: offer outside the set"
         choice = None
-        if self.waiting:
+        brief = 0
+        if self.waiting and self.brief_empty and not request:
+            brief = 1
+            self.brief_stalls += 1
+        elif self.waiting:
             candidates = [b for b in allocation if self.free[b] > 0]
             if not candidates:
                 request = 1
@@ -268,18 +275,20 @@ class Bench:
         dut.i_rst_n.value = 1
         dut.i_settings.value = self.settings.pack()
         dut.i_bank_free_count.value = pack(free, self.count_w)
-        # A cell waits either for a bank slot or, with no page in the allocation set, for a wake.
-        # The power manager registers the split, so the model takes the previous cycle's waits.
+        # A cell waits for a bank slot, for a wake with no free page in the allocation set, or while
+        # the caches are briefly empty, which is neither. The power manager registers the split, so
+        # the model takes the previous cycle's waits.
         if request:
             wait = 0
         available = 0
-        if not request:
+        if not request and not brief:
             available = sum(1 << b for b in allocation if self.free[b] > 0)
         dut.i_data_busy.value = pack(busy, 1)
         dut.i_link_busy.value = 0
         dut.i_list_busy.value = 0
-        dut.i_alloc_stall.value = int(bool(wait or request))
+        dut.i_alloc_stall.value = int(bool(wait or request or brief))
         dut.i_alloc_available.value = available
+        dut.i_alloc_exhausted.value = int(bool(request))
         await Timer(1, unit="ns")
         drain_start = dut.o_bank_drain_start.value.to_unsigned()
         _, last_wait, last_request = self.page_wait
@@ -505,7 +514,19 @@ async def wake_request(dut):
     bench = Bench(dut)
     await bench.start(quick(bench))
     await bench.run(20)
-    # Empty caches while pages are counted free: the request alone wakes a bank
+    # Caches briefly empty while the banks hold free pages: the waits wake no bank
+    bench.load, bench.backlog = 1.0, 1_000_000
+    bench.brief_empty = True
+    since = bench.cycle
+    await bench.run(200)
+    bench.brief_empty = False
+    bench.load, bench.backlog = 0.0, 8
+    bench.waiting = 0
+    assert bench.brief_stalls >= 190, f"only {bench.brief_stalls} cycles with briefly empty caches"
+    assert not bench.events("wake", since), "briefly empty caches woke a bank"
+    await bench.run(20)
+    # An allocation set reported without free pages: the request alone wakes a bank, whatever the
+    # free counts show
     bench.forced_request = True
     # The split of the page wait is registered at the first edge, the request at the second, and
     # the wake taken at the third: the same edges as behind the registered split of the top level
