@@ -715,7 +715,8 @@ clock needs only the APB side timed again. Each reset input passes through a two
 once and releases on the clock, so you can assert and release it at any time
 relative to its clock, and even a pulse shorter than a cycle resets the domain.
 Behind the synchronizer, reset is synchronous and active low. Internal state
-is cleared at the first rising edge at which the reset input is low. Memories are never cleared, and your tests
+is cleared at the first rising edge at which the reset input is low, except in
+the APB slave, as given under APB reset. Memories are never cleared, and your tests
 should start from random memory contents. The queue unit keeps a bit for each
 word of the frame state's readers' part, cleared by reset, and reads a word as
 zeros until it is first written, so that its copies agree from reset on.
@@ -902,8 +903,11 @@ clears no register, because all registers live in the core domain. While
 active settings, and ``o_irq`` is unaffected. A write that was abandoned by the
 reset has taken effect either completely or not at all. The bridge never
 replays a write and never completes a later read with data of an abandoned
-one. An access whose setup phase is in the first cycle after ``i_presetn``
-rises must complete normally.
+one. The APB slave takes the assertion of ``i_presetn`` on the next rising edge
+of ``i_pclk`` and is in reset from the edge after, also when ``i_pclk`` was
+stopped at the assertion. An access that the slave takes at that first edge is
+carried out whole. An access whose setup phase is in the first cycle after
+``i_presetn`` rises must complete normally.
 
 Meeting points
 --------------

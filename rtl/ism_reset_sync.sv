@@ -2,7 +2,8 @@
 
 module ism_reset_sync #(
     parameter int STAGES = 2,
-    parameter int INIT_CYCLES = 0
+    parameter int INIT_CYCLES = 0,
+    parameter bit STEP_ASSERT = 1'b0
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -21,7 +22,26 @@ module ism_reset_sync #(
     end
   end
 
-  assign o_rst_n = stage_r[STAGES-1];
+  logic rst_n;
+
+  assign rst_n = stage_r[STAGES-1];
+
+  // Optionally take the assertion on the clock as well. An assertion that reaches the domain's
+  // flops directly can fall within the setup and hold window of an edge, where each flop resolves
+  // on its own and a shared load enable can load some flops and not others. The one stage has a
+  // whole clock period to settle, and the domain is in reset from the second edge after the
+  // assertion.
+  if (STEP_ASSERT) begin : g_step_assert
+    logic step_r;
+
+    always_ff @(posedge i_clk) begin
+      step_r <= rst_n;
+    end
+
+    assign o_rst_n = step_r;
+  end else begin : g_async_assert
+    assign o_rst_n = rst_n;
+  end
 
   // Count the initialization cycles after the synchronized release
   if (INIT_CYCLES > 0) begin : g_init

@@ -6,7 +6,8 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 
 import csr_model as m
@@ -62,7 +63,8 @@ class Bench:
             getattr(dut, name).value = 0
         self.set_inputs(self.reset_inputs())
         Clock(dut.i_clk, self.clk_ps, unit="ps").start()
-        Clock(dut.i_pclk, self.pclk_ps, unit="ps").start()
+        self.pclk = Clock(dut.i_pclk, self.pclk_ps, unit="ps")
+        self.pclk.start()
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.i_pclk)
         self.apb.log.setLevel(logging.WARNING)
         self.apb.timeout_max = 200
@@ -968,6 +970,126 @@ async def apb_reset_mid_access(dut):
         model.values[m.IRQ_ENABLE] = 0x100 + trial
         await bench.check_read(m.IRQ_ENABLE)
         bench.log.info("APB reset: first access completed after %d wait states", waits)
+
+
+class LaunchMonitor:
+    """Watches the APB slave: the request fields that each launch loads, and the edges on which its reset changes."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.apb = dut.u_csr.u_apb
+        self.rises = set()
+        self.reset_changes = []
+        self.launches = []
+        cocotb.start_soon(self._edges())
+        cocotb.start_soon(self._reset())
+
+    async def _edges(self):
+        dut, apb = self.dut, self.apb
+        before = read_int(apb.request_r)
+        while True:
+            await RisingEdge(dut.i_pclk)
+            self.rises.add(get_sim_time("ps"))
+            bus = (int(dut.apb_pwrite.value), read_int(dut.apb_paddr), read_int(dut.apb_pwdata),
+                   read_int(dut.apb_pstrb))
+            await ReadOnly()
+            request = read_int(apb.request_r)
+            if request & ~before:
+                fields = (int(apb.write_r.value), read_int(apb.address_r), read_int(apb.wdata_r),
+                          read_int(apb.strobe_r))
+                assert fields == bus, f"launch loaded {fields} from the bus access {bus}"
+                self.launches.append((get_sim_time("ps"), fields))
+            before = request
+
+    async def _reset(self):
+        while True:
+            await ValueChange(self.dut.apb_rst_n)
+            self.reset_changes.append((get_sim_time("ps"), int(self.dut.apb_rst_n.value)))
+
+    def check_reset_edges(self):
+        off_edge = [(time, value) for time, value in self.reset_changes if time not in self.rises]
+        assert not off_edge, f"APB slave reset changed away from an i_pclk rising edge at {off_edge[:4]}"
+
+
+@cocotb.test()
+async def apb_reset_at_launch(dut):
+    bench = Bench(dut)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    monitor = LaunchMonitor(dut)
+    target = m.SHARED_SIZE
+    other = m.IRQ_ENABLE
+    period = bench.pclk_ps
+    offsets = {"mid setup": -(period // 2), "1 ps before the launch edge": -1, "at the launch edge": 0,
+               "1 ps after the launch edge": 1, "mid access": period // 2}
+
+    async def reset_pulse(delay, hold):
+        await Timer(delay, unit="ps")
+        dut.i_presetn.value = 0
+        await ClockCycles(dut.i_pclk, hold, rising=False)
+        dut.i_presetn.value = 1
+
+    bench.log.info("APB reset at the launch: a write takes effect whole or not at all")
+    for name, offset in offsets.items():
+        outcomes = {"old": 0, "new": 0}
+        for trial in range(8):
+            old = model.values[target]
+            new = ~old & 0xFFFF
+            kept = model.values[other]
+            await RisingEdge(dut.i_pclk)
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            dut.apb_paddr.value = target
+            dut.apb_pwrite.value = 1
+            dut.apb_pwdata.value = new
+            dut.apb_pstrb.value = 0xF
+            pulse = cocotb.start_soon(reset_pulse(period + offset, 1 + trial % 3))
+            await RisingEdge(dut.i_pclk)
+            dut.apb_penable.value = 1
+            for _ in range(400):
+                await FallingEdge(dut.i_pclk)
+                if dut.i_presetn.value == 0 or dut.apb_pready.value == 1:
+                    break
+            await RisingEdge(dut.i_pclk)
+            RawApb(dut).idle()
+            await pulse
+            await ClockCycles(dut.i_pclk, 4)
+            value = await bench.read(target)
+            assert value in (old, new), (f"{name}: write of 0x{new:04x} over 0x{old:04x} left 0x{value:04x}")
+            assert await bench.read(other) == kept, f"{name}: the abandoned write reached another register"
+            outcomes["new" if value == new else "old"] += 1
+            model.values[target] = value
+        bench.log.info("APB reset %s: %d writes took effect, %d did not", name, outcomes["new"], outcomes["old"])
+
+    bench.log.info("APB reset with i_pclk stopped: the next access is launched once and completes")
+    for trial in range(4):
+        await bench.read(other)
+        await FallingEdge(dut.i_pclk)
+        bench.pclk.stop()
+        await Timer(3 * period + rng.randrange(period), unit="ps")
+        dut.i_presetn.value = 0
+        await Timer(rng.randrange(1, 2 * period), unit="ps")
+        released_stopped = trial % 2 == 0
+        if released_stopped:
+            dut.i_presetn.value = 1
+            await Timer(rng.randrange(1, period), unit="ps")
+        bench.pclk.start()
+        if not released_stopped:
+            await ClockCycles(dut.i_pclk, 1 + trial, rising=False)
+            dut.i_presetn.value = 1
+        launches = len(monitor.launches)
+        data = 0x0A00 + trial
+        result = await RawApb(dut).transfer(other, True, data)
+        assert result == (0, 0), f"write after a reset with i_pclk stopped ended with {result}"
+        assert len(monitor.launches) == launches + 1, (
+            f"write after a reset with i_pclk stopped launched {len(monitor.launches) - launches} times")
+        model.values[other] = data
+        await bench.check_read(other)
+
+    monitor.check_reset_edges()
+    bench.log.info("APB reset: %d launches checked whole, %d reset changes all on i_pclk rising edges",
+                   len(monitor.launches), len(monitor.reset_changes))
 
 
 @cocotb.test()

@@ -96,9 +96,11 @@ module ism_csr_tb
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The APB domain has no initialization
+  // The APB domain has no initialization, and takes the assertion on its clock, so that no
+  // request launch meets it
   ism_reset_sync #(
-      .STAGES(2)
+      .STAGES     (2),
+      .STEP_ASSERT(1'b1)
   ) u_apb_reset_sync (
       .i_clk  (i_pclk),
       .i_rst_n(i_presetn),

@@ -20,7 +20,8 @@ DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}}
 CLOCKS = {"large": (2352, 9870), "small": (2352, 1734)}
 TESTS = ["reset_values", "address_decode", "access_types", "commit_refusals", "pending_commit", "pending_reservation_move",
          "interrupts",
-         "counters", "port_counters_kept", "apb_reset_mid_access", "core_reset_mid_access", "sweep_auto"]
+         "counters", "port_counters_kept", "apb_reset_mid_access", "apb_reset_at_launch", "core_reset_mid_access",
+         "sweep_auto"]
 
 # Back-to-back accesses with pclk at 1/4, 1/2, 1, 2 and 4 times clk. Each period is moved by about 1 %
 # toward the middle of the range, and kept even, so that the clock edges slide past each other during the run.
