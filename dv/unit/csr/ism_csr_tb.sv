@@ -96,9 +96,11 @@ module ism_csr_tb
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The APB domain has no initialization
+  // The APB domain has no initialization, and takes the assertion on its clock, so that no
+  // request launch meets it
   ism_reset_sync #(
-      .STAGES(2)
+      .STAGES     (2),
+      .STEP_ASSERT(1'b1)
   ) u_apb_reset_sync (
       .i_clk  (i_pclk),
       .i_rst_n(i_presetn),
@@ -190,7 +192,7 @@ module ism_csr_tb
       .i_ingress_shared         (i_ingress_shared),
       .i_queue_depth            (i_queue_depth),
       .i_alloc_stall            (i_stall),
-      .i_alloc_available        ('0),
+      .i_alloc_exhausted        (1'b1),
       .i_walk_link_rvalid       ('0),
       .i_walk_link_uncorrectable('0),
       .i_list_rvalid            (list_cut),
