@@ -251,7 +251,8 @@ The environment is assumed to behave as follows:
 * a bank goes to sleep only with no page allocated and no request in flight,
   and takes no request while asleep, because the power manager shuts down only
   empty, idle banks,
-* the rebuild and the leak sweep are not started. Their inputs are tied off.
+* the rebuild and the leak sweep are not started. Their inputs, and the
+  epochs with an active writer, are tied off.
 
 ================================ =====================================================
 Assertion                        Meaning

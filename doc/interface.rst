@@ -1026,11 +1026,13 @@ the allocation and free observation points.
   the head last. If reclaim meets an uncorrectable link, it stops, frees the head, and
   leaves the rest to the sweep.
 * The leak sweep flips the epoch, waits until all frames of the old epoch are
-  released, then frees the pages still marked allocated in the old epoch. In
-  each awake bank it scans only indices below that bank's bump pointer.
-* A frame belongs to the epoch in which its head page is allocated, and it is
-  live from that allocation until its head page is freed, by the walker of an
-  unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
+  released and their writers have ended, then frees the pages still marked
+  allocated in the old epoch. In each awake bank it scans only indices below
+  that bank's bump pointer.
+* A frame belongs to the epoch in which its head page is allocated, and every
+  page of it is marked with that epoch, also one that its writer stores after
+  a flip. It is live from that allocation until its head page is freed, by the
+  walker of an unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
   behind an uncorrectable link are added to ``U`` when the walk stops, and
   the pages that the frame's writer stores after that are added when the
   writer ends. Each sweep free takes one page out of ``U`` until all pages so

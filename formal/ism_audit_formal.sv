@@ -89,6 +89,7 @@ module ism_audit_formal
       .o_free_drain       (free_drain),
       .i_sweep_start      (1'b0),
       .i_sweep_timeout    (i_sweep_timeout),
+      .i_epoch_writer     ('0),
       .o_sweep_free_valid (sweep_free_valid),
       .o_sweep_free_page  (sweep_free_page),
       .i_sweep_free_ready (i_sweep_free_ready),

@@ -38,9 +38,10 @@ module ism_audit
     input  logic                    i_free_busy,
     output logic                    o_free_drain,
 
-    // Leak sweep
+    // Leak sweep, with the epochs that have an active cut-through writer
     input  logic         i_sweep_start,
     input  logic  [31:0] i_sweep_timeout,
+    input  logic  [ 1:0] i_epoch_writer,
     output logic         o_sweep_free_valid,
     output page_t        o_sweep_free_page,
     input  logic         i_sweep_free_ready,
@@ -184,6 +185,7 @@ module ism_audit
   logic         [  SETTLE_W-1:0] settle_nxt;
   logic                          frame_start;
   logic                          frame_end;
+  logic                          old_epoch_clear;
   page_count_t  [           1:0] live_r;
   page_count_t  [           1:0] live_nxt;
 
@@ -434,6 +436,10 @@ module ism_audit
     end
   end
 
+  // Wait for the old epoch's writers as well as its frames. A writer stores its frame's later
+  // pages with the old epoch, so the scan must not start while one is active.
+  assign old_epoch_clear = (live_r[!epoch_r] == '0) && !i_epoch_writer[!epoch_r];
+
   // Sweep: flip the epoch, wait for the old epoch's frames, drain their frees, then scan
   // Once the old epoch has no frame, a free of an old page can only be one already waiting at a
   // source, so the drain waits for those and for the checks in flight, not for later frees.
@@ -463,7 +469,7 @@ module ism_audit
       end
 
       SWEEP_WAIT: begin
-        if (live_r[!epoch_r] == '0) begin
+        if (old_epoch_clear) begin
           sweep_state_nxt = SWEEP_DRAIN;
           settle_nxt = '0;
           o_free_drain = 1'b1;
@@ -712,6 +718,11 @@ module ism_audit
       o_sweep_free_page
   ))
   else $error("%m: sweep free withdrawn before it was taken");
+
+  a_no_old_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      ((sweep_state_r == SWEEP_DRAIN) || (sweep_state_r == SWEEP_SCAN)) |-> !i_epoch_writer[!epoch_r])
+  else $error("%m: writer of the swept epoch active after the wait");
 
   a_sweep_scan_in_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -209,6 +209,8 @@ module ism_top
   index_t        [          NUM_BANKS-1:0]                    alloc_index;
   logic                                                       alloc_valid;
   bank_t                                                      alloc_bank;
+  logic                                                       alloc_epoch;
+  logic          [                    1:0]                    epoch_writer;
 
   // Frees
   logic          [NUM_FREE_REQUESTERS-1:0]                    free_valid;
@@ -407,6 +409,7 @@ module ism_top
       .i_alloc_index           (alloc_index),
       .o_alloc_valid           (alloc_valid),
       .o_alloc_bank            (alloc_bank),
+      .o_alloc_epoch           (alloc_epoch),
       .o_alloc_stall           (alloc_stall),
       .o_alloc_wake            (alloc_wake),
       .i_bank_write_ready      (bank_write_ready),
@@ -425,6 +428,7 @@ module ism_top
       .o_enqueue_frame         (enqueue_frame),
       .i_enqueue_ready         (enqueue_ready),
       .o_writer_state          (writer_state),
+      .o_epoch_writer          (epoch_writer),
       .o_writer_end_valid      (writer_end_valid),
       .o_writer_end            (writer_end),
       .i_writer_end_ready      (writer_end_ready),
@@ -499,7 +503,7 @@ module ism_top
       .i_bump            (bank_bump),
       .i_alloc_valid     (alloc_valid),
       .i_alloc_page      (bank_write_page),
-      .i_alloc_epoch     (current_epoch),
+      .i_alloc_epoch     (alloc_epoch),
       .i_alloc_chained   (chain_valid),
       .i_free_valid      (check_valid),
       .i_free_page       (check_page),
@@ -519,6 +523,7 @@ module ism_top
       .o_free_drain      (free_drain),
       .i_sweep_start     (sweep_start),
       .i_sweep_timeout   (sweep_timeout),
+      .i_epoch_writer    (epoch_writer),
       .o_sweep_free_valid(free_valid[FREE_SOURCE_SWEEP]),
       .o_sweep_free_page (free_page[FREE_SOURCE_SWEEP]),
       .i_sweep_free_ready(free_ready[FREE_SOURCE_SWEEP]),

@@ -25,6 +25,7 @@ module ism_write_alloc
     input  index_t [NUM_BANKS-1:0]                    i_alloc_index,
     output logic                                      o_alloc_valid,
     output bank_t                                     o_alloc_bank,
+    output logic                                      o_alloc_epoch,
     output logic                                      o_alloc_stall,
     output logic                                      o_alloc_wake,
 
@@ -128,6 +129,7 @@ module ism_write_alloc
   port_t                                      cell_port;
   logic                                       cell_first;
   logic                                       cell_last;
+  logic                                       cell_epoch;
   logic                                       cell_bad;
   logic                                       cell_empty;
   logic                                       cell_refused_out;
@@ -244,6 +246,10 @@ module ism_write_alloc
   assign cell_bad = slot.info.bad;
   assign cell_empty = cell_first && (slot.copies == '0);
 
+  // Mark every page with the epoch of its frame's head page, which can be older than the
+  // current one when the epoch flips while the frame is written
+  assign cell_epoch = cell_first ? i_epoch : i_lookup_epoch;
+
   // A later cell refused for every copy left ends the stored part of its frame
   assign cell_refused_out = !cell_first && !cell_bad && !i_lookup_drop && (slot.copies == '0);
   assign cell_place = !cell_bad && !cell_empty && !cell_refused_out && (cell_first || !i_lookup_drop);
@@ -272,6 +278,7 @@ module ism_write_alloc
 
   assign o_alloc_valid = cell_fire && cell_place;
   assign o_alloc_bank = winner_bank;
+  assign o_alloc_epoch = cell_epoch;
   assign o_alloc_stall = cell_valid && cell_place && !bank_any;
   assign o_alloc_wake = cell_valid && cell_place && bank_wake;
 
@@ -316,7 +323,7 @@ module ism_write_alloc
     end_frame_nxt.src_port    = cell_port;
     end_frame_nxt.port_map    = slot.copies;
     end_frame_nxt.cut_through = cell_cut_through;
-    end_frame_nxt.epoch       = cell_first ? i_epoch : i_lookup_epoch;
+    end_frame_nxt.epoch       = cell_epoch;
     for (int dest = 0; dest < NUM_PORTS; dest++) begin
       end_frame_nxt.ingress_cells[dest] = slot.copies[dest] ? slot.ingress_cells[dest] : '0;
     end

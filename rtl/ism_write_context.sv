@@ -67,6 +67,7 @@ module ism_write_context
     output logic [NUM_PORTS-1:0] o_pending_zero,
     output logic [NUM_PORTS-1:0] o_writer_active,
     output logic [NUM_PORTS-1:0] o_end_armed,
+    output logic [          1:0] o_epoch_writer,
 
     // Cut-through writers
     output writer_state_t [NUM_PORTS-1:0] o_writer_state,
@@ -113,6 +114,10 @@ module ism_write_context
   logic        [NUM_PORTS-1:0] ws_active_nxt;
   page_t                       ws_head_r       [NUM_PORTS];
   page_t                       ws_head_nxt     [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] ws_epoch_r;
+  logic        [NUM_PORTS-1:0] ws_epoch_nxt;
+  logic        [          1:0] ws_epochs_r;
+  logic        [          1:0] ws_epochs_nxt;
   cell_count_t                 ws_committed_r  [NUM_PORTS];
   cell_count_t                 ws_committed_nxt[NUM_PORTS];
   cell_count_t                 ct_cells_r      [NUM_PORTS];
@@ -265,6 +270,7 @@ module ism_write_context
   always_comb begin
     ws_active_nxt    = ws_active_r;
     ws_head_nxt      = ws_head_r;
+    ws_epoch_nxt     = ws_epoch_r;
     ws_committed_nxt = ws_committed_r;
     ct_cells_nxt     = ct_cells_r;
     end_armed_nxt    = end_armed_r;
@@ -302,6 +308,7 @@ module ism_write_context
         if (i_update_ct_start) begin
           ws_active_nxt[port]    = 1'b1;
           ws_head_nxt[port]      = i_update_page;
+          ws_epoch_nxt[port]     = i_update_epoch;
           ws_committed_nxt[port] = '0;
           ct_cells_nxt[port]     = CELL_COUNT_W'(1);
           ct_queued_nxt[port]    = 1'b0;
@@ -385,6 +392,18 @@ module ism_write_context
       o_writer_state[port].cut_ingress_cells = cut_ingress_r[port];
     end
   end
+
+  // Flag the epochs that still have an active writer, for the leak sweep
+  always_comb begin
+    ws_epochs_nxt = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (ws_active_r[port]) begin
+        ws_epochs_nxt[ws_epoch_r[port]] = 1'b1;
+      end
+    end
+  end
+
+  assign o_epoch_writer = ws_epochs_r;
 
   // Pass on a cut only while its frame is still open here, so that admission
   // is at most a few frames ahead and the tag names one frame
@@ -482,6 +501,8 @@ module ism_write_context
       end_mask_r    <= '0;
       end_valid_r   <= 1'b0;
       returned_r    <= '0;
+      ws_epoch_r    <= '0;
+      ws_epochs_r   <= '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         uncharged_r[port]    <= '0;
         cut_r[port]          <= '0;
@@ -502,6 +523,8 @@ module ism_write_context
       pending_r      <= pending_nxt;
       ws_committed_r <= ws_committed_nxt;
       ws_head_r      <= ws_head_nxt;
+      ws_epoch_r     <= ws_epoch_nxt;
+      ws_epochs_r    <= ws_epochs_nxt;
       ct_cells_r     <= ct_cells_nxt;
       cut_r          <= cut_nxt;
       returned_r     <= returned_nxt_taken;

@@ -58,6 +58,7 @@ module ism_write_pipe
     input  index_t [NUM_BANKS-1:0]                    i_alloc_index,
     output logic                                      o_alloc_valid,
     output bank_t                                     o_alloc_bank,
+    output logic                                      o_alloc_epoch,
     output logic                                      o_alloc_stall,
     output logic                                      o_alloc_wake,
 
@@ -82,8 +83,9 @@ module ism_write_pipe
     output frame_t o_enqueue_frame,
     input  logic   i_enqueue_ready,
 
-    // Cut-through writers
+    // Cut-through writers, and the epochs that have one active
     output writer_state_t [NUM_PORTS-1:0] o_writer_state,
+    output logic          [          1:0] o_epoch_writer,
     output logic                          o_writer_end_valid,
     output writer_end_t                   o_writer_end,
     input  logic                          i_writer_end_ready,
@@ -232,6 +234,7 @@ module ism_write_pipe
       .i_alloc_index         (i_alloc_index),
       .o_alloc_valid         (o_alloc_valid),
       .o_alloc_bank          (o_alloc_bank),
+      .o_alloc_epoch         (o_alloc_epoch),
       .o_alloc_stall         (o_alloc_stall),
       .o_alloc_wake          (o_alloc_wake),
       .i_bank_write_ready    (i_bank_write_ready),
@@ -328,6 +331,7 @@ module ism_write_pipe
       .o_pending_zero        (pending_zero),
       .o_writer_active       (writer_active),
       .o_end_armed           (end_armed),
+      .o_epoch_writer        (o_epoch_writer),
       .o_writer_state        (o_writer_state),
       .o_writer_end_valid    (o_writer_end_valid),
       .o_writer_end          (o_writer_end),

@@ -183,6 +183,7 @@ module ism_alloc_unit
       .o_free_drain       (free_drain),
       .i_sweep_start      (i_sweep_start),
       .i_sweep_timeout    (32'h0010_0000),
+      .i_epoch_writer     ('0),
       .o_sweep_free_valid (free_valid[FREE_SOURCE_SWEEP]),
       .o_sweep_free_page  (free_page[FREE_SOURCE_SWEEP]),
       .i_sweep_free_ready (free_ready[FREE_SOURCE_SWEEP]),

@@ -96,6 +96,7 @@ class Bench:
         # Sweep and rebuild
         self.sweep_ready_rate = 0.7
         self.swept = []
+        self.forced_writers = set()
         self.push_ready_rate = 0.7
         self.rebuild_bank = None
         self.pushed = set()
@@ -139,6 +140,7 @@ class Bench:
         dut.i_free_busy.value = 0
         dut.i_free_head.value = 0
         dut.i_sweep_start.value = 0
+        dut.i_epoch_writer.value = 0
         dut.i_sweep_free_ready.value = 0
         dut.i_rebuild_start.value = 0
         dut.i_push_ready.value = 0
@@ -346,6 +348,12 @@ class Bench:
             dut.i_alloc_page.value = page
             dut.i_alloc_epoch.value = page_epoch
 
+        # The open frame stands for a cut-through writer of its epoch, and a test can hold one more
+        writers = set(self.forced_writers)
+        if self.open_frame is not None and self.open_frame.pages:
+            writers.add(self.open_frame.epoch)
+        dut.i_epoch_writer.value = sum(1 << epoch for epoch in writers)
+
         # One free: the sweep's, an injected one, or a frame's
         free = None
         if int(dut.o_sweep_free_valid.value) and self.rng.random() < self.sweep_ready_rate:
@@ -506,18 +514,27 @@ class Bench:
                  f"{self.checked_entries} cache entries checked, allocated count checked in "
                  f"{self.count_checks} cycles")
 
-    async def sweep(self, timeout=0x100000):
-        """Start a sweep and wait for its end; returns the status word fields."""
+    async def sweep(self, timeout=0x100000, writer_cycles=0):
+        """Start a sweep and wait for its end; returns the status word fields. With writer_cycles, a writer of
+        the old epoch stays active for that many cycles, and the sweep must not leave its wait meanwhile."""
         dut = self.dut
         old = int(dut.o_epoch.value)
         self.swept = []
         dut.i_sweep_timeout.value = timeout
         dut.i_sweep_start.value = 1
+        if writer_cycles:
+            self.forced_writers = {old}
         await self.cycles(1)
         dut.i_sweep_start.value = 0
         start = self.cycle
         if int(dut.o_epoch.value) == old:
             self.fail("sweep start did not flip the epoch")
+        for _ in range(writer_cycles):
+            await self.cycles(1)
+            if int(dut.o_free_drain.value) or int(dut.o_sweep_free_valid.value):
+                self.fail(f"sweep of epoch {old} left its wait while a writer of that epoch was active")
+                break
+        self.forced_writers = set()
         await self.cycles(1)
         while int(dut.o_sweep_busy.value):
             await self.cycles(1)
@@ -675,9 +692,9 @@ async def count_audit(dut):
     bench.finish_test()
 
 
-async def check_sweep(bench, timeout=0x100000, expect_blocked=False):
+async def check_sweep(bench, timeout=0x100000, expect_blocked=False, writer_cycles=0):
     old = int(bench.dut.o_epoch.value)
-    _, status = await bench.sweep(timeout)
+    _, status = await bench.sweep(timeout, writer_cycles)
     swept = set(bench.swept)
     if expect_blocked:
         if not status["blocked"] or status["done"] or swept:
@@ -718,6 +735,38 @@ async def sweep_traffic(dut):
     traffic(bench, alloc=0.9, free=0.8, frames=0.7)
     await bench.drain_frames()
     bench.log("the next sweep frees what the blocked one left")
+    await check_sweep(bench)
+    await check_sweep(bench)
+    await bench.quiet()
+    bench.check_counts("after the last sweep")
+    bench.finish_test()
+
+
+@cocotb.test()
+async def sweep_writer_hold(dut):
+    """A writer of the old epoch holds the sweep in its wait with no old frame live, under new-epoch traffic, and
+    a writer that outlasts the timeout blocks it."""
+    bench = await new_bench(dut)
+    for round_number in range(2):
+        traffic(bench, alloc=0.9, free=0.5, frames=0.7, leak=0.4)
+        await bench.cycles(500)
+        traffic(bench, alloc=0.9, free=0.8, frames=0.0)
+        await bench.drain_frames()
+        await bench.quiet()
+        bench.log(f"sweep {round_number} with a writer of the old epoch for 300 cycles and no old frame")
+        traffic(bench, alloc=0.9, free=0.8, frames=0.6)
+        await check_sweep(bench, writer_cycles=300)
+        await bench.quiet()
+        bench.check_counts(f"after sweep {round_number}")
+    bench.log("a writer held past a short timeout blocks the sweep")
+    traffic(bench, alloc=0.9, free=0.5, frames=0.7, leak=0.4)
+    await bench.cycles(300)
+    traffic(bench, alloc=0.9, free=0.8, frames=0.0)
+    await bench.drain_frames()
+    await bench.quiet()
+    await check_sweep(bench, timeout=200, expect_blocked=True, writer_cycles=400)
+    traffic(bench, alloc=0.9, free=0.8, frames=0.7)
+    await bench.drain_frames()
     await check_sweep(bench)
     await check_sweep(bench)
     await bench.quiet()

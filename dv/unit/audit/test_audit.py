@@ -19,6 +19,7 @@ CASES = [
     ("count_audit", 603),
     ("sweep_traffic", 604),
     ("sweep_after_reset", 605),
+    ("sweep_writer_hold", 608),
     ("rebuild", 606),
     ("full_double_alloc", 607),
 ]

@@ -28,6 +28,8 @@ DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_F
         ("large", "queue_cuts", 61),
         ("small", "bank_stalls", 31),
         ("small", "page_reuse", 37),
+        ("small", "epoch_flips", 67),
+        ("large", "epoch_flips", 71),
         ("formal", "page_reuse", 41),
     ],
 )

@@ -60,6 +60,7 @@ class Frame:
     flush_cut: set = field(default_factory=set)
     admit_cut: set = field(default_factory=set)
     orphan_pages: int = 0
+    epoch: int = 0
 
     def survivors(self, index):
         """Copies still admitted after cell index."""
@@ -145,6 +146,12 @@ class Bench:
         self.max_cycles = max_cycles
         self.cycle = 0
 
+        # Epoch of the page audit, flipped at random when the rate is set, and the epochs with an
+        # active writer by the writer states of the cycle before
+        self.epoch = 0
+        self.epoch_flip_rate = 0.0
+        self.writer_epochs_before = 0
+
         # Allocator model: a free pool and a cache per bank
         pages = 1 << self.index_w
         self.pool = [self.rng.sample(range(pages), pages) for _ in range(self.banks)]
@@ -164,7 +171,7 @@ class Bench:
         self.writer = [None] * self.ports
         self.expect_enqueue = [deque() for _ in range(self.ports)]
         self.counts = {"admit_returns": 0, "flush_cuts": 0, "held_cells": 0, "queue_cuts": 0, "admit_cuts": 0, "cells": 0, "writes": 0, "chains": 0, "enqueues": 0, "cut_through": 0, "ends": 0,
-                       "discards": 0, "stalls": 0}
+                       "discards": 0, "stalls": 0, "epoch_flips": 0, "pages_after_flip": 0, "writer_epochs": 0}
 
     # ------------------------------------------------------------------
     # Stimulus
@@ -265,6 +272,10 @@ class Bench:
         self.cycle += 1
         assert self.cycle < self.max_cycles, f"watchdog: {self.cycle} cycles"
         dut.i_settings.value = self.settings_word()
+        if self.epoch_flip_rate and self.rng.random() < self.epoch_flip_rate:
+            self.epoch ^= 1
+            self.counts["epoch_flips"] += 1
+        dut.i_epoch.value = self.epoch
 
         # Ingress cells
         valid = 0
@@ -371,6 +382,7 @@ class Bench:
         for port in range(self.ports):
             word = slice_of(states, port, self.state_w)
             self.check_writer_state(port, word >> (self.state_w - 1 - self.page_w - self.count_w), word)
+        self.check_writer_epochs(states)
 
         # Cells taken
         taken = dut.o_cell_ready.value.to_unsigned() & valid
@@ -484,6 +496,12 @@ class Bench:
         frame, index = self.by_data.pop(data)
         assert index == len(frame.pages), f"{where}: frame {frame.number} cell {index} out of order"
         assert frame.port_map != 0, f"{where}: cell of a frame with no copy was placed"
+        if index == 0:
+            frame.epoch = self.epoch
+        elif frame.epoch != self.epoch:
+            self.counts["pages_after_flip"] += 1
+        got = int(dut.o_alloc_epoch.value)
+        assert got == frame.epoch, f"{where}: frame {frame.number} page {index} epoch {got}, head's {frame.epoch}"
         frame.pages.append(page)
         self.counts["writes"] += 1
 
@@ -545,6 +563,21 @@ class Bench:
                     value = slice_of(cuts[name], dest, self.count_w)
                     assert value == want[name], f"cycle {self.cycle}: copy {dest} {name} {value}, want {want[name]}"
 
+    def check_writer_epochs(self, states):
+        """The epochs with an active writer follow the writer states a cycle late."""
+        got = int(self.dut.o_epoch_writer.value)
+        assert got == self.writer_epochs_before, \
+            f"cycle {self.cycle}: writer epochs {got:02b}, expected {self.writer_epochs_before:02b}"
+        expected = 0
+        for port in range(self.ports):
+            word = slice_of(states, port, self.state_w) >> (self.state_w - 1 - self.page_w - self.count_w)
+            state = unpack(word, [("active", 1), ("head", self.page_w), ("committed", self.count_w)])
+            if state["active"]:
+                frames = [f for f in self.port_frames[port] if f.pages and f.pages[0] == state["head"]]
+                expected |= 1 << frames[-1].epoch
+        self.writer_epochs_before = expected
+        self.counts["writer_epochs"] += int(expected == 3)
+
     def frame_fields(self, word):
         return unpack(word, [("head", self.page_w), ("length", 14), ("stream", 12), ("class_id", self.class_w),
                              ("color", 2), ("src_port", self.port_w), ("port_map", self.ports),
@@ -569,7 +602,7 @@ class Bench:
         assert frame.pages and got["head"] == frame.pages[0], f"{where}: frame {frame.number} head differs"
         for name in ("stream", "class_id", "color"):
             assert got[name] == getattr(frame, name), f"{where}: frame {frame.number} {name} differs"
-        assert got["epoch"] == 0
+        assert got["epoch"] == frame.epoch, f"{where}: frame {frame.number} epoch {got['epoch']}, head's {frame.epoch}"
         assert got["cut_through"] == self.eligible(frame), \
             f"{where}: frame {frame.number} cut_through {got['cut_through']}, model {self.eligible(frame)}"
         if got["cut_through"]:
@@ -756,6 +789,24 @@ async def run_refusals(bench):
     await bench.run_until_done()
     dut._log.info("refusals: %d discards, %d cut-through frames", bench.counts["discards"], bench.counts["cut_through"])
     assert bench.counts["discards"] > 0 and bench.counts["cut_through"] > 0
+
+
+@cocotb.test()
+async def epoch_flips(dut):
+    """The epoch flips while frames are written. Every page and every frame carries the epoch of its head
+    page, and the pipe flags each epoch that has an active cut-through writer."""
+    bench = Bench(dut, seed_of(12), chances={"enqueue_ready": 0.6, "end_ready": 0.5})
+    bench.epoch_flip_rate = 0.02
+    await bench.reset()
+    for number in range(60 * bench.ports):
+        port = bench.rng.randrange(bench.ports)
+        length = bench.rng.choice([bench.rng.randint(1, 130), bench.rng.randint(65, 1500)])
+        bad_at = bench.rng.randint(1, 20) if bench.rng.random() < 0.1 else None
+        bench.add_frame(port, length, bad_at=bad_at)
+    await bench.run_until_done()
+    dut._log.info("epoch flips: %d flips, %d pages stored after a flip, writers of both epochs in %d cycles",
+                  bench.counts["epoch_flips"], bench.counts["pages_after_flip"], bench.counts["writer_epochs"])
+    assert bench.counts["pages_after_flip"] > 0 and bench.counts["writer_epochs"] > 0, "no frame spanned a flip"
 
 
 @cocotb.test()
