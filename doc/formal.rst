@@ -205,7 +205,8 @@ The environment is assumed to behave as follows:
   bound is proved only for pages that no write names. That reclaim never reads
   a page with a write still pending is not checked here,
 * the bank of the watched page stays on, because a shut-down bank holds no
-  allocated page,
+  allocated page. Every bank that is on is also awake and none drains, so the
+  scrubber's choice of banks is not varied here,
 * a reclaim read is presented only when the reclaim busy input was high in
   the cycle before, as reclaim raises it in the cycle in which it takes a
   frame. The link checks this rule in simulation (``a_reclaim_busy_ahead``),

@@ -1798,7 +1798,9 @@ codeword is in the memory. If you clear ``ARM`` yourself before that, a
 corruption already picked still takes place.
 
 The scrubber reads one link entry every ``SCRUB_INTERVAL`` cycles, bank by
-bank and in each awake bank every entry below the bump pointer. A read takes
+bank and in each awake bank every entry below the bump pointer. It skips a
+draining bank and drops a read that waits for a bank when its drain starts,
+so that the bank can be shut down once its pages are free. A read takes
 only a cycle in which no other access of the bank is waiting, so it can be
 later than the interval, and the next interval counts from the read that was
 made. A corrected entry is written back in a later free cycle of its bank. A

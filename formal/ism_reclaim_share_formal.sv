@@ -66,6 +66,8 @@ module ism_reclaim_share_formal
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
       .i_bank_on              (i_bank_on),
+      .i_bank_awake           (i_bank_on),
+      .i_bank_draining        ('0),
       .i_reclaim_share        (i_reclaim_share),
       .i_light_sleep_idle     (i_light_sleep_idle),
       .i_scrub_interval       (i_scrub_interval),

@@ -10,6 +10,8 @@ module ism_link
     input logic                         i_clk,
     input logic                         i_rst_n,
     input logic         [NUM_BANKS-1:0] i_bank_on,
+    input logic         [NUM_BANKS-1:0] i_bank_awake,
+    input logic         [NUM_BANKS-1:0] i_bank_draining,
     input logic         [          7:0] i_reclaim_share,
     input logic         [         15:0] i_light_sleep_idle,
     input setting_t                     i_scrub_interval,
@@ -275,15 +277,16 @@ module ism_link
   logic   [NUM_BANKS-1:0] scrub_grant;
 
   ism_link_scrub u_scrub (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_interval(i_scrub_interval),
-      .i_bank_on (i_bank_on),
-      .i_bound   (i_bump),
-      .o_request (scrub_request),
-      .o_index   (scrub_index),
-      .i_grant   (scrub_grant),
-      .o_pass    (o_scrub_pass)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_interval     (i_scrub_interval),
+      .i_bank_awake   (i_bank_awake),
+      .i_bank_draining(i_bank_draining),
+      .i_bound        (i_bump),
+      .o_request      (scrub_request),
+      .o_index        (scrub_index),
+      .i_grant        (scrub_grant),
+      .o_pass         (o_scrub_pass)
   );
 
   // Banks
@@ -304,6 +307,7 @@ module ism_link
         .i_clk                   (i_clk),
         .i_rst_n                 (i_rst_n),
         .i_bank_on               (i_bank_on[bank]),
+        .i_bank_awake            (i_bank_awake[bank]),
         .i_light_sleep_idle      (i_light_sleep_idle),
         .i_chain_push            (chain_push[bank]),
         .i_chain_index           (page_index(i_chain_page)),
@@ -423,20 +427,21 @@ module ism_link
   end
 
   // Form the chain-write ready from registers, with the bank power of the cycle before. A bank
-  // with a page in a frame is never shut down, so a chain write never meets a stale ready.
-  logic [NUM_BANKS-1:0] bank_on_r;
+  // with a page in a frame is never shut down, so a chain write never meets a stale ready. A
+  // waking bank is not ready.
+  logic [NUM_BANKS-1:0] bank_awake_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bank_on_r <= '0;
+      bank_awake_r <= '0;
     end else begin
-      bank_on_r <= i_bank_on;
+      bank_awake_r <= i_bank_awake;
     end
   end
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      o_chain_ready[bank] = bank_on_r[bank] &&
+      o_chain_ready[bank] = bank_awake_r[bank] &&
           (outstanding_r[bank] != BANK_PENDING_W'(CHAIN_QUEUE_DEPTH)) &&
           (order_count_r != ORDER_COUNT_W'(CHAIN_ORDER_DEPTH));
     end

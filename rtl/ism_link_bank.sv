@@ -8,6 +8,7 @@ module ism_link_bank
     input logic        i_clk,
     input logic        i_rst_n,
     input logic        i_bank_on,
+    input logic        i_bank_awake,
     input logic [15:0] i_light_sleep_idle,
 
     // Chain write queue
@@ -359,12 +360,13 @@ module ism_link_bank
   assign o_light_sleep = sleep;
   assign macro_sleep   = sleep && !stay_awake && (i_light_sleep_idle != '0);
 
-  // Arbitrate one access per cycle, the scrubber last
+  // Arbitrate one access per cycle, the scrubber last. A waking bank is powered but takes no
+  // access until its wake completes.
   grant_e grant;
 
   always_comb begin
     grant = GRANT_NONE;
-    if (!i_bank_on || !awake) begin
+    if (!i_bank_on || !i_bank_awake || !awake) begin
       grant = GRANT_NONE;
     end else if (reclaim_eligible && i_reclaim_boost) begin
       grant = GRANT_RECLAIM;
@@ -572,10 +574,10 @@ module ism_link_bank
 
   assign o_access_valid = access_valid_r;
 
-  // Report busy from registers only, so a request of this cycle shows in the next. A scrubber
-  // request that is not yet granted can be dropped at a shutdown, so it does not count.
+  // Report busy from registers only, so a request of this cycle shows in the next. A raised
+  // scrubber request counts, as the bank can grant it in the cycle the power manager tests it.
   assign o_busy = (i_walk_request != '0) || list_pending || i_reclaim_request || i_slot_busy ||
-      (queue_valid_r != '0) || read_valid_r || fix_valid_r;
+      (queue_valid_r != '0) || i_scrub_request || read_valid_r || fix_valid_r;
   assign o_access_kind = access_kind_r;
 
   // Correct the read data
@@ -687,6 +689,11 @@ module ism_link_bank
       !i_bank_on |-> !memory_enable)
   else $error("%m: access to a shut-down bank");
 
+  a_waking_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !i_bank_awake |-> !memory_enable)
+  else $error("%m: access to a waking or shut-down bank");
+
   a_asleep_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       (sleep || !awake) |-> !memory_enable)
@@ -748,7 +755,7 @@ module ism_link_bank
   // Scheduled walker reads never wait behind anything but a boosted reclaim
   a_scheduled_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_bank_on && awake && (walk_scheduled != '0) && !o_reclaim_grant |->
+      i_bank_on && i_bank_awake && awake && (walk_scheduled != '0) && !o_reclaim_grant |->
           (o_walk_grant & walk_scheduled) != '0)
   else $error("%m: scheduled walker read passed over");
 

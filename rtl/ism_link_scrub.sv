@@ -7,7 +7,8 @@ module ism_link_scrub
     input logic i_rst_n,
 
     input setting_t                                   i_interval,
-    input logic     [NUM_BANKS-1:0]                   i_bank_on,
+    input logic     [NUM_BANKS-1:0]                   i_bank_awake,
+    input logic     [NUM_BANKS-1:0]                   i_bank_draining,
     input logic     [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bound,
 
     // Read requests to the banks
@@ -39,11 +40,17 @@ module ism_link_scrub
   logic     skip;
   logic     last_bank;
   bound_t   bound;
+  logic     bank_open;
+
+  // Read only awake banks that are not draining. The request is raised a cycle ahead, and the
+  // power manager can shut a draining bank down in the next cycle, so a draining bank takes no
+  // new request and drops a raised one.
+  assign bank_open = i_bank_awake[bank_r] && !i_bank_draining[bank_r];
 
   assign enabled   = (i_interval != '0);
   assign due       = enabled && (elapsed_r >= i_interval);
   assign bound     = i_bound[bank_r];
-  assign in_range  = i_bank_on[bank_r] && (index_r < bound);
+  assign in_range  = bank_open && (index_r < bound);
   assign granted   = request_r && i_grant[bank_r];
   assign last_bank = (bank_r == BANK_W'(NUM_BANKS - 1));
 
@@ -83,7 +90,7 @@ module ism_link_scrub
   setting_t elapsed_step;
 
   assign elapsed_step = (elapsed_r != '1) ? elapsed_r + SETTING_W'(1) : elapsed_r;
-  assign next_granted = i_bank_on[bank_r] && ((index_r + BANK_COUNT_W'(1)) < bound) &&
+  assign next_granted = bank_open && ((index_r + BANK_COUNT_W'(1)) < bound) &&
       (SETTING_W'(1) >= i_interval);
   assign next_held = in_range && (elapsed_step >= i_interval);
   assign request_nxt = enabled && !skip && (granted ? next_granted : next_held);
@@ -133,12 +140,18 @@ module ism_link_scrub
       (i_grant & ~o_request) == '0)
   else $error("%m: scrubber read granted without a request");
 
-  // A request to an awake bank is in_range its written entries
+  // A request to an open bank is within its written entries
   a_request_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      request_r && i_bank_on[bank_r] |-> in_range)
+      request_r && bank_open |-> in_range)
   else $error("%m: scrubber request at index %0d of bank %0d outside the written entries",
       index_r, bank_r);
+
+  // No request is raised to a bank that was not open in the cycle before
+  a_request_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      request_r |-> $past(bank_open))
+  else $error("%m: scrubber request to bank %0d, which was not open", bank_r);
 
   // Reads are at least one interval apart
   a_interval :

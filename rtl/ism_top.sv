@@ -619,6 +619,8 @@ module ism_top
       .i_clk                  (i_clk),
       .i_rst_n                (core_rst_n),
       .i_bank_on              (bank_awake),
+      .i_bank_awake           (bank_powered_up),
+      .i_bank_draining        (bank_draining),
       .i_reclaim_share        (settings.reclaim_share),
       .i_light_sleep_idle     (settings.light_sleep_idle),
       .i_scrub_interval       (scrub_interval),

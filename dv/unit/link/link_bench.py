@@ -63,6 +63,8 @@ class Record:
 
     cycle: int
     bank_on: list
+    bank_open: list
+    bank_awake: list
     walk: list
     list_req: list
     reclaim: object
@@ -151,6 +153,13 @@ class LinkBench:
         self.chain_log = []
         self.chain = None
         self.bank_on = [True] * self.banks
+        # Power state apart from the macro power: a waking bank is on but not awake, and a
+        # draining bank is awake but closed to new scrubber reads
+        self.bank_awake = [True] * self.banks
+        self.bank_draining = [False] * self.banks
+        self.previous_open = [True] * self.banks
+        self.busy_seen = [0] * self.banks
+        self.power_rule = False
         self.share = 8
         self.chain_ready = 0
         self.scrub_interval = 0
@@ -200,6 +209,8 @@ class LinkBench:
         # Assert reset before the first evaluation, which may see a clock edge from the random initial state
         self.dut.i_rst_n.value = Immediate(0)
         self.dut.i_bank_on.value = Immediate((1 << self.banks) - 1)
+        self.dut.i_bank_awake.value = Immediate((1 << self.banks) - 1)
+        self.dut.i_bank_draining.value = Immediate(0)
         self.drive()
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start(start_high=False))
         for _ in range(4):
@@ -209,6 +220,8 @@ class LinkBench:
     def drive(self):
         dut = self.dut
         dut.i_bank_on.value = self.pack(self.bank_on, 1)
+        dut.i_bank_awake.value = self.pack([on and awake for on, awake in zip(self.bank_on, self.bank_awake)], 1)
+        dut.i_bank_draining.value = self.pack(self.bank_draining, 1)
         dut.i_reclaim_share.value = self.share
         if self.scrub_interval != self.driven_interval:
             self.interval_changed = self.cycle
@@ -310,9 +323,19 @@ class LinkBench:
         snapshot = [list(queue) for queue in self.pending]
         list_writes = [set(entry[2] for entry in slot if entry[0]) for slot in self.list_slot]
         boost = self.reclaim_wait + 1 >= self.share
+        bank_open = [on and awake and not draining
+                     for on, awake, draining in zip(self.bank_on, self.bank_awake, self.bank_draining)]
+        # Under the power manager's rule a bank shown idle may be shut down in the next cycle, so
+        # a shut-down bank must show idle. Tests that shut a bank down at random leave this out.
+        self.busy_seen = self.bits("o_bank_busy", self.banks)
+        for bank in range(self.banks):
+            if self.power_rule and not self.bank_on[bank] and self.busy_seen[bank]:
+                raise CheckError(f"cycle {cycle} bank {bank}: busy while shut down")
         record = Record(
             cycle,
             list(self.bank_on),
+            list(self.previous_open),
+            [on and awake for on, awake in zip(self.bank_on, self.bank_awake)],
             list(self.walk_slot),
             [slot[0] if slot else None for slot in self.list_slot],
             self.reclaim_slot[0] if self.reclaim_slot else None,
@@ -422,6 +445,7 @@ class LinkBench:
                 self.list_slot[bank].clear()
 
         self.previous = record
+        self.previous_open = bank_open
 
     def perform_write(self, cycle, bank, index, stored, flip):
         """A chain or list write reaches the memory at the end of this cycle."""
@@ -549,7 +573,7 @@ class LinkBench:
                 request_bank, index = self.split(record.reclaim)
                 reclaim_ok = request_bank == bank and self.eligible(record, bank, index)
 
-            if not record.bank_on[bank] or record.asleep[bank] or record.waking[bank]:
+            if not record.bank_awake[bank] or record.asleep[bank] or record.waking[bank]:
                 if kind is not None or grant is not None:
                     raise CheckError(f"{where}: access to a shut-down bank, or one in light sleep or in its wake time")
                 continue
@@ -627,6 +651,8 @@ class LinkBench:
             raise CheckError(f"{where}: access reported as {KIND_NAMES.get(kind, kind)} with nothing eligible")
         if self.scrub_interval == 0:
             raise CheckError(f"{where}: scrubber read while the scrubber is stopped")
+        if not record.bank_open[bank]:
+            raise CheckError(f"{where}: scrubber read of a bank that was waking, draining or shut down a cycle before")
         if fix is not None:
             raise CheckError(f"{where}: scrubber read with a write-back waiting")
         write, index, _, stored = record.access[bank]

@@ -854,3 +854,83 @@ async def light_sleep(dut):
         raise CheckError("bank in light sleep with the idle time at zero")
     bench.check_quiet()
     dut._log.info("sleep cycles per bank %s", bench.sleep_cycles)
+
+
+@cocotb.test()
+async def scrub_drain_shutdown(dut):
+    """Banks drain and shut down by the power manager's rule while the scrubber reads them, then wake with a
+    bound set. The scrubber reads no waking or draining bank, and no bank is busy in its first cycle off."""
+    bench = LinkBench(dut, cocotb.RANDOM_SEED + 12)
+    await bench.start()
+    bench.power_rule = True
+    size = min(bench.pages_per_bank, 12)
+    await fill_bump(bench, {bank: size for bank in range(bench.banks)})
+    scrub = dut.u_scrub
+    counts = {"shutdowns": 0, "raised at drain": 0, "granted at drain": 0, "waking cycles": 0}
+    target = None
+
+    # Walker reads of the open banks other than the one under test, so that scrubber reads wait at times
+    def traffic(bench):
+        rng = bench.rng
+        banks = [bank for bank in range(bench.banks)
+                 if bank != target and bench.bank_on[bank] and bench.bank_awake[bank] and not bench.bank_draining[bank]]
+        for port in range(bench.ports):
+            if bench.walk[port] is None and rng.random() < 0.3:
+                bench.walk[port] = (bench.page(rng.choice(banks), rng.randrange(size)), int(rng.random() < 0.3))
+
+    # Shut a draining bank down in the cycle after it showed idle, as the power manager does
+    def power(bench):
+        traffic(bench)
+        if bench.bank_draining[target] and not bench.busy_seen[target]:
+            bench.bank_on[target] = False
+            bench.bank_awake[target] = False
+            bench.bank_draining[target] = False
+
+    for round_number in range(3 * (bench.banks - 1)):
+        target = 1 + round_number % (bench.banks - 1)
+        bench.scrub_interval = 1 + round_number % 3
+        for _ in range(40 * size * bench.banks):
+            await bench.step(traffic)
+            if int(scrub.request_r.value) and int(scrub.bank_r.value) == target:
+                break
+        else:
+            raise CheckError(f"round {round_number}: the scrubber never requested bank {target}")
+        await bench.run(bench.rng.randrange(3), traffic)
+
+        # Start the drain, with the scrubber's request raised or just served
+        bench.bank_draining[target] = True
+        await bench.step(traffic)
+        raised = int(scrub.request_r.value) and int(scrub.bank_r.value) == target
+        counts["raised at drain"] += raised
+        counts["granted at drain"] += raised and bench.previous.access[target] is not None
+        for _ in range(200):
+            await bench.step(power)
+            if not bench.bank_on[target]:
+                break
+        else:
+            raise CheckError(f"round {round_number}: draining bank {target} never went idle")
+        counts["shutdowns"] += 1
+        bench.code = {key: value for key, value in bench.code.items() if key[0] != target}
+        await bench.run(bench.rng.randint(2, 6), traffic)
+
+        # Wake it with entries below a bound the scrubber must not read until the wake completes
+        bench.bank_on[target] = True
+        waking = bench.rng.randint(4, 20)
+        for _ in range(waking):
+            bench.bound[target] = size
+            await bench.step(traffic)
+        counts["waking cycles"] += waking
+        bench.bound[target] = 0
+        bench.bank_awake[target] = True
+        await bench.idle(4)
+        await fill_bump(bench, {target: size})
+
+    # Stop the scrubber after its last raised request, which it serves whatever the interval
+    bench.scrub_interval = 0xFFFF
+    await bench.idle(4)
+    bench.scrub_interval = 0
+    await bench.idle(20)
+    bench.check_quiet()
+    dut._log.info("drain and shutdown under the scrubber: %s, %d scrubber reads", counts, len(bench.scrub_reads))
+    if counts["raised at drain"] == 0:
+        raise CheckError(f"no drain met a raised scrubber request: {counts}")
