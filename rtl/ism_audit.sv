@@ -10,7 +10,7 @@ module ism_audit
     input logic [NUM_BANKS-1:0]                   i_bank_awake,
     input logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] i_bump,
 
-    // Allocations, chained when the page follows another of its frame
+    // Allocations, chained when the page follows another of its frame, with that frame's epoch
     input logic  i_alloc_valid,
     input page_t i_alloc_page,
     input logic  i_alloc_epoch,
@@ -104,6 +104,7 @@ module ism_audit
   logic                          alloc_load_r;
   logic                          alloc_update_r;
   page_t                         alloc_page_r;
+  logic                          alloc_epoch;
   logic                          alloc_epoch_r;
   page_t                         alloc_load_page_r;
   page_t                         alloc_update_page_r;
@@ -221,6 +222,10 @@ module ism_audit
   logic                          fault_is_free_r;
   page_t                         fault_page_r;
 
+  // Mark a frame's first page with the current epoch, in which the frame is counted, and every
+  // later page with the epoch of its frame
+  assign alloc_epoch = i_alloc_chained ? i_alloc_epoch : epoch_r;
+
   // Register requests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,7 +248,7 @@ module ism_audit
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       alloc_page_r  <= i_alloc_page;
-      alloc_epoch_r <= i_alloc_epoch;
+      alloc_epoch_r <= alloc_epoch;
     end
     if (i_free_valid) begin
       free_page_r <= i_free_page;

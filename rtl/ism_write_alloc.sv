@@ -246,8 +246,8 @@ module ism_write_alloc
   assign cell_bad = slot.info.bad;
   assign cell_empty = cell_first && (slot.copies == '0);
 
-  // Mark every page with the epoch of its frame's head page, which can be older than the
-  // current one when the epoch flips while the frame is written
+  // Give every page the epoch of its frame's head page, which can be older than the current
+  // one when the epoch flips while the frame is written
   assign cell_epoch = cell_first ? i_epoch : i_lookup_epoch;
 
   // A later cell refused for every copy left ends the stored part of its frame
@@ -278,7 +278,9 @@ module ism_write_alloc
 
   assign o_alloc_valid = cell_fire && cell_place;
   assign o_alloc_bank = winner_bank;
-  assign o_alloc_epoch = cell_epoch;
+  // Keep the epoch input off the outputs. The audit marks a frame's first page with its own
+  // epoch, so this output counts for chained pages only.
+  assign o_alloc_epoch = i_lookup_epoch;
   assign o_alloc_stall = cell_valid && cell_place && !bank_any;
   assign o_alloc_wake = cell_valid && cell_place && bank_wake;
 
