@@ -1045,11 +1045,13 @@ the allocation and free observation points.
   the head last. If reclaim meets an uncorrectable link, it stops, frees the head, and
   leaves the rest to the sweep.
 * The leak sweep flips the epoch, waits until all frames of the old epoch are
-  released, then frees the pages still marked allocated in the old epoch. In
-  each awake bank it scans only indices below that bank's bump pointer.
-* A frame belongs to the epoch in which its head page is allocated, and it is
-  live from that allocation until its head page is freed, by the walker of an
-  unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
+  released and their writers have ended, then frees the pages still marked
+  allocated in the old epoch. In each awake bank it scans only indices below
+  that bank's bump pointer.
+* A frame belongs to the epoch in which its head page is allocated, and every
+  page of it is marked with that epoch, also one that its writer stores after
+  a flip. It is live from that allocation until its head page is freed, by the
+  walker of an unshared frame or by reclaim. Pages that a lone walker or reclaim leaves
   behind an uncorrectable link are added to ``U`` when the walk stops, and
   the pages that the frame's writer stores after that are added when the
   writer ends. Each sweep free takes one page out of ``U`` until all pages so
@@ -1835,7 +1837,9 @@ codeword is in the memory. If you clear ``ARM`` yourself before that, a
 corruption already picked still takes place.
 
 The scrubber reads one link entry every ``SCRUB_INTERVAL`` cycles, bank by
-bank and in each awake bank every entry below the bump pointer. A read takes
+bank and in each awake bank every entry below the bump pointer. It skips a
+draining bank and drops a read that waits for a bank when its drain starts,
+so that the bank can be shut down once its pages are free. A read takes
 only a cycle in which no other access of the bank is waiting, so it can be
 later than the interval, and the next interval counts from the read that was
 made. A corrected entry is written back in a later free cycle of its bank. A
