@@ -14,7 +14,8 @@ split into two parts and of the registers added between units, and rows R6-1 and
 a review of the gap between a released frame's charge return and its count in the shared use, and
 of the charges that a cut-through copy keeps after its cut. Nothing was simulated to find them, except row R4-1,
 which a top-level test written from the specification found and which was
-then worked through in the same way.
+then worked through in the same way, and rows R7-1 to R7-12, which top-level
+runs from the ports and registers found.
 
 The rules behind the fixes are stated in the interface specification. The last
 column names the test that shows the case, and reads "not yet covered" until
@@ -174,7 +175,7 @@ that test is in the suite and passes.
    * - R3-1
      - A 256-cell cut-through frame goes to scheduled queue X and best-effort queue Y. Y is refused at cell 1 and stays queued charged for one cell. X ends and returns 256, so 255 pages are held by a copy that pays for one and are not in the shared use, and best effort can take pages that the reservations need.
      - Invariant broken, scheduled loss
-     - A refused or aborted cut-through copy stays charged for every later cell of its frame, so every queued copy carries the whole frame.
+     - A refused or aborted cut-through copy stays charged for every later cell of its frame that the writer stores, so every queued copy carries every stored page of the frame.
      - Cut-through frame with one copy refused early and the other ending first, shared pool full, third-invariant check on, accounts back to zero
      - ``test_top_refused_copy_charged`` (small build)
 
@@ -268,3 +269,87 @@ that test is in the suite and passes.
      - Admission returns every charge of a cut copy when the cut reaches it, within a time per source that the specification gives (7 cycles after a copy-pool drop, ``NUM_PORTS + 9`` after a flush removal, ``NUM_PORTS + 10 + ⌈(NUM_PORTS + 2) / 2⌉`` after a walker's finish). Only a cut that reaches admission after the frame's last cell was decided returns at the writer end. Pages that no copy pays for from then on count in the shared use from the cut.
      - A flush of a scheduled queue during a long cut-through write followed by a scheduled frame within the reservation, the same after a double-bit error ends the walk, and a multicast cut-through frame with one copy cut and one delivered, every account exact
      - ``test_top_cut_copy_flush_reservation``, ``test_top_cut_copy_link_error_reservation`` and ``test_top_cut_copy_multicast_exact`` (large build), and the admission and queue unit cases ``flush_cuts``, ``cuts_back_to_back``, ``cut_meets_frame_end``, ``walker_cut_meets_writer_end`` and ``flush_meets_writer_end``
+
+   * - R7-1
+     - A cut-through frame to every port, whose copy on one port is refused at cell 10 while the writer runs, is granted last on that port. The grant took the cut flag from the copy record, which the refusal reaches only after the grant, so the frame state answered lone. The walker freed cells 1 to 9, the frame was released with its head alone, and cells 10 to 12 stayed allocated outside every account.
+     - Page leak
+     - In the cycle after a shared grant the queue unit marks the grant cut when the writer state, the writer end it holds or the writer-end notice shows the copy refused, so the frame state never answers lone for a copy cut by admission.
+     - A multicast cut-through frame whose copies are refused at different cells, the later-refused copy sent first and the other granted while the writer runs
+     - ``test_top_refused_copy_granted_last`` (small build) and the queue unit case ``refused_copy_granted_last``
+
+   * - R7-2
+     - A lone frame's last beat waits on ``i_tx_tready`` while two short frames are granted on the same port. The stream counted a frame as done when its last beat entered the output register, so a third walk started with the first one's one-bit tag and took that frame's charge return as its own. ``UNCHARGED_PAGES`` and ``SHARED_USE`` stayed one page high.
+     - Accounts wrong for good
+     - The stream counts a frame until its last beat is taken, so at most two frames owe a return and the tag names each. The walker asserts one charge return per walk.
+     - Three lone frames on one port with the first one's last beat held
+     - ``test_top_held_last_beat_returns`` (small build) and the egress unit case ``held_return_behind_last_beat``
+
+   * - R7-3
+     - After a walk stops on a broken link, the automatic sweep flips the epoch while the frame's writer still stores. The next page was marked with the new epoch and survived the sweep, in ``UNCHARGED_PAGES`` and ``SHARED_USE``.
+     - Pages lost until a later sweep
+     - Every page is marked with its frame's epoch from the write context, and the sweep also waits until no writer of the old epoch is active, within ``SWEEP_TIMEOUT``.
+     - Twenty broken lone cut-through frames at paced ingress rates with the automatic sweep on
+     - ``test_top_automatic_sweep_late_pages`` (small build) and the unit cases ``epoch_flips`` and ``sweep_writer_hold``
+
+   * - R7-4
+     - A scheduled cut-through copy from a slow ingress is granted at an idle port. Its head cell waited for the placement and chain write of the next cell, so the first beat left 26 to 139 cycles after the grant.
+     - Scheduled latency limit missed
+     - Beats 0 to 6 of a stored cell that comes before the writer's last cell leave without waiting for the next cell's commit, because they cannot end the frame. A cell's last beat still waits for the next commit or the frame's end.
+     - A scheduled cut-through frame from ingress rates of 10% to 60%, granted at an idle port
+     - ``test_top_cut_first_beat_slow_writer`` (small build) and the egress unit case ``cut_through_first_beat``
+
+   * - R7-5
+     - A 12-cell cut-through copy with no other copy is refused at cell 4. The writer stored no further cell, but admission charged the held copy for all 12, so ``DEPTH`` and ``SHARED_USE`` read 108 against 100 stored pages.
+     - Shared use too high
+     - A held copy is charged only for the cells that another copy admits, which are the cells the writer stores.
+     - The reported case with exact decisions
+     - ``test_top_refused_cut_through_stored_cells`` (small build) and the admission unit case ``refused_cut_through_stored``
+
+   * - R7-6
+     - A commit lowers a port's maximum length while a cut-through frame is written. The bound export showed the new maximum, while the writer applied it only from a later cell, so a longer frame was sent under the bound.
+     - Gate window overrun
+     - The ingress holds each frame to the maximum in force at its first beat, lowered by later commits and never raised, and the queue exports that first maximum for a bound head, or the final length once the writer end is taken.
+     - Slow cut-through frames with commits that lower and raise the maximum mid-frame, granted while the writer runs
+     - ``test_top_bound_after_max_length_commit`` (small build)
+
+   * - R7-7
+     - For up to 6 cycles after a grant, the export showed an exact length of 16,383 bytes with the bound flag low while the next copy loaded.
+     - Wrong exact length
+     - While the next copy loads, the export shows the granted copy from the head cache with its own bound flag.
+     - Every export value checked at every edge around grants
+     - ``test_top_export_after_grant`` (small build)
+
+   * - R7-8
+     - With every page free, a frame starting on every port at once empties the awake banks' caches for a cycle. ``STALL_CYCLES`` counted it, ``PAGE_STALL`` was set and a bank was woken.
+     - False error, needless wake
+     - Each allocator bank keeps a registered flag of a nonzero free count. The stall counter, the interrupt and the page wake take a stall only while no awake, non-draining bank holds a free page.
+     - Frames on every port at once after resets, then light bursts, with light sleep on and off
+     - ``test_top_page_stall_free`` (large build) and the allocator and power unit cases
+
+   * - R7-9
+     - With the scrubber at interval 1, banks drain and shut down. A scrubber read, raised a cycle ahead for any bank that was not shut down, was pending in the cycle its bank shut down.
+     - Garbage read used
+     - The scrubber reads only awake, non-draining banks and drops a raised read when its bank starts to drain. A link bank counts a raised scrubber read as busy and grants nothing while it is not awake.
+     - Banks drained, shut down and woken again under the scrubber at interval 1
+     - ``test_top_scrub_power`` (small build) and the link unit case ``scrub_drain_shutdown``
+
+   * - R7-10
+     - A core reset shorter than a cycle, or of 2 to 7 cycles, while frames are released. Assertions compared totals that the reset cleared with values from before it.
+     - False assertion failure
+     - Every check that looks back before its first edge waits until its look-back is past the reset, by a count of edges since reset in its module.
+     - Resets of every such length in mid-traffic, with reads in the first open cycle
+     - ``test_top_core_reset_releasing_frames`` (small build) and the admission unit case ``uncharged_reset``
+
+   * - R7-11
+     - ``i_presetn`` falls within the setup window of the ``i_pclk`` edge that launches a write. The request bit and the address and data bits of the APB slave could take the reset at different edges, so the core could perform a write with a mixed address and data.
+     - Register write torn
+     - The APB reset synchronizer passes the assertion through one clocked stage, so the slave is in reset from the second ``i_pclk`` edge after the input falls, and an access launched at the first edge is launched whole. ``o_pready`` still closes at once.
+     - APB resets at every phase of a write and 1 ps around every edge, at four clock ratios
+     - The register unit case ``apb_reset_at_launch``. ``test_top_apb_reset_write`` checks whole-or-nothing writes, but no zero-delay simulation can tear one
+
+   * - R7-12
+     - A register-to-register path through two units gets 70% of the period in each unit layout, because each unit port is given 30% outside, so up to 140% of the period passes both layouts, and the wire between the units is timed by neither. ``make synth`` of the whole block misses on such a path.
+     - Block timing not signed off
+     - None yet. Budgets derived from each port's partner, or a timing run of the assembled routed units, are still to be done.
+     - A timing run that covers the paths between units
+     - not yet covered

@@ -9,8 +9,10 @@ on ASAP7) except the APB register slave.
 Release 1.0 is not reached. Every feature of the requirements is in the RTL and tested at the top
 level, and the known issues at the end hold no data corruption or hang, but these release criteria
 are not met: `make synth` of the whole block misses the clock before repair in three units (by 121.2
-ps at most), the layouts and equivalence proofs of `ism_link`, `ism_power` and `ism_queue` were not
-run on this release's RTL, and several registers wider than 256 bits in admission, the queue unit,
+ps at most, on the RTL before the latest repairs), the RTL of the latest repairs (the admission,
+allocator, audit, egress, ingress, link, power, queue, register and write units) was not
+synthesized, laid out or proved equivalent, the unit layouts do not compose into the block's
+timing, and several registers wider than 256 bits in admission, the queue unit,
 the settings check and the bank unit are still clocked in cycles where they do not change.
 A layout of the whole small build was not run. The known issues give each with its figure.
 
@@ -64,7 +66,7 @@ A layout of the whole small build was not run. The known issues give each with i
   with dynamic thresholds (alpha from 1/64 to 8, lower for yellow), red frames dropped, per-ingress
   limits on shared cells, backlog refusal of best effort, and partial-frame discard. Shared use is
   recomputed by an adder tree five cycles behind the decision. A refused cut-through copy stays
-  charged for every later cell of its frame, allocated pages that no queued copy pays for count in
+  charged for every later cell of its frame that the writer stores, allocated pages that no queued copy pays for count in
   the shared use from at most `NUM_PORTS + 9 + ⌈(NUM_PORTS + 2) / 2⌉` cycles (28 in the large build,
   19 in the small) after their last copy's charges return until they are freed, also while reclaim
   holds a released frame back, and the design checks in every cycle that free plus uncharged pages
@@ -191,9 +193,12 @@ The tool-specific recipes and their settings are described in `tools/README.rst`
 ## Results
 
 Every figure below was measured on the large build unless the row says otherwise. The make target
-names the run that measured it. For this release `.ci/run`, `make synth` (twice) and `make model` were
-run on the release RTL, and `make pnr` and `make equivalence` on the units that the layout table
-names. The two netlist tests and a layout of the whole small build were not run.
+names the run that measured it. `.ci/run` was run on this release's RTL. `make synth` (twice) and
+`make model` were run on the RTL before the latest repairs (the charges of refused cut-through
+copies, the lone grant of a refused copy, the bound export, the stream's charge returns and early
+beats, the frame epoch of every page, the scrubber's banks, page stalls, the look-back of the
+assertions and the APB reset), and `make pnr` and `make equivalence` on the units that the layout
+table names, before those repairs. The two netlist tests and a layout of the whole small build were not run.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
@@ -440,8 +445,18 @@ None of the issues below corrupts data or hangs the block.
   simulation of `make formal` were run, and `make synth`, `make pnr` and `make equivalence` were
   not, so the longer path from the bank choice to the write's fire in `ism_write_alloc` is not
   timed.
-- `STALL_CYCLES` also counts cycles in which a bank's cache is only briefly empty. The 48-bit
-  counters wrap instead of saturating.
+- The 48-bit counters wrap instead of saturating.
+- The scrubber skips a bank while it drains, so a draining bank's link entries are not scrubbed
+  until it is awake again.
+- The APB slave takes the assertion of its reset on `i_pclk`, one edge after the reset input falls,
+  so the first access after an APB reset waits one `i_pclk` cycle longer. The core reset still
+  asserts at once, so a core reset that falls within the setup window of an `i_clk` edge can reach
+  the core's registers at different edges (found by reasoning). Every core register is reset at the
+  next edge, and no test shows an effect at the ports.
+- A frame is held to the maximum length in force at its first beat, lowered by a later commit but
+  never raised, so a commit that raises a port's maximum applies from the next frame only.
+- The charge loop of admission now also reduces the copies that take a cell before it updates the
+  accounts, and the slack of that path was not measured.
 - A write that arrives in the same cycle as a best-effort read of its bank waits one cycle or goes to
   another bank, and the write turn is lost if the waiting write goes to another bank. Chain-write
   completion is tracked per ingress port, so a port with a finished store-and-forward frame is held
@@ -469,6 +484,20 @@ None of the issues below corrupts data or hangs the block.
   value). With light sleep between its pairs, a write waits for its bank's wake, and frame B never
   took frame A's head page in 200 pairs, so the reuse of a head page released by a writer end is
   not reached at the top with light sleep on. The cause of the changed page order was not traced.
+- Limits of the tests of the latest repairs: `test_top_cut_first_beat_burst[large]` passes on the RTL
+  before the repair too, because no burst made a grant fall between the storing of a frame's first
+  and second cells (the slow-writer case shows the repair). On the repaired egress a port is not
+  granted its next frame while a held last beat owes its charge return, so
+  `test_top_held_last_beat_returns` checks the accounts after the hold but no longer reaches a walk
+  started behind the held beat. `test_top_apb_reset_write` cannot show a torn write, which no
+  zero-delay simulation makes, and the small-build cases of `test_top_page_stall_free` passed
+  before the repair. The leak of a refused copy granted last and the sweep's late pages are tested
+  by deterministic shapes of the reported cases. The export checker (`dv/tb/exports.py`) runs in
+  the export tests only. The queue proof ties the writer state and the frame limits to zero, so it
+  says nothing of the lone grant of a refused copy or of the bound export.
+- The bound export relies on the pick holding a port's next cut-through first cell while that port's
+  writer is active, and the lone decision relies on a refusal reaching the writer state before the
+  frame's other copies finish. Both were found by reasoning and are not proved.
 - `test_top_page_faults_in_one_cycle[small]`, an expected failure, passed unexpectedly in the last
   CI run. The cause was not traced, and its mark was kept.
 - Test limits: a scrubber write-back meeting a newer write of its entry is not observable at the top.
