@@ -83,6 +83,15 @@ class Scheduler:
                 return class_id
         return None
 
+    def export_field(self, value, queue, width, cycle):
+        """Return one queue's field of an export vector, failing on an unknown bit."""
+        bits = str(value)
+        top = len(bits) - queue * width
+        field = bits[top - width:top]
+        if any(bit not in "01" for bit in field):
+            self.env.fail(f"cycle {cycle}: export of queue {queue} unknown at a grant ({field})")
+        return int(field, 2)
+
     async def run(self):
         dut = self.dut
         while True:
@@ -104,15 +113,15 @@ class Scheduler:
             if granted:
                 if granted & (granted - 1):
                     self.env.fail(f"cycle {cycle}: more than one grant in a cycle (0x{granted:x})")
-                lengths = int(dut.o_q_head_length.value)
-                bounds = int(dut.o_q_head_bound.value)
                 port = granted.bit_length() - 1
                 class_id = self.classes[port]
                 queue = port * NUM_CLASSES + class_id
                 if not nonempty >> queue & 1:
                     self.env.fail(f"cycle {cycle}: grant on port {port} class {class_id} with o_q_nonempty low")
-                length = lengths >> (14 * queue) & 0x3FFF
-                bound = bool(bounds >> queue & 1)
+
+                # Read the granted queue's export alone, since an empty queue's export is don't care
+                length = self.export_field(dut.o_q_head_length.value, queue, 14, cycle)
+                bound = bool(self.export_field(dut.o_q_head_bound.value, queue, 1, cycle))
                 grant = self.env.model.grant(port, class_id, length, bound, cycle)
                 self.grant_count += 1
                 if self.pace:
