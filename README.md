@@ -226,9 +226,9 @@ table names, before those repairs. The two netlist tests and a layout of the who
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
 | Reclaim's frees with the link banks loaded by walkers, chain writes, lists and the scrubber, small build | at least its share | 0.275 pages a cycle against 0.143 guaranteed | `make test` (`test_top_reclaim_share_link_load`) |
-| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | every row run in CI killed, row 35 proved equivalent again on the admission RTL of this release (digest 3162c9b4753d64bb), none waived | `make mutants` |
-| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | 98.5% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss | `make test COVERAGE=1` then `make coverage` |
-| CI on a clean clone, 8 jobs | about half an hour | passed in 2,302 s: lint 53 s, test 2,015 s (350 passed, 4 skipped by size, 1 unexpected pass of an expected failure), coverage 10 s, elab 4 s, formal 2,082 s beside the tests (17 proofs and the harness simulation, 755 s of its own), mutants 212 s | `.ci/run` |
+| Planted faults (mutant rows) in CI | every row killed, at most 2 waived | previous release: every row run in CI killed, none waived. Row 35 was proved equivalent again on this release's admission RTL (digest 2bc22d2b2f1da9df); the other rows were not run on this release's RTL apart from rows 4, 9, 17, 25, 33, 34 and 44, which were killed | `make mutants` |
+| Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | previous release: 98.5% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss; not measured on this release's RTL | `make test COVERAGE=1` then `make coverage` |
+| CI on a clean clone, 8 jobs | about half an hour | not completed on this release's RTL: a run on a clean clone of the commit before the row 35 digest and this README change had passed lint (41 s) and about 200 of 386 tests with no failure (one unexpected pass of the expected failure) when this release was handed over, with formal still running beside it. An earlier run, stopped at about half of its tests, failed only `test_top_four_state`, whose scheduler model read every queue's export at a grant, and that test passes since the model reads the granted queue's export alone. The previous release passed in 2,302 s | `.ci/run` |
 | Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error in any of the 9 runs of `make model`, with two verifier threads on a machine at a load average of 18 to 30. The longest run took 182 s (`pipeline_frame_state_pair`, 1,206,604 states, 2,764,595 rules fired) and the next 167 s (`ownership_link_sweep`, 4,814,799 states, 21,483,204 rules fired). The whole `make model` took 19.2 minutes, and no run was cut down. `make -C model mutants` caught all 22 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
