@@ -80,7 +80,7 @@ class Geometry:
             ("cut_cells", self.ports * self.cell_count_w),
         ])
         self.writer_state = Layout([
-            ("active", 1), ("head", self.page_w), ("committed", self.cell_count_w), ("cut", self.ports),
+            ("active", 1), ("head", self.page_w), ("committed", self.cell_count_w), ("last_placed", 1), ("cut", self.ports),
             ("cut_cells", self.ports * self.cell_count_w), ("cut_ingress_cells", self.ports * self.cell_count_w),
         ])
         self.release = Layout([("head", self.page_w), ("cells", self.cell_count_w), ("head_only", 1)])
