@@ -38,6 +38,12 @@ LONGEST = (
     "test_top_copy_pool.py::test_top_copy_pool_kept[small]",
     "test_top_fairness.py::test_top_best_effort_share[large-yellow-2]",
     "test_top_cut_copy.py::test_top_cut_copy_link_error_reservation[large]",
+    "test_top_apb_reset_write.py::test_top_apb_reset_write[quarter-small]",
+    "test_top_apb_reset_write.py::test_top_apb_reset_write[third-small]",
+    "test_top_apb_reset_write.py::test_top_apb_reset_write[equal-small]",
+    "test_top_apb_reset_write.py::test_top_apb_reset_write[fourfold-small]",
+    "test_top_page_stall.py::test_top_page_stall_free[no_stall_light_sleep_on-large]",
+    "test_top_page_stall.py::test_top_page_stall_free[no_stall_light_sleep_off-large]",
 )
 
 
