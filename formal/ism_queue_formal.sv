@@ -9,22 +9,28 @@ module ism_queue_formal
     input logic i_rst_n,
 
     // Environment choices
-    input logic                                   i_open,
-    input settings_t                              i_settings,
-    input logic                                   i_enqueue_valid,
-    input frame_t                                 i_enqueue_frame,
-    input logic      [NUM_PORTS-1:0]              i_deq_valid,
-    input logic      [NUM_PORTS-1:0][CLASS_W-1:0] i_deq_class,
-    input logic      [NUM_PORTS-1:0]              i_walker_done,
-    input logic      [NUM_PORTS-1:0]              i_finish_want,
-    input logic                                   i_release_ready,
-    input logic                                   i_flush_start,
-    input queue_t                                 i_flush_queue
+    input logic                                       i_open,
+    input settings_t                                  i_settings,
+    input logic                                       i_enqueue_valid,
+    input frame_t                                     i_enqueue_frame,
+    input logic          [NUM_PORTS-1:0]              i_deq_valid,
+    input logic          [NUM_PORTS-1:0][CLASS_W-1:0] i_deq_class,
+    input logic          [NUM_PORTS-1:0]              i_walker_done,
+    input logic          [NUM_PORTS-1:0]              i_finish_want,
+    input logic                                       i_release_ready,
+    input logic                                       i_flush_start,
+    input queue_t                                     i_flush_queue,
+    input writer_state_t [NUM_PORTS-1:0]              i_writer_state,
+    input length_t       [NUM_PORTS-1:0]              i_writer_limit,
+    input logic                                       i_writer_end_valid,
+    input writer_end_t                                i_writer_end
 );
 
   localparam int SHADOW_PTR_W = $clog2(SHADOW_DEPTH);
   localparam int SHADOW_COUNT_W = $clog2(SHADOW_DEPTH + 1);
   localparam int FLUSH_TIME_W = 12;
+  localparam int LONE_DELAY = 4;
+  localparam int CELL_SHIFT = $clog2(CELL_BYTES);
 
   typedef logic [SHADOW_COUNT_W-1:0] shadow_count_t;
 
@@ -70,10 +76,10 @@ module ism_queue_formal
       .i_enqueue_frame       (i_enqueue_frame),
       .o_enqueue_ready       (enqueue_ready),
       .o_enqueue_backlog     (enqueue_backlog),
-      .i_writer_state        ('0),
-      .i_writer_limit        ('0),
-      .i_writer_end_valid    (1'b0),
-      .i_writer_end          ('0),
+      .i_writer_state        (i_writer_state),
+      .i_writer_limit        (i_writer_limit),
+      .i_writer_end_valid    (i_writer_end_valid),
+      .i_writer_end          (i_writer_end),
       .o_writer_end_ready    (writer_end_ready),
       .o_writer_end_notify   (writer_end_notify),
       .o_writer_end_notice   (writer_end_notice),
@@ -174,7 +180,8 @@ module ism_queue_formal
     end
   end
 
-  // Shadow frames by head page: live until released or freed by a lone walker
+  // Shadow frames by head page: live until released or freed by a lone walker. A cut-through
+  // frame is shared, because its writer holds a reference of its own.
   logic      [NUM_PAGES-1:0] live_r;
   logic      [NUM_PAGES-1:0] shared_r;
   refcount_t [NUM_PAGES-1:0] copies_r;
@@ -250,7 +257,7 @@ module ism_queue_formal
 
   always_ff @(posedge i_clk) begin
     if (enqueue_take) begin
-      shared_r[i_enqueue_frame.head] <= (enqueue_copies > refcount_t'(1));
+      shared_r[i_enqueue_frame.head] <= (enqueue_copies > refcount_t'(1)) || i_enqueue_frame.cut_through;
     end
   end
 
@@ -309,8 +316,7 @@ module ism_queue_formal
   logic finish_legal;
 
   always_comb begin
-    enqueue_legal = !i_enqueue_valid || ((i_enqueue_frame.port_map != '0) &&
-        !i_enqueue_frame.cut_through && !live_r[i_enqueue_frame.head]);
+    enqueue_legal = !i_enqueue_valid || ((i_enqueue_frame.port_map != '0) && !live_r[i_enqueue_frame.head]);
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (i_enqueue_valid && enqueue_queues[queue]) begin
         enqueue_legal &= (shadow_count_r[queue] != shadow_count_t'(SHADOW_DEPTH));
@@ -336,6 +342,204 @@ module ism_queue_formal
   end
 
   assign checks_on = reset_seen_r && i_rst_n;
+
+  // Writer inputs of the last cycle
+  logic                          past_on_r;
+  writer_state_t [NUM_PORTS-1:0] writer_state_r;
+  length_t       [NUM_PORTS-1:0] writer_limit_r;
+  logic                          end_valid_r;
+  writer_end_t                   end_r;
+  logic                          end_take;
+  logic                          end_take_r;
+
+  assign end_take = i_writer_end_valid && writer_end_ready;
+
+  always_ff @(posedge i_clk) begin
+    past_on_r      <= checks_on;
+    writer_state_r <= i_writer_state;
+    writer_limit_r <= i_writer_limit;
+    end_valid_r    <= i_writer_end_valid;
+    end_r          <= i_writer_end;
+    end_take_r     <= i_rst_n && end_take;
+  end
+
+  // Each writer's own frame as the queue unit has taken it, and the copies it cut
+  logic      [NUM_PORTS-1:0] ct_enqueued_r;
+  port_map_t [NUM_PORTS-1:0] queue_cut_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic logic      enqueued = ct_enqueued_r[port];
+      automatic port_map_t cut = queue_cut_r[port];
+      if (enqueue_take && i_enqueue_frame.cut_through && (i_enqueue_frame.src_port == PORT_W'(port))) begin
+        enqueued = 1'b1;
+      end
+      if (flush_cut_valid && (flush_cut_src == PORT_W'(port)) && (flush_cut_head == i_writer_state[port].head)) begin
+        cut[flush_cut_dest] = 1'b1;
+      end
+      if (!i_rst_n || !i_writer_state[port].active) begin
+        enqueued = 1'b0;
+        cut      = '0;
+      end
+      ct_enqueued_r[port] <= enqueued;
+      queue_cut_r[port]   <= cut;
+    end
+  end
+
+  // Last writer end that the queue unit took from each writer, with its frame's limit. An
+  // enqueue of its head page ends the frame.
+  logic      [NUM_PORTS-1:0]                taken_r;
+  page_t     [NUM_PORTS-1:0]                taken_head_r;
+  port_map_t [NUM_PORTS-1:0]                taken_cut_r;
+  length_t   [NUM_PORTS-1:0]                taken_limit_r;
+  length_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] taken_length_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic logic take = end_take && (i_writer_end.src_port == PORT_W'(port));
+      if (!i_rst_n) begin
+        taken_r[port] <= 1'b0;
+      end else if (take) begin
+        taken_r[port] <= 1'b1;
+      end else if (enqueue_take && (i_enqueue_frame.head == taken_head_r[port])) begin
+        taken_r[port] <= 1'b0;
+      end
+      if (take) begin
+        taken_head_r[port]  <= i_writer_end.head;
+        taken_cut_r[port]   <= i_writer_end.cut;
+        taken_limit_r[port] <= i_writer_limit[port];
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          taken_length_r[port][dest] <= i_writer_end.cut[dest] ?
+              (length_t'(i_writer_end.cut_cells[dest]) << CELL_SHIFT) : i_writer_end.length;
+        end
+      end
+    end
+  end
+
+  // Writer of the held end and of each enqueued frame
+  writer_state_t end_writer;
+  length_t       end_limit;
+  writer_state_t enqueue_writer;
+  logic          enqueue_ct_ok;
+
+  always_comb begin
+    end_writer     = '0;
+    end_limit      = '0;
+    enqueue_writer = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_writer_end.src_port == PORT_W'(port)) begin
+        end_writer = i_writer_state[port];
+        end_limit  = i_writer_limit[port];
+      end
+      if (i_enqueue_frame.src_port == PORT_W'(port)) begin
+        enqueue_writer = i_writer_state[port];
+      end
+    end
+  end
+
+  // Enqueues that the writers allow, which the testbench keeps to
+  logic writer_enqueue_legal;
+
+  always_comb begin
+    enqueue_ct_ok = enqueue_writer.active && (enqueue_writer.head == i_enqueue_frame.head) &&
+        !ct_enqueued_r[i_enqueue_frame.src_port];
+    writer_enqueue_legal = !i_enqueue_valid || !i_enqueue_frame.cut_through || enqueue_ct_ok;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_enqueue_valid && i_writer_state[port].active && (i_writer_state[port].head == i_enqueue_frame.head) &&
+          !(i_enqueue_frame.cut_through && (i_enqueue_frame.src_port == PORT_W'(port)))) begin
+        writer_enqueue_legal = 1'b0;
+      end
+    end
+  end
+
+  // Lone answers due for shared grants, and whether the writer had refused the copy
+  logic [NUM_PORTS-1:0]                 grant_shared;
+  logic [NUM_PORTS-1:0]                 grant_writer_cut;
+  logic [NUM_PORTS-1:0]                 grant_refused;
+  logic [NUM_PORTS-1:0][LONE_DELAY-1:0] lone_due_r;
+  logic [NUM_PORTS-1:0][LONE_DELAY-1:0] lone_refused_r;
+  logic [NUM_PORTS-1:0][LONE_DELAY-1:0] lone_writer_cut_r;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic page_t head = walk[port].copy.head;
+      grant_shared[port]     = walk_valid[port] && walk[port].copy.shared;
+      grant_writer_cut[port] = 1'b0;
+      grant_refused[port]    = 1'b0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (walk[port].copy.src_port == PORT_W'(source)) begin
+          grant_writer_cut[port] = i_writer_state[source].active && (i_writer_state[source].head == head) &&
+              i_writer_state[source].cut[port];
+          grant_refused[port] = grant_writer_cut[port] ||
+              (taken_r[source] && (taken_head_r[source] == head) && taken_cut_r[source][port]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      lone_due_r[port] <= i_rst_n ? {lone_due_r[port][LONE_DELAY-2:0], grant_shared[port]} : '0;
+      lone_refused_r[port] <= {lone_refused_r[port][LONE_DELAY-2:0], grant_refused[port]};
+      lone_writer_cut_r[port] <= {lone_writer_cut_r[port][LONE_DELAY-2:0], grant_writer_cut[port]};
+    end
+  end
+
+  // Writer checks
+  logic lone_timing_ok;
+  logic refused_lone_ok;
+  logic refused_marked_ok;
+  logic writer_cut_answered;
+  logic bound_export_ok;
+  logic bound_limit_shown;
+  logic bound_final_shown;
+
+  always_comb begin
+    lone_timing_ok      = 1'b1;
+    refused_lone_ok     = 1'b1;
+    writer_cut_answered = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      lone_timing_ok &= (walk_lone_valid[port] == lone_due_r[port][LONE_DELAY-1]);
+      refused_lone_ok &= !(walk_lone_valid[port] && walk_lone[port] && lone_refused_r[port][LONE_DELAY-1]);
+      writer_cut_answered |= walk_lone_valid[port] && lone_writer_cut_r[port][LONE_DELAY-1];
+    end
+  end
+
+  // A refused grant reaches the frame state marked cut a cycle later, read through the hierarchy
+  // because the answer at the port comes after the bounded proof's depth
+  always_comb begin
+    refused_marked_ok = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (lone_due_r[port][0] && lone_refused_r[port][0]) begin
+        refused_marked_ok &= u_queue.u_frame_state.i_grant_valid &&
+            (u_queue.u_frame_state.i_grant_port == PORT_W'(port)) && u_queue.u_frame_state.i_grant_cut;
+      end
+    end
+  end
+
+  // The exported head is the one the queue unit caches, read through the hierarchy. Until its
+  // end is taken, its writer must still be active on it.
+  always_comb begin
+    bound_export_ok   = 1'b1;
+    bound_limit_shown = 1'b0;
+    bound_final_shown = 1'b0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      automatic copy_t head_copy = u_queue.u_heads.head_copy_r[queue];
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (q_head_bound[queue] && (head_copy.src_port == PORT_W'(source))) begin
+          if (taken_r[source] && (taken_head_r[source] == head_copy.head)) begin
+            bound_export_ok &= (q_head_length[queue] == taken_length_r[source][queue/NUM_CLASSES]) &&
+                (q_head_length[queue] <= taken_limit_r[source]);
+            bound_final_shown = 1'b1;
+          end else begin
+            bound_export_ok &= i_writer_state[source].active && (i_writer_state[source].head == head_copy.head) &&
+                (q_head_length[queue] == i_writer_limit[source]);
+            bound_limit_shown |= (q_head_length[queue] != '0);
+          end
+        end
+      end
+    end
+  end
 
   // Assertions
 `ifdef FORMAL
@@ -399,5 +603,113 @@ module ism_queue_formal
   assert property (@(posedge i_clk) disable iff (!checks_on) nonempty_ok)
   else $error("%m: queue shows a frame the shadow does not hold");
 `endif
+
+  // Writer rules, each as the write pipeline keeps it at the queue unit's ports
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_writer_rules
+    // The writer context shares the core reset, which ends every writer
+    u_writer_reset :
+    assume property (@(posedge i_clk) disable iff (!checks_on) past_on_r || !i_writer_state[port].active);
+
+    // A writer is released only in the cycle after the queue unit takes its end
+    u_writer_release :
+    assume property (@(posedge i_clk) disable iff (!checks_on)
+        !past_on_r || (writer_state_r[port].active && !i_writer_state[port].active) ==
+        (end_take_r && (end_r.src_port == PORT_W'(port))));
+
+    // The head is set at the writer start and kept until the release
+    u_writer_head :
+    assume property (@(posedge i_clk) disable iff (!checks_on)
+        !(past_on_r && writer_state_r[port].active && i_writer_state[port].active) ||
+        (i_writer_state[port].head == writer_state_r[port].head));
+
+    // Refusals are cleared at a writer start only, so a cut bit never falls during a frame
+    u_writer_cut_rises :
+    assume property (@(posedge i_clk) disable iff (!checks_on)
+        !(past_on_r && writer_state_r[port].active && i_writer_state[port].active) ||
+        ((writer_state_r[port].cut & ~i_writer_state[port].cut) == '0));
+
+    // The limit is taken at a cut-through first cell, which the pick holds while the writer is active
+    u_writer_limit :
+    assume property (@(posedge i_clk) disable iff (!checks_on)
+        !(past_on_r && writer_state_r[port].active && i_writer_state[port].active) ||
+        (i_writer_limit[port] == writer_limit_r[port]));
+
+    // A writer starts on a page just allocated, which no live frame holds
+    u_writer_head_free :
+    assume property (@(posedge i_clk) disable iff (!checks_on)
+        !i_writer_state[port].active || ct_enqueued_r[port] || !live_r[i_writer_state[port].head]);
+
+    for (genvar other = port + 1; other < NUM_PORTS; other++) begin : g_other
+      // Two writers never hold one head page
+      u_writer_heads_apart :
+      assume property (@(posedge i_clk) disable iff (!checks_on)
+          !(i_writer_state[port].active && i_writer_state[other].active) ||
+          (i_writer_state[port].head != i_writer_state[other].head));
+    end
+  end
+
+  // A cut-through frame is enqueued once, from its first cell, while its writer is active, and no
+  // other frame takes an active writer's head
+  u_writer_enqueue :
+  assume property (@(posedge i_clk) disable iff (!checks_on) writer_enqueue_legal);
+
+  // The end is sent for the active writer's own frame once the queue unit has taken it
+  u_writer_end_frame :
+  assume property (@(posedge i_clk) disable iff (!checks_on)
+      !i_writer_end_valid || (end_writer.active && (end_writer.head == i_writer_end.head) &&
+      ct_enqueued_r[i_writer_end.src_port]));
+
+  // The end is held from a register until it is taken
+  u_writer_end_held :
+  assume property (@(posedge i_clk) disable iff (!checks_on)
+      !(past_on_r && end_valid_r && !end_take_r) || (i_writer_end_valid && (i_writer_end == end_r)));
+
+  // The end is loaded after the last refusal and carries every refusal and the queue unit's cuts
+  u_writer_end_cut :
+  assume property (@(posedge i_clk) disable iff (!checks_on)
+      !i_writer_end_valid || (((end_writer.cut & ~i_writer_end.cut) == '0) &&
+      ((i_writer_end.cut & ~(end_writer.cut | queue_cut_r[i_writer_end.src_port])) == '0)));
+
+  // A frame stays within the limit of its first beat, and a refused copy's cells are full ones
+  // stored within it
+  logic end_lengths_ok;
+
+  always_comb begin
+    end_lengths_ok = (i_writer_end.length <= end_limit);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (end_writer.cut[port]) begin
+        end_lengths_ok &= (((LEN_W + 1)'(i_writer_end.cut_cells[port]) << CELL_SHIFT) <= (LEN_W + 1)'(end_limit));
+      end
+    end
+  end
+
+  u_writer_end_lengths :
+  assume property (@(posedge i_clk) disable iff (!checks_on) !i_writer_end_valid || end_lengths_ok);
+
+  // Checks of the writer inputs, read by the prover and the simulator alike
+  a_queue_lone_timing :
+  assert property (@(posedge i_clk) disable iff (!checks_on) lone_timing_ok)
+  else $error("%m: lone answer not four cycles after a shared grant");
+
+  a_queue_refused_not_lone :
+  assert property (@(posedge i_clk) disable iff (!checks_on) refused_lone_ok)
+  else $error("%m: copy refused under its writer answered lone");
+
+  a_queue_refused_marked :
+  assert property (@(posedge i_clk) disable iff (!checks_on) refused_marked_ok)
+  else $error("%m: copy refused under its writer handed to the frame state unmarked");
+
+  a_queue_bound_export :
+  assert property (@(posedge i_clk) disable iff (!checks_on) bound_export_ok)
+  else $error("%m: bound head exported with a length other than its limit or final length");
+
+  c_writer_cut_grant :
+  cover property (@(posedge i_clk) disable iff (!checks_on) writer_cut_answered);
+
+  c_bound_limit :
+  cover property (@(posedge i_clk) disable iff (!checks_on) bound_limit_shown);
+
+  c_bound_final :
+  cover property (@(posedge i_clk) disable iff (!checks_on) bound_final_shown);
 
 endmodule
