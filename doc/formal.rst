@@ -287,15 +287,20 @@ oldest tag of the flushed queue. A shadow of frames keeps, for each head page,
 whether the frame is live, whether it has several copies, and how many of its
 copies are still to end. A walker model takes each grant: a shared copy ends
 with a finish to the frame state, another copy ends when the walker is done
-with it.
+with it. A cut-through frame counts as shared, because its writer holds a
+reference of its own.
+
+The cut-through writers are free inputs as well: the writer state and limit of
+each ingress port, and the writer end. The harness keeps, for each writer,
+whether the queue unit has taken its frame, which copies the queue unit cut
+under it (``o_flush_cut_valid``), and the last writer end taken from it with
+the limit in force then.
 
 The environment is assumed to behave as follows:
 
-* frames are store-and-forward with at least one destination, and no writer
-  end arrives. Cut-through copies, writer ends and aborted finishes are not
-  checked,
-* a walker hands back its finish with the lone flag low, so no release frees
-  the head page only,
+* frames have at least one destination, and a walker finishes with the lone,
+  cut and aborted flags low, so no release frees the head page only and no
+  walker cuts a copy. Aborted finishes and walker cuts are not checked,
 * a frame's head page is not the head of a frame that is live or being walked,
   because the write pipeline takes a fresh page for every frame,
 * a frame is enqueued only while every queue it goes to holds fewer than 4
@@ -303,7 +308,52 @@ The environment is assumed to behave as follows:
   checks that no copy is then dropped for lack of a copy entry,
 * a walker finishes only the copy it was granted, one at a time,
 * scheduler requests, the core's open state, release ready and flush commands
-  are free.
+  are free,
+* the writers keep the rules below, each an ``assume property`` in the
+  harness. The fields of the writer state and end that no rule names are free.
+
+================================ =====================================================
+Assumption                       Rule, and why the write pipeline keeps it
+================================ =====================================================
+``u_writer_reset``               No writer is active in the first cycle after a
+                                 reset, because the write context shares the core
+                                 reset.
+``u_writer_release``             A writer's ``active`` falls exactly in the cycle
+                                 after the queue unit takes its end, because the
+                                 context releases the writer when the end is taken.
+``u_writer_head``                The head does not change while the writer is active.
+                                 It is set at the writer start only.
+``u_writer_cut_rises``           No ``cut`` bit falls while the writer is active.
+                                 Refusals are cleared at a writer start only.
+``u_writer_limit``               ``i_writer_limit`` does not change while the writer
+                                 is active. It is taken at a cut-through first cell,
+                                 and the pick holds such a cell back while the port's
+                                 writer is active.
+``u_writer_head_free``           Until its frame is enqueued, an active writer's head
+                                 is the head of no live frame, because the writer
+                                 starts on a page just allocated.
+``u_writer_heads_apart``         Two active writers never have the same head.
+``u_writer_enqueue``             A cut-through frame is enqueued once, while its
+                                 writer is active on its head, and no other frame
+                                 takes an active writer's head. The frame leaves the
+                                 allocation stage with the writer start and reaches
+                                 the queue unit through the hold, by which time the
+                                 writer is active, and the end waits for the enqueue.
+``u_writer_end_frame``           A writer end names its writer's active head, and
+                                 comes after the queue unit took that frame.
+``u_writer_end_held``            A writer end is held unchanged until it is taken,
+                                 because it is sent from a register.
+``u_writer_end_cut``             The end's ``cut`` holds every refusal of the writer
+                                 state, and otherwise only copies that the queue unit
+                                 cut under that writer. The end is loaded after the
+                                 frame's last cell, and admission cuts a copy only
+                                 after the queue unit's cut.
+``u_writer_end_lengths``         The end's length, and the refused cells of each copy
+                                 refused in the writer state, are within the writer's
+                                 limit. A frame is held to the maximum of its first
+                                 beat, and the cells stored before a bad or refused
+                                 cell are full ones.
+================================ =====================================================
 
 ================================ =====================================================
 Assertion                        Meaning
@@ -319,12 +369,40 @@ Assertion                        Meaning
                                  copies have ended, so only once.
 ``a_queue_nonempty``             ``o_q_nonempty`` is high only for a queue that holds a
                                  copy.
+``a_queue_lone_timing``          The lone answer of each shared grant comes on its
+                                 port exactly four cycles after the grant, and at no
+                                 other time.
+``a_queue_refused_not_lone``     A shared grant is not answered lone if its port's bit
+                                 was set in its frame's writer-state ``cut`` while the
+                                 writer was active on that frame, or in the frame's
+                                 writer end once the queue unit had taken it.
+``a_queue_refused_marked``       Such a grant reaches the frame state marked cut in
+                                 the next cycle.
+``a_queue_bound_export``         While ``o_q_head_bound`` of a queue is high,
+                                 ``o_q_head_length`` equals the limit of the head
+                                 frame's ingress port, whose writer is still active on
+                                 that frame, or, once the writer end is taken, the
+                                 end's length for that port (the refused cells of a
+                                 refused copy). It never exceeds the limit in force
+                                 at the frame's start.
 ================================ =====================================================
 
 Together these state that every copy leaves its queue once, by a grant or a
 flush removal and in order, and that nothing is taken from an empty or flushing
 queue. A flush removal names its queue only, so a removal of the wrong copy is
 seen at the next grant of that queue or at the frame's release.
+
+The writer checks are ``assert property`` statements that the prover and the
+simulator both read. ``a_queue_refused_marked`` and ``a_queue_bound_export``
+read the queue unit through the hierarchy: the first reads the frame state's
+grant input, and the second names the exported frame by the head copy that
+the queue unit caches, because after a grant the export still describes the
+granted frame until the next head is installed. The first shared grant comes
+at step 5, so its lone answer comes at step 9, after the 9 steps (0 to 8) of
+``queue_bmc``, and the answer to a grant refused by its writer is first reached
+at step 11 (``c_writer_cut_grant``). The bounded proof therefore checks no lone
+answer, and ``a_queue_refused_marked`` stands in for
+``a_queue_refused_not_lone`` there. The harness simulation checks both.
 
 Pending commit
 --------------
@@ -390,8 +468,10 @@ Make target                     Harness   Cache Engine           Kind          R
 ``reclaim_share_cover``         link            smtbmc yices     12 cycles     2 s     PASS, every cover reached
 ``audit_bmc``                   audit           abc bmc3         12 cycles     79 s    PASS, bounded
 ``audit_cover``                 audit           smtbmc yices     10 cycles     19 s    PASS, every cover reached
-``queue_bmc``                   queue           smtbmc yices     9 cycles      81 s    PASS, bounded
-``queue_cover``                 queue           smtbmc yices     16 cycles     24 s    PASS, every cover reached
+``queue_bmc``                   queue           smtbmc yices     9 cycles      216 s   PASS, bounded, with the
+                                                                                       writer inputs
+``queue_cover``                 queue           smtbmc yices     16 cycles     108 s   PASS, every cover reached,
+                                                                                       with the writer inputs
 ``commit_prove``                commit          smtbmc bitwuzla  unbounded,    42 s    PASS
                                                                  k = 8
 ``commit_cover``                commit          smtbmc yices     20 cycles     2 s     PASS, every cover reached
@@ -409,6 +489,13 @@ those of ``alloc_lists_prove``, measured in an earlier run beside
 ``alloc_prove`` (957 s of processor time) and not run again after the
 allocator's refill mark changed, and of ``audit_deep_bmc`` and
 ``reclaim_share_sleep_prove``, each measured alone. The target is about 10 minutes, and it is met.
+
+The queue rows were measured after the harness took the writer inputs, by
+``make -C formal queue_bmc queue_cover`` with the two tasks side by side while
+the load average was about 18 to 21 on 8 cores. ``queue_bmc`` used 171 s of
+processor time and ``queue_cover`` 72 s. Before the change, ``queue_bmc`` took
+124 s run alone at a load average of about 12 (81 s in the ``make formal``
+run). No whole ``make formal`` run was made after the change.
 
 The allocator rows above predate the free input slots. With the slots, the
 allocator tasks were run one at a time on a machine whose load average was 21
@@ -441,7 +528,9 @@ reached at cycle 4, the first free at cycle 5 and a full cache at cycle 10.
 The power covers reach a drain at cycle 5, a shutdown at 6 and a wake after a
 shutdown at 7. The audit covers reach a double free at cycle 5 and a double
 allocation at 9. The queue covers reach a grant at cycle 5, a flush removal at
-7, a flush of two copies done at 11 and a release at 14. The commit covers
+7, a bound head showing its limit and one showing its writer end's length at 7,
+a flush of two copies done at 11, the lone answer to a grant that its writer
+had refused at 11 and a release at 12. The commit covers
 reach a pending commit and its application at cycle 8.
 
 Requirements (1) and (2) are proved without a bound at 4 banks and 32 pages on
@@ -470,6 +559,14 @@ refused
 entry off                                       seed 1                   and RTL assertions fail
 ``ism_admit_candidate``: uncharged pages left   ``commit_prove``         ``a_candidate_use`` fails, step 6
 out of the use
+``ism_queue``: writer-state refusal left out    ``queue_bmc``            ``a_queue_refused_marked`` fails, step 8
+of the grant's cut flag
+``ism_queue``: the same bug                     ``ism_queue_sim``,       ``a_queue_refused_marked`` and
+                                                seed 1                   ``a_queue_refused_not_lone`` fail
+``ism_queue_heads``: held writer end not shown  ``queue_bmc``            ``a_queue_bound_export`` fails, step 7
+at a bound head
+``ism_queue_heads``: the same bug               ``ism_queue_sim``,       ``a_queue_bound_export`` fails
+                                                seed 1
 =============================================== ======================== ==========================================
 
 Harness simulation
@@ -488,8 +585,11 @@ if the run does not reach its end, or if it made too little of the traffic its
 checks are about (pops and frees; list pushes and pops at 4 entries; drains,
 shutdowns and wakes; reads of the watched page; double allocations, double
 frees, refused entries, and allocations refused while every page is allocated;
-grants, flush removals and releases; pending and
-applied commits). The simulator commands are in ``tools/formal_sim.mk``.
+grants, flush removals, releases, cut-through frames, writer ends, answers to
+refused copies and bound exports; pending and applied commits). The simulator
+commands are in ``tools/formal_sim.mk``. The queue bench drives the writers as
+the write pipeline does, and the simulator checks the writer rules, which are
+concurrent assumptions, as it runs.
 
 One RTL assertion is turned off in one bench. The power bench turns off the
 wake mark rule, which at 32 pages leaves no room for a drain.
@@ -505,6 +605,14 @@ frees and 21,700 to 30,100 refused entries. Each queue run enqueued about 7,700
 to 8,300 frames and made 6,200 to 7,200 grants, about 1,000 flushes with 2,500
 to 3,000 removals, and 3,200 to 3,600 releases. Each commit run left 340 to
 363 commits pending and applied about 1,050 to 1,120.
+
+After the queue harness took the writer inputs, the queue bench alone was run
+(``make -C formal sim SIM_BENCHES= UNIT_BENCHES=ism_queue_sim``), and all 6
+runs passed. Each run enqueued 7,500 to 8,200 frames, 2,880 to 3,070 of them
+cut-through, took as many writer ends less the few cut off by a reset, and made
+6,100 to 7,000 grants, 960 to 1,130 flushes with 2,530 to 2,920 removals and
+4,790 to 5,190 releases. It answered 181 to 238 grants of refused copies and
+showed a bound head's limit in 2,300 to 2,680 cycles.
 
 To see that a fault stops the allocator benches, two deliberate test bugs were
 applied to copies of ``ism_alloc_bank`` (never to the RTL) and run with seed 1.
@@ -537,11 +645,12 @@ The audit and queue checks are bounded:
   audit after about four minutes. An unbounded proof would need invariants over the page
   state memories, which the harness does not read so that it holds for either
   organisation of them.
-* ``queue_bmc`` holds to 9 cycles. The grant, flush and release covers are
-  reached at steps 5 to 14, so most runs that the checks are about are longer
-  than the proof. With depth 16, step 9 had not finished after 19 minutes, and
-  abc bmc3 had not finished step 9 after three minutes. The harness simulation
-  is the deeper check of the queue unit.
+* ``queue_bmc`` holds to 9 cycles. The grant, flush, release and writer
+  covers are reached at steps 5 to 12, so most runs that the checks are about
+  are longer than the proof, and no lone answer falls within it. With depth
+  16, step 9 had not finished after 19 minutes, and abc bmc3 had not finished
+  step 9 after three minutes, both before the harness took the writer inputs.
+  The harness simulation is the deeper check of the queue unit.
 
 The flush bound of the specification (done within 4 × ``n`` + 32 cycles after
 it takes effect, and taking effect within 16 cycles of the write) is not
@@ -561,8 +670,13 @@ These parts are not checked by any proof:
   input slot hands over its frees and the drain flag of the free sources (the
   allocator proofs model the audit),
 * the audit's rebuild and leak sweep,
-* the queue unit's cut-through copies, writer ends, copy-pool drops, charge
-  returns and head exports other than ``o_q_nonempty``,
+* the queue unit's copy-pool drops, charge returns, flush cuts, walker cuts,
+  aborted finishes and the head length of a queue whose head is not bound,
+  and the lone answer at its port, which comes after the depth of
+  ``queue_bmc``,
+* the writer rules that the queue proof assumes, which were found by reading
+  the write pipeline (the limit rule rests on the pick holding a cut-through
+  first cell while its port's writer is active),
 * that the allocator takes only banks of the allocation set, which its own
   assertion checks in simulation, and that every released frame is released
   at all (the queue checks are safety checks),
