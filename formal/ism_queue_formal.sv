@@ -257,7 +257,8 @@ module ism_queue_formal
 
   always_ff @(posedge i_clk) begin
     if (enqueue_take) begin
-      shared_r[i_enqueue_frame.head] <= (enqueue_copies > refcount_t'(1)) || i_enqueue_frame.cut_through;
+      shared_r[i_enqueue_frame.head] <= (enqueue_copies > refcount_t'(1)) ||
+          i_enqueue_frame.cut_through;
     end
   end
 
@@ -316,7 +317,8 @@ module ism_queue_formal
   logic finish_legal;
 
   always_comb begin
-    enqueue_legal = !i_enqueue_valid || ((i_enqueue_frame.port_map != '0) && !live_r[i_enqueue_frame.head]);
+    enqueue_legal = !i_enqueue_valid ||
+        ((i_enqueue_frame.port_map != '0) && !live_r[i_enqueue_frame.head]);
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (i_enqueue_valid && enqueue_queues[queue]) begin
         enqueue_legal &= (shadow_count_r[queue] != shadow_count_t'(SHADOW_DEPTH));
@@ -347,7 +349,6 @@ module ism_queue_formal
   logic                          past_on_r;
   writer_state_t [NUM_PORTS-1:0] writer_state_r;
   length_t       [NUM_PORTS-1:0] writer_limit_r;
-  logic                          end_valid_r;
   writer_end_t                   end_r;
   logic                          end_take;
   logic                          end_take_r;
@@ -358,7 +359,6 @@ module ism_queue_formal
     past_on_r      <= checks_on;
     writer_state_r <= i_writer_state;
     writer_limit_r <= i_writer_limit;
-    end_valid_r    <= i_writer_end_valid;
     end_r          <= i_writer_end;
     end_take_r     <= i_rst_n && end_take;
   end
@@ -371,10 +371,12 @@ module ism_queue_formal
     for (int port = 0; port < NUM_PORTS; port++) begin
       automatic logic      enqueued = ct_enqueued_r[port];
       automatic port_map_t cut = queue_cut_r[port];
-      if (enqueue_take && i_enqueue_frame.cut_through && (i_enqueue_frame.src_port == PORT_W'(port))) begin
+      if (enqueue_take && i_enqueue_frame.cut_through &&
+          (i_enqueue_frame.src_port == PORT_W'(port))) begin
         enqueued = 1'b1;
       end
-      if (flush_cut_valid && (flush_cut_src == PORT_W'(port)) && (flush_cut_head == i_writer_state[port].head)) begin
+      if (flush_cut_valid && (flush_cut_src == PORT_W'(port)) &&
+          (flush_cut_head == i_writer_state[port].head)) begin
         cut[flush_cut_dest] = 1'b1;
       end
       if (!i_rst_n || !i_writer_state[port].active) begin
@@ -445,8 +447,10 @@ module ism_queue_formal
         !ct_enqueued_r[i_enqueue_frame.src_port];
     writer_enqueue_legal = !i_enqueue_valid || !i_enqueue_frame.cut_through || enqueue_ct_ok;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (i_enqueue_valid && i_writer_state[port].active && (i_writer_state[port].head == i_enqueue_frame.head) &&
-          !(i_enqueue_frame.cut_through && (i_enqueue_frame.src_port == PORT_W'(port)))) begin
+      automatic logic own;
+      own = i_enqueue_frame.cut_through && (i_enqueue_frame.src_port == PORT_W'(port));
+      if (i_enqueue_valid && i_writer_state[port].active &&
+          (i_writer_state[port].head == i_enqueue_frame.head) && !own) begin
         writer_enqueue_legal = 1'b0;
       end
     end
@@ -468,8 +472,8 @@ module ism_queue_formal
       grant_refused[port]    = 1'b0;
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (walk[port].copy.src_port == PORT_W'(source)) begin
-          grant_writer_cut[port] = i_writer_state[source].active && (i_writer_state[source].head == head) &&
-              i_writer_state[source].cut[port];
+          grant_writer_cut[port] = i_writer_state[source].active &&
+              (i_writer_state[source].head == head) && i_writer_state[source].cut[port];
           grant_refused[port] = grant_writer_cut[port] ||
               (taken_r[source] && (taken_head_r[source] == head) && taken_cut_r[source][port]);
         end
@@ -500,7 +504,8 @@ module ism_queue_formal
     writer_cut_answered = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       lone_timing_ok &= (walk_lone_valid[port] == lone_due_r[port][LONE_DELAY-1]);
-      refused_lone_ok &= !(walk_lone_valid[port] && walk_lone[port] && lone_refused_r[port][LONE_DELAY-1]);
+      refused_lone_ok &= !(walk_lone_valid[port] && walk_lone[port] &&
+                           lone_refused_r[port][LONE_DELAY-1]);
       writer_cut_answered |= walk_lone_valid[port] && lone_writer_cut_r[port][LONE_DELAY-1];
     end
   end
@@ -512,7 +517,8 @@ module ism_queue_formal
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (lone_due_r[port][0] && lone_refused_r[port][0]) begin
         refused_marked_ok &= u_queue.u_frame_state.i_grant_valid &&
-            (u_queue.u_frame_state.i_grant_port == PORT_W'(port)) && u_queue.u_frame_state.i_grant_cut;
+            (u_queue.u_frame_state.i_grant_port == PORT_W'(port)) &&
+            u_queue.u_frame_state.i_grant_cut;
       end
     end
   end
@@ -528,11 +534,13 @@ module ism_queue_formal
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (q_head_bound[queue] && (head_copy.src_port == PORT_W'(source))) begin
           if (taken_r[source] && (taken_head_r[source] == head_copy.head)) begin
-            bound_export_ok &= (q_head_length[queue] == taken_length_r[source][queue/NUM_CLASSES]) &&
+            bound_export_ok &=
+                (q_head_length[queue] == taken_length_r[source][queue/NUM_CLASSES]) &&
                 (q_head_length[queue] <= taken_limit_r[source]);
             bound_final_shown = 1'b1;
           end else begin
-            bound_export_ok &= i_writer_state[source].active && (i_writer_state[source].head == head_copy.head) &&
+            bound_export_ok &= i_writer_state[source].active &&
+                (i_writer_state[source].head == head_copy.head) &&
                 (q_head_length[queue] == i_writer_limit[source]);
             bound_limit_shown |= (q_head_length[queue] != '0);
           end
@@ -606,10 +614,6 @@ module ism_queue_formal
 
   // Writer rules, each as the write pipeline keeps it at the queue unit's ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_writer_rules
-    // The writer context shares the core reset, which ends every writer
-    u_writer_reset :
-    assume property (@(posedge i_clk) disable iff (!checks_on) past_on_r || !i_writer_state[port].active);
-
     // A writer is released only in the cycle after the queue unit takes its end
     u_writer_release :
     assume property (@(posedge i_clk) disable iff (!checks_on)
@@ -628,24 +632,11 @@ module ism_queue_formal
         !(past_on_r && writer_state_r[port].active && i_writer_state[port].active) ||
         ((writer_state_r[port].cut & ~i_writer_state[port].cut) == '0));
 
-    // The limit is taken at a cut-through first cell, which the pick holds while the writer is active
+    // The limit is taken at a cut-through first cell, held at the pick while a writer is active
     u_writer_limit :
     assume property (@(posedge i_clk) disable iff (!checks_on)
         !(past_on_r && writer_state_r[port].active && i_writer_state[port].active) ||
         (i_writer_limit[port] == writer_limit_r[port]));
-
-    // A writer starts on a page just allocated, which no live frame holds
-    u_writer_head_free :
-    assume property (@(posedge i_clk) disable iff (!checks_on)
-        !i_writer_state[port].active || ct_enqueued_r[port] || !live_r[i_writer_state[port].head]);
-
-    for (genvar other = port + 1; other < NUM_PORTS; other++) begin : g_other
-      // Two writers never hold one head page
-      u_writer_heads_apart :
-      assume property (@(posedge i_clk) disable iff (!checks_on)
-          !(i_writer_state[port].active && i_writer_state[other].active) ||
-          (i_writer_state[port].head != i_writer_state[other].head));
-    end
   end
 
   // A cut-through frame is enqueued once, from its first cell, while its writer is active, and no
@@ -658,11 +649,6 @@ module ism_queue_formal
   assume property (@(posedge i_clk) disable iff (!checks_on)
       !i_writer_end_valid || (end_writer.active && (end_writer.head == i_writer_end.head) &&
       ct_enqueued_r[i_writer_end.src_port]));
-
-  // The end is held from a register until it is taken
-  u_writer_end_held :
-  assume property (@(posedge i_clk) disable iff (!checks_on)
-      !(past_on_r && end_valid_r && !end_take_r) || (i_writer_end_valid && (i_writer_end == end_r)));
 
   // The end is loaded after the last refusal and carries every refusal and the queue unit's cuts
   u_writer_end_cut :
@@ -678,7 +664,8 @@ module ism_queue_formal
     end_lengths_ok = (i_writer_end.length <= end_limit);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (end_writer.cut[port]) begin
-        end_lengths_ok &= (((LEN_W + 1)'(i_writer_end.cut_cells[port]) << CELL_SHIFT) <= (LEN_W + 1)'(end_limit));
+        end_lengths_ok &= (((LEN_W + 1)'(i_writer_end.cut_cells[port]) << CELL_SHIFT) <=
+            (LEN_W + 1)'(end_limit));
       end
     end
   end

@@ -289,12 +289,15 @@ module ism_queue_sim
     end
 
     // Fail a run that never granted, flushed, released or took a writer's frame and end
-    if (grants == 0 || removals == 0 || releases == 0 || cut_through_frames == 0 || writer_ends == 0 ||
-        refused_answers == 0 || bound_exports == 0) begin
+    if (grants == 0 || removals == 0 || releases == 0) begin
+      $error("ism_queue_sim: too little traffic (%0d grants, %0d removals, %0d releases)", grants,
+             removals, releases);
+    end
+    if (cut_through_frames == 0 || writer_ends == 0 || refused_answers == 0 ||
+        bound_exports == 0) begin
       $error(
-          "ism_queue_sim: too little traffic (%0d grants, %0d removals, %0d releases, %0d cut-through frames, %0d writer ends, %0d refused answers, %0d bound exports)",
-          grants, removals, releases, cut_through_frames, writer_ends, refused_answers,
-          bound_exports);
+          "ism_queue_sim: too little writer traffic (%0d cut-through frames, %0d ends, %0d refused answers, %0d bound exports)",
+          cut_through_frames, writer_ends, refused_answers, bound_exports);
     end
     $display(
         "ism_queue_sim: done, %0d frames, %0d grants, %0d flushes, %0d removals, %0d releases, least flush slack %0d cycles, %0d resets",
