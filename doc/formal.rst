@@ -315,9 +315,6 @@ The environment is assumed to behave as follows:
 ================================ =====================================================
 Assumption                       Rule, and why the write pipeline keeps it
 ================================ =====================================================
-``u_writer_reset``               No writer is active in the first cycle after a
-                                 reset, because the write context shares the core
-                                 reset.
 ``u_writer_release``             A writer's ``active`` falls exactly in the cycle
                                  after the queue unit takes its end, because the
                                  context releases the writer when the end is taken.
@@ -329,10 +326,6 @@ Assumption                       Rule, and why the write pipeline keeps it
                                  is active. It is taken at a cut-through first cell,
                                  and the pick holds such a cell back while the port's
                                  writer is active.
-``u_writer_head_free``           Until its frame is enqueued, an active writer's head
-                                 is the head of no live frame, because the writer
-                                 starts on a page just allocated.
-``u_writer_heads_apart``         Two active writers never have the same head.
 ``u_writer_enqueue``             A cut-through frame is enqueued once, while its
                                  writer is active on its head, and no other frame
                                  takes an active writer's head. The frame leaves the
@@ -341,8 +334,6 @@ Assumption                       Rule, and why the write pipeline keeps it
                                  writer is active, and the end waits for the enqueue.
 ``u_writer_end_frame``           A writer end names its writer's active head, and
                                  comes after the queue unit took that frame.
-``u_writer_end_held``            A writer end is held unchanged until it is taken,
-                                 because it is sent from a register.
 ``u_writer_end_cut``             The end's ``cut`` holds every refusal of the writer
                                  state, and otherwise only copies that the queue unit
                                  cut under that writer. The end is loaded after the
@@ -354,6 +345,12 @@ Assumption                       Rule, and why the write pipeline keeps it
                                  beat, and the cells stored before a bad or refused
                                  cell are full ones.
 ================================ =====================================================
+
+The write pipeline keeps further rules, which the testbench follows but the
+proof does not assume, because ``queue_bmc`` passed without them: no writer is
+active in the first cycle after a reset, a writer starts on a page that no live
+frame or other writer holds, and a writer end is held unchanged until it is
+taken.
 
 ================================ =====================================================
 Assertion                        Meaning
@@ -400,7 +397,7 @@ the queue unit caches, because after a grant the export still describes the
 granted frame until the next head is installed. The first shared grant comes
 at step 5, so its lone answer comes at step 9, after the 9 steps (0 to 8) of
 ``queue_bmc``, and the answer to a grant refused by its writer is first reached
-at step 11 (``c_writer_cut_grant``). The bounded proof therefore checks no lone
+at step 10 (``c_writer_cut_grant``). The bounded proof therefore checks no lone
 answer, and ``a_queue_refused_marked`` stands in for
 ``a_queue_refused_not_lone`` there. The harness simulation checks both.
 
@@ -468,9 +465,9 @@ Make target                     Harness   Cache Engine           Kind          R
 ``reclaim_share_cover``         link            smtbmc yices     12 cycles     2 s     PASS, every cover reached
 ``audit_bmc``                   audit           abc bmc3         12 cycles     79 s    PASS, bounded
 ``audit_cover``                 audit           smtbmc yices     10 cycles     19 s    PASS, every cover reached
-``queue_bmc``                   queue           smtbmc yices     9 cycles      216 s   PASS, bounded, with the
+``queue_bmc``                   queue           smtbmc yices     9 cycles      239 s   PASS, bounded, with the
                                                                                        writer inputs
-``queue_cover``                 queue           smtbmc yices     16 cycles     108 s   PASS, every cover reached,
+``queue_cover``                 queue           smtbmc yices     16 cycles     79 s    PASS, every cover reached,
                                                                                        with the writer inputs
 ``commit_prove``                commit          smtbmc bitwuzla  unbounded,    42 s    PASS
                                                                  k = 8
@@ -492,8 +489,8 @@ allocator's refill mark changed, and of ``audit_deep_bmc`` and
 
 The queue rows were measured after the harness took the writer inputs, by
 ``make -C formal queue_bmc queue_cover`` with the two tasks side by side while
-the load average was about 18 to 21 on 8 cores. ``queue_bmc`` used 171 s of
-processor time and ``queue_cover`` 72 s. Before the change, ``queue_bmc`` took
+the load average was about 9 to 12 on 8 cores. ``queue_bmc`` used 212 s of
+processor time and ``queue_cover`` 67 s. Before the change, ``queue_bmc`` took
 124 s run alone at a load average of about 12 (81 s in the ``make formal``
 run). No whole ``make formal`` run was made after the change.
 
@@ -528,9 +525,9 @@ reached at cycle 4, the first free at cycle 5 and a full cache at cycle 10.
 The power covers reach a drain at cycle 5, a shutdown at 6 and a wake after a
 shutdown at 7. The audit covers reach a double free at cycle 5 and a double
 allocation at 9. The queue covers reach a grant at cycle 5, a flush removal at
-7, a bound head showing its limit and one showing its writer end's length at 7,
-a flush of two copies done at 11, the lone answer to a grant that its writer
-had refused at 11 and a release at 12. The commit covers
+7, a bound head showing its limit and one showing its writer end's length at 6,
+the lone answer to a grant that its writer had refused at 10, a flush of two
+copies done at 11 and a release at 12. The commit covers
 reach a pending commit and its application at cycle 8.
 
 Requirements (1) and (2) are proved without a bound at 4 banks and 32 pages on
@@ -559,11 +556,11 @@ refused
 entry off                                       seed 1                   and RTL assertions fail
 ``ism_admit_candidate``: uncharged pages left   ``commit_prove``         ``a_candidate_use`` fails, step 6
 out of the use
-``ism_queue``: writer-state refusal left out    ``queue_bmc``            ``a_queue_refused_marked`` fails, step 8
+``ism_queue``: writer-state refusal left out    ``queue_bmc``            ``a_queue_refused_marked`` fails, step 7
 of the grant's cut flag
 ``ism_queue``: the same bug                     ``ism_queue_sim``,       ``a_queue_refused_marked`` and
                                                 seed 1                   ``a_queue_refused_not_lone`` fail
-``ism_queue_heads``: held writer end not shown  ``queue_bmc``            ``a_queue_bound_export`` fails, step 7
+``ism_queue_heads``: held writer end not shown  ``queue_bmc``            ``a_queue_bound_export`` fails, step 6
 at a bound head
 ``ism_queue_heads``: the same bug               ``ism_queue_sim``,       ``a_queue_bound_export`` fails
                                                 seed 1
@@ -650,7 +647,10 @@ The audit and queue checks are bounded:
   are longer than the proof, and no lone answer falls within it. With depth
   16, step 9 had not finished after 19 minutes, and abc bmc3 had not finished
   step 9 after three minutes, both before the harness took the writer inputs.
-  The harness simulation is the deeper check of the queue unit.
+  With the writer inputs and depth 12, which would reach the answer to a
+  refused grant, step 9 had not finished after 27 minutes (on a version of the
+  harness that also assumed the rules the testbench keeps). The harness
+  simulation is the deeper check of the queue unit.
 
 The flush bound of the specification (done within 4 × ``n`` + 32 cycles after
 it takes effect, and taking effect within 16 cycles of the write) is not
