@@ -203,6 +203,7 @@ class MmuModel:
         self.access = None
         self.decision_listeners = []
         self.frame_listeners = []
+        self.enqueue_listeners = []
         self.open_reasons = set()
         self.timeline = SettingsTimeline(Settings.reset_values(geometry))
         self.pages = PageLedger(geometry, self.log)
@@ -564,6 +565,8 @@ class MmuModel:
         copy.enqueued = self.now
         self.eligible[copy.queue] += 1
         self.bump("copies_queued")
+        for listener in self.enqueue_listeners:
+            listener(copy)
 
         # A copy that reaches the queue around the time a flush takes effect may be removed or stay
         flush = self.flushing.get(copy.queue)
