@@ -1228,6 +1228,20 @@ Tests
      - none
      - small
      - fixed per test
+   * - ``test_top_export_latency``
+     - Stored and cut-through frames, unicast and multicast, to empty queues
+       of classes 6 and 7, one at a time on an idle block with light sleep
+       off and then among busy background traffic with light sleep after 4
+       idle cycles. Each copy is timed from its frame's last beat (its first
+       cell when cut-through) to the rise of ``o_q_nonempty``, and from a
+       cut-through frame's last beat to the export of its final length, and
+       the times are logged and checked against the specification's bounds,
+       with the added edges that the ports do not show counted on the high
+       side from allocations, ``alloc_stall``, link accesses, other
+       enqueues, writer ends and grants.
+     - none
+     - small, large
+     - fixed per test
    * - ``test_top_cut_first_beat_slow_writer``
      - A class 6 cut-through frame of 1,239 bytes to a port whose request is
        held, with the ingress offering a beat in 10, 25, 40 and 60% of
