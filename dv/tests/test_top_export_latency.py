@@ -12,6 +12,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import Verdict, queue_of  # noqa: E402
+from model.geometry import CELL_BYTES  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
 from tb.flush import hold_queues  # noqa: E402
@@ -24,6 +25,7 @@ SLOW_INGRESS = 0.3
 BUSY_INGRESS = 0.35
 BUSY_EGRESS = 0.9
 LIGHT_SLEEP_IDLE = 4
+SEPARATING_LENGTH = 8 * 64
 
 # Edges to wait for a rise or a refresh before the copy counts as missing
 GIVE_UP = 2_000
@@ -116,6 +118,7 @@ class LatencyWatch:
         self.writer_ends = []
         self.enqueues = []
         self.last_cut_end = {}
+        self.first_cells = {}
         hold_queues(env, [])
         env.model.enqueue_listeners.append(self._enqueued)
         env.model.frame_listeners.append(self._frame_end)
@@ -134,6 +137,8 @@ class LatencyWatch:
         empty = not state.waiting
         state.waiting.append(copy)
         self.enqueues.append((cycle, frame.number))
+        if frame.cut_through:
+            self.first_cells.setdefault(frame.number, cycle)
         if queue not in self.measured:
             return
         if not empty:
@@ -157,7 +162,7 @@ class LatencyWatch:
         if not frame.cut_through:
             return
         cycle = self.env.model.now
-        self.writer_ends.append((cycle, frame.src))
+        self.writer_ends.append((cycle, frame.src, frame))
         self.last_cut_end[frame.src] = cycle
         for copy in frame.copies:
             queue = copy.queue
@@ -270,16 +275,29 @@ class LatencyWatch:
         """Events at edges after low up to and including high."""
         return bisect_right(cycles, high) - bisect_right(cycles, low)
 
-    def _waits(self, low, high):
-        return {"stalls": self._count(self.stalls, low, high), "link": self._count(self.link_waits, low, high)}
+    def _writer_end_edges(self, low, high, exclude_src=None):
+        """Edges that the writer ends after low up to high can take: one for the end and one for each final length
+        written to a queued copy, and for another port's end up to 3 edges and its wait for its own last copy."""
+        total = 0
+        for cycle, src, frame in self.writer_ends:
+            if not low < cycle <= high or src == exclude_src:
+                continue
+            copies = len(frame.copies)
+            if exclude_src is None:
+                total += 1 + copies
+            else:
+                placed = self.first_cells.get(frame.number, cycle) + CUT_FIRST_CELL + copies
+                total += OTHER_WRITER_END + max(0, placed - cycle)
+        return total
 
     def bound_all(self):
-        """Give each timing its bound from the stated sentence, or the exception that takes it out of the check.
+        """Give each timing its bound from the stated sentences, or the reason it is left out of the check.
 
         Terms that the ports do not show are counted from what they do show, and always on the high side: every
-        allocation after the reference edge for the cells decided after it, every copy queued by another frame from
-        a few cycles before it for the copies placed ahead, and every writer end and grant near it for the cycles
-        in which placement gives way.
+        allocation after the counted edge for the cells decided after it, every link access of a named kind for
+        the waits of chain writes, every copy queued by another frame from a few cycles before the counted edge
+        for the copies placed ahead, and every writer end, final length and grant near it for the cycles in which
+        placement waits.
         """
         shown = {}
         for timing in self.timings:
@@ -290,34 +308,39 @@ class LatencyWatch:
                 continue
             frame = timing.copy.frame
             start, seen = timing.start, timing.seen
-            terms = self._waits(start, seen)
+
+            # First three waits of the enqueue time, which the export bound takes as well
+            terms = {
+                "cells decided": max(0, self._count(self.allocations, start, seen) - 1),
+                "stalls": self._count(self.stalls, start, seen),
+                "link": self._count(self.link_waits, start, seen),
+            }
             if timing.kind == "cut_end":
-                destinations = bin(frame.user.port_map).count("1")
                 placed = shown.get(frame.number, {})
-                if len(placed) != destinations:
+                if len(placed) != len(frame.copies):
                     timing.exception = "a copy of the frame was placed on a queue that was not empty"
                     continue
                 if any(copy.refused_cell is not None or copy.flushed or copy.abort for copy in frame.copies):
                     timing.exception = "a copy of the frame was cut"
                     continue
-                ends = [cycle for cycle, src in self.writer_ends if src != frame.src]
-                terms["other writer ends"] = OTHER_WRITER_END * self._count(ends, start - WRITER_END_REACH, seen)
+                terms["other writer ends"] = self._writer_end_edges(start - WRITER_END_REACH, seen,
+                                                                    exclude_src=frame.src)
                 base = max(start + CUT_END, max(placed.values()) - 1 + CUT_END_AFTER_LAST_PLACED) - start
             else:
+                # The wait for the previous cut-through frame of a port cannot be seen, so stimulus keeps such
+                # frames apart and a frame that still follows one closely is left out
+                previous = timing.previous_cut_end
+                if frame.cut_through and previous is not None and previous >= start - PREVIOUS_CUT_REACH:
+                    timing.exception = "the previous cut-through frame of the port ended shortly before"
+                    continue
                 if frame.cut_through:
-                    previous = timing.previous_cut_end
-                    if previous is not None and previous >= start - PREVIOUS_CUT_REACH:
-                        timing.exception = "the previous cut-through frame of the port ended shortly before"
-                        continue
                     base = CUT_FIRST_CELL
                 else:
-                    base = STORED_ONE_CELL if len(frame.data) <= 64 else STORED_CELLS
-                terms["lower destinations"] = bin(frame.user.port_map & ((1 << timing.copy.port) - 1)).count("1")
-                terms["cells decided"] = max(0, self._count(self.allocations, start, seen) - 1)
+                    base = STORED_ONE_CELL if len(frame.data) <= CELL_BYTES else STORED_CELLS
+                terms["lower copies"] = sum(1 for copy in frame.copies if copy.port < timing.copy.port)
                 others = [cycle for cycle, number in self.enqueues if number != frame.number]
                 terms["other copies"] = self._count(others, start - ENQUEUE_REACH, seen)
-                ends = [cycle for cycle, _ in self.writer_ends]
-                terms["writer ends and grants"] = (self._count(ends, start - WRITER_END_REACH, seen)
+                terms["writer ends and grants"] = (self._writer_end_edges(start - WRITER_END_REACH, seen)
                                                    + self._count(self.grants, start - GRANT_REACH, seen))
             timing.terms = terms
             timing.bound = base + sum(terms.values())
@@ -333,7 +356,7 @@ class LatencyWatch:
                 excepted = Counter(timing.exception for timing in self.timings
                                    if timing.kind == kind and timing.phase == phase and timing.exception)
                 bare = [timing for timing in checked
-                        if not any(value for name, value in timing.terms.items() if name != "lower destinations")]
+                        if not any(value for name, value in timing.terms.items() if name != "lower copies")]
                 late = [timing for timing in checked if timing.latency > timing.bound]
                 over += late
                 slack = min((timing.bound - timing.latency for timing in checked), default=None)
@@ -437,15 +460,23 @@ async def plain_frames(env, watch):
 
 
 async def background(env, state):
-    """Keep every ingress port busy with frames to the classes that are not measured."""
+    """Keep every ingress port busy with frames to the classes that are not measured.
+
+    A cut-through frame is followed on its port by a stored frame of at least 8 cells, so that no cut-through frame
+    waits for the writer end of the one before it.
+    """
     forwarding = env.forwarding
     rng = env.rng
     ports = env.geometry.num_ports
     while state["running"]:
         for port in range(ports):
             if env.sources[port].count() < 2:
-                env.send(forwarding.frame(port, forwarding.random_map(0.15), rng.randint(64, 1500),
-                                          class_id=rng.choice(BACKGROUND_CLASSES), cut_through=rng.random() < 0.5))
+                after_cut = state["last_cut"][port]
+                cut_through = not after_cut and rng.random() < 0.5
+                length = rng.randint(SEPARATING_LENGTH, 1500) if after_cut else rng.randint(64, 1500)
+                env.send(forwarding.frame(port, forwarding.random_map(0.15), length,
+                                          class_id=rng.choice(BACKGROUND_CLASSES), cut_through=cut_through))
+                state["last_cut"][port] = cut_through
                 state["sent"] += 1
         await env.cycles(16)
 
@@ -461,7 +492,7 @@ async def mixed_frames(env, watch, frames):
     env.scheduler.enabled = True
     env.set_ingress_gaps(BUSY_INGRESS)
     env.set_backpressure(BUSY_EGRESS)
-    state = {"running": True, "sent": 0}
+    state = {"running": True, "sent": 0, "last_cut": [False] * ports}
     cocotb.start_soon(background(env, state))
 
     # A measured queue stays claimed from the send until its copy has left or was refused
@@ -479,7 +510,12 @@ async def mixed_frames(env, watch, frames):
         for copy in env.model.refused:
             if claimed.get(copy.queue) == copy.frame.user.stream:
                 del claimed[copy.queue]
-        src = rng.randrange(ports)
+        # Send from a port whose last frame was stored, so a long stored frame still follows each cut-through one
+        cut_through = rng.random() < 0.5
+        sources = [port for port in range(ports) if not state["last_cut"][port]]
+        if not sources:
+            continue
+        src = rng.choice(sources)
         class_id = rng.choice(MEASURED_CLASSES)
         free = [port for port in range(ports) if queue_of(port, class_id) not in claimed]
         if not free:
@@ -487,9 +523,9 @@ async def mixed_frames(env, watch, frames):
         count = 1 if rng.random() < 0.4 or len(free) == 1 else rng.randint(2, len(free))
         destinations = rng.sample(free, min(count, len(free)))
         port_map = sum(1 << port for port in destinations)
-        cut_through = rng.random() < 0.5
         spec = forwarding.frame(src, port_map, rng.randint(65, 2000) if cut_through else rng.randint(1, 2000),
                                 class_id=class_id, cut_through=cut_through)
+        state["last_cut"][src] = cut_through
         for port in destinations:
             claimed[queue_of(port, class_id)] = spec.stream
         env.send(spec)
