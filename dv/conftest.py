@@ -44,6 +44,7 @@ LONGEST = (
     "test_top_apb_reset_write.py::test_top_apb_reset_write[fourfold-small]",
     "test_top_page_stall.py::test_top_page_stall_free[no_stall_light_sleep_on-large]",
     "test_top_page_stall.py::test_top_page_stall_free[no_stall_light_sleep_off-large]",
+    "test_top_export_latency.py::test_top_export_latency[large]",
 )
 
 
