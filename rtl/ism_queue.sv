@@ -112,6 +112,7 @@ module ism_queue
   page_t                          grant_op_head_r;
   port_t                          grant_op_port_r;
   port_t                          grant_op_src_r;
+  port_map_t                      grant_op_dest;
   logic                           grant_op_refused;
 
   // Head fetch
@@ -668,6 +669,13 @@ module ism_queue
     end
   end
 
+  // Decode the granted port, so that no select can pass the end of a port map
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      grant_op_dest[port] = (grant_op_port_r == PORT_W'(port));
+    end
+  end
+
   // Find a refusal of the granted copy that its record takes only at the writer end. The writer
   // state holds it until the end slot takes the end, and the slot and then the notice hold it
   // until the heads and records have it, so the three together leave no gap. The check runs a
@@ -677,13 +685,13 @@ module ism_queue
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (grant_op_src_r == PORT_W'(port)) begin
         grant_op_refused = i_writer_state[port].active && (i_writer_state[port].head == grant_op_head_r) &&
-            i_writer_state[port].cut[grant_op_port_r];
+            ((i_writer_state[port].cut & grant_op_dest) != '0);
       end
     end
-    if (end_slot_valid_r && (end_slot_r.head == grant_op_head_r) && end_slot_r.cut[grant_op_port_r]) begin
+    if (end_slot_valid_r && (end_slot_r.head == grant_op_head_r) && ((end_slot_r.cut & grant_op_dest) != '0)) begin
       grant_op_refused = 1'b1;
     end
-    if (notify && (notice.head == grant_op_head_r) && notice.cut[grant_op_port_r]) begin
+    if (notify && (notice.head == grant_op_head_r) && ((notice.cut & grant_op_dest) != '0)) begin
       grant_op_refused = 1'b1;
     end
   end
