@@ -19,6 +19,7 @@ rtl/ism_bank_return.sv
 rtl/ism_bank_return_group.sv
 rtl/ism_bank_slice.sv
 rtl/ism_check_enable.sv
+rtl/ism_look_back.sv
 rtl/ism_clock_gate.sv
 rtl/ism_csr.sv
 rtl/ism_csr_apb.sv

@@ -13,7 +13,8 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 REMOVED = ROOT / "dv" / "mutants" / "removed.tsv"
 FILELIST = ROOT / "rtl" / "ism_large.f"
-NOT_UNITS = {"ism_sram_1rw", "ism_sram_1r1w", "ism_sync", "ism_clock_gate", "ism_check_enable"}
+NOT_UNITS = {"ism_sram_1rw", "ism_sram_1r1w", "ism_sync", "ism_clock_gate", "ism_check_enable",
+             "ism_look_back"}
 COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "test"]
 HEADER = [
     "# Deliberate test bugs: each row is a one-line fault that the named test must catch.",
