@@ -327,20 +327,15 @@ module ism_admit_uncharged
   localparam int COUNT_TO_USE = 3;
   localparam int LOOK_BACK = (COUNT_TO_USE > ADD_LATENCY) ? COUNT_TO_USE : ADD_LATENCY;
 
-  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+  logic look_back_on;
 
-  look_back_t since_reset_r;
-  logic       look_back_on;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_reset_r <= '0;
-    end else if (!look_back_on) begin
-      since_reset_r <= since_reset_r + look_back_t'(1);
-    end
-  end
-
-  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+  ism_look_back #(
+      .DEPTH(LOOK_BACK)
+  ) u_look_back (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_on   (look_back_on)
+  );
 
   a_release_added :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)

@@ -16,6 +16,7 @@ SOURCES = [
     "dv/unit/admit/package_waivers.vlt",
     "rtl/ism_pkg.sv",
     "rtl/ism_check_enable.sv",
+    "rtl/ism_look_back.sv",
     "rtl/ism_clock_gate.sv",
     "rtl/ism_admit_sum_tree.sv",
     "rtl/ism_admit_threshold.sv",
