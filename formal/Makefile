@@ -33,7 +33,7 @@ LISTS_PACKAGE := ../build/formal/ism_pkg_cache4.sv
 # Random simulation of the harnesses' concurrent assertions
 SIM_SEEDS ?= 1 2 3 4 5 6
 SIM_CYCLES ?= 50000
-SIM_COMMON := ../rtl/ism_check_enable.sv ../rtl/ism_alloc_bank.sv
+SIM_COMMON := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv ../rtl/ism_alloc_bank.sv
 SIM_BENCHES := ism_alloc_sim ism_alloc_bank_sim
 ism_alloc_sim_SOURCES := ../rtl/ism_alloc.sv ism_alloc_formal.sv ism_alloc_sim.sv
 ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv

@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/ism_pkg.sv",
     "rtl/ism_csr_pkg.sv",
     "rtl/ism_check_enable.sv",
+    "rtl/ism_look_back.sv",
     "rtl/ism_sram_1r1w.sv",
     "rtl/ism_alloc_bank.sv",
     "rtl/ism_alloc.sv",
