@@ -10,6 +10,7 @@ from sim import build as build_image, run as run_image
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 SOURCES = ["dv/unit/csr/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_csr_pkg.sv", "rtl/ism_check_enable.sv",
+           "rtl/ism_look_back.sv",
            "rtl/ism_sync.sv", "rtl/ism_reset_sync.sv", "rtl/ism_csr_sum.sv", "rtl/ism_csr_apb.sv",
            "rtl/ism_csr_bridge.sv", "rtl/ism_csr_regs.sv", "rtl/ism_csr_settings.sv", "rtl/ism_csr_events.sv",
            "rtl/ism_csr.sv",
