@@ -14,6 +14,7 @@ SOURCES = [
     "rtl/ism_pkg.sv",
     "rtl/ism_csr_pkg.sv",
     "rtl/ism_check_enable.sv",
+    "rtl/ism_look_back.sv",
     "rtl/ism_sram_1rw.sv",
     "rtl/ism_secded_encode.sv",
     "rtl/ism_secded_decode.sv",
