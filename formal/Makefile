@@ -40,8 +40,8 @@ ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv
 
 # Benches of the other units, run on the package as it is
 UNIT_BENCHES := ism_power_sim ism_reclaim_share_sim ism_audit_sim ism_queue_sim ism_commit_sim
-ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_power.sv ism_power_formal.sv \
-	ism_power_sim.sv
+ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv ../rtl/ism_power.sv \
+	ism_power_formal.sv ism_power_sim.sv
 ism_reclaim_share_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv \
 	../rtl/ism_secded_encode.sv ../rtl/ism_secded_decode.sv ../rtl/ism_sram_1rw.sv \
 	../rtl/ism_link_inject.sv ../rtl/ism_link_scrub.sv ../rtl/ism_light_sleep.sv \
