@@ -50,10 +50,10 @@ ism_audit_sim_PACKAGE = ../rtl/ism_pkg.sv ../rtl/ism_csr_pkg.sv
 ism_reclaim_share_sim_PACKAGE = ../rtl/ism_pkg.sv ../rtl/ism_csr_pkg.sv
 ism_audit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1r1w.sv ../rtl/ism_audit_bank.sv \
 	../rtl/ism_audit_scan.sv ../rtl/ism_audit.sv ism_audit_formal.sv ism_audit_sim.sv
-ism_queue_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_sram_1r1w.sv \
-	$(addprefix ../rtl/ism_queue_,enqueue.sv place.sv grant.sv heads.sv flush.sv copy_pool.sv \
-	copy_store.sv cut_through.sv frame_state.sv release.sv state_part.sv) ../rtl/ism_queue.sv \
-	ism_queue_formal.sv ism_queue_sim.sv
+ism_queue_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv ../rtl/ism_sram_1rw.sv \
+	../rtl/ism_sram_1r1w.sv $(addprefix ../rtl/ism_queue_,enqueue.sv place.sv grant.sv heads.sv \
+	flush.sv copy_pool.sv copy_store.sv cut_through.sv frame_state.sv release.sv state_part.sv) \
+	../rtl/ism_queue.sv ism_queue_formal.sv ism_queue_sim.sv
 ism_commit_sim_PACKAGE = $(MARGIN_PACKAGE) ../rtl/ism_csr_pkg.sv
 ism_commit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_csr_sum.sv ../rtl/ism_csr_settings.sv \
 	../rtl/ism_admit_candidate.sv ism_commit_formal.sv ism_commit_sim.sv

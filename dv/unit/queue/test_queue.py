@@ -10,8 +10,9 @@ from sim import build as build_image, run as run_image
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 RTL = HERE.parents[2] / "rtl"
-SOURCES = ["dv/unit/queue/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_sram_1rw.sv",
-           "rtl/ism_sram_1r1w.sv"] + [f"rtl/{path.name}" for path in sorted(RTL.glob("ism_queue*.sv"))]
+SOURCES = ["dv/unit/queue/waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_look_back.sv",
+           "rtl/ism_sram_1rw.sv", "rtl/ism_sram_1r1w.sv"]
+SOURCES += [f"rtl/{path.name}" for path in sorted(RTL.glob("ism_queue*.sv"))]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_FORMAL": 1}}
 
 
