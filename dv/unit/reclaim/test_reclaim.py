@@ -9,7 +9,8 @@ from sim import build as build_image, run as run_image
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-SOURCES = ["dv/unit/reclaim/package_waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_reclaim.sv"]
+SOURCES = ["dv/unit/reclaim/package_waivers.vlt", "rtl/ism_pkg.sv", "rtl/ism_check_enable.sv", "rtl/ism_look_back.sv",
+           "rtl/ism_reclaim.sv"]
 DEFINES = {"large": {}, "small": {"ISM_BUILD_SMALL": 1}, "formal": {"ISM_BUILD_FORMAL": 1}}
 
 
