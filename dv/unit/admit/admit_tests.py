@@ -1240,6 +1240,21 @@ class UnchargedSources:
     def pending(self):
         return self.to_free > 0 or self.to_sweep > 0 or any(self.held) or self.discard is not None
 
+    async def drain(self):
+        """Run without new pages until every source is done, then let the walkers and reclaim go idle."""
+        dut = self.bench.dut
+        spins = 0
+        while self.pending():
+            await self.cycle(adding=False)
+            spins += 1
+            assert spins < 200_000, "uncharged pages never drained"
+        for _ in range(UNCHARGED_LATENCY + 2):
+            await self.cycle(adding=False)
+        dut.i_walker_idle.value = (1 << self.bench.ports) - 1
+        dut.i_reclaim_busy.value = 0
+        for _ in range(4):
+            await self.cycle(adding=False)
+
 
 @cocotb.test()
 async def uncharged_sources(dut):
@@ -1258,17 +1273,7 @@ async def uncharged_sources(dut):
         await sources.cycle(adding=True)
         most = max(most, sources.uncharged)
     dut._log.info("uncharged sources: draining, %d pages counted at most", most)
-    spins = 0
-    while sources.pending():
-        await sources.cycle(adding=False)
-        spins += 1
-        assert spins < 200_000, "uncharged pages never drained"
-    for _ in range(UNCHARGED_LATENCY + 2):
-        await sources.cycle(adding=False)
-    dut.i_walker_idle.value = (1 << bench.ports) - 1
-    dut.i_reclaim_busy.value = 0
-    for _ in range(4):
-        await sources.cycle(adding=False)
+    await sources.drain()
     assert sources.uncharged == 0 and sources.owed == 0 and sources.left == 0, "model not drained"
     assert int(dut.o_uncharged.value) == 0, "uncharged pages left after the drain"
     assert all(total > 0 for total in sources.adds.values()), f"a source never added pages: {sources.adds}"
@@ -1301,17 +1306,7 @@ async def uncharged_reset(dut):
     sources = UnchargedSources(bench, rng)
     for _ in range(200):
         await sources.cycle(adding=True)
-    spins = 0
-    while sources.pending():
-        await sources.cycle(adding=False)
-        spins += 1
-        assert spins < 200_000, "uncharged pages never drained"
-    for _ in range(UNCHARGED_LATENCY + 2):
-        await sources.cycle(adding=False)
-    dut.i_walker_idle.value = (1 << bench.ports) - 1
-    dut.i_reclaim_busy.value = 0
-    for _ in range(4):
-        await sources.cycle(adding=False)
+    await sources.drain()
     assert int(dut.o_uncharged.value) == 0, "uncharged pages left after the drain"
     dut._log.info("uncharged reset: every reset cleared the count, and the last traffic drained")
 
