@@ -33,27 +33,27 @@ LISTS_PACKAGE := ../build/formal/ism_pkg_cache4.sv
 # Random simulation of the harnesses' concurrent assertions
 SIM_SEEDS ?= 1 2 3 4 5 6
 SIM_CYCLES ?= 50000
-SIM_COMMON := ../rtl/ism_check_enable.sv ../rtl/ism_alloc_bank.sv
+SIM_COMMON := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv ../rtl/ism_alloc_bank.sv
 SIM_BENCHES := ism_alloc_sim ism_alloc_bank_sim
 ism_alloc_sim_SOURCES := ../rtl/ism_alloc.sv ism_alloc_formal.sv ism_alloc_sim.sv
 ism_alloc_bank_sim_SOURCES := ism_alloc_bank_formal.sv ism_alloc_bank_sim.sv
 
 # Benches of the other units, run on the package as it is
 UNIT_BENCHES := ism_power_sim ism_reclaim_share_sim ism_audit_sim ism_queue_sim ism_commit_sim
-ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_power.sv ism_power_formal.sv \
-	ism_power_sim.sv
-ism_reclaim_share_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_secded_encode.sv \
-	../rtl/ism_secded_decode.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_link_inject.sv \
-	../rtl/ism_link_scrub.sv ../rtl/ism_light_sleep.sv ../rtl/ism_link_bank.sv ../rtl/ism_link.sv \
-	ism_reclaim_share_formal.sv ism_reclaim_share_sim.sv
+ism_power_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv ../rtl/ism_power.sv \
+	ism_power_formal.sv ism_power_sim.sv
+ism_reclaim_share_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv \
+	../rtl/ism_secded_encode.sv ../rtl/ism_secded_decode.sv ../rtl/ism_sram_1rw.sv \
+	../rtl/ism_link_inject.sv ../rtl/ism_link_scrub.sv ../rtl/ism_light_sleep.sv \
+	../rtl/ism_link_bank.sv ../rtl/ism_link.sv ism_reclaim_share_formal.sv ism_reclaim_share_sim.sv
 ism_audit_sim_PACKAGE = ../rtl/ism_pkg.sv ../rtl/ism_csr_pkg.sv
 ism_reclaim_share_sim_PACKAGE = ../rtl/ism_pkg.sv ../rtl/ism_csr_pkg.sv
 ism_audit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1r1w.sv ../rtl/ism_audit_bank.sv \
 	../rtl/ism_audit_scan.sv ../rtl/ism_audit.sv ism_audit_formal.sv ism_audit_sim.sv
-ism_queue_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_sram_1rw.sv ../rtl/ism_sram_1r1w.sv \
-	$(addprefix ../rtl/ism_queue_,enqueue.sv place.sv grant.sv heads.sv flush.sv copy_pool.sv \
-	copy_store.sv cut_through.sv frame_state.sv release.sv state_part.sv) ../rtl/ism_queue.sv \
-	ism_queue_formal.sv ism_queue_sim.sv
+ism_queue_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_look_back.sv ../rtl/ism_sram_1rw.sv \
+	../rtl/ism_sram_1r1w.sv $(addprefix ../rtl/ism_queue_,enqueue.sv place.sv grant.sv heads.sv \
+	flush.sv copy_pool.sv copy_store.sv cut_through.sv frame_state.sv release.sv state_part.sv) \
+	../rtl/ism_queue.sv ism_queue_formal.sv ism_queue_sim.sv
 ism_commit_sim_PACKAGE = $(MARGIN_PACKAGE) ../rtl/ism_csr_pkg.sv
 ism_commit_sim_SOURCES := ../rtl/ism_check_enable.sv ../rtl/ism_csr_sum.sv ../rtl/ism_csr_settings.sv \
 	../rtl/ism_admit_candidate.sv ism_commit_formal.sv ism_commit_sim.sv
