@@ -496,6 +496,24 @@ class Completed:
     end_ps: int
 
 
+def drive_apb_idle(dut):
+    """Take the APB pins to idle, as a master does between transfers."""
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+
+
+def drive_apb_setup(dut, write, address, data=0):
+    """Drive the setup phase of one transfer with every byte strobe set."""
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = int(write)
+    dut.apb_paddr.value = address
+    dut.apb_pwdata.value = data
+    dut.apb_pstrb.value = 0xF
+    dut.apb_pprot.value = 0
+
+
 class BackToBackApb:
     """Drives the APB pins by hand with each setup phase in the i_pclk cycle after the previous completion."""
 
@@ -505,10 +523,7 @@ class BackToBackApb:
         self.spacing = spacing
 
     def _idle(self):
-        dut = self.dut
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 0
+        drive_apb_idle(self.dut)
 
     async def run(self, accesses):
         dut = self.dut
@@ -517,13 +532,7 @@ class BackToBackApb:
         try:
             for access in accesses:
                 # Setup phase
-                dut.apb_psel.value = 1
-                dut.apb_penable.value = 0
-                dut.apb_pwrite.value = int(access.write)
-                dut.apb_paddr.value = access.address
-                dut.apb_pwdata.value = access.data
-                dut.apb_pstrb.value = 0xF
-                dut.apb_pprot.value = 0
+                drive_apb_setup(dut, access.write, access.address, access.data)
                 await FallingEdge(dut.i_pclk)
 
                 # Access phase until the completing edge
