@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb.bench import run_top  # noqa: E402
 from tb.env import CLOCK_PS, TopEnv  # noqa: E402
-from tb.regs import RW, Registers, env_with_apb_clock  # noqa: E402
+from tb.regs import RW, Registers, drive_apb_idle, drive_apb_setup, env_with_apb_clock  # noqa: E402
 
 # i_pclk periods from a quarter of i_clk to four times i_clk, each 2 ps off the exact ratio so that the phases
 # of the two clocks drift between the cases
@@ -34,26 +34,10 @@ class RawWrite:
         self.dut = dut
         self.period = period
 
-    def idle(self):
-        dut = self.dut
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 0
-
-    def drive_setup(self, write, address, data=0):
-        dut = self.dut
-        dut.apb_psel.value = 1
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = int(write)
-        dut.apb_paddr.value = address
-        dut.apb_pwdata.value = data
-        dut.apb_pstrb.value = 0xF
-        dut.apb_pprot.value = 0
-
     async def access(self, write, address, data=0):
         """A whole access from a falling edge, returning (error, read data, wait states)."""
         dut = self.dut
-        self.drive_setup(write, address, data)
+        drive_apb_setup(dut, write, address, data)
         await FallingEdge(dut.i_pclk)
         dut.apb_penable.value = 1
         for waits in range(ACCESS_LIMIT):
@@ -63,7 +47,7 @@ class RawWrite:
                 error = bool(int(dut.apb_pslverr.value))
                 data = int(dut.apb_prdata.value) if dut.apb_prdata.value.is_resolvable else -1
                 await FallingEdge(dut.i_pclk)
-                self.idle()
+                drive_apb_idle(dut)
                 return error, data, waits
         raise AssertionError(f"access to 0x{address:04x} not completed within {ACCESS_LIMIT} i_pclk cycles")
 
@@ -76,10 +60,10 @@ class RawWrite:
         state = {"completed": False, "asserted": None}
 
         async def bus():
-            self.drive_setup(True, address, data)
+            drive_apb_setup(dut, True, address, data)
             await FallingEdge(dut.i_pclk)
             if state["asserted"] is not None:
-                self.idle()
+                drive_apb_idle(dut)
                 return
             dut.apb_penable.value = 1
             while True:
@@ -89,7 +73,7 @@ class RawWrite:
                     state["completed"] = True
                 await FallingEdge(dut.i_pclk)
                 if state["completed"] or state["asserted"] is not None:
-                    self.idle()
+                    drive_apb_idle(dut)
                     return
 
         task = cocotb.start_soon(bus())
@@ -274,24 +258,16 @@ async def resets_around_writes(dut, name):
         env.fail(f"{len(failures)} findings, first: " + " | ".join(failures[:3]))
 
 
-@cocotb.test()
-async def resets_around_writes_quarter(dut):
-    await resets_around_writes(dut, "quarter")
+def ratio_test(ratio):
+    async def case(dut):
+        await resets_around_writes(dut, ratio)
+
+    return cocotb.test(name=f"resets_around_writes_{ratio}")(case)
 
 
-@cocotb.test()
-async def resets_around_writes_third(dut):
-    await resets_around_writes(dut, "third")
-
-
-@cocotb.test()
-async def resets_around_writes_equal(dut):
-    await resets_around_writes(dut, "equal")
-
-
-@cocotb.test()
-async def resets_around_writes_fourfold(dut):
-    await resets_around_writes(dut, "fourfold")
+# Register one test per clock ratio under its own name, which also picks its seed
+for _ratio in PERIODS:
+    globals()[f"resets_around_writes_{_ratio}"] = ratio_test(_ratio)
 
 
 @pytest.mark.parametrize("which", ["small"])
