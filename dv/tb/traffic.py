@@ -105,15 +105,11 @@ class Forwarding:
         return 1 << self.rng.randrange(ports)
 
 
-class Background:
-    """Keeps a few ingress ports busy with short unicast frames, so freed pages are taken again at once."""
+class TrafficLoop:
+    """Sends frames from the _run loop of a subclass between start() and stop()."""
 
-    def __init__(self, env, sources, destinations, lengths=(64, 512), classes=range(6)):
+    def __init__(self, env):
         self.env = env
-        self.sources = list(sources)
-        self.destinations = list(destinations)
-        self.lengths = lengths
-        self.classes = list(classes)
         self.running = False
         self.sent = 0
 
@@ -123,6 +119,17 @@ class Background:
 
     def stop(self):
         self.running = False
+
+
+class Background(TrafficLoop):
+    """Keeps a few ingress ports busy with short unicast frames, so freed pages are taken again at once."""
+
+    def __init__(self, env, sources, destinations, lengths=(64, 512), classes=range(6)):
+        super().__init__(env)
+        self.sources = list(sources)
+        self.destinations = list(destinations)
+        self.lengths = lengths
+        self.classes = list(classes)
 
     async def _run(self):
         env = self.env
