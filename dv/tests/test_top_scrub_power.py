@@ -13,6 +13,7 @@ from tb.bench import run_top  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
 from tb.power import BankMonitor, commit_settings  # noqa: E402
 from tb.regs import IRQ_BITS  # noqa: E402
+from tb.traffic import TrafficLoop  # noqa: E402
 
 ROUNDS = 4
 FLOOR = 2
@@ -23,20 +24,8 @@ ERROR_IRQS = ("WALK_UNCORRECTABLE", "LIST_UNCORRECTABLE", "RECLAIM_UNCORRECTABLE
 ERROR_MASK = sum(1 << IRQ_BITS.index(name) for name in ERROR_IRQS)
 
 
-class LightTraffic:
+class LightTraffic(TrafficLoop):
     """Random frames on a few ports at a time with idle gaps, until stopped."""
-
-    def __init__(self, env):
-        self.env = env
-        self.running = False
-        self.sent = 0
-
-    def start(self):
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    def stop(self):
-        self.running = False
 
     async def _run(self):
         env = self.env
