@@ -9,6 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model.geometry import CELL_BYTES, LEN_W, MAX_FRAME_LEN, NUM_CLASSES, STREAM_W, cells_of, queue_of  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
+from tb.traffic import TrafficLoop  # noqa: E402
 
 # Width of a copy's ingress-charged cell count in frame_t
 CELL_COUNT_W = cells_of(MAX_FRAME_LEN).bit_length()
@@ -32,22 +33,13 @@ def frame_fields(geometry, word):
     return src, stream, cut_through, length
 
 
-class Loader:
+class Loader(TrafficLoop):
     """Keeps the other ingress ports busy with long store-and-forward frames, so link writes queue up."""
 
     def __init__(self, env, sources, destinations):
-        self.env = env
+        super().__init__(env)
         self.sources = list(sources)
         self.destinations = list(destinations)
-        self.running = False
-        self.sent = 0
-
-    def start(self):
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    def stop(self):
-        self.running = False
 
     async def _run(self):
         env = self.env
