@@ -25,6 +25,7 @@ from tb.admission import (  # noqa: E402
 )
 from tb.bench import run_top  # noqa: E402
 from tb.env import TopEnv  # noqa: E402
+from tb.traffic import TrafficLoop  # noqa: E402
 
 SCHEDULED = 7
 R_BUSY = 1 << 13
@@ -32,20 +33,12 @@ CONGESTED_PORTS = (0, 1, 2)
 SCHEDULED_PORTS = (3, 4)
 
 
-class Traffic:
+class Traffic(TrafficLoop):
     """Best effort onto slow ports and a scheduled stream onto two others, until stopped."""
 
     def __init__(self, env):
-        self.env = env
-        self.running = False
+        super().__init__(env)
         self.scheduled = []
-
-    def start(self):
-        self.running = True
-        cocotb.start_soon(self._run())
-
-    def stop(self):
-        self.running = False
 
     async def _run(self):
         env = self.env
