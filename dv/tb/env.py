@@ -124,21 +124,26 @@ class TopEnv:
     async def core_reset(self, cycles=8):
         self.log.info("core reset at cycle %d for %d cycles", self.cycle(), cycles)
         await FallingEdge(self.dut.i_clk)
+        self.assert_core_reset()
+        await ClockCycles(self.dut.i_clk, cycles)
+        await self.release_core()
+
+    def assert_core_reset(self):
+        """Pull i_rst_n low now, after taking what the sinks hold, and reset the model and the scheduler."""
         self.flush_sinks()
         self.dut.i_rst_n.value = 0
         self.model.reset()
         self.scheduler.reset()
-        await ClockCycles(self.dut.i_clk, cycles)
-        await self.release_core()
 
-    async def release_core(self):
-        await FallingEdge(self.dut.i_clk)
+    async def release_core(self, on_falling_edge=True, extra_closed_edges=0):
+        if on_falling_edge:
+            await FallingEdge(self.dut.i_clk)
         self.flush_sinks()
         self.model.reset()
         self.dut.i_rst_n.value = 1
         self.release_cycle = self.cycle() + 1
         self.first_beat = {}
-        await ClockCycles(self.dut.i_clk, CLOSED_EDGES)
+        await ClockCycles(self.dut.i_clk, CLOSED_EDGES + extra_closed_edges)
 
     async def apb_reset(self, cycles=4):
         await FallingEdge(self.dut.i_pclk)
