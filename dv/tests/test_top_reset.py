@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model.geometry import CELL_BYTES  # noqa: E402
 from tb.admission import check_idle_accounts, register  # noqa: E402
 from tb.bench import run_top  # noqa: E402
-from tb.env import CLOCK_PS, CLOSED_EDGES, TopEnv  # noqa: E402
+from tb.env import CLOCK_PS, TopEnv  # noqa: E402
 from tb.traffic import GREEN, YELLOW  # noqa: E402
 
 EARLIEST_EDGE = 19
@@ -45,10 +45,7 @@ async def resets_in_traffic(dut, lengths):
         await env.cycles(rng.randint(300, 1500))
         env.log.info("round %d: core reset of %d cycles with the stream peers", round_number, length)
         await FallingEdge(dut.i_clk)
-        env.flush_sinks()
-        dut.i_rst_n.value = 0
-        env.model.reset()
-        env.scheduler.reset()
+        env.assert_core_reset()
         for source in env.sources:
             source.clear()
         await ClockCycles(dut.i_clk, length)
@@ -97,25 +94,17 @@ async def pulse_core_reset(env, length):
     else:
         await RisingEdge(dut.i_clk)
         await Timer(CLOCK_PS // 6, unit="ps")
-    env.flush_sinks()
-    dut.i_rst_n.value = 0
-    env.model.reset()
-    env.scheduler.reset()
+    env.assert_core_reset()
     for source in env.sources:
         source.clear()
     if length:
         await ClockCycles(dut.i_clk, length)
-        await FallingEdge(dut.i_clk)
-    else:
-        await Timer(CLOCK_PS // 3, unit="ps")
-    env.flush_sinks()
-    env.model.reset()
-    dut.i_rst_n.value = 1
-    env.release_cycle = env.cycle() + 1
-    env.first_beat = {}
+        await env.release_core()
+        return
 
-    # The synchronizer can add a cycle when the input moves away from the edge
-    await ClockCycles(dut.i_clk, CLOSED_EDGES + (0 if length else 1))
+    # Release between edges. The synchronizer can add a cycle when the input moves away from the edge.
+    await Timer(CLOCK_PS // 3, unit="ps")
+    await env.release_core(on_falling_edge=False, extra_closed_edges=1)
 
 
 @cocotb.test()
