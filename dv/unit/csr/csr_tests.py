@@ -263,15 +263,19 @@ class RawApb:
         dut.apb_pwdata.value = 0
         dut.apb_pstrb.value = 0
 
-    async def transfer(self, address, write, data=0, strobe=0xF, limit=400):
+    def setup(self, address, write, data=0, strobe=0xF):
         dut = self.dut
-        await RisingEdge(dut.i_pclk)
         dut.apb_psel.value = 1
         dut.apb_penable.value = 0
         dut.apb_paddr.value = address
         dut.apb_pwrite.value = int(write)
         dut.apb_pwdata.value = data
         dut.apb_pstrb.value = strobe if write else 0
+
+    async def transfer(self, address, write, data=0, strobe=0xF, limit=400):
+        dut = self.dut
+        await RisingEdge(dut.i_pclk)
+        self.setup(address, write, data, strobe)
         await RisingEdge(dut.i_pclk)
         dut.apb_penable.value = 1
         result = None
@@ -949,12 +953,7 @@ async def apb_reset_mid_access(dut):
         dut.i_presetn.value = 1
         await RisingEdge(dut.i_pclk)
         await Timer(1, unit="ps")
-        dut.apb_psel.value = 1
-        dut.apb_penable.value = 0
-        dut.apb_paddr.value = m.IRQ_ENABLE
-        dut.apb_pwrite.value = 1
-        dut.apb_pwdata.value = 0x100 + trial
-        dut.apb_pstrb.value = 0xF
+        RawApb(dut).setup(m.IRQ_ENABLE, True, 0x100 + trial)
         await RisingEdge(dut.i_pclk)
         dut.apb_penable.value = 1
         waits = 0
@@ -1038,12 +1037,7 @@ async def apb_reset_at_launch(dut):
             new = ~old & 0xFFFF
             kept = model.values[other]
             await RisingEdge(dut.i_pclk)
-            dut.apb_psel.value = 1
-            dut.apb_penable.value = 0
-            dut.apb_paddr.value = target
-            dut.apb_pwrite.value = 1
-            dut.apb_pwdata.value = new
-            dut.apb_pstrb.value = 0xF
+            RawApb(dut).setup(target, True, new)
             pulse = cocotb.start_soon(reset_pulse(period + offset, 1 + trial % 3))
             await RisingEdge(dut.i_pclk)
             dut.apb_penable.value = 1
@@ -1207,13 +1201,9 @@ class BackToBack:
         dut = self.dut
         results = []
         await RisingEdge(dut.i_pclk)
+        pins = RawApb(dut)
         for address, write, data in accesses:
-            dut.apb_psel.value = 1
-            dut.apb_penable.value = 0
-            dut.apb_paddr.value = address
-            dut.apb_pwrite.value = int(write)
-            dut.apb_pwdata.value = data
-            dut.apb_pstrb.value = 0xF if write else 0
+            pins.setup(address, write, data)
             await RisingEdge(dut.i_pclk)
             dut.apb_penable.value = 1
             waits = 0
@@ -1226,7 +1216,7 @@ class BackToBack:
             results.append((int(dut.apb_pslverr.value), read_int(dut.apb_prdata)))
             self.waits.append((address, write, waits))
             await RisingEdge(dut.i_pclk)
-        RawApb(dut).idle()
+        pins.idle()
         return results
 
 
