@@ -926,6 +926,15 @@ class Bench:
             f"{self.counted_pages} pages counted, {self.owed_pages} released"
 
 
+async def hand_driven_bench(dut, name):
+    """A bench out of reset with its own enqueues and scheduler requests off, for tests that drive both."""
+    bench = Bench(dut, name)
+    await bench.reset()
+    bench.enqueue_on = False
+    bench.schedule_on = False
+    return bench
+
+
 @cocotb.test()
 async def random_traffic(dut):
     """Random unicast, multicast and cut-through frames with random dequeues, settles and gate openings."""
@@ -1004,11 +1013,8 @@ async def broadcast_finish_burst(dut):
 async def distinct_last_finish_burst(dut):
     """A cut-through unicast frame for every walker, each writer ended before the walk, so that each walker holds
     its frame's last reference, and every walker raising its finish in the same cycle."""
-    bench = Bench(dut, "distinct_last_finish_burst")
+    bench = await hand_driven_bench(dut, "distinct_last_finish_burst")
     geo = bench.geo
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     for round_index in range(3):
         bench.hold_walkers = True
         frames = []
@@ -1125,11 +1131,8 @@ async def pool_exhaustion(dut):
 @cocotb.test()
 async def fix_race(dut):
     """Heads fetched after a writer end but before the length fix of their entry reaches memory."""
-    bench = Bench(dut, "fix_race")
+    bench = await hand_driven_bench(dut, "fix_race")
     geo = bench.geo
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     races = 0
     for round_index in range(4):
         # One frame ahead in every port's queue, then a cut-through broadcast behind it
@@ -1403,12 +1406,9 @@ async def writer_end_after_handover(dut):
 async def refused_copy_granted_last(dut):
     """A copy that admission refused under its active writer is granted after every other copy has ended, and
     is not lone, because the frame holds cells past its cut."""
-    bench = Bench(dut, "refused_copy_granted_last")
+    bench = await hand_driven_bench(dut, "refused_copy_granted_last")
     geo = bench.geo
     rng = bench.rng
-    await bench.reset()
-    bench.enqueue_on = False
-    bench.schedule_on = False
     bench.walk_delays = [1, 4]
     rounds = 12
     for round_index in range(rounds):
@@ -1617,11 +1617,8 @@ async def drain_and_calm(bench):
 @cocotb.test()
 async def flush_idle_queue(dut):
     """A flush of an empty queue ends at once with nothing removed."""
-    bench = Bench(dut, "flush_idle_queue")
+    bench = await hand_driven_bench(dut, "flush_idle_queue")
     geo = bench.geo
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     await quiet(bench, 10)
     for queue in (0, geo.queues - 1):
         start = bench.cycle
@@ -1636,12 +1633,9 @@ async def flush_idle_queue(dut):
 async def flush_meets_grant(dut):
     """A flush started while the scheduler asks for the same queue: a grant before the flush takes the
     head whole, none comes after it, and every copy left is removed one a cycle."""
-    bench = Bench(dut, "flush_meets_grant")
+    bench = await hand_driven_bench(dut, "flush_meets_grant")
     geo = bench.geo
     rng = bench.rng
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     grants_before = 0
     for round_index in range(8):
         port = rng.randrange(geo.ports)
@@ -1671,12 +1665,9 @@ async def flush_meets_grant(dut):
 async def flush_meets_enqueue(dut):
     """Copies keep arriving on the flushed queue: those in it when the flush takes effect are removed, later
     ones stay and are granted afterwards."""
-    bench = Bench(dut, "flush_meets_enqueue")
+    bench = await hand_driven_bench(dut, "flush_meets_enqueue")
     geo = bench.geo
     rng = bench.rng
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     kept = 0
     for round_index in range(6):
         port = rng.randrange(geo.ports)
@@ -1702,12 +1693,9 @@ async def flush_meets_enqueue(dut):
 async def flush_multicast_reader(dut):
     """A flush removes some copies of a multicast frame while another copy is being read: the frame is
     released only when that walker finishes."""
-    bench = Bench(dut, "flush_multicast_reader")
+    bench = await hand_driven_bench(dut, "flush_multicast_reader")
     geo = bench.geo
     rng = bench.rng
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     for round_index in range(4):
         class_id = rng.randrange(geo.classes)
         dests = list(range(geo.ports))
@@ -1742,12 +1730,9 @@ async def walker_cut_meets_writer_end(dut):
     back until the frame state took it, the cut goes on towards admission, and the copy owes exactly one
     return: none if admission took its charges back at the cut, its charges otherwise. A finish raised
     once the notice reached the walker is an ordinary finish."""
-    bench = Bench(dut, "walker_cut_meets_writer_end")
+    bench = await hand_driven_bench(dut, "walker_cut_meets_writer_end")
     geo = bench.geo
     rng = bench.rng
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     bench.walker_cuts = True
     offsets = {}
     for round_index, lead in enumerate(range(-12, 10)):
@@ -1800,12 +1785,9 @@ async def walker_cut_meets_writer_end(dut):
 async def flush_bound_copy(dut):
     """A flush removes a cut-through copy whose writer is still active: its charges come back once the writer
     ends, and the frame is released only after the writer and the other copies are done."""
-    bench = Bench(dut, "flush_bound_copy")
+    bench = await hand_driven_bench(dut, "flush_bound_copy")
     geo = bench.geo
     rng = bench.rng
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     for round_index in range(6):
         class_id = rng.randrange(geo.classes)
         if round_index % 2 == 0:
@@ -1834,12 +1816,9 @@ async def flush_meets_writer_end(dut):
     removed before the writer end is sent on is cut at admission and its writer end returns nothing for it,
     one removed later returns its charges with the writer end or at the removal, and each copy returns
     exactly once."""
-    bench = Bench(dut, "flush_meets_writer_end")
+    bench = await hand_driven_bench(dut, "flush_meets_writer_end")
     geo = bench.geo
     rng = bench.rng
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     offsets = {}
     for round_index, lead in enumerate(list(range(-4, 14)) * 2):
         class_id = rng.randrange(geo.classes)
@@ -1876,11 +1855,8 @@ async def flush_meets_writer_end(dut):
 @cocotb.test()
 async def flush_refused(dut):
     """A start while a flush runs is refused and changes nothing, and the next start clears the refusal."""
-    bench = Bench(dut, "flush_refused")
+    bench = await hand_driven_bench(dut, "flush_refused")
     geo = bench.geo
-    await bench.reset()
-    bench.schedule_on = False
-    bench.enqueue_on = False
     count = 6 if geo.variant == "formal" else 20
     await fill_queue(bench, 0, 0, count)
     await fill_queue(bench, geo.ports - 1, geo.classes - 1, 2)
