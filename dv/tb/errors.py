@@ -361,7 +361,12 @@ class ErrorsEnv(ReviewEnv):
 
 class FaultWatch:
     """Keeps the live pages from the observation nets as the page audit should, and records every allocation
-    of a live page and every free of a free page at the edge it is taken."""
+    of a live page at the edge of ``alloc_valid`` and every free of a free page at the edge its source's slot takes
+    it.
+
+    The allocator checks a free later, at its grant, one a cycle, and no observation net shows that grant. A
+    recorded cycle of a double free is therefore the slot's take, not the cycle of the fault.
+    """
 
     def __init__(self, env):
         self.env = env
@@ -386,13 +391,17 @@ class FaultWatch:
         self.ever.clear()
 
     def faults(self):
-        """Every fault in edge order as (cycle, free, page), double allocations first within an edge."""
+        """Every fault in the order the nets showed it, as (cycle, free, page), double allocations first within an
+        edge."""
         events = [(cycle, 0, page) for cycle, page in self.double_allocs]
         events += [(cycle, 1, page) for cycle, _, page in self.double_frees]
         return sorted(events)
 
-    def same_cycle(self):
-        """Cycles that saw more than one fault, with their count."""
+    def taken_together(self):
+        """Edges at which the nets showed more than one fault, with their count.
+
+        Several free slots can take a double free at one edge, but the allocator checks them in different cycles.
+        """
         counts = {}
         for cycle, _, _ in self.faults():
             counts[cycle] = counts.get(cycle, 0) + 1

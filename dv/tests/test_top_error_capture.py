@@ -11,6 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import queue_of  # noqa: E402
 from model.geometry import CELL_BYTES  # noqa: E402
 from model.pages import KIND_LIST_POP, Injection  # noqa: E402
+from sim import SimulationError  # noqa: E402
 from tb.admission import hold_ports, register  # noqa: E402
 from tb.bench import run_top  # noqa: E402
 from tb.errors import (  # noqa: E402
@@ -39,7 +40,6 @@ BURST_LENGTH = 1500
 WALKER_FRAMES = 6
 SENT_CLASS = 3
 WALKED_CLASS = 2
-TOGETHER_ATTEMPTS = 3
 TOGETHER_BURST = 24
 TOGETHER_READY = 0.5
 TOGETHER_CHAIN = 12
@@ -54,6 +54,16 @@ NO_PRESSURE = 0xFFFFFFFF
 
 # A bank that drains and shuts down may hold a page that an injected link still leads to, so no bank drains
 NO_DRAIN = 0xFFFFFF
+
+# Reason of the expected failure
+NOT_OBSERVABLE = ("faults in one cycle cannot be judged: the allocator checks a free at its grant, one a cycle, "
+                  "which no observation point shows (free_valid with free_ready is its slot taking it), and a "
+                  "refused allocation shows at none, so no test sees whether PAGE_CAPTURE takes a double "
+                  "allocation before a double free of the same cycle")
+
+
+class CheckNotObservable(Exception):
+    """Every check passed except the one that the observation points cannot decide."""
 
 
 class Findings:
@@ -135,18 +145,33 @@ async def check_capture(env, findings, expected, label):
         findings.fail(f"{label}: PAGE_CAPTURE {capture}, expected {wanted}")
 
 
+async def check_capture_among(env, findings, label, allocated, freed):
+    """PAGE_CAPTURE against the first of several faults whose order is not known: a refused allocation of a page
+    in ``allocated`` or a double free of a page in ``freed``."""
+    capture = await fields(env, "PAGE_CAPTURE")
+    candidates = set(freed) if capture["FREE"] else set(allocated)
+    env.log.info("%s: PAGE_CAPTURE %s, expected a refused allocation of %s or a double free of %s", label, capture,
+                 sorted(hex(page) for page in allocated), sorted(hex(page) for page in freed))
+    if not capture["VALID"] or capture["PAGE"] not in candidates:
+        findings.fail(f"{label}: PAGE_CAPTURE {capture}, expected a refused allocation of "
+                      f"{sorted(hex(page) for page in allocated)} or a double free of "
+                      f"{sorted(hex(page) for page in freed)}")
+    return capture
+
+
 async def check_faults(env, findings, watch, label):
     faults = await fields(env, "PAGE_FAULTS")
     wanted = {"ALLOC": len(watch.double_allocs), "FREE": len(watch.double_frees)}
-    several = watch.same_cycle()
-    env.log.info("%s: PAGE_FAULTS %s, faults seen on the observation nets %s, %d cycles with several faults %s",
-                 label, faults, wanted, len(several), sorted(several.items())[:6])
+    together = watch.taken_together()
+    env.log.info("%s: PAGE_FAULTS %s, faults seen on the observation nets %s, %d edges at which slots took several "
+                 "%s", label, faults, wanted, len(together), sorted(together.items())[:6])
     if faults != wanted:
         findings.fail(f"{label}: PAGE_FAULTS {faults}, {wanted} faults seen")
 
 
 async def walkers_and_reclaim(env, findings, watch, links, open_ports, queue):
-    """Lone walkers and reclaim free pages a second time together. Return the cycles with several faults.
+    """Lone walkers and reclaim free pages a second time together. Return the double frees as (cycle, source, page)
+    at the edges their slots took them.
 
     Each walker frame's head links to the second page of a frame already sent, which still holds the same 64
     bytes as the walker frame's own second cell, so the copy leaves as sent and the walker frees that page again.
@@ -209,14 +234,15 @@ async def walkers_and_reclaim(env, findings, watch, links, open_ports, queue):
     env.set_backpressure(1.0, open_ports)
     await env.cycles(COUNTER_DELAY)
     together = watch.double_frees[mark:]
-    several = {cycle: count for cycle, count in watch.same_cycle().items() if together and cycle >= together[0][0]}
-    env.log.info("%d double frees at (cycle, source) %s, %d cycles with several: %s", len(together),
-                 [(cycle, source) for cycle, source, _ in together], len(several), sorted(several.items()))
+    several = {cycle: count for cycle, count in watch.taken_together().items() if together and cycle >= together[0][0]}
+    env.log.info("%d double frees taken by their slots at (cycle, source) %s, %d edges at which slots took several: "
+                 "%s", len(together), [(cycle, source) for cycle, source, _ in together], len(several),
+                 sorted(several.items()))
     findings.expect("double frees seen", len(together), len(targets) + len(reclaim_frames))
     faults = await fields(env, "PAGE_FAULTS")
     findings.expect("PAGE_FAULTS.FREE after walkers and reclaim together", faults["FREE"], len(watch.double_frees))
     findings.expect("PAGE_FAULTS.ALLOC after walkers and reclaim together", faults["ALLOC"], 0)
-    return several
+    return together
 
 
 @cocotb.test()
@@ -334,8 +360,8 @@ async def page_fault_capture(dut):
     faults = await fields(env, "PAGE_FAULTS")
     if faults["ALLOC"] or faults["FREE"]:
         findings.fail(f"PAGE_FAULTS {faults} after a clear")
-    env.log.info("faults in all: %d double allocations, %d double frees, %d cycles with several",
-                 len(watch.double_allocs), len(watch.double_frees), len(watch.same_cycle()))
+    env.log.info("faults in all: %d double allocations, %d double frees, %d edges at which slots took several",
+                 len(watch.double_allocs), len(watch.double_frees), len(watch.taken_together()))
     findings.finish()
 
 
@@ -344,7 +370,8 @@ async def allocations_and_frees_together(env, findings, watch, links, queue):
 
     A refused allocation does not show on the observation nets, so whether one shares a cycle with a double free
     cannot be seen. The totals must still be exact, and the log gives the pops of the led list next to the double
-    frees.
+    frees. PAGE_CAPTURE, cleared before the first refused allocation, must hold one of the led live pages, and,
+    cleared again at the flush, a led live page or a page freed again.
     """
     ports = env.geometry.num_ports
     hold_ports(env, range(ports))
@@ -406,6 +433,8 @@ async def allocations_and_frees_together(env, findings, watch, links, queue):
 
     # Short allocation bursts until the first refused allocation, then the flush while the rest follow
     cocotb.start_soon(watch_pops())
+    await register(env, "PAGE_CAPTURE", value=0)
+    await check_capture(env, findings, None, "before the led list is popped")
     before = await fields(env, "PAGE_FAULTS")
     frees_mark = len(watch.double_frees)
     allocs_mark = len(env.pages.alloc_log)
@@ -417,7 +446,11 @@ async def allocations_and_frees_together(env, findings, watch, links, queue):
             await env.cycles(16)
             faults = await fields(env, "PAGE_FAULTS")
             if not flushed and faults["ALLOC"] > before["ALLOC"]:
+                await check_capture_among(env, findings, "first refused allocation", chain, ())
                 await write_flush(env, queue)
+                await register(env, "PAGE_CAPTURE", value=0)
+                env.log.info("flush written and PAGE_CAPTURE cleared at cycle %d, with %d refused allocations",
+                             env.cycle(), faults["ALLOC"] - before["ALLOC"])
                 flushed = True
         if faults["ALLOC"] - before["ALLOC"] >= TOGETHER_CHAIN and flushed:
             break
@@ -440,6 +473,8 @@ async def allocations_and_frees_together(env, findings, watch, links, queue):
                     TOGETHER_CHAIN)
     findings.expect("PAGE_FAULTS.FREE with refused allocations going on", faults["FREE"], len(watch.double_frees))
     findings.expect("double frees of the flushed frames", len(frees), len(reclaim_frames))
+    await check_capture_among(env, findings, "refused allocations and double frees together", chain,
+                              [page for _, _, page in frees])
 
 
 @cocotb.test()
@@ -456,29 +491,24 @@ async def page_faults_in_one_cycle(dut):
     await warm_up(env, 8 * ports)
     stop_page_checks(env)
     await register(env, "PAGE_FAULTS", value=0)
+    await register(env, "PAGE_CAPTURE", value=0)
+    await check_capture(env, findings, None, "before the faults")
 
-    # Walkers on every port and reclaim free pages a second time together, a few times over
-    several = {}
-    for attempt in range(TOGETHER_ATTEMPTS):
-        several = await walkers_and_reclaim(env, findings, watch, links, list(range(ports)), queue)
-        if several:
-            break
-        env.log.info("attempt %d: no two double frees in one cycle", attempt + 1)
-
-    # Frees of any kind that share a cycle over the whole run show whether the free sources can meet at all
-    cycles = {}
-    for cycle, _, _ in env.pages.free_log:
-        cycles[cycle] = cycles.get(cycle, 0) + 1
-    shared = sum(1 for count in cycles.values() if count > 1)
-    env.log.info("%d frees taken in %d cycles over the run, %d cycles with two or more", len(env.pages.free_log),
-                 len(cycles), shared)
+    # Walkers on every port and reclaim free pages a second time together
+    together = await walkers_and_reclaim(env, findings, watch, links, list(range(ports)), queue)
+    await check_capture_among(env, findings, "walkers and reclaim together", (), [page for _, _, page in together])
+    takes = {}
+    for cycle, _, _ in together:
+        takes[cycle] = takes.get(cycle, 0) + 1
+    env.log.info("slots took %d double frees at %d edges, two or more at %d, which the allocator grants and checks "
+                 "one a cycle", len(together), len(takes), sum(1 for count in takes.values() if count > 1))
 
     # Refused allocations and double frees at the same time
     await allocations_and_frees_together(env, findings, watch, links, queue)
-    if not several:
-        findings.fail(f"no two double frees fell in one cycle in {TOGETHER_ATTEMPTS} attempts, and {shared} cycles of "
-                      "the run took two or more frees of any kind, so several faults in one cycle were not reached")
-    findings.finish()
+    if findings.failures:
+        findings.finish()
+    env.log.info("every check that the observation points can decide passed")
+    env.fail(NOT_OBSERVABLE)
 
 
 async def corrupt_free_page(env, bank, port):
@@ -637,12 +667,16 @@ def test_top_page_fault_capture(which):
     run_top(which, __file__, "page_fault_capture")
 
 
-@pytest.mark.xfail(reason="known issue: the ports cannot make two page faults in one cycle, since the design takes "
-                          "one free a cycle, which the specification does not require, and a refused allocation "
-                          "shows at no port", strict=False)
+@pytest.mark.xfail(reason="known issue: " + NOT_OBSERVABLE, raises=CheckNotObservable, strict=True)
 @pytest.mark.parametrize("which", ["small"])
 def test_top_page_faults_in_one_cycle(which):
-    run_top(which, __file__, "page_faults_in_one_cycle")
+    # Any other failure of the run fails the test
+    try:
+        run_top(which, __file__, "page_faults_in_one_cycle")
+    except SimulationError as error:
+        if NOT_OBSERVABLE in str(error):
+            raise CheckNotObservable(NOT_OBSERVABLE) from error
+        raise
 
 
 @pytest.mark.parametrize("which", ["small"])
