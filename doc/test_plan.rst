@@ -902,14 +902,16 @@ Tests
    * - ``test_top_page_faults_in_one_cycle``
      - Lone walkers on every port are led to free sent pages that still
        hold their frame's data, so their copies leave whole, while reclaim
-       frees flushed frames' pages a second time, in up to three bursts.
-       Then a free list is led through twelve live pages while reclaim frees
-       24 pages a second time. ``PAGE_FAULTS`` must count exactly every
-       refused allocation and double free. A refused allocation does not
-       show on the observation nets, so only the double frees can be seen to
-       share a cycle. The test fails when no two of them do, and the log
-       gives the cycles of the run in which two or more frees of any kind
-       were taken.
+       frees flushed frames' pages a second time. Then a free list is led
+       through twelve live pages while reclaim frees 24 pages a second time.
+       ``PAGE_FAULTS`` must count exactly every refused allocation and double
+       free. ``PAGE_CAPTURE``, cleared before each part, must hold a fault of
+       that part: a double free of the first, a led live page before the
+       flush of the second, and either kind after it. Faults share a cycle
+       where their pages are checked, which for a free is the allocator's
+       grant, and neither that grant nor a refused allocation shows on the
+       observation nets. The test therefore fails at its end, after its
+       other checks, and any other failure fails it as well.
      - none
      - small
      - fixed per test
@@ -1454,15 +1456,19 @@ cannot hide a later regression of the same point.
 Known issues
 ------------
 
-One test case is marked as an expected failure, a case that the tests do not
-reach.
+One test case is marked as an expected failure, a case that the tests cannot
+judge.
 
 * ``test_top_page_faults_in_one_cycle``: the counts of double frees and
-  refused allocations are exact, but no two page faults fall in one cycle.
-  The design takes one free a cycle, which the specification does not
-  require, and a refused allocation shows at no port, so neither several
-  faults in one cycle nor a double allocation ahead of a double free can be
-  made from the ports. The register file's unit test drives both cases.
+  refused allocations are exact and ``PAGE_CAPTURE`` holds a fault of each
+  part, but whether faults fell in one cycle cannot be judged. The
+  allocator checks a free at its grant, one a cycle, which no observation
+  point shows, since ``free_valid`` with ``free_ready`` is the source's slot
+  taking the free, and a refused allocation shows at none. So no top-level
+  test sees whether ``PAGE_CAPTURE`` takes a double allocation before a
+  double free of the same cycle. The register file's unit test counts
+  several faults in one cycle, but it is handed the fault to capture and
+  does not check that choice.
 
 Limits of the model and the tests
 ---------------------------------
