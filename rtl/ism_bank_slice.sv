@@ -303,22 +303,19 @@ module ism_bank_slice
 
   // Count the edges since reset up to the longest look-back below. The checks that look back wait
   // for it, so that none of them compares a value from before a reset.
-  localparam int LOOK_BACK = SLICE_READ_LATENCY;
+  logic look_back_on;
 
-  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
-
-  look_back_t since_reset_r;
-  logic       look_back_on;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_reset_r <= '0;
-    end else if (!look_back_on) begin
-      since_reset_r <= since_reset_r + look_back_t'(1);
-    end
-  end
-
-  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+`ifndef SYNTHESIS
+  ism_look_back #(
+      .DEPTH(SLICE_READ_LATENCY)
+  ) u_look_back (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_on   (look_back_on)
+  );
+`else
+  assign look_back_on = 1'b1;
+`endif
 
   a_data_no_spurious :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)

@@ -122,20 +122,22 @@ module ism_light_sleep #(
   // for it, so that none of them compares a value from before a reset.
   localparam int LOOK_BACK = (AWAKE_LEAST > 2) ? AWAKE_LEAST - 1 : 1;
 
-  typedef logic [$clog2(LOOK_BACK + 1)-1:0] look_back_t;
+  // Unused when the wake takes one cycle, as no check then looks back
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic look_back_on;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  look_back_t since_reset_r;
-  logic       look_back_on;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_reset_r <= '0;
-    end else if (!look_back_on) begin
-      since_reset_r <= since_reset_r + look_back_t'(1);
-    end
-  end
-
-  assign look_back_on = (since_reset_r == look_back_t'(LOOK_BACK));
+`ifndef SYNTHESIS
+  ism_look_back #(
+      .DEPTH(LOOK_BACK)
+  ) u_look_back (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_on   (look_back_on)
+  );
+`else
+  assign look_back_on = 1'b1;
+`endif
 
   // Raise the awake flag exactly after AWAKE_LEAST cycles out of light sleep
   for (genvar back = 1; back < AWAKE_LEAST; back++) begin : g_awake_checks

@@ -13,6 +13,7 @@ SOURCES = [
     "dv/unit/bank/bank_waivers.vlt",
     "rtl/ism_pkg.sv",
     "rtl/ism_check_enable.sv",
+    "rtl/ism_look_back.sv",
     "rtl/ism_clock_gate.sv",
     "rtl/ism_light_sleep.sv",
     "rtl/ism_sram_1rw.sv",
