@@ -575,10 +575,10 @@ module ism_admit_charge
   assign o_cut_pages_valid = cut_pending_r && cut_orphan;
   assign o_cut_pages       = cut_pages;
 
-  assign o_cut_valid     = cut_valid_r;
-  assign o_cut_src       = cut_out_src_r;
-  assign o_cut_dest      = cut_out_dest_r;
-  assign o_cut_uncharged = cut_uncharged_r;
+  assign o_cut_valid       = cut_valid_r;
+  assign o_cut_src         = cut_out_src_r;
+  assign o_cut_dest        = cut_out_dest_r;
+  assign o_cut_uncharged   = cut_uncharged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

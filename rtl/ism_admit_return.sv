@@ -16,8 +16,8 @@ module ism_admit_return
     input charge_t                 i_flush_return,
 
     // Copy cut at admission
-    input logic                    i_cut_return_valid,
-    input charge_t                 i_cut_return,
+    input logic    i_cut_return_valid,
+    input charge_t i_cut_return,
 
     // Sums per queue and per ingress port, two cycles after the return
     output logic [NUM_QUEUES-1:0][QUEUE_RELEASE_W-1:0] o_queue_release,
@@ -80,11 +80,11 @@ module ism_admit_return
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         flush_queue_hit_r[queue] <= i_flush_return_valid && (i_flush_return.queue_id == queue_t'(queue));
-        cut_queue_hit_r[queue]   <= i_cut_return_valid && (i_cut_return.queue_id == queue_t'(queue));
+        cut_queue_hit_r[queue] <= i_cut_return_valid && (i_cut_return.queue_id == queue_t'(queue));
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
         flush_port_hit_r[port] <= i_flush_return_valid && (i_flush_return.src_port == port_t'(port));
-        cut_port_hit_r[port]   <= i_cut_return_valid && (i_cut_return.src_port == port_t'(port));
+        cut_port_hit_r[port] <= i_cut_return_valid && (i_cut_return.src_port == port_t'(port));
       end
     end
   end

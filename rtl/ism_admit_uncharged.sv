@@ -60,48 +60,48 @@ module ism_admit_uncharged
   typedef logic signed [DIFF_W-1:0] diff_t;
 
   // Input registers
-  release_pages_t              release_r;
-  logic                        discard_valid_r;
-  logic                        discard_taken_r;
-  cell_count_t                 discard_pages_r;
-  logic                        discard_seen_r;
-  logic        [NUM_PORTS-1:0] held_valid_r;
-  cell_count_t [NUM_PORTS-1:0] held_pages_r;
-  logic        [NUM_PORTS-1:0] held_free_r;
-  logic        [NUM_PORTS-1:0] walker_left_valid_r;
-  cell_count_t [NUM_PORTS-1:0] walker_left_pages_r;
-  logic                        reclaim_free_r;
-  cell_count_t                 reclaim_left_r;
-  logic                        sweep_free_r;
-  cell_count_t                 cut_r;
-  cell_count_t                 end_r;
-  cell_count_t [NUM_PORTS-1:0] held_pages;
-  cell_count_t [NUM_PORTS-1:0] walker_left_pages;
+  release_pages_t                 release_r;
+  logic                           discard_valid_r;
+  logic                           discard_taken_r;
+  cell_count_t                    discard_pages_r;
+  logic                           discard_seen_r;
+  logic           [NUM_PORTS-1:0] held_valid_r;
+  cell_count_t    [NUM_PORTS-1:0] held_pages_r;
+  logic           [NUM_PORTS-1:0] held_free_r;
+  logic           [NUM_PORTS-1:0] walker_left_valid_r;
+  cell_count_t    [NUM_PORTS-1:0] walker_left_pages_r;
+  logic                           reclaim_free_r;
+  cell_count_t                    reclaim_left_r;
+  logic                           sweep_free_r;
+  cell_count_t                    cut_r;
+  cell_count_t                    end_r;
+  cell_count_t    [NUM_PORTS-1:0] held_pages;
+  cell_count_t    [NUM_PORTS-1:0] walker_left_pages;
 
   // Sum registers
-  page_count_t                 release_sum_r;
-  page_count_t                 discard_sum_r;
-  page_count_t                 held_sum_r;
-  page_count_t                 walker_left_sum_r;
-  free_count_t                 free_sum_r;
-  page_count_t                 reclaim_left_sum_r;
-  logic                        sweep_free_sum_r;
-  page_count_t                 cut_sum_r;
-  page_count_t                 end_sum_r;
-  page_count_t                 held_sum_nxt;
-  page_count_t                 walker_left_sum_nxt;
-  free_count_t                 free_sum_nxt;
-  logic                        discard_new;
+  page_count_t                    release_sum_r;
+  page_count_t                    discard_sum_r;
+  page_count_t                    held_sum_r;
+  page_count_t                    walker_left_sum_r;
+  free_count_t                    free_sum_r;
+  page_count_t                    reclaim_left_sum_r;
+  logic                           sweep_free_sum_r;
+  page_count_t                    cut_sum_r;
+  page_count_t                    end_sum_r;
+  page_count_t                    held_sum_nxt;
+  page_count_t                    walker_left_sum_nxt;
+  free_count_t                    free_sum_nxt;
+  logic                           discard_new;
 
   // Count and owed frees
-  page_count_t                 uncharged_r;
-  page_count_t                 uncharged_nxt;
-  page_count_t                 free_owed_r;
-  page_count_t                 free_owed_nxt;
-  page_count_t                 left_uncharged_r;
-  page_count_t                 left_uncharged_nxt;
-  logic                        sweep_left_free;
-  diff_t                       balance;
+  page_count_t                    uncharged_r;
+  page_count_t                    uncharged_nxt;
+  page_count_t                    free_owed_r;
+  page_count_t                    free_owed_nxt;
+  page_count_t                    left_uncharged_r;
+  page_count_t                    left_uncharged_nxt;
+  logic                           sweep_left_free;
+  diff_t                          balance;
 
   // Register every event as it arrives, so that no path from another unit reaches the count
   always_ff @(posedge i_clk) begin
@@ -353,7 +353,9 @@ module ism_admit_uncharged
 
   a_release_count_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || !look_back_on)
-    applied_release_r == $past(port_release_now, COUNT_TO_USE))
+    applied_release_r == $past(
+      port_release_now, COUNT_TO_USE
+  ))
   else $error("%m: released pages not in U %0d cycles after their count", COUNT_TO_USE);
 
   a_discard_added :

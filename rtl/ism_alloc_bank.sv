@@ -105,123 +105,123 @@ module ism_alloc_bank
   endfunction
 
   // Cache of free indices
-  index_t      [ FREE_CACHE_DEPTH-1:0] cache_r;
-  index_t      [ FREE_CACHE_DEPTH-1:0] cache_nxt;
-  cache_ptr_t                          cache_head_r;
-  cache_ptr_t                          cache_head_nxt;
-  cache_ptr_t                          cache_tail_r;
-  cache_ptr_t                          cache_tail_nxt;
-  logic        [    CACHE_LEVEL_W-1:0] level_r;
-  logic        [    CACHE_LEVEL_W-1:0] level_nxt;
-  logic        [       RESERVED_W-1:0] reserved_r;
-  logic        [       RESERVED_W-1:0] reserved_nxt;
+  index_t      [FREE_CACHE_DEPTH-1:0] cache_r;
+  index_t      [FREE_CACHE_DEPTH-1:0] cache_nxt;
+  cache_ptr_t                         cache_head_r;
+  cache_ptr_t                         cache_head_nxt;
+  cache_ptr_t                         cache_tail_r;
+  cache_ptr_t                         cache_tail_nxt;
+  logic        [   CACHE_LEVEL_W-1:0] level_r;
+  logic        [   CACHE_LEVEL_W-1:0] level_nxt;
+  logic        [      RESERVED_W-1:0] reserved_r;
+  logic        [      RESERVED_W-1:0] reserved_nxt;
 
   // Bump region
-  bank_count_t                         bump_r;
-  bank_count_t                         bump_nxt;
+  bank_count_t                        bump_r;
+  bank_count_t                        bump_nxt;
 
   // Two interleaved lists
-  index_t      [        NUM_LISTS-1:0] list_head_r;
-  index_t      [        NUM_LISTS-1:0] list_head_nxt;
-  bank_count_t [        NUM_LISTS-1:0] list_count_r;
-  bank_count_t [        NUM_LISTS-1:0] list_count_nxt;
-  logic        [        NUM_LISTS-1:0] list_pending_r;
-  logic        [        NUM_LISTS-1:0] list_pending_nxt;
-  logic                                pop_select_r;
-  logic                                pop_select_nxt;
-  logic                                push_select_r;
-  logic                                push_select_nxt;
+  index_t      [       NUM_LISTS-1:0] list_head_r;
+  index_t      [       NUM_LISTS-1:0] list_head_nxt;
+  bank_count_t [       NUM_LISTS-1:0] list_count_r;
+  bank_count_t [       NUM_LISTS-1:0] list_count_nxt;
+  logic        [       NUM_LISTS-1:0] list_pending_r;
+  logic        [       NUM_LISTS-1:0] list_pending_nxt;
+  logic                               pop_select_r;
+  logic                               pop_select_nxt;
+  logic                               push_select_r;
+  logic                               push_select_nxt;
 
   // Pops in flight, oldest first, at most one per list; a cut drops them
-  logic        [        NUM_LISTS-1:0] pop_pipe_valid_r;
-  logic        [        NUM_LISTS-1:0] pop_pipe_valid_nxt;
-  logic        [        NUM_LISTS-1:0] pop_pipe_list_r;
-  logic        [        NUM_LISTS-1:0] pop_pipe_list_nxt;
-  logic        [        NUM_LISTS-1:0] pop_pipe_drop_r;
-  logic        [        NUM_LISTS-1:0] pop_pipe_drop_nxt;
+  logic        [       NUM_LISTS-1:0] pop_pipe_valid_r;
+  logic        [       NUM_LISTS-1:0] pop_pipe_valid_nxt;
+  logic        [       NUM_LISTS-1:0] pop_pipe_list_r;
+  logic        [       NUM_LISTS-1:0] pop_pipe_list_nxt;
+  logic        [       NUM_LISTS-1:0] pop_pipe_drop_r;
+  logic        [       NUM_LISTS-1:0] pop_pipe_drop_nxt;
 
   // Frees waiting for a list push
-  index_t      [       PUSH_DEPTH-1:0] push_fifo_r;
-  index_t      [       PUSH_DEPTH-1:0] push_fifo_nxt;
-  push_ptr_t                           push_read_r;
-  push_ptr_t                           push_read_nxt;
-  push_ptr_t                           push_write_r;
-  push_ptr_t                           push_write_nxt;
-  logic        [     PUSH_COUNT_W-1:0] push_count_r;
-  logic        [     PUSH_COUNT_W-1:0] push_count_nxt;
+  index_t      [      PUSH_DEPTH-1:0] push_fifo_r;
+  index_t      [      PUSH_DEPTH-1:0] push_fifo_nxt;
+  push_ptr_t                          push_read_r;
+  push_ptr_t                          push_read_nxt;
+  push_ptr_t                          push_write_r;
+  push_ptr_t                          push_write_nxt;
+  logic        [    PUSH_COUNT_W-1:0] push_count_r;
+  logic        [    PUSH_COUNT_W-1:0] push_count_nxt;
 
   // Frees taken and not yet judged
-  logic        [     PUSH_COUNT_W-1:0] pending_r;
-  logic        [     PUSH_COUNT_W-1:0] pending_nxt;
-  logic        [          SLACK_W-1:0] push_booked;
+  logic        [    PUSH_COUNT_W-1:0] pending_r;
+  logic        [    PUSH_COUNT_W-1:0] pending_nxt;
+  logic        [         SLACK_W-1:0] push_booked;
 
   // Refill pages waiting for their audit verdict
-  index_t      [      ENTRY_DEPTH-1:0] entry_fifo_r;
-  index_t      [      ENTRY_DEPTH-1:0] entry_fifo_nxt;
-  entry_ptr_t                          entry_read_r;
-  entry_ptr_t                          entry_read_nxt;
-  entry_ptr_t                          entry_write_r;
-  entry_ptr_t                          entry_write_nxt;
-  logic        [    ENTRY_COUNT_W-1:0] entry_count_r;
-  logic        [    ENTRY_COUNT_W-1:0] entry_count_nxt;
-  flight_t                             entry_flight_r;
-  flight_t                             entry_flight_nxt;
-  flight_t                             entry_drop_r;
-  flight_t                             entry_drop_nxt;
-  flight_t                             entry_checking;
+  index_t      [     ENTRY_DEPTH-1:0] entry_fifo_r;
+  index_t      [     ENTRY_DEPTH-1:0] entry_fifo_nxt;
+  entry_ptr_t                         entry_read_r;
+  entry_ptr_t                         entry_read_nxt;
+  entry_ptr_t                         entry_write_r;
+  entry_ptr_t                         entry_write_nxt;
+  logic        [   ENTRY_COUNT_W-1:0] entry_count_r;
+  logic        [   ENTRY_COUNT_W-1:0] entry_count_nxt;
+  flight_t                            entry_flight_r;
+  flight_t                            entry_flight_nxt;
+  flight_t                            entry_drop_r;
+  flight_t                            entry_drop_nxt;
+  flight_t                            entry_checking;
 
   // Rebuild
-  logic                                rebuild_r;
-  logic                                rebuild_nxt;
+  logic                               rebuild_r;
+  logic                               rebuild_nxt;
 
   // Offer to the write pipeline, and the power state that list requests take, all registered
-  logic                                available_r;
-  logic                                available_nxt;
-  logic                                refill_allowed_r;
-  logic                                push_allowed_r;
+  logic                               available_r;
+  logic                               available_nxt;
+  logic                               refill_allowed_r;
+  logic                               push_allowed_r;
 
   // Counts
-  bank_count_t                         free_count_r;
-  bank_count_t                         free_count_nxt;
-  logic                                holds_free_r;
-  logic                                holds_free_nxt;
-  bank_count_t                         lost_r;
-  bank_count_t                         lost_nxt;
-  logic                                cut_r;
-  bank_count_t                         lost_at_cut;
-  bank_count_t                         free_count_kept;
-  bank_count_t                         free_count_popped;
+  bank_count_t                        free_count_r;
+  bank_count_t                        free_count_nxt;
+  logic                               holds_free_r;
+  logic                               holds_free_nxt;
+  bank_count_t                        lost_r;
+  bank_count_t                        lost_nxt;
+  logic                               cut_r;
+  bank_count_t                        lost_at_cut;
+  bank_count_t                        free_count_kept;
+  bank_count_t                        free_count_popped;
 
   // Decisions
-  logic        [      OCCUPANCY_W-1:0] occupancy;
-  logic                                refill_want;
-  logic                                bump_left;
-  logic        [        NUM_LISTS-1:0] list_poppable;
-  logic                                pop_list;
-  logic                                push_list;
-  logic                                do_bump;
-  logic                                do_pop;
-  logic                                do_push;
-  logic                                bump_accept;
-  logic                                pop_accept;
-  logic                                push_accept;
-  logic                                response;
-  logic                                response_list;
-  logic                                response_live;
-  logic                                cut;
-  logic                                verdict_place;
-  logic                                verdict_drop;
-  logic                                free_to_cache;
-  logic                                free_to_list;
-  logic                                rebuild_put;
-  logic                                fifo_put;
-  index_t                              fifo_index;
-  logic                                refill_put;
-  index_t                              refill_index;
-  logic                                entry_send;
-  logic                                entry_live;
-  logic                                entry_put;
-  logic                                entry_refused;
+  logic        [     OCCUPANCY_W-1:0] occupancy;
+  logic                               refill_want;
+  logic                               bump_left;
+  logic        [       NUM_LISTS-1:0] list_poppable;
+  logic                               pop_list;
+  logic                               push_list;
+  logic                               do_bump;
+  logic                               do_pop;
+  logic                               do_push;
+  logic                               bump_accept;
+  logic                               pop_accept;
+  logic                               push_accept;
+  logic                               response;
+  logic                               response_list;
+  logic                               response_live;
+  logic                               cut;
+  logic                               verdict_place;
+  logic                               verdict_drop;
+  logic                               free_to_cache;
+  logic                               free_to_list;
+  logic                               rebuild_put;
+  logic                               fifo_put;
+  index_t                             fifo_index;
+  logic                               refill_put;
+  index_t                             refill_index;
+  logic                               entry_send;
+  logic                               entry_live;
+  logic                               entry_put;
+  logic                               entry_refused;
 
   assign entry_checking = entry_flight_r - entry_drop_r;
   assign occupancy = OCCUPANCY_W'(level_r) + OCCUPANCY_W'(reserved_r) +

@@ -139,7 +139,8 @@ module ism_bank
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         read_request[bank][port] = head_hit_r[port][bank];
-        read_arrival[bank][port] = read_accept[port] && (page_bank(i_read_page[port]) == BANK_W'(bank));
+        read_arrival[bank][port] = read_accept[port] &&
+            (page_bank(i_read_page[port]) == BANK_W'(bank));
         spare_busy[bank] |= spare_valid_r[port] && (page_bank(spare_page_r[port]) == BANK_W'(bank));
       end
     end

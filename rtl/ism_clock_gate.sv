@@ -1,10 +1,10 @@
 // Integrated clock gate
 
 module ism_clock_gate (
-  input  logic i_clk,
-  input  logic i_enable,
-  input  logic i_test_enable,
-  output logic o_gclk
+    input  logic i_clk,
+    input  logic i_enable,
+    input  logic i_test_enable,
+    output logic o_gclk
 );
 
   logic enable_latch;

@@ -259,21 +259,29 @@ module ism_csr_regs
     global_access = write && global_block;
 
     // Counters, cleared lanes first so that a same-cycle event counts
-    stall_cycles_nxt = count_or_clear(stall_cycles_r,
-                                      global_write(global_access, word, 8'(WORD_STALL_CYCLES)),
-                                      mask, i_stall);
-    link_corrected_nxt = add_or_clear(link_corrected_r,
-                                      global_write(global_access, word, 8'(WORD_LINK_CORRECTED)),
-                                      mask, i_link_corrected);
+    stall_cycles_nxt = count_or_clear(
+        stall_cycles_r, global_write(global_access, word, 8'(WORD_STALL_CYCLES)), mask, i_stall);
+    link_corrected_nxt = add_or_clear(
+      link_corrected_r,
+      global_write(
+        global_access, word, 8'(WORD_LINK_CORRECTED)
+      ),
+      mask,
+      i_link_corrected
+    );
     link_uncorrectable_nxt = add_or_clear(
-        link_uncorrectable_r, global_write(global_access, word, 8'(WORD_LINK_UNCORRECTABLE)), mask,
-        i_link_uncorrectable);
-    scrub_passes_nxt = count_or_clear(scrub_passes_r,
-                                      global_write(global_access, word, 8'(WORD_SCRUB_PASSES)),
-                                      mask, i_scrub_pass);
-    list_cuts_nxt = add_or_clear(list_cuts_r,
-                                 global_write(global_access, word, 8'(WORD_LIST_CUTS)), mask,
-                                 i_list_cuts);
+      link_uncorrectable_r,
+      global_write(
+        global_access, word, 8'(WORD_LINK_UNCORRECTABLE)
+      ),
+      mask,
+      i_link_uncorrectable
+    );
+    scrub_passes_nxt =
+        count_or_clear(scrub_passes_r, global_write(global_access, word, 8'(WORD_SCRUB_PASSES)),
+                       mask, i_scrub_pass);
+    list_cuts_nxt = add_or_clear(list_cuts_r, global_write(global_access, word, 8'(WORD_LIST_CUTS)),
+                                 mask, i_list_cuts);
     page_faults = {page_faults_free_r, page_faults_alloc_r};
     page_faults_kept = {
       saturate_half(page_faults[31:16], event_count_t'(i_page_fault_frees)),

@@ -258,7 +258,8 @@ module ism_egress_stream
     beat_charge.src_port = sel_src_port;
     beat_charge.cells = '0;
     if (sel_end_known) begin
-      beat_charge.cells = sel_charge_cut ? sel_charged_cells : last_cell_of(sel_length_m1) + cell_count_t'(1);
+      beat_charge.cells = sel_charge_cut ? sel_charged_cells :
+          last_cell_of(sel_length_m1) + cell_count_t'(1);
     end
     beat_charge.ingress_cells = sel_ingress_cells;
   end

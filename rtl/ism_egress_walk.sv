@@ -165,7 +165,7 @@ module ism_egress_walk
   logic          link_busy_nxt;
   page_t         link_page_r;
   page_t         link_page_nxt;
-  page_t         ring_r             [RING_DEPTH];
+  page_t         ring_r                 [RING_DEPTH];
 
   logic          walk_start;
   logic          grant_notice;
@@ -359,8 +359,8 @@ module ism_egress_walk
   end
 
   assign o_free_valid = free_slot_valid_r;
-  assign o_free_page  = free_slot_page_r;
-  assign o_free_head  = free_slot_head_r;
+  assign o_free_page = free_slot_page_r;
+  assign o_free_head = free_slot_head_r;
 
   // Count the pages after the last one freed. While the writer is live only its committed cells
   // are known, so the rest is counted from its end notice.
@@ -370,9 +370,9 @@ module ism_egress_walk
   assign left_run       = (walk_state_r == WALK_RUN) && error_r && lone_r && lone_known_r
                         && (issued_r == known_r) && (returned_r == issued_r) && !link_busy_r
                         && (freed_r >= known_r - cell_count_t'(1)) && !free_slot_valid_r && !left_watch_r;
-  assign left_counted   = end_known_r ? last_cell + cell_count_t'(1) : commit_r;
-  assign left_arm       = left_run && writer_live_r;
-  assign left_hit_now   = left_arm && notice_match;
+  assign left_counted = end_known_r ? last_cell + cell_count_t'(1) : commit_r;
+  assign left_arm = left_run && writer_live_r;
+  assign left_hit_now = left_arm && notice_match;
   assign left_hit_later = left_watch_r && i_writer_end_notify && (i_writer_end_notice.head == left_watch_head_r)
                         && (i_writer_end_notice.src_port == left_watch_src_r);
 
@@ -381,8 +381,9 @@ module ism_egress_walk
       length_t'(i_writer_end_notice.cut_cells[PORT]) << CELL_SHIFT : i_writer_end_notice.length;
 
   // Cells the writer stored, from its end notice
-  assign notice_cells = (i_writer_end_notice.length == '0) ? '0
-                      : last_cell_of(i_writer_end_notice.length - LEN_W'(1)) + cell_count_t'(1);
+  assign notice_cells = (i_writer_end_notice.length == '0) ? '0 : last_cell_of(
+      i_writer_end_notice.length - LEN_W'(1)
+  ) + cell_count_t'(1);
 
   // Form both counts ahead of the end of the walk, which only picks one. An end notice in the
   // last cycle of the walk raises the top of the count to its cells, and a later one adds the
@@ -411,8 +412,8 @@ module ism_egress_walk
     end
   end
 
-  assign o_left_valid = left_valid_r;
-  assign o_left_pages = left_pages_r;
+  assign o_left_valid   = left_valid_r;
+  assign o_left_pages   = left_pages_r;
 
   // Arm the watch, else hold it until the later notice
   assign left_watch_nxt = (left_arm && !left_hit_now) || (left_watch_r && !left_hit_later);
@@ -784,21 +785,21 @@ module ism_egress_walk
   assign o_idle           = (walk_state_r == WALK_IDLE) && i_stream_room && !free_slot_valid_r &&
                             !held_free_r;
 
-  assign o_walk_start     = walk_start;
-  assign o_tag            = tag_r;
-  assign o_end_known      = end_known_r && !settling;
+  assign o_walk_start = walk_start;
+  assign o_tag = tag_r;
+  assign o_end_known = end_known_r && !settling;
   assign o_writer_aborted = writer_aborted_r;
-  assign o_error          = error_r && !settling;
-  assign o_length_m1      = last_byte;
-  assign o_stream         = stream_r;
-  assign o_class          = class_r;
-  assign o_commit         = (end_known_r && settling) ? last_cell + cell_count_t'(1) : commit_r;
-  assign o_writer_open    = writer_open_r;
-  assign o_src_port       = src_r;
-  assign o_ingress_cells  = ingress_r;
-  assign o_charge_cut     = charge_cut_r;
-  assign o_charged_cells  = charged_r;
-  assign o_owed           = owed_r;
+  assign o_error = error_r && !settling;
+  assign o_length_m1 = last_byte;
+  assign o_stream = stream_r;
+  assign o_class = class_r;
+  assign o_commit = (end_known_r && settling) ? last_cell + cell_count_t'(1) : commit_r;
+  assign o_writer_open = writer_open_r;
+  assign o_src_port = src_r;
+  assign o_ingress_cells = ingress_r;
+  assign o_charge_cut = charge_cut_r;
+  assign o_charged_cells = charged_r;
+  assign o_owed = owed_r;
 
 
   // Assertions
@@ -953,7 +954,9 @@ module ism_egress_walk
   end
 
   a_last_cell :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) last_cell == last_cell_of(last_byte))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) last_cell == last_cell_of(
+      last_byte
+  ))
   else $error("%m: last cell differs from the length less one");
 
   a_free_slot_overrun :

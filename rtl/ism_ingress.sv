@@ -39,9 +39,9 @@ module ism_ingress
   typedef logic [FIFO_COUNT_W-1:0] fifo_count_t;
 
   // Cell FIFO storage
-  cell_data_t                    fifo_data_r    [FIFO_DEPTH];
-  cell_info_t                    fifo_info_r    [FIFO_DEPTH];
-  length_t                       fifo_limit_r   [FIFO_DEPTH];
+  cell_data_t                    fifo_data_r     [FIFO_DEPTH];
+  cell_info_t                    fifo_info_r     [FIFO_DEPTH];
+  length_t                       fifo_limit_r    [FIFO_DEPTH];
 
   // Control state
   fifo_ptr_t                     write_ptr_r;
@@ -135,17 +135,17 @@ module ism_ingress
 
   // Next state
   always_comb begin
-    write_ptr_nxt  = write_ptr_r;
-    read_ptr_nxt   = read_ptr_r;
-    count_nxt      = count_r;
-    beat_nxt       = beat_r;
-    first_cell_nxt = first_cell_r;
-    drop_nxt       = drop_r;
-    length_nxt     = length_r;
-    limit_nxt      = (limit_r < i_max_length) ? limit_r : i_max_length;
+    write_ptr_nxt   = write_ptr_r;
+    read_ptr_nxt    = read_ptr_r;
+    count_nxt       = count_r;
+    beat_nxt        = beat_r;
+    first_cell_nxt  = first_cell_r;
+    drop_nxt        = drop_r;
+    length_nxt      = length_r;
+    limit_nxt       = (limit_r < i_max_length) ? limit_r : i_max_length;
     first_limit_nxt = first_limit_r;
-    user_nxt       = user_r;
-    error_nxt      = '0;
+    user_nxt        = user_r;
+    error_nxt       = '0;
 
     // Assemble beats
     if (beat_take && first_beat) begin
@@ -182,29 +182,29 @@ module ism_ingress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_ptr_r  <= '0;
-      read_ptr_r   <= '0;
-      count_r      <= '0;
-      beat_r       <= '0;
-      first_cell_r <= 1'b1;
-      drop_r       <= 1'b0;
-      length_r     <= '0;
-      limit_r      <= '0;
+      write_ptr_r   <= '0;
+      read_ptr_r    <= '0;
+      count_r       <= '0;
+      beat_r        <= '0;
+      first_cell_r  <= 1'b1;
+      drop_r        <= 1'b0;
+      length_r      <= '0;
+      limit_r       <= '0;
       first_limit_r <= '0;
-      user_r       <= '0;
-      error_r      <= '0;
+      user_r        <= '0;
+      error_r       <= '0;
     end else begin
-      write_ptr_r  <= write_ptr_nxt;
-      read_ptr_r   <= read_ptr_nxt;
-      count_r      <= count_nxt;
-      beat_r       <= beat_nxt;
-      first_cell_r <= first_cell_nxt;
-      drop_r       <= drop_nxt;
-      length_r     <= length_nxt;
-      limit_r      <= limit_nxt;
+      write_ptr_r   <= write_ptr_nxt;
+      read_ptr_r    <= read_ptr_nxt;
+      count_r       <= count_nxt;
+      beat_r        <= beat_nxt;
+      first_cell_r  <= first_cell_nxt;
+      drop_r        <= drop_nxt;
+      length_r      <= length_nxt;
+      limit_r       <= limit_nxt;
       first_limit_r <= first_limit_nxt;
-      user_r       <= user_nxt;
-      error_r      <= error_nxt;
+      user_r        <= user_nxt;
+      error_r       <= error_nxt;
     end
   end
 

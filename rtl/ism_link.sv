@@ -163,14 +163,14 @@ module ism_link
   end
 
   // Steer slotted requests to banks
-  logic [NUM_BANKS-1:0] reclaim_request;
-  logic [NUM_BANKS-1:0] reclaim_grant;
-  logic [NUM_BANKS-1:0] reclaim_slot_busy;
-  logic [NUM_BANKS-1:0] bank_wake;
-  logic [NUM_BANKS-1:0] chain_push;
-  logic [NUM_BANKS-1:0] chain_write;
-  logic                 chain_accept;
-  bank_t                chain_bank;
+  logic  [NUM_BANKS-1:0] reclaim_request;
+  logic  [NUM_BANKS-1:0] reclaim_grant;
+  logic  [NUM_BANKS-1:0] reclaim_slot_busy;
+  logic  [NUM_BANKS-1:0] bank_wake;
+  logic  [NUM_BANKS-1:0] chain_push;
+  logic  [NUM_BANKS-1:0] chain_write;
+  logic                  chain_accept;
+  bank_t                 chain_bank;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -183,8 +183,8 @@ module ism_link
       end
       reclaim_request[bank] = reclaim_head_valid &&
           (page_bank(reclaim_slot_page_r[0]) == BANK_W'(bank));
-      reclaim_slot_busy[bank] = reclaim_request[bank] || ((reclaim_count_r == 2'd2) &&
-          (page_bank(reclaim_slot_page_r[1]) == BANK_W'(bank)));
+      reclaim_slot_busy[bank] = reclaim_request[bank] ||
+          ((reclaim_count_r == 2'd2) && (page_bank(reclaim_slot_page_r[1]) == BANK_W'(bank)));
     end
   end
 
@@ -196,8 +196,7 @@ module ism_link
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_wake[bank] = i_reclaim_valid && (page_bank(i_reclaim_page) == BANK_W'(bank));
       for (int port = 0; port < NUM_PORTS; port++) begin
-        bank_wake[bank] |= i_walk_valid[port] &&
-            (page_bank(i_walk_page[port]) == BANK_W'(bank));
+        bank_wake[bank] |= i_walk_valid[port] && (page_bank(i_walk_page[port]) == BANK_W'(bank));
       end
     end
   end

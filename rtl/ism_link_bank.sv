@@ -156,11 +156,11 @@ module ism_link_bank
   logic                                list_pop;
   logic        [CHAIN_QUEUE_DEPTH-1:0] chain_pop_mask_r;
 
-  assign list_head     = list_entry_r[list_head_r];
-  assign list_tail     = list_head_r ^ list_count_r[0];
-  assign list_pending  = (list_count_r != '0);
-  assign o_list_ready  = (list_count_r != 2'd2);
-  assign list_push     = i_list_valid && o_list_ready && i_bank_on;
+  assign list_head    = list_entry_r[list_head_r];
+  assign list_tail    = list_head_r ^ list_count_r[0];
+  assign list_pending = (list_count_r != '0);
+  assign o_list_ready = (list_count_r != 2'd2);
+  assign list_push    = i_list_valid && o_list_ready && i_bank_on;
 
   // Clear the age of a chain write a cycle after it is performed, which keeps the arbitration off
   // the slot registers, as the pointers do for a grant. Until then its queue entry is no longer valid, or holds a younger write
@@ -177,13 +177,13 @@ module ism_link_bank
   // A chain write taken in the same cycle counts as the younger one, which keeps the chain-write
   // inputs off the slot registers
   assign list_incoming = '{
-      write: i_list_write,
-      null_write: i_list_null,
-      index: i_list_index,
-      wdata: i_list_wdata,
-      flip: i_list_flip,
-      older: queue_valid_r
-  };
+          write: i_list_write,
+          null_write: i_list_null,
+          index: i_list_index,
+          wdata: i_list_wdata,
+          flip: i_list_flip,
+          older: queue_valid_r
+      };
 
   always_comb begin
     list_entry_nxt = list_entry_r;
@@ -272,11 +272,14 @@ module ism_link_bank
   assign walk_scheduled = walk_eligible & i_walk_scheduled;
   assign walk_best_effort = walk_eligible & ~i_walk_scheduled;
   // A list access waits only for older chain writes of its entry, as a younger one waits for it
-  assign list_eligible = list_pending &&
-      !queue_hit(list_head.index, queue_valid_r & list_head.older, queue_index_r);
-  assign reclaim_eligible = i_reclaim_request &&
-      !queue_hit(i_reclaim_index, queue_valid_r, queue_index_r) &&
-      !list_write_hit(i_reclaim_index, list_entry_valid, list_entry_r);
+  assign list_eligible = list_pending && !queue_hit(
+      list_head.index, queue_valid_r & list_head.older, queue_index_r
+  );
+  assign reclaim_eligible = i_reclaim_request && !queue_hit(
+      i_reclaim_index, queue_valid_r, queue_index_r
+  ) && !list_write_hit(
+      i_reclaim_index, list_entry_valid, list_entry_r
+  );
 
   // Pick walkers round robin
   function automatic logic [NUM_PORTS-1:0] lowest_one(logic [NUM_PORTS-1:0] requests);
@@ -620,7 +623,7 @@ module ism_link_bank
   assign fix_ready = fix_valid_r && !fix_stale;
 
   // Keep a corrected scrubber read for write-back
-  assign fix_load = read_scrub_r && read_corrected;
+  assign fix_load  = read_scrub_r && read_corrected;
 
   // Free the slot with its write, so it adds no cycle before light sleep
   always_comb begin

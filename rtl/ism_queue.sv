@@ -56,9 +56,9 @@ module ism_queue
     // Released pages counted as uncharged, and the releases to reclaim
     output logic           o_release_count_valid,
     output release_pages_t o_release_count_pages,
-    output logic     o_release_valid,
-    output release_t o_release,
-    input  logic     i_release_ready,
+    output logic           o_release_valid,
+    output release_t       o_release,
+    input  logic           i_release_ready,
 
     // Flush command and status
     input  logic          i_flush_start,
@@ -273,60 +273,60 @@ module ism_queue
     logic  lone;
   } cut_t;
 
-  logic                           cut_room;
-  logic        [   NUM_PORTS-1:0] finish_valid;
-  logic        [   NUM_PORTS-1:0] finish_take;
-  logic        [   NUM_PORTS-1:0] finish_held_r;
-  page_t       [   NUM_PORTS-1:0] finish_head_r;
-  logic        [   NUM_PORTS-1:0] finish_cut_r;
-  port_t       [   NUM_PORTS-1:0] finish_src_r;
-  logic        [   NUM_PORTS-1:0] finish_lone_r;
-  stamp_t      [   NUM_PORTS-1:0] finish_stamp_r;
-  logic        [   NUM_PORTS-1:0] finish_waiting_r;
-  stamp_t      [   NUM_PORTS-1:0] finish_raised_r;
-  logic                           walker_cut_valid;
-  cut_t                           walker_cut;
-  logic                           walker_cut_valid_r;
-  port_t                          walker_cut_src_r;
-  port_t                          walker_cut_dest_r;
-  page_t                          walker_cut_head_r;
-  logic                           flush_cut_push;
-  logic                           drop_cut_push;
-  cut_t                           flush_cut;
-  cut_t                           drop_cut;
-  cut_t                           cut_fifo_r        [CUT_DEPTH];
-  logic        [   CUT_PTR_W-1:0] cut_read_r;
-  logic        [   CUT_PTR_W-1:0] cut_write_r;
-  logic        [ CUT_COUNT_W-1:0] cut_count_r;
-  logic        [ CUT_COUNT_W-1:0] cut_count_nxt;
-  logic        [   CUT_PTR_W-1:0] cut_slot_flush;
-  logic        [   CUT_PTR_W-1:0] cut_slot_drop;
-  logic        [   CUT_PTR_W-1:0] cut_slot_walker;
-  logic                           cut_pop;
+  logic                          cut_room;
+  logic        [  NUM_PORTS-1:0] finish_valid;
+  logic        [  NUM_PORTS-1:0] finish_take;
+  logic        [  NUM_PORTS-1:0] finish_held_r;
+  page_t       [  NUM_PORTS-1:0] finish_head_r;
+  logic        [  NUM_PORTS-1:0] finish_cut_r;
+  port_t       [  NUM_PORTS-1:0] finish_src_r;
+  logic        [  NUM_PORTS-1:0] finish_lone_r;
+  stamp_t      [  NUM_PORTS-1:0] finish_stamp_r;
+  logic        [  NUM_PORTS-1:0] finish_waiting_r;
+  stamp_t      [  NUM_PORTS-1:0] finish_raised_r;
+  logic                          walker_cut_valid;
+  cut_t                          walker_cut;
+  logic                          walker_cut_valid_r;
+  port_t                         walker_cut_src_r;
+  port_t                         walker_cut_dest_r;
+  page_t                         walker_cut_head_r;
+  logic                          flush_cut_push;
+  logic                          drop_cut_push;
+  cut_t                          flush_cut;
+  cut_t                          drop_cut;
+  cut_t                          cut_fifo_r          [CUT_DEPTH];
+  logic        [  CUT_PTR_W-1:0] cut_read_r;
+  logic        [  CUT_PTR_W-1:0] cut_write_r;
+  logic        [CUT_COUNT_W-1:0] cut_count_r;
+  logic        [CUT_COUNT_W-1:0] cut_count_nxt;
+  logic        [  CUT_PTR_W-1:0] cut_slot_flush;
+  logic        [  CUT_PTR_W-1:0] cut_slot_drop;
+  logic        [  CUT_PTR_W-1:0] cut_slot_walker;
+  logic                          cut_pop;
 
   // Frame state and release
-  stamp_t                         cycle_r;
-  logic                           release_hold;
-  logic        [  NUM_QUEUES-1:0] shared_hold;
-  logic                           init_needed;
-  logic                           init_ready;
-  logic                           state_enqueue_ready;
-  logic                           drop_slot_valid_r;
-  page_t                          drop_slot_head_r;
-  logic                           drop_slot_direct_r;
-  cell_count_t                    drop_slot_cells_r;
-  stamp_t                         drop_slot_stamp_r;
-  logic                           drop_slot_ready;
-  logic                           flush_request;
-  logic                           flush_ready;
-  stamp_t                         flush_stamp;
-  stamp_t                         flush_raised_r;
-  logic                           flush_waiting_r;
-  logic        [             1:0] request_valid;
-  page_t       [             1:0] request_head;
-  logic        [             1:0] request_head_only;
-  cell_count_t [             1:0] request_cells;
-  stamp_t      [             1:0] request_stamp;
+  stamp_t                        cycle_r;
+  logic                          release_hold;
+  logic        [ NUM_QUEUES-1:0] shared_hold;
+  logic                          init_needed;
+  logic                          init_ready;
+  logic                          state_enqueue_ready;
+  logic                          drop_slot_valid_r;
+  page_t                         drop_slot_head_r;
+  logic                          drop_slot_direct_r;
+  cell_count_t                   drop_slot_cells_r;
+  stamp_t                        drop_slot_stamp_r;
+  logic                          drop_slot_ready;
+  logic                          flush_request;
+  logic                          flush_ready;
+  stamp_t                        flush_stamp;
+  stamp_t                        flush_raised_r;
+  logic                          flush_waiting_r;
+  logic        [            1:0] request_valid;
+  page_t       [            1:0] request_head;
+  logic        [            1:0] request_head_only;
+  cell_count_t [            1:0] request_cells;
+  stamp_t      [            1:0] request_stamp;
 
   // Enqueue FIFO
   ism_queue_enqueue u_enqueue (
@@ -948,8 +948,8 @@ module ism_queue
 
   // Hold back registered finishes that end a copy under its writer while the cut queue is
   // short of room, which keeps one slot free for a flush removal in every cycle
-  assign cut_room = (cut_count_r <= CUT_COUNT_W'(CUT_DEPTH - 3));
-  assign finish_valid = finish_held_r & ~(finish_cut_r & {NUM_PORTS{!cut_room}});
+  assign cut_room              = (cut_count_r <= CUT_COUNT_W'(CUT_DEPTH - 3));
+  assign finish_valid          = finish_held_r & ~(finish_cut_r &{NUM_PORTS{!cut_room}});
 
   // Pick the cut of the finish taken this cycle, at most one
   always_comb begin
@@ -958,7 +958,7 @@ module ism_queue
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (finish_take[port] && finish_cut_r[port]) begin
         walker_cut_valid = 1'b1;
-        walker_cut       = '{
+        walker_cut = '{
             src: finish_src_r[port],
             dest: PORT_W'(port),
             head: finish_head_r[port],
@@ -985,18 +985,23 @@ module ism_queue
 
   // Queue every cut: a removed bound copy, a dropped cut-through copy and a walker's
   assign flush_cut_push = flush_remove && flush_lookup_bound;
-  assign drop_cut_push  = fire && enqueue_drop && enqueue_frame.cut_through;
-  assign flush_cut      = '{
+  assign drop_cut_push = fire && enqueue_drop && enqueue_frame.cut_through;
+  assign flush_cut = '{
           src: flush_lookup_copy.src_port,
           dest: flush_lookup_port,
           head: flush_lookup_copy.head,
           lone: 1'b0
       };
-  assign drop_cut       = '{src: enqueue_frame.src_port, dest: enqueue_port, head: enqueue_frame.head, lone: 1'b0};
-  assign cut_pop        = (cut_count_r != '0);
+  assign drop_cut = '{
+          src: enqueue_frame.src_port,
+          dest: enqueue_port,
+          head: enqueue_frame.head,
+          lone: 1'b0
+      };
+  assign cut_pop = (cut_count_r != '0);
 
-  assign cut_slot_flush  = cut_write_r;
-  assign cut_slot_drop   = cut_write_r + CUT_PTR_W'(flush_cut_push);
+  assign cut_slot_flush = cut_write_r;
+  assign cut_slot_drop = cut_write_r + CUT_PTR_W'(flush_cut_push);
   assign cut_slot_walker = cut_slot_drop + CUT_PTR_W'(drop_cut_push);
   assign cut_count_nxt   = cut_count_r + CUT_COUNT_W'(flush_cut_push) + CUT_COUNT_W'(drop_cut_push)
       + CUT_COUNT_W'(walker_cut_valid) - CUT_COUNT_W'(cut_pop);
@@ -1135,7 +1140,9 @@ module ism_queue
 
   a_writer_end_slot_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    end_slot_valid_r && !end_taken |=> end_slot_valid_r && $stable(end_slot_r))
+    end_slot_valid_r && !end_taken |=> end_slot_valid_r && $stable(
+      end_slot_r
+  ))
   else $error("%m: writer end in the slot overwritten");
 
   a_writer_end_once :
@@ -1144,7 +1151,9 @@ module ism_queue
   else $error("%m: writer end lost or doubled, %0d in and %0d out", ends_in_r, ends_out_r);
 
   a_one_cut_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(finish_take & finish_cut_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
+      finish_take & finish_cut_r
+  ))
   else $error("%m: more than one walker's cut taken in a cycle");
 
   a_finish_taken_held :

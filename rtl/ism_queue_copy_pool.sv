@@ -232,7 +232,7 @@ module ism_queue_copy_pool
       return_entry_r <= list_head_r[refill_pick];
     end
     if (push_free) begin
-      cache_r[spill_do ? last_ptr : tail_ptr_r] <= i_free_entry;
+      cache_r[spill_do?last_ptr : tail_ptr_r] <= i_free_entry;
     end
     if (push_return) begin
       cache_r[write_ptr_second] <= return_entry_r;

@@ -259,9 +259,9 @@ module ism_queue_cut_through
         flush_length = record_desc_r[src].length;
         for (int dest = 0; dest < NUM_PORTS; dest++) begin
           if (i_flush_port == PORT_W'(dest)) begin
-            flush_ingress   = record_ingress_r[src][dest];
-            flush_dest_cut  = record_cut_r[src][dest];
-            flush_charged   = record_charged_r[src][dest];
+            flush_ingress  = record_ingress_r[src][dest];
+            flush_dest_cut = record_cut_r[src][dest];
+            flush_charged  = record_charged_r[src][dest];
           end
         end
       end
@@ -303,9 +303,9 @@ module ism_queue_cut_through
       o_install_ingress_cells = install_ingress;
     end
     if (install_cut) begin
-      o_install_length  = length_t'(install_cut_cells) << CELL_SHIFT;
-      o_install_aborted = 1'b1;
-      o_install_cut     = 1'b1;
+      o_install_length        = length_t'(install_cut_cells) << CELL_SHIFT;
+      o_install_aborted       = 1'b1;
+      o_install_cut           = 1'b1;
       o_install_charged_cells = install_charged;
     end
   end
@@ -317,7 +317,9 @@ module ism_queue_cut_through
   assign o_flush_bound = flush_match && !flush_ended;
 
   // Count the cells of both candidates ahead of the record match, which arrives last
-  assign flush_copy_cells = i_flush_copy.cut ? i_flush_copy.charged_cells : cells_of(i_flush_copy.length);
+  assign flush_copy_cells = i_flush_copy.cut ? i_flush_copy.charged_cells : cells_of(
+      i_flush_copy.length
+  );
   assign flush_record_cells = flush_dest_cut ? flush_charged : cells_of(flush_length);
 
   always_comb begin
@@ -388,9 +390,9 @@ module ism_queue_cut_through
           ingress_cells: fix_source_ingress[src]
       };
       if (fix_source_cut[src]) begin
-        fix_source_copy[src].length  = length_t'(fix_source_cut_cells[src]) << CELL_SHIFT;
-        fix_source_copy[src].aborted = 1'b1;
-        fix_source_copy[src].cut     = 1'b1;
+        fix_source_copy[src].length        = length_t'(fix_source_cut_cells[src]) << CELL_SHIFT;
+        fix_source_copy[src].aborted       = 1'b1;
+        fix_source_copy[src].cut           = 1'b1;
         fix_source_copy[src].charged_cells = fix_source_charged[src];
       end
     end

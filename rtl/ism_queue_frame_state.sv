@@ -91,114 +91,114 @@ module ism_queue_frame_state
   // Macro accesses, in the order W-writer, W-readers, W-grant, R-readers, R-writer, R-grant.
   // The testbench counts them, and nothing else reads them.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [               5:0] access_read;
-  logic          [               5:0] access_write;
+  logic           [           5:0] access_read;
+  logic           [           5:0] access_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Part memories
-  logic          [               2:0] writer_part_read;
-  word_addr_t    [               2:0] writer_part_addr;
-  writer_word_t  [               2:0] writer_part_word;
-  logic          [               2:0] readers_part_read;
-  word_addr_t    [               2:0] readers_part_addr;
-  readers_word_t [               2:0] readers_part_word;
+  logic           [           2:0] writer_part_read;
+  word_addr_t     [           2:0] writer_part_addr;
+  writer_word_t   [           2:0] writer_part_word;
+  logic           [           2:0] readers_part_read;
+  word_addr_t     [           2:0] readers_part_addr;
+  readers_word_t  [           2:0] readers_part_word;
 
   // Readers' port selection
-  logic          [    REQUESTERS-1:0] request;
-  logic          [    REQUESTERS-1:0] pick;
-  logic          [    REQUESTERS-1:0] take;
-  page_t         [    REQUESTERS-1:0] request_head;
-  logic          [    REQUESTERS-1:0] lead_ok;
-  logic          [    REQUESTERS-1:0] follow_ok;
-  refcount_t                          read_count;
-  logic          [     REQUEST_W-1:0] last_r;
-  logic          [     REQUEST_W-1:0] pick_index;
-  logic                               read_take;
-  read_kind_e                         read_kind;
-  page_t                              read_head;
-  logic                               read_lone;
-  cell_count_t                        read_cells;
-  stamp_t                             read_stamp;
+  logic           [REQUESTERS-1:0] request;
+  logic           [REQUESTERS-1:0] pick;
+  logic           [REQUESTERS-1:0] take;
+  page_t          [REQUESTERS-1:0] request_head;
+  logic           [REQUESTERS-1:0] lead_ok;
+  logic           [REQUESTERS-1:0] follow_ok;
+  refcount_t                       read_count;
+  logic           [ REQUEST_W-1:0] last_r;
+  logic           [ REQUEST_W-1:0] pick_index;
+  logic                            read_take;
+  read_kind_e                      read_kind;
+  page_t                           read_head;
+  logic                            read_lone;
+  cell_count_t                     read_cells;
+  stamp_t                          read_stamp;
 
   // Readers' port stages
-  logic                               rd_read_valid_r;
-  read_kind_e                         rd_read_kind_r;
-  page_t                              rd_read_head_r;
-  logic                               rd_read_lone_r;
-  refcount_t                          rd_read_count_r;
-  cell_count_t                        rd_read_cells_r;
-  stamp_t                             rd_read_stamp_r;
-  logic                               rd_decide_valid_r;
-  read_kind_e                         rd_decide_kind_r;
-  page_t                              rd_decide_head_r;
-  logic                               rd_decide_lone_r;
-  refcount_t                          rd_decide_count_r;
-  cell_count_t                        rd_decide_cells_r;
-  stamp_t                             rd_decide_stamp_r;
-  logic                               rd_access;
-  frame_writer_t                      rd_writer;
-  refcount_t                          rd_base;
-  refcount_t                          rd_ended;
-  logic                               rd_lone;
-  logic                               rd_release;
-  logic                               rd_head_only;
-  cell_count_t                        rd_cells;
-  logic                               rd_write;
-  readers_word_t                      rd_word;
+  logic                            rd_read_valid_r;
+  read_kind_e                      rd_read_kind_r;
+  page_t                           rd_read_head_r;
+  logic                            rd_read_lone_r;
+  refcount_t                       rd_read_count_r;
+  cell_count_t                     rd_read_cells_r;
+  stamp_t                          rd_read_stamp_r;
+  logic                            rd_decide_valid_r;
+  read_kind_e                      rd_decide_kind_r;
+  page_t                           rd_decide_head_r;
+  logic                            rd_decide_lone_r;
+  refcount_t                       rd_decide_count_r;
+  cell_count_t                     rd_decide_cells_r;
+  stamp_t                          rd_decide_stamp_r;
+  logic                            rd_access;
+  frame_writer_t                   rd_writer;
+  refcount_t                       rd_base;
+  refcount_t                       rd_ended;
+  logic                            rd_lone;
+  logic                            rd_release;
+  logic                            rd_head_only;
+  cell_count_t                     rd_cells;
+  logic                            rd_write;
+  readers_word_t                   rd_word;
 
   // Writer port selection
-  logic                               writer_last_r;
-  logic                               writer_take;
-  logic                               wr_take;
+  logic                            writer_last_r;
+  logic                            writer_take;
+  logic                            wr_take;
 
   // Writer port stages
-  logic                               wr_read_valid_r;
-  logic                               wr_read_init_r;
-  page_t                              wr_read_head_r;
-  refcount_t                          wr_read_copies_r;
-  logic                               wr_read_writing_r;
-  cell_count_t                        wr_read_cells_r;
-  stamp_t                             wr_read_stamp_r;
-  logic                               wr_decide_valid_r;
-  logic                               wr_decide_init_r;
-  page_t                              wr_decide_head_r;
-  refcount_t                          wr_decide_copies_r;
-  logic                               wr_decide_writing_r;
-  cell_count_t                        wr_decide_cells_r;
-  stamp_t                             wr_decide_stamp_r;
+  logic                            wr_read_valid_r;
+  logic                            wr_read_init_r;
+  page_t                           wr_read_head_r;
+  refcount_t                       wr_read_copies_r;
+  logic                            wr_read_writing_r;
+  cell_count_t                     wr_read_cells_r;
+  stamp_t                          wr_read_stamp_r;
+  logic                            wr_decide_valid_r;
+  logic                            wr_decide_init_r;
+  page_t                           wr_decide_head_r;
+  refcount_t                       wr_decide_copies_r;
+  logic                            wr_decide_writing_r;
+  cell_count_t                     wr_decide_cells_r;
+  stamp_t                          wr_decide_stamp_r;
   // The writer port carries its own pages
   /* verilator lint_off UNUSEDSIGNAL */
-  frame_writer_t                      wr_writer;
+  frame_writer_t                   wr_writer;
   /* verilator lint_on UNUSEDSIGNAL */
-  frame_readers_t                     wr_readers;
-  logic                               wr_bypass;
-  refcount_t                          wr_ended;
-  logic                               wr_lone;
-  frame_writer_t                      wr_updated;
-  logic                               wr_release;
-  writer_word_t                       wr_word;
+  frame_readers_t                  wr_readers;
+  logic                            wr_bypass;
+  refcount_t                       wr_ended;
+  logic                            wr_lone;
+  frame_writer_t                   wr_updated;
+  logic                            wr_release;
+  writer_word_t                    wr_word;
 
   // Grant port stages
-  logic                               gr_read_valid_r;
-  page_t                              gr_read_head_r;
-  port_t                              gr_read_port_r;
-  logic                               gr_read_cut_r;
-  logic                               gr_decide_valid_r;
-  logic          [        LANE_W-1:0] gr_decide_lane_r;
-  port_t                              gr_decide_port_r;
-  logic                               gr_decide_cut_r;
-  refcount_t                          gr_target;
-  refcount_t                          gr_ended;
-  logic                               gr_lone;
+  logic                            gr_read_valid_r;
+  page_t                           gr_read_head_r;
+  port_t                           gr_read_port_r;
+  logic                            gr_read_cut_r;
+  logic                            gr_decide_valid_r;
+  logic           [    LANE_W-1:0] gr_decide_lane_r;
+  port_t                           gr_decide_port_r;
+  logic                            gr_decide_cut_r;
+  refcount_t                       gr_target;
+  refcount_t                       gr_ended;
+  logic                            gr_lone;
 
   // Outputs
-  logic          [               1:0] release_valid_r;
-  page_t         [               1:0] release_head_r;
-  logic          [               1:0] release_head_only_r;
-  cell_count_t   [               1:0] release_cells_r;
-  stamp_t        [               1:0] release_stamp_r;
-  logic          [     NUM_PORTS-1:0] lone_valid_r;
-  logic                               lone_r;
+  logic           [           1:0] release_valid_r;
+  page_t          [           1:0] release_head_r;
+  logic           [           1:0] release_head_only_r;
+  cell_count_t    [           1:0] release_cells_r;
+  stamp_t         [           1:0] release_stamp_r;
+  logic           [ NUM_PORTS-1:0] lone_valid_r;
+  logic                            lone_r;
 
   // Readers' port: round robin over the walkers, the flush and the enqueue
   assign request = {i_drop_valid, i_flush_valid, i_finish_valid};
@@ -364,11 +364,11 @@ module ism_queue_frame_state
 
   // Read each port's own copies of both parts
   assign writer_part_read[COPY_OWNER]  = wr_read_valid_r;
-  assign writer_part_addr[COPY_OWNER] = wr_read_head_r[PAGE_W-1:LANE_W];
+  assign writer_part_addr[COPY_OWNER]  = wr_read_head_r[PAGE_W-1:LANE_W];
   assign writer_part_read[COPY_OTHER]  = rd_read_valid_r && (rd_read_kind_r != READ_DIRECT);
-  assign writer_part_addr[COPY_OTHER] = rd_read_head_r[PAGE_W-1:LANE_W];
+  assign writer_part_addr[COPY_OTHER]  = rd_read_head_r[PAGE_W-1:LANE_W];
   assign writer_part_read[COPY_GRANT]  = gr_read_valid_r;
-  assign writer_part_addr[COPY_GRANT] = gr_read_head_r[PAGE_W-1:LANE_W];
+  assign writer_part_addr[COPY_GRANT]  = gr_read_head_r[PAGE_W-1:LANE_W];
   assign readers_part_read[COPY_OWNER] = writer_part_read[COPY_OTHER];
   assign readers_part_addr[COPY_OWNER] = rd_read_head_r[PAGE_W-1:LANE_W];
   assign readers_part_read[COPY_OTHER] = wr_read_valid_r;
@@ -381,11 +381,11 @@ module ism_queue_frame_state
       .LANES  (LANES),
       .COPIES (3)
   ) u_writer_part (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_read_valid  (writer_part_read),
-      .i_read_addr   (writer_part_addr),
-      .o_word        (writer_part_word),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_read_valid(writer_part_read),
+      .i_read_addr (writer_part_addr),
+      .o_word      (writer_part_word),
 
       .i_decide_valid(wr_decide_valid_r),
       .i_decide_addr (wr_decide_head_r[PAGE_W-1:LANE_W]),
@@ -400,11 +400,11 @@ module ism_queue_frame_state
       .COPIES (3),
       .TRACK  (1'b1)
   ) u_readers_part (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_read_valid  (readers_part_read),
-      .i_read_addr   (readers_part_addr),
-      .o_word        (readers_part_word),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_read_valid(readers_part_read),
+      .i_read_addr (readers_part_addr),
+      .o_word      (readers_part_word),
 
       .i_decide_valid(rd_write),
       .i_decide_addr (rd_decide_head_r[PAGE_W-1:LANE_W]),
@@ -414,12 +414,12 @@ module ism_queue_frame_state
   );
 
   // Readers' decision: one more copy ended
-  assign rd_access  = (rd_decide_kind_r != READ_DIRECT);
-  assign rd_writer  = writer_part_word[COPY_OTHER][rd_decide_head_r[LANE_W-1:0]];
-  assign rd_base    = readers_part_word[COPY_OWNER][rd_decide_head_r[LANE_W-1:0]].ended;
-  assign rd_ended   = rd_base + rd_decide_count_r;
-  assign rd_lone    = rd_decide_lone_r;
-  assign rd_write   = rd_decide_valid_r && rd_access;
+  assign rd_access = (rd_decide_kind_r != READ_DIRECT);
+  assign rd_writer = writer_part_word[COPY_OTHER][rd_decide_head_r[LANE_W-1:0]];
+  assign rd_base   = readers_part_word[COPY_OWNER][rd_decide_head_r[LANE_W-1:0]].ended;
+  assign rd_ended  = rd_base + rd_decide_count_r;
+  assign rd_lone   = rd_decide_lone_r;
+  assign rd_write  = rd_decide_valid_r && rd_access;
 
   always_comb begin
     rd_release   = 1'b1;
@@ -434,7 +434,7 @@ module ism_queue_frame_state
   assign rd_cells = rd_access ? rd_writer.cells : rd_decide_cells_r;
 
   always_comb begin
-    rd_word                           = readers_part_word[COPY_OWNER];
+    rd_word                               = readers_part_word[COPY_OWNER];
     rd_word[rd_decide_head_r[LANE_W-1:0]] = '{ended: rd_ended, lone: rd_lone};
   end
 
@@ -461,14 +461,14 @@ module ism_queue_frame_state
 
 
   always_comb begin
-    wr_word                           = writer_part_word[COPY_OWNER];
+    wr_word                               = writer_part_word[COPY_OWNER];
     wr_word[wr_decide_head_r[LANE_W-1:0]] = wr_updated;
   end
 
   // Grant's answer from both parts, a cycle behind the other ports' decisions
-  assign gr_target  = writer_part_word[COPY_GRANT][gr_decide_lane_r].target;
-  assign gr_ended   = readers_part_word[COPY_GRANT][gr_decide_lane_r].ended;
-  assign gr_lone    = ((gr_target - gr_ended) == REFCOUNT_W'(1)) && !gr_decide_cut_r;
+  assign gr_target = writer_part_word[COPY_GRANT][gr_decide_lane_r].target;
+  assign gr_ended  = readers_part_word[COPY_GRANT][gr_decide_lane_r].ended;
+  assign gr_lone   = ((gr_target - gr_ended) == REFCOUNT_W'(1)) && !gr_decide_cut_r;
 
   // Register the releases and the lone answer
   always_ff @(posedge i_clk) begin

@@ -3,8 +3,8 @@
 module ism_queue_heads
   import ism_pkg::*;
 (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
+    input logic                        i_clk,
+    input logic                        i_rst_n,
     // Bound of each port's active cut-through frame, and the writer end held for the records
     input length_t     [NUM_PORTS-1:0] i_writer_limit,
     input logic                        i_end_valid,
@@ -224,8 +224,8 @@ module ism_queue_heads
     o_flush_copy  = '0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       o_flush_count |= flush_select[queue] ? count[queue] : '0;
-      o_flush_head  |= flush_select[queue] ? head_r[queue] : '0;
-      o_flush_copy  |= flush_select[queue] ? head_copy_r[queue] : '0;
+      o_flush_head |= flush_select[queue] ? head_r[queue] : '0;
+      o_flush_copy |= flush_select[queue] ? head_copy_r[queue] : '0;
     end
   end
 

@@ -14,14 +14,14 @@ module ism_queue_state_part
     input logic i_rst_n,
 
     // Reads, one port a copy, and the forwarded words a cycle later
-    input  logic  [COPIES-1:0]             i_read_valid,
-    input  logic  [COPIES-1:0][WORD_ADDR_W-1:0] i_read_addr,
-    output logic  [COPIES-1:0][WORD_W-1:0] o_word,
+    input  logic [COPIES-1:0]                  i_read_valid,
+    input  logic [COPIES-1:0][WORD_ADDR_W-1:0] i_read_addr,
+    output logic [COPIES-1:0][     WORD_W-1:0] o_word,
 
     // Word decided by the owning port, written to every copy a cycle later
-    input logic              i_decide_valid,
+    input logic                   i_decide_valid,
     input logic [WORD_ADDR_W-1:0] i_decide_addr,
-    input logic [WORD_W-1:0] i_decide_word,
+    input logic [     WORD_W-1:0] i_decide_word,
 
     // Macro accesses of this cycle, one bit a copy
     output logic [COPIES-1:0] o_access_read,
@@ -33,18 +33,18 @@ module ism_queue_state_part
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
 
   // Write register and the word written at the last edge
-  logic                                    write_valid_r;
-  word_addr_t                              write_addr_r;
-  logic       [      WORD_W-1:0]           write_word_r;
-  logic       [      WORD_W-1:0]           written_word_r;
+  logic                                write_valid_r;
+  word_addr_t                          write_addr_r;
+  logic       [WORD_W-1:0]             write_word_r;
+  logic       [WORD_W-1:0]             written_word_r;
 
   // Words written since reset, as each port read them
-  logic       [      COPIES-1:0]           read_written_r;
+  logic       [COPIES-1:0]             read_written_r;
 
   // Forwarding flags of each reading port
-  logic       [      COPIES-1:0]           near_r;
-  logic       [      COPIES-1:0]           far_r;
-  logic       [      COPIES-1:0][WORD_W-1:0] read_data;
+  logic       [COPIES-1:0]             near_r;
+  logic       [COPIES-1:0]             far_r;
+  logic       [COPIES-1:0][WORD_W-1:0] read_data;
 
   // Register the decided word for the write
   always_ff @(posedge i_clk) begin

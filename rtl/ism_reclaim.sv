@@ -72,72 +72,72 @@ module ism_reclaim
   endfunction
 
   // Walk contexts
-  walk_state_e [        NUM_WALKS-1:0] state_r;
-  walk_state_e [        NUM_WALKS-1:0] state_nxt;
-  logic        [        NUM_WALKS-1:0] waiting_r;
-  logic        [        NUM_WALKS-1:0] waiting_nxt;
-  page_t       [        NUM_WALKS-1:0] head_r;
-  page_t       [        NUM_WALKS-1:0] head_nxt;
-  page_t       [        NUM_WALKS-1:0] current_r;
-  page_t       [        NUM_WALKS-1:0] current_nxt;
-  cell_count_t [        NUM_WALKS-1:0] left_r;
-  cell_count_t [        NUM_WALKS-1:0] left_nxt;
-  logic        [        NUM_WALKS-1:0] at_head_r;
-  logic        [        NUM_WALKS-1:0] at_head_nxt;
+  walk_state_e [   NUM_WALKS-1:0] state_r;
+  walk_state_e [   NUM_WALKS-1:0] state_nxt;
+  logic        [   NUM_WALKS-1:0] waiting_r;
+  logic        [   NUM_WALKS-1:0] waiting_nxt;
+  page_t       [   NUM_WALKS-1:0] head_r;
+  page_t       [   NUM_WALKS-1:0] head_nxt;
+  page_t       [   NUM_WALKS-1:0] current_r;
+  page_t       [   NUM_WALKS-1:0] current_nxt;
+  cell_count_t [   NUM_WALKS-1:0] left_r;
+  cell_count_t [   NUM_WALKS-1:0] left_nxt;
+  logic        [   NUM_WALKS-1:0] at_head_r;
+  logic        [   NUM_WALKS-1:0] at_head_nxt;
 
   // Input turn between releases and discards
-  logic                                take_discard_r;
-  logic                                take_discard_nxt;
+  logic                           take_discard_r;
+  logic                           take_discard_nxt;
 
   // Read arbitration and reads in flight
-  walk_mask_t                          read_mask_r;
-  walk_mask_t                          read_mask_nxt;
-  walk_id_t    [        NUM_WALKS-1:0] flight_walk_r;
-  walk_id_t    [        NUM_WALKS-1:0] flight_walk_nxt;
-  logic        [         FLIGHT_W-1:0] flight_count_r;
-  logic        [         FLIGHT_W-1:0] flight_count_nxt;
+  walk_mask_t                     read_mask_r;
+  walk_mask_t                     read_mask_nxt;
+  walk_id_t    [   NUM_WALKS-1:0] flight_walk_r;
+  walk_id_t    [   NUM_WALKS-1:0] flight_walk_nxt;
+  logic        [    FLIGHT_W-1:0] flight_count_r;
+  logic        [    FLIGHT_W-1:0] flight_count_nxt;
 
   // Free FIFO
-  page_t       [       FREE_DEPTH-1:0] free_fifo_r;
-  page_t       [       FREE_DEPTH-1:0] free_fifo_nxt;
-  logic        [       FREE_DEPTH-1:0] free_head_r;
-  logic        [       FREE_DEPTH-1:0] free_head_nxt;
-  free_ptr_t                           free_read_r;
-  free_ptr_t                           free_read_nxt;
-  free_ptr_t                           free_write_r;
-  free_ptr_t                           free_write_nxt;
-  logic        [     FREE_COUNT_W-1:0] free_count_r;
-  logic        [     FREE_COUNT_W-1:0] free_count_nxt;
+  page_t       [  FREE_DEPTH-1:0] free_fifo_r;
+  page_t       [  FREE_DEPTH-1:0] free_fifo_nxt;
+  logic        [  FREE_DEPTH-1:0] free_head_r;
+  logic        [  FREE_DEPTH-1:0] free_head_nxt;
+  free_ptr_t                      free_read_r;
+  free_ptr_t                      free_read_nxt;
+  free_ptr_t                      free_write_r;
+  free_ptr_t                      free_write_nxt;
+  logic        [FREE_COUNT_W-1:0] free_count_r;
+  logic        [FREE_COUNT_W-1:0] free_count_nxt;
 
-  logic                                uncorrectable_r;
-  cell_count_t                         left_pages_r;
+  logic                           uncorrectable_r;
+  cell_count_t                    left_pages_r;
 
   // Decisions
-  walk_mask_t                          idle;
-  walk_mask_t                          wants_read;
-  walk_mask_t                          wants_end;
-  walk_mask_t                          new_slot;
-  walk_mask_t                          read_high;
-  walk_mask_t                          read_grant;
-  walk_mask_t                          read_offer;
-  walk_mask_t                          read_take;
-  walk_mask_t                          response_walk;
-  walk_mask_t                          end_grant;
-  walk_id_t                            read_id;
-  walk_id_t                            end_id;
-  walk_id_t                            response_id;
-  logic                                intake;
-  release_t                            intake_frame;
-  logic                                read_accept;
-  logic                                response;
-  logic                                response_put;
-  logic                                end_put;
-  logic                                end_head;
-  page_t                               end_page;
-  logic                                free_pop;
-  logic        [           BOOK_W-1:0] booked;
-  logic                                read_room;
-  logic                                end_room;
+  walk_mask_t                     idle;
+  walk_mask_t                     wants_read;
+  walk_mask_t                     wants_end;
+  walk_mask_t                     new_slot;
+  walk_mask_t                     read_high;
+  walk_mask_t                     read_grant;
+  walk_mask_t                     read_offer;
+  walk_mask_t                     read_take;
+  walk_mask_t                     response_walk;
+  walk_mask_t                     end_grant;
+  walk_id_t                       read_id;
+  walk_id_t                       end_id;
+  walk_id_t                       response_id;
+  logic                           intake;
+  release_t                       intake_frame;
+  logic                           read_accept;
+  logic                           response;
+  logic                           response_put;
+  logic                           end_put;
+  logic                           end_head;
+  page_t                          end_page;
+  logic                           free_pop;
+  logic        [      BOOK_W-1:0] booked;
+  logic                           read_room;
+  logic                           end_room;
 
   always_comb begin
     for (int walk = 0; walk < NUM_WALKS; walk++) begin
@@ -196,7 +196,7 @@ module ism_reclaim
       end
     end
     if (read_accept) begin
-      flight_walk_nxt[WALK_ID_W'(flight_count_r - FLIGHT_W'(response))] = read_id;
+      flight_walk_nxt[WALK_ID_W'(flight_count_r-FLIGHT_W'(response))] = read_id;
     end
     flight_count_nxt = flight_count_r + FLIGHT_W'(read_accept) - FLIGHT_W'(response);
   end
@@ -385,8 +385,9 @@ module ism_reclaim
   else $error("%m: link read without pending raised in the cycle before");
 
   a_waiting_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      FLIGHT_W'($countones(waiting_r)) == flight_count_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) FLIGHT_W'($countones(
+      waiting_r
+  )) == flight_count_r)
   else $error("%m: waiting walks off the reads in flight");
 
   a_one_intake :

@@ -14,7 +14,7 @@ module ism_sram_1r1w #(
     input  logic [ WIDTH-1:0] i_write_data
 );
 
-  logic [WIDTH-1:0] mem[2 ** ADDR_W];
+  logic [WIDTH-1:0] mem            [2 ** ADDR_W];
   logic [WIDTH-1:0] rdata_r;
   logic             read_in_range;
   logic             write_in_range;

@@ -114,7 +114,7 @@ module ism_stats_counter_ram #(
   // before the register. A cleared word forwards as zero, which no source gives.
   always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
-      load_from_sum_r     <= load_valid_r && (load_addr_r == read_addr_r) && !load_clear_r;
+      load_from_sum_r <= load_valid_r && (load_addr_r == read_addr_r) && !load_clear_r;
       load_from_written_r <= !(load_valid_r && (load_addr_r == read_addr_r)) && update_valid_r &&
           (update_addr_r == read_addr_r);
       load_from_memory_r  <= !(load_valid_r && (load_addr_r == read_addr_r)) &&
@@ -181,8 +181,7 @@ module ism_stats_counter_ram #(
   else $error("%m: operation on a word that does not exist");
 
   a_forward_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      load_valid_r |-> $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) load_valid_r |-> $onehot0(
       {load_from_sum_r, load_from_written_r, load_from_memory_r}
   ))
   else $error("%m: loaded value taken from two sources");

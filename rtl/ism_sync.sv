@@ -1,12 +1,12 @@
 // Multi-stage synchronizer
 
 module ism_sync #(
-  parameter int WIDTH = 1,
-  parameter int STAGES = 2
+    parameter int WIDTH  = 1,
+    parameter int STAGES = 2
 ) (
-  input  logic             i_clk,
-  input  logic [WIDTH-1:0] i_d,
-  output logic [WIDTH-1:0] o_q
+    input  logic             i_clk,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q
 );
 
   logic [STAGES-1:0][WIDTH-1:0] stage_r;

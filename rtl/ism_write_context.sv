@@ -136,23 +136,23 @@ module ism_write_context
   // Per-destination charges and refusals of the cut-through frame
   typedef cell_count_t [NUM_PORTS-1:0] dest_cells_t;
 
-  dest_cells_t                 ct_ingress_r      [NUM_PORTS];
-  dest_cells_t                 ct_ingress_nxt    [NUM_PORTS];
-  port_map_t                   cut_r             [NUM_PORTS];
-  port_map_t                   cut_nxt           [NUM_PORTS];
-  dest_cells_t                 cut_cells_r       [NUM_PORTS];
-  dest_cells_t                 cut_cells_nxt     [NUM_PORTS];
-  dest_cells_t                 cut_ingress_r     [NUM_PORTS];
-  dest_cells_t                 cut_ingress_nxt   [NUM_PORTS];
-  dest_cells_t                 charged_r         [NUM_PORTS];
-  dest_cells_t                 charged_nxt       [NUM_PORTS];
+  dest_cells_t                 ct_ingress_r       [NUM_PORTS];
+  dest_cells_t                 ct_ingress_nxt     [NUM_PORTS];
+  port_map_t                   cut_r              [NUM_PORTS];
+  port_map_t                   cut_nxt            [NUM_PORTS];
+  dest_cells_t                 cut_cells_r        [NUM_PORTS];
+  dest_cells_t                 cut_cells_nxt      [NUM_PORTS];
+  dest_cells_t                 cut_ingress_r      [NUM_PORTS];
+  dest_cells_t                 cut_ingress_nxt    [NUM_PORTS];
+  dest_cells_t                 charged_r          [NUM_PORTS];
+  dest_cells_t                 charged_nxt        [NUM_PORTS];
 
   // Copies whose charges came back at a cut, and the pages then counted as uncharged
   port_map_t   [NUM_PORTS-1:0] returned_r;
   port_map_t   [NUM_PORTS-1:0] returned_nxt;
   port_map_t   [NUM_PORTS-1:0] returned_nxt_taken;
-  cell_count_t                 uncharged_r       [NUM_PORTS];
-  cell_count_t                 uncharged_nxt     [NUM_PORTS];
+  cell_count_t                 uncharged_r        [NUM_PORTS];
+  cell_count_t                 uncharged_nxt      [NUM_PORTS];
   cell_count_t                 uncharged_nxt_taken[NUM_PORTS];
 
   // Frame tags and flush cuts
@@ -375,7 +375,7 @@ module ism_write_context
   // Mark a copy cut at admission, which took back every charge of it, so that its writer end
   // returns none. The cut reaches here before the frame's last cell, so no writer start meets it.
   always_comb begin
-    returned_nxt_taken = returned_nxt;
+    returned_nxt_taken  = returned_nxt;
     uncharged_nxt_taken = uncharged_nxt;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -477,12 +477,12 @@ module ism_write_context
       end_out_nxt.src_port = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (end_grant[port]) begin
-          end_out_nxt.head          = ws_head_r[port];
-          end_out_nxt.src_port      = PORT_W'(port);
-          end_out_nxt.length        = end_length_r[port];
-          end_out_nxt.aborted       = end_aborted_r[port];
-          end_out_nxt.cut           = cut_r[port] | returned_r[port];
-          end_out_nxt.cut_cells     = cut_cells_r[port];
+          end_out_nxt.head            = ws_head_r[port];
+          end_out_nxt.src_port        = PORT_W'(port);
+          end_out_nxt.length          = end_length_r[port];
+          end_out_nxt.aborted         = end_aborted_r[port];
+          end_out_nxt.cut             = cut_r[port] | returned_r[port];
+          end_out_nxt.cut_cells       = cut_cells_r[port];
           end_out_nxt.uncharged_pages = uncharged_r[port];
           for (int dest = 0; dest < NUM_PORTS; dest++) begin
             end_out_nxt.charged_cells[dest] = returned_r[port][dest] ? '0 : charged_r[port][dest];
@@ -564,20 +564,20 @@ module ism_write_context
   // before the last cut are still placed.
   localparam int LATE_CELLS = 6;
 
-  port_map_t [NUM_PORTS-1:0] live_r;
-  logic      [NUM_PORTS-1:0][3:0] late_r;
+  port_map_t   [NUM_PORTS-1:0]      live_r;
+  logic        [NUM_PORTS-1:0][3:0] late_r;
 
   // Count the stored cells of each writer's frame, and how each copy was cut. A copy
   // refused and never cut afterwards is charged for every one of them.
-  cell_count_t               frame_cells_r[NUM_PORTS];
-  port_map_t   [NUM_PORTS-1:0] refused_held_r;
-  port_map_t   [NUM_PORTS-1:0] recut_r;
-  cell_count_t end_frame_cells;
-  port_map_t   end_refused_held;
-  port_map_t   end_recut;
-  port_map_t   end_cut;
-  dest_cells_t end_charged;
-  dest_cells_t end_cut_cells;
+  cell_count_t                      frame_cells_r    [NUM_PORTS];
+  port_map_t   [NUM_PORTS-1:0]      refused_held_r;
+  port_map_t   [NUM_PORTS-1:0]      recut_r;
+  cell_count_t                      end_frame_cells;
+  port_map_t                        end_refused_held;
+  port_map_t                        end_recut;
+  port_map_t                        end_cut;
+  dest_cells_t                      end_charged;
+  dest_cells_t                      end_cut_cells;
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -671,20 +671,31 @@ module ism_write_context
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       end_load && end_cut[dest] && end_refused_held[dest] && !end_recut[dest]
           |-> end_charged[dest] == end_frame_cells)
-    else $error("%m: refused copy to port %0d charged %0d cells of %0d", dest, end_charged[dest],
-                end_frame_cells);
+    else
+      $error(
+          "%m: refused copy to port %0d charged %0d cells of %0d",
+          dest,
+          end_charged[dest],
+          end_frame_cells
+      );
 
     a_cut_charge :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       end_load && end_cut[dest] && !end_refused_held[dest] |-> end_charged[dest] == end_cut_cells[dest])
-    else $error("%m: copy to port %0d cut while live charged %0d cells, sends %0d", dest,
-                end_charged[dest], end_cut_cells[dest]);
+    else
+      $error(
+          "%m: copy to port %0d cut while live charged %0d cells, sends %0d",
+          dest,
+          end_charged[dest],
+          end_cut_cells[dest]
+      );
 
     a_recut_charge :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       end_load && end_cut[dest] && end_refused_held[dest] && end_recut[dest] |->
           (end_charged[dest] > end_cut_cells[dest]) && (end_charged[dest] <= end_frame_cells))
-    else $error("%m: refused copy to port %0d cut again charged %0d cells", dest, end_charged[dest]);
+    else
+      $error("%m: refused copy to port %0d cut again charged %0d cells", dest, end_charged[dest]);
   end
 
   // Track the writer ends sent, so that a cut taken at admission is seen before its writer end
@@ -708,8 +719,11 @@ module ism_write_context
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_cut_taken_valid |-> ws_active_r[i_cut_taken_src] && !end_sent_r[i_cut_taken_src] &&
         !(end_load && end_grant[i_cut_taken_src]) && !returned_r[i_cut_taken_src][i_cut_taken_dest])
-  else $error("%m: cut of the copy to port %0d taken at admission after its writer end was sent",
-              i_cut_taken_dest);
+  else
+    $error(
+        "%m: cut of the copy to port %0d taken at admission after its writer end was sent",
+        i_cut_taken_dest
+    );
 
   a_returned_end_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

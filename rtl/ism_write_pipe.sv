@@ -100,7 +100,7 @@ module ism_write_pipe
 );
 
   // Cut-through frame limits
-  length_t [NUM_PORTS-1:0] writer_limit_r;
+  length_t     [NUM_PORTS-1:0] writer_limit_r;
 
   // Pick
   logic                        pick_enable;
@@ -374,7 +374,7 @@ module ism_write_pipe
     end
   end
 
-  assign o_writer_limit = writer_limit_r;
+  assign o_writer_limit    = writer_limit_r;
 
   // Register the frame to the queue unit
   assign hold_ready        = !enqueue_valid_r || i_enqueue_ready;
