@@ -229,15 +229,15 @@ table names, before those repairs. The two netlist tests and a layout of the who
 | Planted faults (mutant rows) in CI | every row killed, at most 2 waived | previous release: every row run in CI killed, none waived. Row 35 was proved equivalent again on this release's admission RTL (digest 2bc22d2b2f1da9df); the other rows were not run on this release's RTL apart from rows 4, 9, 17, 25, 33, 34 and 44, which were killed | `make mutants` |
 | Line and branch coverage of the RTL, test plan cover points | 90% each, every cover point reached | previous release: 98.5% of lines, 98.0% of branches, no exclusions, 46 of 46 cover points, no known miss; not measured on this release's RTL | `make test COVERAGE=1` then `make coverage` |
 | CI on a clean clone, 8 jobs | about half an hour | not completed on this release's RTL: a run on a clean clone of the commit before the row 35 digest and this README change had passed lint (41 s) and about 200 of 386 tests with no failure (one unexpected pass of the expected failure) when this release was handed over, with formal still running beside it. An earlier run, stopped at about half of its tests, failed only `test_top_four_state`, whose scheduler model read every queue's export at a grant, and that test passes since the model reads the granted queue's export alone. The previous release passed in 2,302 s | `.ci/run` |
-| Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error in any of the 9 runs of `make model`, with two verifier threads on a machine at a load average of 18 to 30. The longest run took 182 s (`pipeline_frame_state_pair`, 1,206,604 states, 2,764,595 rules fired) and the next 167 s (`ownership_link_sweep`, 4,814,799 states, 21,483,204 rules fired). The whole `make model` took 19.2 minutes, and no run was cut down. `make -C model mutants` caught all 22 deliberate model bugs | `make model` |
+| Page ownership models, with the two-part frame-state pipeline | no error, no deadlock, each run under five minutes | no error in any of the 9 runs of `make model`, with two verifier threads on a machine at a load average of about 10. The longest run took 136 s (`pipeline_frame_state_pair`, 1,206,604 states, 2,764,595 rules fired) and the next 126 s (`ownership_link_sweep_f1`, 4,695,076 states, 19,420,144 rules fired). The whole `make model` took 13.8 minutes, and no run was cut down. `make -C model mutants` caught all 22 deliberate model bugs | `make model` |
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
-| Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
+| Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue, and, under the writer rules that the harness assumes, the exported length of a bound head and the cut mark of a grant refused under its writer) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
 | Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | unmet for the block: each unit's ports are timed against a budget of 30% of the period outside on each side, so a path through two units can take up to 140% of the period and pass both layouts, and the assembled units were not timed. 14 of 14 modules pass their own layout with the committed configuration; 7 laid out on this release's RTL or on RTL whose own files are unchanged since, 2 on this release's RTL before its last change, and 5 in the previous release, 3 of which have changed since | `make pnr` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
-| Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table, the 9 of this release with no freedom for an unknown value of the reference | `make equivalence` |
-| Synthesized small build from unknown values through reset | every control output known after the initialization | not run on this release | `make netlist-reset` |
-| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | not run on this release | `make netlist-test` |
+| Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table against this release's RTL, with no freedom for an unknown value of the reference | `make equivalence` |
+| Synthesized small build from unknown values through reset | every control output known after the initialization | every control output known from the first open edge, `ID` read back, passed at cycle 466 | `make netlist-reset` |
+| Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | both copies and the frame through the flushed queue delivered whole, one copy flushed, passed at cycle 248 | `make netlist-test` |
 
 Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires),
 measured twice at three threads on a loaded machine: on the release RTL (721 s), and on the RTL
@@ -266,35 +266,31 @@ Synthesis keeps the platform's integrated clock gate for the 338 clock gates of 
 the platform's list of cells kept out of synthesis otherwise holds, and warns that it does so.
 
 Layout of each unit at the large build from `make pnr`, and equivalence of its routed netlist from
-`make equivalence`, with the committed configuration and nothing on the make line. The rows of
-`ism_admit`, `ism_alloc`, `ism_csr` and `ism_egress` were laid out on the release RTL, and those of
-`ism_audit`, `ism_stats` and `ism_bank_return_group` on RTL whose own files are unchanged since. The
-rows of `ism_bank_slice` and `ism_write_pipe` come from this release's RTL before the last change
-to the bank choice of a write in light sleep. The rows of `ism_link`, `ism_power` and `ism_queue`
-come from the previous release, and their RTL has changed since (the light-sleep wake time, the write
-wait of a bank in light sleep, the released frames' cells, the cut returns and the grant's queue
-select), so they were not laid out or proved on this release. `ism_ingress` and `ism_reclaim` come
-from the previous release too, with their own files unchanged. Equivalence in the rows laid out in
-this release refuses an unknown value in the reference, and the older rows let it take any value.
+`make equivalence`, with the committed configuration and nothing on the make line but `PNR_CORES`.
+Thirteen units were laid out on this release's RTL before the queue unit's decode of the granted
+port for the refusal check, which changes `ism_queue` alone, and `ism_queue` after it. The release
+RTL differs from the RTL of each layout only in simulation-only code and whitespace, and every routed
+netlist was proved equal to the release RTL, with no freedom for an unknown value of the reference.
 Cells count tap cells and hold buffers and leave out fill cells. Slack is in ps, setup / hold. Run
-time is synthesis plus layout, on 2 or 3 cores of a machine loaded two to four times over.
+time is synthesis plus layout, on 2 cores (6 for `ism_queue`) of a machine loaded one and a half to
+two times over.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Unrouted nets | Router DRC | Antenna | Slow corner (WC) | Fast corner (BC) | Run time | `make pnr` | `make equivalence` |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ism_admit` | 103,401 | 0 | 13,142 | 57.0% | 0 | 0 | 0 | 45.5 / 65.9 | 887.8 / 16.9 | 55 + 451 s | pass | proved |
-| `ism_alloc` | 39,246 | 0 | 4,718 | 62.2% | 0 | 0 | 0 | 257.7 / 74.5 | 726.9 / 16.7 | 254 + 1,444 s | pass | proved |
-| `ism_audit` | 70,634 | 96 | 21,274 | 53.8% | 0 | 0 | 0 | 95.3 / 60.7 | 534.9 / 15.3 | 27 + 888 s | pass | proved |
-| `ism_bank_slice` (one of 16, before the last change) | 32,991 | 14 | 49,035 | 30.9% | 0 | 0 | 0 | 109.5 / 37.1 | 543.9 / 17.7 | 3 + 389 s | pass | proved |
-| `ism_bank_return_group` (one of 4) | 47,176 | 0 | 6,438 | 69.5% | 0 | 0 | 0 | 1,255.9 / 82.9 | 1,469.0 / 13.5 | 17 + 849 s | pass | proved |
-| `ism_csr` | 83,259 | 0 | 9,272 | 65.8% | 0 | 0 | 0 | 150.0 / 60.2 | 841.9 / 18.3 | 45 + 491 s | pass | proved |
-| `ism_egress` (one of 12) | 14,189 | 0 | 1,781 | 60.1% | 0 | 0 | 0 | 449.5 / 68.0 | 707.4 / 19.8 | 60 + 1,539 s | pass | proved |
-| `ism_ingress` (one of 12) | 13,236 | 0 | 1,605 | 65.6% | 0 | 0 | 0 | 455.9 / 57.0 | 889.5 / 17.9 | 3 + 178 s | pass (previous release) | proved (previous release) |
-| `ism_link` (previous release) | 90,164 | 16 | 62,934 | 51.8% | 0 | 0 | 0 | 442.5 / 105.5 | 1,019.2 / 28.1 | 13 + 499 s | pass (previous release) | proved (previous release) |
-| `ism_power` (previous release) | 3,621 | 0 | 398 | 66.6% | 0 | 0 | 0 | 72.0 / 65.2 | 503.6 / 20.7 | 1 + 51 s | pass (previous release) | proved (previous release) |
-| `ism_queue` (previous release) | 403,807 | 256 | 304,792 | 31.1% | 0 | 0 | 0 | 94.5 / 56.4 | 453.3 / 18.9 | 187 + 3,392 s | pass (previous release) | proved (previous release) |
-| `ism_reclaim` (previous release) | 2,153 | 0 | 259 | 60.8% | 0 | 0 | 0 | 825.9 / 57.1 | 885.9 / 21.2 | 2 + 137 s | pass (previous release) | proved (previous release) |
-| `ism_stats` | 69,878 | 10 | 11,401 | 53.7% | 0 | 0 | 0 | 140.3 / 57.0 | 297.5 / 19.2 | 85 + 884 s | pass | proved |
-| `ism_write_pipe` (before the last change) | 89,966 | 0 | 10,025 | 74.5% | 0 | 0 | 0 | 239.4 / 64.5 | 596.6 / 17.0 | 16 + 301 s | pass | proved |
+| `ism_admit` | 102,899 | 0 | 13,183 | 57.4% | 0 | 0 | 0 | 75.0 / 58.9 | 899.5 / 23.3 | 48 + 857 s | pass | proved |
+| `ism_alloc` | 39,832 | 0 | 4,777 | 61.8% | 0 | 0 | 0 | 216.8 / 74.4 | 732.8 / 17.7 | 9 + 153 s | pass | proved |
+| `ism_audit` | 68,333 | 96 | 21,098 | 53.4% | 0 | 0 | 0 | 148.0 / 61.6 | 555.5 / 19.9 | 17 + 319 s | pass | proved |
+| `ism_bank_slice` (one of 16) | 36,267 | 14 | 49,130 | 30.9% | 0 | 0 | 0 | 162.4 / 37.0 | 540.1 / 10.5 | 1 + 177 s | pass | proved |
+| `ism_bank_return_group` (one of 4) | 47,176 | 0 | 6,438 | 69.5% | 0 | 0 | 0 | 1,255.9 / 82.9 | 1,469.0 / 13.5 | 15 + 339 s | pass | proved |
+| `ism_csr` | 86,246 | 0 | 9,567 | 67.9% | 0 | 0 | 0 | 145.2 / 63.7 | 696.8 / 21.5 | 93 + 858 s | pass | proved |
+| `ism_egress` (one of 12) | 14,131 | 0 | 1,780 | 59.7% | 0 | 0 | 0 | 441.2 / 61.5 | 713.7 / 19.0 | 4 + 165 s | pass | proved |
+| `ism_ingress` (one of 12) | 13,936 | 0 | 1,673 | 66.0% | 0 | 0 | 0 | 599.2 / 82.9 | 825.8 / 20.9 | 2 + 73 s | pass | proved |
+| `ism_link` | 90,595 | 16 | 62,966 | 51.8% | 0 | 0 | 0 | 506.7 / 94.1 | 1,063.3 / 44.6 | 66 + 936 s | pass | proved |
+| `ism_power` | 3,636 | 0 | 400 | 66.8% | 0 | 0 | 0 | 162.8 / 64.9 | 549.7 / 22.3 | 1 + 53 s | pass | proved |
+| `ism_queue` | 418,234 | 336 | 279,079 | 31.2% | 0 | 0 | 0 | 179.8 / 54.8 | 550.2 / 15.9 | 73 + 1,528 s | pass | proved |
+| `ism_reclaim` | 2,153 | 0 | 259 | 60.8% | 0 | 0 | 0 | 825.9 / 57.1 | 885.9 / 21.2 | 1 + 66 s | pass | proved |
+| `ism_stats` | 68,992 | 10 | 11,228 | 53.0% | 0 | 0 | 0 | 766.8 / 54.7 | 1,234.7 / 14.0 | 50 + 680 s | pass | proved |
+| `ism_write_pipe` | 90,147 | 0 | 10,123 | 74.3% | 0 | 0 | 0 | 168.5 / 66.9 | 563.8 / 15.0 | 12 + 271 s | pass | proved |
 
 The layout configuration sets utilization and halo for `ism_queue`, utilization for
 `ism_bank_slice` and the hold margin of 50 ps for `ism_link` by the design name. With the defaults,
@@ -303,11 +299,10 @@ The layout configuration sets utilization and halo for `ism_queue`, utilization 
 missed hold at the fast corner by 1.5 ps. The read return of `ism_bank` is split into four groups of
 three ports, each with its own register of every bank's read data, because the whole return did not
 finish detailed routing with the port delays given at the registers (1,639 violations after 55
-minutes). The first layout of `ism_queue` in this release was stopped during its clock tree to read a
-path, and the second, on the same RTL and settings, passed. The router reported M5 shorts that it
-did not count in the layout of `ism_link` (3) and in one of `ism_stats` on the RTL before its last
-change (1), each between a supply stripe and a temporary routing blockage over a macro pin, which
-the flow deletes before the final DEF. The later `ism_stats` layout was not read for them.
+minutes). The router reported short circuits on M5 that it does not
+count, 8 in `ism_audit`, 4 in `ism_bank_slice` and 51 in `ism_queue`. The router's DRC check of each
+final layout lists exactly these, each between a supply stripe and the M5 routing blockage over a
+macro's pin column, and the final DEF holds no blockage, so none of them is drawn.
 
 ## Known issues
 
@@ -390,8 +385,7 @@ None of the issues below corrupts data or hangs the block.
   writer's part now also keeps each frame's cells, so its words grow from 40 to 112 bits in the
   large build, and by the register-file wrapper's mapping it takes 64 macros a copy instead of 32.
   The 16 descriptor macros, which nothing reads now, are gone, so the unit holds 336 macros by that
-  count. `make synth` and `make pnr` were not run on `ism_queue` after this change, and its layout
-  was congested between macros before it.
+  count, and its layout passes at 31% utilization with them.
 - The end write of a cut-through frame's descriptor still holds back, in the same memory macro, the
   placement of a first copy, although the descriptor is no longer stored.
 - The copies of the bank read registers in the read-return groups of `ism_bank` (32,768 flops) are
@@ -409,13 +403,6 @@ None of the issues below corrupts data or hangs the block.
 - The layout of `ism_bank` is proved unit by unit: the wires from each bank's read register to the
   four return groups are timed only by the port budgets of the two modules, and the wrapper that
   holds the groups was not laid out.
-- `make equivalence`, which lets no unknown value of the RTL reference pass, proved the routed
-  netlists of `ism_admit`, `ism_alloc`, `ism_audit`, `ism_bank_slice`, `ism_bank_return_group`,
-  `ism_csr`, `ism_egress`, `ism_stats` and `ism_write_pipe` laid out in this release. The rows of
-  `ism_ingress`, `ism_link`, `ism_power`, `ism_queue` and `ism_reclaim` come from the earlier check,
-  which let an unknown value of the reference take any value, and the RTL of `ism_link`,
-  `ism_power` and `ism_queue` changed after their layouts. The reference step finds no unknown
-  value in any of the 14 units on this RTL.
 - Registers over 256 bits that are still clocked in cycles where they do not change: the admission
   unit's per-queue depth accounts (1,536 bits), the levels of its two use trees (2,231 and 299, 2,208
   and 276 bits), its thresholds (368 bits) and its registered walker returns (348 bits), the queue
@@ -441,10 +428,8 @@ None of the issues below corrupts data or hangs the block.
   simulation (`make formal`) pass at the default of 1, but the harness simulation failed (a reclaim
   read waited 2 cycles at a share of 1) while the link waited one cycle more than it now does, so a
   build with a wake time of 2 or more is expected to miss the reclaim share with light sleep.
-  Since the write path waits for a sleeping bank, only the power manager's proof, cover and harness
-  simulation of `make formal` were run, and `make synth`, `make pnr` and `make equivalence` were
-  not, so the longer path from the bank choice to the write's fire in `ism_write_alloc` is not
-  timed.
+  The path from the bank choice to the write's fire in `ism_write_alloc` meets the clock in
+  `make synth` and in the write pipeline's layout.
 - The 48-bit counters wrap instead of saturating.
 - The scrubber skips a bank while it drains, so a draining bank's link entries are not scrubbed
   until it is awake again.
@@ -456,7 +441,8 @@ None of the issues below corrupts data or hangs the block.
 - A frame is held to the maximum length in force at its first beat, lowered by a later commit but
   never raised, so a commit that raises a port's maximum applies from the next frame only.
 - The charge loop of admission now also reduces the copies that take a cell before it updates the
-  accounts, and the slack of that path was not measured.
+  accounts. That path meets the clock with 95.8 ps to spare in `make synth` (the charge unit's worst
+  endpoint) and in the admission unit's layout.
 - A write that arrives in the same cycle as a best-effort read of its bank waits one cycle or goes to
   another bank, and the write turn is lost if the waiting write goes to another bank. Chain-write
   completion is tracked per ingress port, so a port with a finished store-and-forward frame is held
@@ -472,14 +458,22 @@ None of the issues below corrupts data or hangs the block.
   a unit are timed against one register of each clock, so they can be off by the skew of the clock
   tree (211 ps in `ism_queue`).
 - The formal proofs of the audit (12 cycles, 14 outside CI) and the queue unit (9 cycles) are
-  bounded. The queue proof takes store-and-forward frames only and cannot fill the release output,
-  and no proof covers the audit's rebuild and sweep, cut-through copies and writer ends in the
-  queue, or a flush finishing within its bound (the harness simulation checks it). The four-bank
+  bounded. The queue proof takes cut-through frames, writer states, frame limits and writer ends under
+  writer rules found by reading the write pipeline, but cannot fill the release output and ties off
+  walker cuts and aborted and lone finishes. No proof covers the audit's rebuild and sweep or a
+  flush finishing within its bound (the harness simulation checks it). The queue proof took 239 s,
+  against 124 s before it took the writer inputs, both under load. The four-bank
   allocator proof with lists (`make -C formal open`) is not in CI and was not run on the RTL with
   the free input slots.
-- `test_top_page_faults_in_one_cycle` is an expected failure: the design takes one free a cycle,
-  which the specification does not require, and a refused allocation shows at no port, so two page
-  faults in one cycle cannot be made from the ports. The register file's unit test drives that case.
+- `test_top_page_faults_in_one_cycle` is an expected failure. The allocator checks a free at its
+  grant, one a cycle, as the specification states, and no observation point shows that grant (`free_valid`
+  with `free_ready` is the source's slot taking the free), while a refused allocation shows at no
+  observation point. So no top-level test can see whether faults fell in one cycle, or whether
+  `PAGE_CAPTURE` then takes a double allocation before a double free. The test checks `PAGE_FAULTS`
+  exactly and that `PAGE_CAPTURE` holds a fault of each of its parts, then fails with that reason,
+  and any other failure fails it outright. Its earlier unexpected passes counted slots that took
+  double frees in one cycle as faults in one cycle. The register file's unit test drives several
+  faults in one cycle.
 - `test_top_head_page_reuse` keeps every bank out of light sleep (`LIGHT_SLEEP_IDLE` at its largest
   value). With light sleep between its pairs, a write waits for its bank's wake, and frame B never
   took frame A's head page in 200 pairs, so the reuse of a head page released by a writer end is
@@ -493,13 +487,16 @@ None of the issues below corrupts data or hangs the block.
   zero-delay simulation makes, and the small-build cases of `test_top_page_stall_free` passed
   before the repair. The leak of a refused copy granted last and the sweep's late pages are tested
   by deterministic shapes of the reported cases. The export checker (`dv/tb/exports.py`) runs in
-  the export tests only. The queue proof ties the writer state and the frame limits to zero, so it
-  says nothing of the lone grant of a refused copy or of the bound export.
-- The bound export relies on the pick holding a port's next cut-through first cell while that port's
-  writer is active, and the lone decision relies on a refusal reaching the writer state before the
-  frame's other copies finish. Both were found by reasoning and are not proved.
-- `test_top_page_faults_in_one_cycle[small]`, an expected failure, passed unexpectedly in the last
-  CI run. The cause was not traced, and its mark was kept.
+  the export tests only. `test_top_export_latency` counts the waits that the ports do not show
+  generously, so its phase under background traffic checks loosely, and it reaches no flush, cut
+  copy or hold of the released frames at their mark.
+- The queue proof assumes that a port's frame limit is constant while its writer is active, which
+  rests on the pick holding that port's next cut-through first cell, and checks the bound export
+  under that rule. The hold itself was found by reading and is not proved. The lone answer to a
+  refused copy comes four cycles after its grant, past the proof's depth, so the proof checks that
+  the refusal reaches the frame state marked cut, and the harness simulation checks the answer. That
+  a refusal reaches the writer state before the frame's other copies finish was found by reasoning
+  and is not proved.
 - Test limits: a scrubber write-back meeting a newer write of its entry is not observable at the top.
   A flush taking effect in the same cycle as a grant cannot be forced (the cover point
   `c_flush_meets_grant` is reached by a start in the cycle of a grant). The counter storm runs on the
