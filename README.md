@@ -218,10 +218,10 @@ table names, before those repairs. The two netlist tests and a layout of the who
 | Line rate through the frame state, large build: 65-byte cut-through broadcast, and cut-through multicast with a busy queue flushed every 600 cycles | 0.830 out, scaled to the copies delivered | 0.831 out; 0.416 in and 0.803 out against 0.415 and 0.801 outside the flushes | `make test` (`test_top_line_rate_shared[broadcast_65_cut_through]`, `[flush_mix]`) |
 | Frame-state accesses per memory copy per cycle in those tests | at most 1 read and 1 write | at most 1 and 1 in every copy | `make test` (`test_top_line_rate_shared`) |
 | 65-byte cut-through frames to two egress ports each at line rate, large build | 0.830 out, every released frame in the shared use within 28 cycles of its last charge return | 0.416 in, 0.830 out, no loss; worst 14 cycles over the 2,604 of 2,807 released frames counted more than 1,024 cycles before the end of the run | `make test` (`test_top_line_rate_shared[multicast_65_cut_through]`) |
-| Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -121.2 ps (the cut queue of `ism_queue`); three units miss, per unit below | `make synth` |
-| Setup slack at 425 MHz estimated after repair | 0 ps or better | +1 ps, met | `make synth` |
-| Cells, registers, memory macros | | 871,322 cells, 204,073 registers, 682 macros | `make synth` |
-| Area | | 1,190,574 um2, memory macros included | `make synth` |
+| Worst setup slack at 425 MHz, ASAP7 slow corner, before repair | 0 ps or better in every unit | -148.3 ps (the cut queue of `ism_queue`); three units miss, per unit below | `make synth` |
+| Setup slack at 425 MHz estimated after repair | 0 ps or better | +11 ps, met | `make synth` |
+| Cells, registers, memory macros | | 880,852 cells, 205,321 registers, 682 macros | `make synth` |
+| Area | | 1,192,150 um2, memory macros included | `make synth` |
 | Scheduled loss and first beat with multicast scheduled and best-effort copies under the 4:1 overload | none lost, at most 20 cycles | 0 of 284 scheduled copies lost, worst first beat 9 cycles over 458 grants | `make test` (`test_top_multicast_under_overload`) |
 | Flush of `n` copies under line-rate traffic on every port, small build | within `4 × n + 32` cycles | 1.10 and 1.37 cycles per copy for 87 and 183 copies, 2.27 and 2.66 with a grant backlog on every port for 64 and 161 copies | `make test` (`test_top_flush_rate`) |
 | Back-to-back APB accesses, wait in APB cycles at `i_pclk` / `i_clk` of 1/4, 1/2, 1, 2, 4 | at most 6 APB plus 8 core cycles (9, 11, 15, 22, 38) | 4, 6, 10, 17, 33 | `make test` (`test_csr`, `test_top_apb_clocks`) |
@@ -240,27 +240,28 @@ table names, before those repairs. The two netlist tests and a layout of the who
 | Multicast frame, queue flush and a frame through the flushed queue on the synthesized small build | frames delivered whole, one copy flushed | both copies and the frame through the flushed queue delivered whole, one copy flushed, passed at cycle 248 | `make netlist-test` |
 
 Worst setup slack per unit at 425 MHz from `make synth` (large build, ideal clocks, estimated wires),
-measured twice at three threads on a loaded machine: on the release RTL (721 s), and on the RTL
-before the last change to the bank choice of a write in light sleep, which touched `ism_bank`,
-`ism_power` and `ism_write_pipe` only (2,076 s). Synthesis estimates that the layout would meet the
-clock with 1 and 6 ps to spare. The slack before repair of a path that synthesis does not see as
-critical moves from run to run by up to about 200 ps.
+measured twice in this release: on the release RTL (594 s at two threads on an idle machine), and
+on the RTL before the queue unit's decode of the granted port for the refusal check, which changed
+`ism_queue` alone (1,677 s at three threads beside the layouts). Synthesis estimates that the
+layout would meet the clock with 11 and 44 ps to spare. The slack before repair of a path that
+synthesis does not see as critical moves from run to run by up to about 200 ps, as the two runs
+show on paths that the queue change does not touch.
 
 | Unit | Release RTL (ps) | Earlier run (ps) | Worst endpoint on the release RTL |
 |---|---|---|---|
-| `ism_queue` | -121.2 | -111.5 | cut queue entries, from the count of waiting cuts; the earlier run's was the registered charge return |
-| `ism_audit` | -51.9 | -30.4 | live-page count, from the write path's allocation |
-| `ism_alloc` | -12.0 | -196.8 | free count of a bank, from a free input slot's read pointer |
-| `ism_admit` | +61.2 | +123.5 | charge loop |
-| `ism_egress` | +90.1 | +88.2 | walker's held-page count |
-| `ism_link` | +92.5 | +176.8 | coded request queue of a bank |
-| `ism_csr` | +99.2 | +87.5 | uncorrectable link error count |
-| `ism_stats` | +275.4 | +145.1 | counter read-modify-write |
-| `ism_bank` | +304.5 | +243.9 | round-robin mask of a bank arbiter |
-| `ism_ingress` | +330.8 | +340.6 | beat count |
-| `ism_write_pipe` | +361.9 | +273.0 | admission stage |
-| `ism_power` | +409.0 | +394.4 | allocation set |
-| `ism_reclaim` | +859.1 | +874.5 | state |
+| `ism_queue` | -148.3 | -68.6 | cut queue entries, from the register of a walker's cut; the earlier run's was the export copy of a queue head |
+| `ism_audit` | -142.2 | -50.6 | live-page count, from the write path's allocation |
+| `ism_alloc` | -115.7 | -12.6 | free count, from the write path's allocation |
+| `ism_csr` | +20.3 | +131.4 | uncorrectable link error count |
+| `ism_link` | +39.5 | +177.0 | coded request queue of a bank |
+| `ism_admit` | +62.2 | +95.8 | charge loop |
+| `ism_egress` | +164.8 | +147.9 | walker's held-page count |
+| `ism_stats` | +213.6 | +369.9 | counter memory of the link events |
+| `ism_ingress` | +291.3 | +380.9 | cell count |
+| `ism_write_pipe` | +338.1 | +400.7 | admission stage |
+| `ism_bank` | +347.0 | +207.1 | round-robin mask of a bank arbiter |
+| `ism_power` | +659.3 | +615.9 | allocation set |
+| `ism_reclaim` | +750.2 | +791.5 | state |
 
 Synthesis keeps the platform's integrated clock gate for the 338 clock gates of the design, which
 the platform's list of cells kept out of synthesis otherwise holds, and warns that it does so.
@@ -314,15 +315,15 @@ None of the issues below corrupts data or hangs the block.
   budget derived from each port's partner was set, and the routed units were not timed assembled.
   `make synth` of the whole block misses on such a path (the write pipeline's allocation into the
   audit's live-page count, -51.9 ps on the release RTL), while both units pass their layouts.
-- `make synth` of the whole large build misses 425 MHz before repair in three units, by 121.2 ps at
-  most on the release RTL, and its estimate after repair meets the clock with 1 ps to spare
+- `make synth` of the whole large build misses 425 MHz before repair in three units, by 148.3 ps at
+  most on the release RTL, and its estimate after repair meets the clock with 11 ps to spare
   (per-unit table above). The failing paths are the cut queue of `ism_queue` (its entries, from the
-  count of waiting cuts, after the walker's cut was moved into a register before the records), the
-  write path's allocation into the audit's live-page count, and a bank's free count in `ism_alloc`
-  from a free input slot's read pointer. Each of these met the clock in a run on its own branch
-  (the owed flags of a cut-through record +153.3 ps, the live count +11.5 ps, the allocator +49.4
-  ps), and the slack before repair of such paths moves by up to about 200 ps from run to run (the
-  allocator's free count gave +49.4, -12.0 and -196.8 ps in three runs of nearly the same RTL).
+  register of a walker's cut), and the write path's allocation into the audit's live-page count and
+  into the allocator's free count, both of which cross from one unit into another. The same three
+  paths missed by 56.5, 50.6 and 12.6 ps in the earlier run of this release, whose worst endpoint was
+  the export copy of a queue head (-68.6 ps), so the slack before repair of such paths moves by up
+  to about 100 ps from run to run.
+  No RTL change was made to them in this release.
 - A walker reports a held page's free (`o_held_free`) from a register, a cycle after the allocator
   takes it, and shows idle only after that, so a lone walker whose last free was a held page takes
   its next grant one cycle later. A free verdict that meets a full cache in the cycle of a pop of
@@ -441,8 +442,8 @@ None of the issues below corrupts data or hangs the block.
 - A frame is held to the maximum length in force at its first beat, lowered by a later commit but
   never raised, so a commit that raises a port's maximum applies from the next frame only.
 - The charge loop of admission now also reduces the copies that take a cell before it updates the
-  accounts. That path meets the clock with 95.8 ps to spare in `make synth` (the charge unit's worst
-  endpoint) and in the admission unit's layout.
+  accounts. That path meets the clock with 62.2 ps to spare in `make synth` (the admission unit's
+  worst endpoint) and in the admission unit's layout.
 - A write that arrives in the same cycle as a best-effort read of its bank waits one cycle or goes to
   another bank, and the write turn is lost if the waiting write goes to another bank. Chain-write
   completion is tracked per ingress port, so a port with a finished store-and-forward frame is held
