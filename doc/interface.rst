@@ -280,6 +280,55 @@ copies of frames in the order they were enqueued, and a grant always takes the
 oldest copy. The class of the ingress ``tuser`` selects the queue on every
 destination port.
 
+Enqueue time
+~~~~~~~~~~~~
+
+A copy placed on an empty queue shows in ``o_q_nonempty`` at the latest at
+the rising edge given below, counted from the edge that takes the last beat of
+a store-and-forward frame or the last beat of the first cell of a cut-through
+frame. The copy is placed at the edge before.
+
+========================================= =====
+Frame                                     Edge
+========================================= =====
+Store-and-forward, one cell               11
+Store-and-forward, more than one cell     13
+Cut-through, from its first cell          11
+========================================= =====
+
+The copies of one frame are placed one per cycle in the order of their port
+numbers, so a copy comes one edge later for each copy of its frame on a
+lower-numbered port. Each of the following adds one edge to this bound:
+
+* a cell that admission decides after the counted edge and ahead of the
+  frame's last cell, or its first cell for cut-through, including earlier
+  cells of the same port still in its cell FIFO,
+* a cycle in which the write pipeline stalls, for a page or a bank slot
+  (``alloc_stall``), for room in a chain-write queue, for room for frames
+  waiting to be enqueued, for reclaim to take a discarded frame, or while the
+  first cell of a cut-through frame waits for the writer end of the frame
+  before it on its port,
+* a cycle in which the oldest chain write not yet done waits in its link
+  bank for a scheduled walker read, reclaim's ``RECLAIM_SHARE`` slot, the
+  bank's wake from light sleep or an older free-list write of the same entry,
+* a copy of another frame placed after the counted edge and before this copy,
+* a cycle in which placement waits for a memory of the queue unit that a
+  writer end, the final length of a queued copy, the copy-entry pool or the
+  loading of a queue head after a grant takes,
+* a cycle in which the frame, or a cut-through frame whose first copy is
+  ahead of this copy, waits for the previous cut-through frame of its ingress
+  port, for that frame's writer end or for its final length to be written to
+  each of its queued copies.
+
+The waits can overlap, so the sum is an upper bound. Cycles in which the
+released frames waiting for reclaim are at their mark are not counted,
+because enqueues of multicast and cut-through frames are held then and the
+copies behind them wait. Nor are the cycles in which a flush is held up, when
+such enqueues keep one cycle in three, those in which the flush of the copy's
+own queue takes effect (see Leak sweep, audit and flush), or those in which
+the queue of cuts to admission is short of room, which also holds such
+enqueues.
+
 Requests and grants
 ~~~~~~~~~~~~~~~~~~~
 
@@ -360,6 +409,20 @@ shows the frame's final length. When the writer
 finishes, the export is refreshed to the final length and the bound flag
 falls. For an aborted cut-through frame the final length is 64 times the
 number of cells stored.
+
+For a copy that heads its queue when the frame's last beat is taken, or that
+is placed on an empty queue after it, the refreshed export, with the final
+length and ``o_q_head_bound`` low, shows at the latest at the 11th rising edge
+after the edge that takes the frame's last beat, or at the 3rd after the edge
+that places the frame's last copy if that is later. The first three waits
+listed under Enqueue time, counted for the frame's last cell, add to this
+bound. So does each writer end of another ingress port that the block takes
+after the last beat and before this one, by up to 3 edges and by the edges in
+which it waits for the last copy of its own frame to be placed. Cycles in
+which the released frames waiting for reclaim are at their mark are not
+counted, because writer ends are held then. Nor are the cycles in which this
+writer end, or one taken before it, waits for a walker finish that cuts a copy
+of its frame on the way to admission (see Admission).
 
 In any cycle in which ``o_deq_ready[p]`` is high, the export of queue
 ``(p, i_deq_class[p])`` describes the frame that a grant in that cycle takes.
