@@ -437,8 +437,7 @@ None of the issues below corrupts data or hangs the block.
   refresh of a cut-through copy's export wait with no fixed bound. The specification names this
   wait in its enqueue and export times. Waits of 19 cycles on the large build and 37 on the small
   one were seen at the start of traffic with two banks awake, in a probe run outside the
-  repository. `test_top_export_latency` does not reach the hold of the released frames at their
-  mark, which the specification excepts from those times.
+  repository.
 - The scrubber skips a bank while it drains, so a draining bank's link entries are not scrubbed
   until it is awake again.
 - The APB slave takes the assertion of its reset on `i_pclk`, one edge after the reset input falls,
