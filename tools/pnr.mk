@@ -62,6 +62,47 @@ pnr-check:
 		--synth-log $(PNR_DIR)/gatesyn.log --times $(PNR_DIR)/times.txt --corners "WC BC" \
 		--title "Layout of $(PNR_UNIT), $(PNR_BUILD) build" --summary $(PNR_DIR)/summary.txt
 
+# Timing of the routed units of the large build, assembled under a synthesized glue netlist
+PNR_ASSEMBLY_MODULES := ism_admit ism_alloc ism_audit ism_bank_slice ism_bank_return_group ism_csr ism_egress \
+	ism_ingress ism_link ism_power ism_queue ism_reclaim ism_stats ism_write_pipe
+PNR_ASSEMBLY_UNITS ?= $(PNR_ASSEMBLY_MODULES)
+PNR_ASSEMBLY_LAYOUTS ?= $(abspath $(BUILD_DIR))/pnr/large
+PNR_ASSEMBLY_PATHS ?= 20
+PNR_ASSEMBLY_DIR := $(abspath $(BUILD_DIR))/pnr/large/assembled
+PNR_ASSEMBLY_GLUE := $(PNR_ASSEMBLY_DIR)/glue
+
+.PHONY: pnr-assembled
+
+# Synthesize the glue with every laid-out module as a black box, time the assembly at both
+# corners, and write the summary whatever the outcome
+pnr-assembled: rtl/ism_large.f $(PNR_SDC)
+	@rm -rf $(PNR_ASSEMBLY_DIR)
+	@mkdir -p $(PNR_ASSEMBLY_GLUE)
+	sed $(foreach swap,$(SYNTH_SWAP),-e 's|^$(word 1,$(subst =, ,$(swap)))$$|$(word 2,$(subst =, ,$(swap)))|') $< \
+		> $(PNR_ASSEMBLY_GLUE)/sources.f
+	@echo "pnr-assembled: gatesyn on the glue of $(TOP), log $(PNR_ASSEMBLY_GLUE)/gatesyn.log"
+	@status=0; \
+	$(GATESYN) --run-record $(PNR_ASSEMBLY_GLUE)/gatesyn.json --top $(TOP) \
+		$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+		$(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+		$(foreach module,$(PNR_ASSEMBLY_MODULES),--blackbox $(module)) \
+		--sdc $(PNR_SDC) --same-polarity --threads 2 -o $(PNR_ASSEMBLY_GLUE)/glue.v -f $(PNR_ASSEMBLY_GLUE)/sources.f \
+		> $(PNR_ASSEMBLY_GLUE)/gatesyn.log 2>&1 || { tail -20 $(PNR_ASSEMBLY_GLUE)/gatesyn.log; status=1; }; \
+	if grep -E 'SDC-00[0-9]' $(PNR_ASSEMBLY_GLUE)/gatesyn.log; then \
+		echo "pnr-assembled: a constraint did not apply in the glue synthesis"; status=1; fi; \
+	if [ $$status -eq 0 ]; then \
+		echo "pnr-assembled: laypnr on $(PNR_ASSEMBLY_UNITS) from $(PNR_ASSEMBLY_LAYOUTS), log $(PNR_ASSEMBLY_DIR)/laypnr.log"; \
+		ASSEMBLY_GLUE=$(PNR_ASSEMBLY_GLUE)/glue.v ASSEMBLY_LAYOUTS=$(PNR_ASSEMBLY_LAYOUTS) \
+		ASSEMBLY_MODULES="$(PNR_ASSEMBLY_MODULES)" ASSEMBLY_UNITS="$(PNR_ASSEMBLY_UNITS)" \
+		ASSEMBLY_RTL=$(abspath rtl) ASSEMBLY_SDC=$(abspath $(PNR_SDC)) ASSEMBLY_OUT=$(PNR_ASSEMBLY_DIR) \
+		ASSEMBLY_PATHS=$(PNR_ASSEMBLY_PATHS) ASSEMBLY_WC_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+		ASSEMBLY_BC_LIBS="$(subst _SS_,_FF_,$(SYNTH_CELL_LIBS)) $(SYNTH_MACRO_LIBS)" \
+		$(LAYPNR) -exit tools/pnr_assembly.tcl > $(PNR_ASSEMBLY_DIR)/laypnr.log 2>&1 || status=$$?; \
+		grep '^assembly:' $(PNR_ASSEMBLY_DIR)/laypnr.log || true; \
+	fi; \
+	$(PYTHON) tools/pnr_assembly.py --out $(PNR_ASSEMBLY_DIR) --status $$status --paths $(PNR_ASSEMBLY_PATHS) \
+		--title "Assembled timing of $(TOP), large build" --summary $(PNR_ASSEMBLY_DIR)/summary.txt
+
 PNR_REF = $(GATESYN) ref --top $(PNR_UNIT) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib))
 PNR_REF_DIR := $(PNR_DIR)/reference
 
