@@ -73,8 +73,8 @@ PNR_ASSEMBLY_GLUE := $(PNR_ASSEMBLY_DIR)/glue
 
 .PHONY: pnr-assembled
 
-# Synthesize the glue with every laid-out module as a black box, time the assembly at both
-# corners, and write the summary whatever the outcome
+# Synthesize the glue with every laid-out module as a black box, time the assembly at each
+# corner in turn, and write the summary whatever the outcome
 pnr-assembled: rtl/ism_large.f $(PNR_SDC)
 	@rm -rf $(PNR_ASSEMBLY_DIR)
 	@mkdir -p $(PNR_ASSEMBLY_GLUE)
@@ -90,16 +90,18 @@ pnr-assembled: rtl/ism_large.f $(PNR_SDC)
 		> $(PNR_ASSEMBLY_GLUE)/gatesyn.log 2>&1 || { tail -20 $(PNR_ASSEMBLY_GLUE)/gatesyn.log; status=1; }; \
 	if grep -E 'SDC-00[0-9]' $(PNR_ASSEMBLY_GLUE)/gatesyn.log; then \
 		echo "pnr-assembled: a constraint did not apply in the glue synthesis"; status=1; fi; \
-	if [ $$status -eq 0 ]; then \
-		echo "pnr-assembled: laypnr on $(PNR_ASSEMBLY_UNITS) from $(PNR_ASSEMBLY_LAYOUTS), log $(PNR_ASSEMBLY_DIR)/laypnr.log"; \
-		ASSEMBLY_GLUE=$(PNR_ASSEMBLY_GLUE)/glue.v ASSEMBLY_LAYOUTS=$(PNR_ASSEMBLY_LAYOUTS) \
-		ASSEMBLY_MODULES="$(PNR_ASSEMBLY_MODULES)" ASSEMBLY_UNITS="$(PNR_ASSEMBLY_UNITS)" \
-		ASSEMBLY_RTL=$(abspath rtl) ASSEMBLY_SDC=$(abspath $(PNR_SDC)) ASSEMBLY_OUT=$(PNR_ASSEMBLY_DIR) \
-		ASSEMBLY_PATHS=$(PNR_ASSEMBLY_PATHS) ASSEMBLY_WC_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
-		ASSEMBLY_BC_LIBS="$(subst _SS_,_FF_,$(SYNTH_CELL_LIBS)) $(SYNTH_MACRO_LIBS)" \
-		$(LAYPNR) -exit tools/pnr_assembly.tcl > $(PNR_ASSEMBLY_DIR)/laypnr.log 2>&1 || status=$$?; \
-		grep '^assembly:' $(PNR_ASSEMBLY_DIR)/laypnr.log || true; \
-	fi; \
+	for corner in WC BC; do \
+		if [ $$status -ne 0 ]; then break; fi; \
+		if [ $$corner = WC ]; then libraries="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)"; \
+		else libraries="$(subst _SS_,_FF_,$(SYNTH_CELL_LIBS)) $(SYNTH_MACRO_LIBS)"; fi; \
+		echo "pnr-assembled: laypnr at $$corner on $(PNR_ASSEMBLY_UNITS) from $(PNR_ASSEMBLY_LAYOUTS)"; \
+		ASSEMBLY_CORNER=$$corner ASSEMBLY_LIBS="$$libraries" ASSEMBLY_GLUE=$(PNR_ASSEMBLY_GLUE)/glue.v \
+		ASSEMBLY_LAYOUTS=$(PNR_ASSEMBLY_LAYOUTS) ASSEMBLY_MODULES="$(PNR_ASSEMBLY_MODULES)" \
+		ASSEMBLY_UNITS="$(PNR_ASSEMBLY_UNITS)" ASSEMBLY_RTL=$(abspath rtl) ASSEMBLY_SDC=$(abspath $(PNR_SDC)) \
+		ASSEMBLY_OUT=$(PNR_ASSEMBLY_DIR) ASSEMBLY_PATHS=$(PNR_ASSEMBLY_PATHS) \
+		$(LAYPNR) -exit tools/pnr_assembly.tcl > $(PNR_ASSEMBLY_DIR)/laypnr_$$corner.log 2>&1 || status=$$?; \
+		grep '^assembly:' $(PNR_ASSEMBLY_DIR)/laypnr_$$corner.log || true; \
+	done; \
 	$(PYTHON) tools/pnr_assembly.py --out $(PNR_ASSEMBLY_DIR) --status $$status --paths $(PNR_ASSEMBLY_PATHS) \
 		--title "Assembled timing of $(TOP), large build" --summary $(PNR_ASSEMBLY_DIR)/summary.txt
 

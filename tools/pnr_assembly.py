@@ -24,9 +24,8 @@ LINE_FORMS = {
     "insertion": rf"insertion (\w+) (\w+) (\S+) mean ({NUMBER}) min ({NUMBER}) max ({NUMBER}) "
     rf"registers (\d+) latency ({NUMBER})",
     "target": rf"target (\w+) (\w+) ({NUMBER})",
-    "virtual": rf"virtual (\w+) (\w+) ({NUMBER})",
     "worst": rf"worst (\w+) (setup|hold) ({NUMBER})",
-    "seconds": r"seconds (\d+)",
+    "seconds": r"seconds (\w+) (\d+)",
 }
 
 
@@ -34,7 +33,7 @@ class ReportError(Exception):
     pass
 
 
-def read_report(path: Path) -> dict:
+def read_report(path: Path, corner: str) -> dict:
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     fields: dict = {kind: [] for kind in LINE_FORMS}
@@ -47,10 +46,21 @@ def read_report(path: Path) -> dict:
     for kind in LINE_FORMS:
         if not fields[kind] and kind != "parameters":
             raise ReportError(f"{path.name} has no {kind} line")
-    for corner in CORNERS:
-        for check, _ in CHECKS:
-            if not any(row[:2] == (corner, check) for row in fields["worst"]):
-                raise ReportError(f"{path.name} has no worst {check} slack at {corner}")
+    for check, _ in CHECKS:
+        if not any(row[:2] == (corner, check) for row in fields["worst"]):
+            raise ReportError(f"{path.name} has no worst {check} slack at {corner}")
+    return fields
+
+
+def read_reports(out: Path) -> dict:
+    """Take the design from the first corner's report and the timing from each."""
+    reports = [read_report(out / f"report_{corner}.txt", corner) for corner in CORNERS]
+    fields = reports[0]
+    for other in reports[1:]:
+        for kind in ("insertion", "target", "worst", "seconds"):
+            fields[kind] += other[kind]
+        if other["instance"] != fields["instance"]:
+            raise ReportError("the corners' reports list different instances")
     return fields
 
 
@@ -109,7 +119,7 @@ def summarize(out: Path, fields: dict, path_count: int, status: int, title: str)
     lines.append(f"unit boundary pins    {int(fields['boundary_pins'][0][0]):,}")
     for corner in CORNERS:
         lines.append(f"worst slack {corner}        setup {worst[(corner, 'setup')]:.1f} ps, hold {worst[(corner, 'hold')]:.1f} ps")
-    lines.append(f"run time              {fields['seconds'][0][0]} s")
+    lines.append("run time              " + ", ".join(f"{corner} {seconds} s" for corner, seconds in fields["seconds"]))
     lines.append("result                " + ("pass" if not failures else "fail: " + "; ".join(failures)))
 
     # Clock balance by module, as every instance of a module has the same tree
@@ -181,12 +191,15 @@ def main() -> int:
     parser.add_argument("--summary", type=Path, required=True)
     args = parser.parse_args()
 
-    # Errors that the timing run stopped on
-    log = args.out / "laypnr.log"
-    errors = [line for line in log.read_text().splitlines() if line.startswith("assembly: error:")] if log.is_file() else []
+    # Errors that the timing runs stopped on
+    errors = []
+    for corner in CORNERS:
+        log = args.out / f"laypnr_{corner}.log"
+        if log.is_file():
+            errors += [line for line in log.read_text().splitlines() if line.startswith("assembly: error:")]
 
     try:
-        fields = read_report(args.out / "report.txt")
+        fields = read_reports(args.out)
         lines, failures = summarize(args.out, fields, args.paths, args.status, args.title)
     except ReportError as error:
         lines = [args.title, f"result                fail: {error}"]

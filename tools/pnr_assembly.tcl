@@ -27,17 +27,14 @@ set layouts [assembly_setting ASSEMBLY_LAYOUTS]
 set laid_out_modules [assembly_setting ASSEMBLY_MODULES]
 set included_modules [assembly_setting ASSEMBLY_UNITS]
 set rtl_folder [assembly_setting ASSEMBLY_RTL]
-set corner_libraries [dict create WC [assembly_setting ASSEMBLY_WC_LIBS] BC [assembly_setting ASSEMBLY_BC_LIBS]]
+set corner [assembly_setting ASSEMBLY_CORNER]
+set libraries [assembly_setting ASSEMBLY_LIBS]
 set constraints [assembly_setting ASSEMBLY_SDC]
 set out [assembly_setting ASSEMBLY_OUT]
 set path_count [assembly_setting ASSEMBLY_PATHS]
-set corners {WC BC}
 
 # Check every input before reading any
-set inputs [list $glue_netlist $constraints]
-foreach libraries [dict values $corner_libraries] {
-  lappend inputs {*}$libraries
-}
+set inputs [concat $glue_netlist $constraints $libraries]
 foreach module $included_modules {
   if {$module ni $laid_out_modules} {
     assembly_fail "$module is not one of the laid-out units ($laid_out_modules)"
@@ -58,7 +55,7 @@ if {[llength $missing] > 0} {
 }
 
 file mkdir $out
-set report [open $out/report.txt w]
+set report [open $out/report_$corner.txt w]
 puts $report "layouts $layouts"
 puts $report "included $included_modules"
 
@@ -99,17 +96,16 @@ regsub -all {\n(\s*\w+) #\([^;]*?\) (\\\S+|\w+)\s*\(} $glue_text "\n\\1 \\2 (" g
 if {[string first "#(" $glue_text] >= 0} {
   assembly_fail "a parameter is left in the glue netlist"
 }
-set plain_glue $out/glue.v
+set plain_glue $out/glue_$corner.v
 set target [open $plain_glue w]
 puts -nonewline $target $glue_text
 close $target
 
-# Read the libraries of both corners
-define_corners {*}$corners
-foreach corner $corners {
-  foreach library [dict get $corner_libraries $corner] {
-    read_liberty -corner $corner $library
-  }
+# Read the libraries of the corner. Each corner is timed in a run of its own, which takes
+# about half the memory of both at once.
+define_corners $corner
+foreach library $libraries {
+  read_liberty -corner $corner $library
 }
 
 # Link the glue with the routed units
@@ -206,8 +202,8 @@ foreach clock [all_clocks] {
   puts $report "clock $clock_name [get_full_name $sources] units [llength $unit_pins]"
 }
 
-# Measure the insertion delay of each unit's tree at both corners with no source latency. The
-# late arrival is the slow corner's and the early one the fast corner's.
+# Measure the insertion delay of each unit's tree with no source latency, late at the slow
+# corner and early at the fast one
 dict for {clock_name clock_pins} $real_clocks {
   foreach pin [all_registers -clock [get_clocks $clock_name] -clock_pins] {
     set name [get_full_name $pin]
@@ -215,58 +211,51 @@ dict for {clock_name clock_pins} $real_clocks {
     lappend register_pins($clock_name,[string range $name 0 [expr {$slash - 1}]]) $pin
   }
 }
-foreach corner $corners {
-  set property [expr {$corner eq "WC" ? "arrival_max_rise" : "arrival_min_rise"}]
-  dict for {clock_name clock_pins} $real_clocks {
-    set unit_pins [lindex $clock_pins 1]
-    set means {}
-    foreach unit_pin $unit_pins {
-      set instance [get_full_name [get_property $unit_pin instance]]
-      if {![info exists register_pins($clock_name,$instance)]} {
-        assembly_fail "clock $clock_name reaches no register of $instance"
-      }
-      set pins $register_pins($clock_name,$instance)
-      set total 0.0
-      set least Inf
-      set most -Inf
-      foreach pin $pins {
-        set arrival [get_property $pin $property]
-        set total [expr {$total + $arrival}]
-        set least [expr {min($least, $arrival)}]
-        set most [expr {max($most, $arrival)}]
-      }
-      set mean [expr {$total / [llength $pins]}]
-      dict set means $instance [list $mean $least $most [llength $pins] $unit_pin]
+set property [expr {$corner eq "WC" ? "arrival_max_rise" : "arrival_min_rise"}]
+set insertion [dict create]
+dict for {clock_name clock_pins} $real_clocks {
+  foreach unit_pin [lindex $clock_pins 1] {
+    set instance [get_full_name [get_property $unit_pin instance]]
+    if {![info exists register_pins($clock_name,$instance)]} {
+      assembly_fail "clock $clock_name reaches no register of $instance"
     }
-    dict set insertion $corner $clock_name $means
+    set pins $register_pins($clock_name,$instance)
+    set total 0.0
+    set least Inf
+    set most -Inf
+    foreach pin $pins {
+      set arrival [get_property $pin $property]
+      set total [expr {$total + $arrival}]
+      set least [expr {min($least, $arrival)}]
+      set most [expr {max($most, $arrival)}]
+    }
+    dict set insertion $clock_name $instance \
+      [list [expr {$total / [llength $pins]}] $least $most [llength $pins] $unit_pin]
   }
 }
 puts "assembly: insertion delays measured after [assembly_seconds] s"
 
-# Balance each corner as a top-level tree would: every unit's registers reach the latest unit's
+# Balance the units as a top-level tree would: every unit's registers reach the latest unit's
 # mean insertion delay on average, and the glue registers take that latency too. The port delays
 # count from the clock at the registers, so the virtual clock of each real clock (the layout
 # constraints name it CLOCK_ports) takes it as well.
-proc assembly_balance {corner} {
-  global real_clocks insertion report
-  dict for {clock_name clock_pins} $real_clocks {
-    set means [dict get $insertion $corner $clock_name]
-    set target 0.0
-    dict for {instance figures} $means {
+dict for {clock_name clock_pins} $real_clocks {
+  set target 0.0
+  if {[dict exists $insertion $clock_name]} {
+    dict for {instance figures} [dict get $insertion $clock_name] {
       set target [expr {max($target, [lindex $figures 0])}]
     }
-    dict for {instance figures} $means {
+    dict for {instance figures} [dict get $insertion $clock_name] {
       lassign $figures mean least most registers unit_pin
       set latency [expr {$target - $mean}]
       set_clock_latency -source -clock [get_clocks $clock_name] $latency $unit_pin
       puts $report [format "insertion %s %s %s mean %.1f min %.1f max %.1f registers %d latency %.1f" \
         $corner $clock_name $instance $mean $least $most $registers $latency]
     }
-    set_clock_latency -source -clock [get_clocks $clock_name] $target [lindex $clock_pins 0]
-    puts $report [format "target %s %s %.1f" $corner $clock_name $target]
-    set_clock_latency -source $target [get_clocks ${clock_name}_ports]
-    puts $report [format "virtual %s %s_ports %.1f" $corner $clock_name $target]
   }
+  set_clock_latency -source -clock [get_clocks $clock_name] $target [lindex $clock_pins 0]
+  set_clock_latency -source $target [get_clocks ${clock_name}_ports]
+  puts $report [format "target %s %s %.1f" $corner $clock_name $target]
 }
 
 # Collect the boundary pins of the routed units, clocks aside
@@ -288,25 +277,20 @@ dict for {module names} $units {
 }
 puts $report "boundary_pins [llength $boundary_pins]"
 
-# Report each corner, the paths between registers apart from those at the top-level ports
+# Report the worst paths, and those across unit boundaries between registers and at the
+# top-level ports
 set register_clocks [get_clocks [dict keys $real_clocks]]
-foreach corner $corners {
-  assembly_balance $corner
-  foreach {check delay} {setup max hold min} {
-    set slack [sta::time_sta_ui [sta::worst_slack_scene [sta::find_corner $corner] $delay]]
-    puts $report [format "worst %s %s %.1f" $corner $check $slack]
-    report_checks -path_delay $delay -scenes $corner -group_path_count 1 -format json \
-      > $out/worst_${corner}_$check.json
-    report_checks -path_delay $delay -scenes $corner -from $register_clocks -to $register_clocks \
-      -through $boundary_pins -group_path_count [expr {50 * $path_count}] -endpoint_path_count 1 -format json \
-      > $out/crossing_${corner}_$check.json
-    report_checks -path_delay $delay -scenes $corner -through $boundary_pins \
-      -group_path_count [expr {10 * $path_count}] -endpoint_path_count 1 -format json \
-      > $out/ports_${corner}_$check.json
-  }
-  puts "assembly: $corner reported after [assembly_seconds] s"
+foreach {check delay} {setup max hold min} {
+  set slack [sta::time_sta_ui [sta::worst_slack_scene [sta::find_corner $corner] $delay]]
+  puts $report [format "worst %s %s %.1f" $corner $check $slack]
+  report_checks -path_delay $delay -group_path_count 1 -format json > $out/worst_${corner}_$check.json
+  report_checks -path_delay $delay -from $register_clocks -to $register_clocks -through $boundary_pins \
+    -group_path_count [expr {50 * $path_count}] -endpoint_path_count 1 -format json \
+    > $out/crossing_${corner}_$check.json
+  report_checks -path_delay $delay -through $boundary_pins -group_path_count [expr {10 * $path_count}] \
+    -endpoint_path_count 1 -format json > $out/ports_${corner}_$check.json
 }
 
-puts $report "seconds [assembly_seconds]"
+puts $report "seconds $corner [assembly_seconds]"
 close $report
-puts "assembly: done in [assembly_seconds] s"
+puts "assembly: $corner done in [assembly_seconds] s"
