@@ -166,13 +166,18 @@ def summarize(out: Path, fields: dict, path_count: int, status: int, title: str)
                         break
 
     lines += ["", "Worst path of each corner and check (ps)"]
+    lines.append(f"{'corner':6} {'check':5} {'slack':>8}  {'from':22} {'to':22} start instance -> end instance")
     for corner in CORNERS:
         for check, _ in CHECKS:
             paths = read_paths(out / f"worst_{corner}_{check}.json", instances)
             if not paths:
                 raise ReportError(f"no path at {corner} {check}")
             slack, start, end, start_owner, end_owner = paths[0]
-            lines.append(f"{corner:6} {check:5} {slack:8.1f}  {start} ({start_owner}) -> {end} ({end_owner})")
+            # The paths give four digits of the slack in seconds
+            if abs(slack - worst[(corner, check)]) > max(1.0, 1e-3 * abs(slack)):
+                raise ReportError(f"the worst {check} path at {corner} ({slack:.1f} ps) is not the worst slack")
+            pair = (module_of.get(start_owner, start_owner), module_of.get(end_owner, end_owner))
+            lines.append(f"{corner:6} {check:5} {slack:8.1f}  {pair[0]:22} {pair[1]:22} {start} -> {end}")
 
     lines += ["", "Not counted: the glue cells are not placed and no net of the top level has parasitics, so the",
               "wires between units and through the glue take no wire delay. On a net that crosses a unit pin, the",
