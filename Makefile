@@ -18,7 +18,7 @@ export SIM_JOBS := $(JOBS)
 
 help:
 	@echo "Targets: lint test coverage elab synth model formal mutants clean"
-	@echo "Outside CI: pnr equivalence netlist-reset netlist-test (PNR_UNIT=unit PNR_BUILD=small|large)"
+	@echo "Outside CI: pnr equivalence netlist-reset netlist-test (PNR_UNIT=unit PNR_BUILD=small|large), pnr-assembled"
 
 # Lint with Verilator and slang, each build on its own
 lint: lint-waivers $(BUILDS:%=lint-%)
