@@ -25,6 +25,7 @@ LINE_FORMS = {
     rf"registers (\d+) latency ({NUMBER})",
     "target": rf"target (\w+) (\w+) ({NUMBER})",
     "worst": rf"worst (\w+) (setup|hold) ({NUMBER})",
+    "into": r"into (\w+) (setup|hold) (\w+)",
     "seconds": r"seconds (\w+) (\d+)",
 }
 
@@ -57,7 +58,7 @@ def read_reports(out: Path) -> dict:
     reports = [read_report(out / f"report_{corner}.txt", corner) for corner in CORNERS]
     fields = reports[0]
     for other in reports[1:]:
-        for kind in ("insertion", "target", "worst", "seconds"):
+        for kind in ("insertion", "target", "worst", "into", "seconds"):
             fields[kind] += other[kind]
         if other["instance"] != fields["instance"]:
             raise ReportError("the corners' reports list different instances")
@@ -91,6 +92,33 @@ def read_paths(path: Path, instances: list[str]) -> list[tuple]:
         end_instance = end.rsplit("/", 1)[0] if "/" in end else end
         paths.append((slack, start_instance, end_instance, owner(start, instances), owner(end, instances)))
     return sorted(paths)
+
+
+def pair_table(out: Path, fields: dict, instances: list[str], module_of: dict, path_count: int, keep,
+               ports: bool = False) -> list[str]:
+    """List the worst path of each pair of start and end module, worst first."""
+    lines = [f"{'corner':6} {'check':5} {'slack':>8}  {'from':22} {'to':22} start instance -> end instance"]
+    for corner in CORNERS:
+        for check, _ in CHECKS:
+            if ports:
+                names = [f"ports_{corner}_{check}.json"]
+            else:
+                names = [f"into_{module}_{corner}_{check}.json" for c, k, module in fields["into"] if (c, k) == (corner, check)]
+                if not names:
+                    raise ReportError(f"no paths into the units were reported at {corner} {check}")
+            paths = sorted(path for name in names for path in read_paths(out / name, instances))
+            if not paths:
+                raise ReportError(f"no path across a unit boundary at {corner} {check}")
+            pairs = set()
+            for slack, start, end, start_owner, end_owner in paths:
+                pair = (module_of.get(start_owner, start_owner), module_of.get(end_owner, end_owner))
+                if pair in pairs or not keep(pair):
+                    continue
+                pairs.add(pair)
+                lines.append(f"{corner:6} {check:5} {slack:8.1f}  {pair[0]:22} {pair[1]:22} {start} -> {end}")
+                if len(pairs) == path_count:
+                    break
+    return lines
 
 
 def summarize(out: Path, fields: dict, path_count: int, status: int, title: str) -> tuple[list[str], list[str]]:
@@ -142,28 +170,13 @@ def summarize(out: Path, fields: dict, path_count: int, status: int, title: str)
     lines += ["", "Instances timed with a layout of other parameter values (value/laid out)"]
     lines += [f"{module:24} {name:40} {values}" for module, name, _, values in differing] or ["none"]
 
-    sections = (
-        ("crossing", "between registers", 50, lambda pair: True),
-        ("ports", "at the top-level ports", 10, lambda pair: "port" in pair),
-    )
-    for prefix, title, depth, keep in sections:
-        lines += ["", f"Worst path across a unit boundary {title} for each pair of start and end module, at most",
-                  f"{path_count} for each corner and check, from the {depth * path_count} worst endpoints of each clock (ps)"]
-        lines.append(f"{'corner':6} {'check':5} {'slack':>8}  {'from':22} {'to':22} start instance -> end instance")
-        for corner in CORNERS:
-            for check, _ in CHECKS:
-                paths = read_paths(out / f"{prefix}_{corner}_{check}.json", instances)
-                if not paths:
-                    raise ReportError(f"no path across a unit boundary {title} at {corner} {check}")
-                pairs = set()
-                for slack, start, end, start_owner, end_owner in paths:
-                    pair = (module_of.get(start_owner, start_owner), module_of.get(end_owner, end_owner))
-                    if pair in pairs or not keep(pair):
-                        continue
-                    pairs.add(pair)
-                    lines.append(f"{corner:6} {check:5} {slack:8.1f}  {pair[0]:22} {pair[1]:22} {start} -> {end}")
-                    if len(pairs) == path_count:
-                        break
+    lines += ["", f"Worst path across a unit boundary between registers for each pair of start and end module, at",
+              f"most {path_count} for each corner and check, from the {10 * path_count} worst endpoints into each module "
+              "and into the glue (ps)"]
+    lines += pair_table(out, fields, instances, module_of, path_count, lambda pair: True)
+    lines += ["", f"Worst path across a unit boundary at the top-level ports for each pair of start and end module, at",
+              f"most {path_count} for each corner and check, from the {10 * path_count} worst endpoints of each clock (ps)"]
+    lines += pair_table(out, fields, instances, module_of, path_count, lambda pair: "port" in pair, ports=True)
 
     lines += ["", "Worst path of each corner and check (ps)"]
     lines.append(f"{'corner':6} {'check':5} {'slack':>8}  {'from':22} {'to':22} start instance -> end instance")

@@ -258,7 +258,7 @@ dict for {clock_name clock_pins} $real_clocks {
   puts $report [format "target %s %s %.1f" $corner $clock_name $target]
 }
 
-# Collect the boundary pins of the routed units, clocks aside
+# Collect the boundary pins of the routed units, clocks aside, with the inputs by module
 set clock_pin_names {}
 dict for {clock_name clock_pins} $real_clocks {
   foreach pin [lindex $clock_pins 1] {
@@ -266,29 +266,50 @@ dict for {clock_name clock_pins} $real_clocks {
   }
 }
 set boundary_pins {}
+set unit_outputs {}
+set module_inputs [dict create]
 dict for {module names} $units {
   foreach name $names {
     foreach pin [get_pins [assembly_escaped $name]/*] {
-      if {[get_full_name $pin] ni $clock_pin_names} {
-        lappend boundary_pins $pin
+      if {[get_full_name $pin] in $clock_pin_names} {
+        continue
+      }
+      lappend boundary_pins $pin
+      if {[get_property $pin direction] eq "input"} {
+        dict lappend module_inputs $module $pin
+      } else {
+        lappend unit_outputs $pin
       }
     }
   }
 }
+set glue_registers {}
+foreach cell [all_registers -cells] {
+  if {[string first / [get_full_name $cell]] < 0} {
+    lappend glue_registers $cell
+  }
+}
 puts $report "boundary_pins [llength $boundary_pins]"
 
-# Report the worst paths, and those across unit boundaries between registers and at the
-# top-level ports
+# Report the worst paths, those across unit boundaries between registers by the module that
+# they lead into, and those at the top-level ports
 set register_clocks [get_clocks [dict keys $real_clocks]]
+set endpoints [expr {10 * $path_count}]
 foreach {check delay} {setup max hold min} {
   set slack [sta::time_sta_ui [sta::worst_slack_scene [sta::find_corner $corner] $delay]]
   puts $report [format "worst %s %s %.1f" $corner $check $slack]
   report_checks -path_delay $delay -group_path_count 1 -format json > $out/worst_${corner}_$check.json
-  report_checks -path_delay $delay -from $register_clocks -to $register_clocks -through $boundary_pins \
-    -group_path_count [expr {50 * $path_count}] -endpoint_path_count 1 -format json \
-    > $out/crossing_${corner}_$check.json
-  report_checks -path_delay $delay -through $boundary_pins -group_path_count [expr {10 * $path_count}] \
+  dict for {module inputs} $module_inputs {
+    report_checks -path_delay $delay -from $register_clocks -to $register_clocks -through $inputs \
+      -group_path_count $endpoints -endpoint_path_count 1 -format json > $out/into_${module}_${corner}_$check.json
+    puts $report "into $corner $check $module"
+  }
+  report_checks -path_delay $delay -from $register_clocks -through $unit_outputs -to $glue_registers \
+    -group_path_count $endpoints -endpoint_path_count 1 -format json > $out/into_glue_${corner}_$check.json
+  puts $report "into $corner $check glue"
+  report_checks -path_delay $delay -through $boundary_pins -group_path_count $endpoints \
     -endpoint_path_count 1 -format json > $out/ports_${corner}_$check.json
+  puts "assembly: $corner $check reported after [assembly_seconds] s"
 }
 
 puts $report "seconds $corner [assembly_seconds]"
