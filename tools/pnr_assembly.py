@@ -143,7 +143,7 @@ def summarize(out: Path, fields: dict, path_count: int, status: int, title: str)
     lines.append(f"routed units          {len(modules)} modules, {len(instances)} instances")
     lines.append("left as boxes         " + (", ".join(f"{module} ({len(names)})" for module, names in sorted(boxes.items())) or "none"))
     lines.append(f"cells                 {int(fields['cells'][0][0]):,}, of which {int(fields['glue_cells'][0][0]):,} in the glue")
-    lines.append(f"top-level nets        {int(fields['top_nets'][0][0]):,}, without parasitics")
+    lines.append(f"top-level nets        {int(fields['top_nets'][0][0]):,}, no parasitics at the top level")
     lines.append(f"unit boundary pins    {int(fields['boundary_pins'][0][0]):,}")
     for corner in CORNERS:
         lines.append(f"worst slack {corner}        setup {worst[(corner, 'setup')]:.1f} ps, hold {worst[(corner, 'hold')]:.1f} ps")
@@ -196,7 +196,9 @@ def summarize(out: Path, fields: dict, path_count: int, status: int, title: str)
               "wires between units and through the glue take no wire delay. On a net that crosses a unit pin, the",
               "wire within each unit loads the driver as capacitance, but no resistance joins the two sides at the",
               "pin, so the wire delay from the driver to loads in another unit or the glue is not counted either.",
-              "The top-level clock tree is stood for by the latencies above."]
+              "The top-level clock tree is stood for by the latencies above. The glue was synthesized without the",
+              "loads of the unit inputs, so no net is buffered for them, and a glue cell that feeds every slice",
+              "drives the input wires of all 16 alone."]
     return lines, failures
 
 
