@@ -8,13 +8,13 @@ on ASAP7) except the APB register slave.
 
 Release 1.0 is not reached. Every feature of the requirements is in the RTL and tested at the top
 level, and the known issues at the end hold no data corruption or hang, but these release criteria
-are not met: `make synth` of the whole block misses the clock before repair in three units (by 121.2
-ps at most, on the RTL before the latest repairs), the RTL of the latest repairs (the admission,
-allocator, audit, egress, ingress, link, power, queue, register and write units) was not
-synthesized, laid out or proved equivalent, the unit layouts do not compose into the block's
-timing, and several registers wider than 256 bits in admission, the queue unit,
-the settings check and the bank unit are still clocked in cycles where they do not change.
-A layout of the whole small build was not run. The known issues give each with its figure.
+are not met: `make synth` of the whole block misses the clock before repair in three units (by 148.3
+ps at most), the routed units timed together miss the clock at the slow corner (`make
+pnr-assembled`, -299.5 ps on the worst path from one unit into another, and more through the
+unbuffered glue of the bank wrapper), only one of the 12 walkers and one of the 16 bank slices is
+laid out, and several registers wider than 256 bits in admission, the queue unit, the settings
+check and the bank unit are still clocked in cycles where they do not change. A layout of the whole
+small build was not run. The known issues give each with its figure.
 
 ```
         ingress AXI4-Stream x12                                      egress AXI4-Stream x12
@@ -138,6 +138,7 @@ elab, formal and mutants. `make formal` also needs SymbiYosys with Yosys and bit
 | `make pnr` | Synthesis, then place and route on ASAP7 to GDS at the slow and fast corners, with a check of the reports (`PNR_UNIT`, `PNR_BUILD`; not in CI) |
 | `make equivalence` | Equivalence of the routed netlist of the same `PNR_UNIT` and `PNR_BUILD` with the RTL (not in CI) |
 | `make equivalence-reference` | The RTL reference of the same `PNR_UNIT` and `PNR_BUILD` alone, refused if it holds an unknown value (not in CI) |
+| `make pnr-assembled` | The routed units of the large build timed together under the top level at both corners (not in CI) |
 | `make netlist-reset` | The synthesized small build from unknown register values through reset, with every control output checked afterwards (not in CI) |
 | `make netlist-test` | A multicast frame, a queue flush and a frame through the flushed queue on the synthesized small build (not in CI) |
 
@@ -172,14 +173,30 @@ its array. `make equivalence-reference` checks the reference of one unit for the
 without a layout. A layout takes every core of the machine unless
 you set `PNR_CORES`.
 
-The release layout runs unit by unit at the large build, one unit under the top level at a time, and
-the top level holds no logic of its own. `ism_bank` is laid out by one bank slice
-(`ism_bank_slice`, a bank with its arbiter and 14 macros, of which the unit holds 16 alike) and one
-port group of the read return (`ism_bank_return_group`, a copy of every bank register routed to three
-ports, of which the unit holds 4 alike), because the whole unit was 316,453 cells with 224 macros
+The release layout runs unit by unit at the large build, one unit under the top level at a time.
+The top level's own logic, its reset synchronizers and the bank wrapper (6,717 cells) are not laid
+out. `ism_bank` is laid out by one bank slice (`ism_bank_slice` with `BANK` 0, a bank with its
+arbiter and 14 macros, of which the unit holds 16 that differ only in the bank number they compare)
+and one port group of the read return (`ism_bank_return_group`, a copy of every bank register routed
+to three ports, of which the unit holds 4 alike), and `ism_egress` by the walker of port 0 (the 12
+differ in the port number they select), because the whole unit was 316,453 cells with 224 macros
 and did not finish within an hour. The small build is 515,295 cells after
 synthesis (152 data-memory macros), far past the 40,000 cells up to which a block is laid out whole,
 and was not laid out whole for this release.
+
+`make pnr-assembled` times the routed units of the large build together under `ism_top`, at the slow
+and the fast corner. Synthesis builds the glue (the top level's own logic, its reset synchronizers
+and the bank wrapper) with every laid-out module as a black box. The router's timer then links each
+unit's routed netlist beneath it, reads the unit's parasitics onto every instance and times the
+layout constraints of the top level. The units have their own clock trees and the top level has
+none, so each unit's clock pin takes the latency that brings the mean insertion delay of its tree to
+that of the latest unit (`ism_queue`, 762 ps at WC and 453 ps at BC), as a balancing top-level tree
+would, and the glue registers and port delays take that latency too. What is left between two units
+is the spread of each unit's own tree around its mean, up to 211 ps. The glue cells are not placed
+and not buffered, and the top-level nets have no parasitics. On a net that crosses a unit pin, only
+the wire capacitance on each side is counted, not the wire delay between the units. Walkers 1 to 11
+and bank slices 1 to 15 are timed with the routed netlists of walker 0 and slice 0. The figures go
+to `build/pnr/large/assembled/summary.txt`, and the target fails on any negative slack.
 
 `make netlist-reset` and `make netlist-test` run the synthesized small build, the smallest build
 that keeps the memory macro mapping, in the four-state simulator from unknown register values. The
@@ -193,12 +210,10 @@ The tool-specific recipes and their settings are described in `tools/README.rst`
 ## Results
 
 Every figure below was measured on the large build unless the row says otherwise. The make target
-names the run that measured it. `.ci/run` was run on this release's RTL. `make synth` (twice) and
-`make model` were run on the RTL before the latest repairs (the charges of refused cut-through
-copies, the lone grant of a refused copy, the bound export, the stream's charge returns and early
-beats, the frame epoch of every page, the scrubber's banks, page stalls, the look-back of the
-assertions and the APB reset), and `make pnr` and `make equivalence` on the units that the layout
-table names, before those repairs. The two netlist tests and a layout of the whole small build were not run.
+names the run that measured it. `.ci/run`, `make synth`, `make model`, `make equivalence` of every
+routed unit and the two netlist tests were run on this release's RTL. `make pnr` ran on RTL that
+differs from it only in simulation-only code and whitespace, as the layout table says. A layout of
+the whole small build was not run.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
@@ -233,7 +248,8 @@ table names, before those repairs. The two netlist tests and a layout of the who
 | Allocator page ownership (free plus allocated pages equal the total, no page free and live at once), 4 banks of 8 pages | proved without bound | proved by k-induction on all four banks; with lists in use (4-entry cache) on one bank, the four-bank list proof outside CI | `make formal` |
 | Power manager (minimum awake banks, allocation set, shutdown only when empty and idle), reclaim's link slot within its share, also at a share of 1 with light sleep, pending commit applying once the recomputed use fits | proved without bound | proved (pdr, k-induction) | `make formal` |
 | Page audit (double allocations and frees refused and counted, page state follows allocations and frees), queue unit (order, no copy lost or duplicated, no grant of an empty or flushing queue, and, under the writer rules that the harness assumes, the exported length of a bound head and the cut mark of a grant refused under its writer) | proved | bounded: audit 12 cycles (14 outside CI), queue 9 cycles | `make formal` |
-| Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | unmet for the block: each unit's ports are timed against a budget of 30% of the period outside on each side, so a path through two units can take up to 140% of the period and pass both layouts, and the assembled units were not timed. 14 of 14 modules pass their own layout with the committed configuration; 7 laid out on this release's RTL or on RTL whose own files are unchanged since, 2 on this release's RTL before its last change, and 5 in the previous release, 3 of which have changed since | `make pnr` |
+| Layout of each unit at the large build (table below), `ism_bank` by its slice and one read-return group | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | unmet for the block: 14 of 14 modules pass their own layout with the committed configuration, on this release's RTL but for simulation-only code and whitespace, but each unit's ports are timed against a budget of 30% of the period outside on each side, the assembled units miss setup at WC (next row), and only walker 0 and bank slice 0 of their kinds are laid out | `make pnr` |
+| Assembled routed units of the large build, worst slack | no negative setup or hold slack at WC and BC | missed at WC: setup -2,368.7 ps through the unbuffered glue of the bank wrapper and -299.5 ps from one unit into another, hold +37.1 ps; BC setup +592.1 ps, hold +14.0 ps | `make pnr-assembled` |
 | Layout of the whole small build | as above | not run for this release | `make pnr` |
 | Routed netlist equal to the RTL | proved for every unit | proved for the 14 routed netlists of the layout table against this release's RTL, with no freedom for an unknown value of the reference | `make equivalence` |
 | Synthesized small build from unknown values through reset | every control output known after the initialization | every control output known from the first open edge, `ID` read back, passed at cycle 466 | `make netlist-reset` |
@@ -309,12 +325,23 @@ macro's pin column, and the final DEF holds no blockage, so none of them is draw
 
 None of the issues below corrupts data or hangs the block.
 
-- The unit layouts do not sign off the block's timing. The layout constraints give every unit port
-  30% of the period outside the unit on each side, so a register-to-register path through two units
-  can take up to 140% of the period, and the wire between the units is timed by neither layout. No
-  budget derived from each port's partner was set, and the routed units were not timed assembled.
-  `make synth` of the whole block misses on such a path (the write pipeline's allocation into the
-  audit's live-page count, -51.9 ps on the release RTL), while both units pass their layouts.
+- The routed units timed together miss 425 MHz at the slow corner (`make pnr-assembled`), with a
+  worst setup slack of -2,368.7 ps. Hold at WC (+37.1 ps) and both checks at BC (setup +592.1 ps,
+  hold +14.0 ps) are met. The two worst misses run through glue nets of the bank wrapper that feed
+  all 16 slices from one cell: the shared write data into the slices' macros (-2,369.0 ps), and the
+  head priority through a slice arbiter into the busy flags (-1,091.0 ps). The glue is synthesized
+  without the loads of the unit inputs and has no buffers, which a layout of the wrapper would add.
+  The misses between units are paths that take more than the share of the period that the port
+  budgets of 30% leave: the write pipeline's allocation into the audit's live-page count (-299.5
+  ps) and into the allocator's free count (-188.6 ps), a slice arbiter's write-asleep flag into the
+  same two (-162.6 and -17.3 ps), and the cut-through notice of `ism_queue` through a walker and
+  back into the queue (-2.9 ps). No budget derived from each port's partner was set. The
+  assembled timing counts no wire delay between units and stands for the top-level clock tree by a
+  latency at each unit's clock pin, so up to 211 ps of each unit's own spread is left as skew.
+- Only the walker of port 0 and the bank slice of bank 0 are laid out and proved equal to the RTL.
+  The other 11 walkers and 15 slices differ from them in the notice bits they select and the bank
+  number they compare (a few cells in synthesis), and were neither laid out nor proved. The
+  assembled timing times them with the netlists of walker 0 and slice 0.
 - `make synth` of the whole large build misses 425 MHz before repair in three units, by 148.3 ps at
   most on the release RTL, and its estimate after repair meets the clock with 11 ps to spare
   (per-unit table above). The failing paths are the cut queue of `ism_queue` (its entries, from the
