@@ -350,6 +350,6 @@ that test is in the suite and passes.
    * - R7-12
      - A register-to-register path through two units gets 70% of the period in each unit layout, because each unit port is given 30% outside, so up to 140% of the period passes both layouts, and the wire between the units is timed by neither. ``make synth`` of the whole block misses on such a path.
      - Block timing not signed off
-     - None yet. Budgets derived from each port's partner, or a timing run of the assembled routed units, are still to be done.
+     - No budget change. The routed units are timed together under the top level at both corners, with the units' clock trees balanced by latency and no wire delay between units.
      - A timing run that covers the paths between units
-     - not yet covered
+     - ``make pnr-assembled``, which misses setup at WC on five paths between units (worst -299.5 ps) and through the unbuffered bank wrapper, so the fault stands

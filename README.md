@@ -429,8 +429,8 @@ None of the issues below corrupts data or hangs the block.
   The bank unit tests check every returned word on the simulator of `make test`, and the bank unit
   was not run on the four-state simulator with the gate.
 - The layout of `ism_bank` is proved unit by unit: the wires from each bank's read register to the
-  four return groups are timed only by the port budgets of the two modules, and the wrapper that
-  holds the groups was not laid out.
+  four return groups are timed by the port budgets of the two modules and by the assembled timing,
+  which counts no wire delay between them, and the wrapper that holds the groups was not laid out.
 - Registers over 256 bits that are still clocked in cycles where they do not change: the admission
   unit's per-queue depth accounts (1,536 bits), the levels of its two use trees (2,231 and 299, 2,208
   and 276 bits), its thresholds (368 bits) and its registered walker returns (348 bits), the queue
