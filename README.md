@@ -9,8 +9,8 @@ on ASAP7) except the APB register slave.
 Release 1.0 is not reached. Every feature of the requirements is in the RTL and tested at the top
 level, and the known issues at the end hold no data corruption or hang, but these release criteria
 are not met: `make synth` of the whole block misses the clock before repair in three units (by 148.3
-ps at most), the routed units timed together miss the clock at the slow corner (`make
-pnr-assembled`, -299.5 ps on the worst path from one unit into another, and more through the
+ps at most), the routed units timed together miss the clock at the slow corner
+(`make pnr-assembled`, -299.5 ps on the worst path from one unit into another, and more through the
 unbuffered glue of the bank wrapper), only one of the 12 walkers and one of the 16 bank slices is
 laid out, and several registers wider than 256 bits in admission, the queue unit, the settings
 check and the bank unit are still clocked in cycles where they do not change. A layout of the whole
@@ -348,8 +348,8 @@ None of the issues below corrupts data or hangs the block.
   register of a walker's cut), and the write path's allocation into the audit's live-page count and
   into the allocator's free count, both of which cross from one unit into another. The same three
   paths missed by 56.5, 50.6 and 12.6 ps in the earlier run of this release, whose worst endpoint was
-  the export copy of a queue head (-68.6 ps), so the slack before repair of such paths moves by up
-  to about 100 ps from run to run.
+  the export copy of a queue head (-68.6 ps), so the slack before repair of such paths moves by about
+  100 ps between runs (by up to about 200 ps in earlier releases).
   No RTL change was made to them in this release.
 - A walker reports a held page's free (`o_held_free`) from a register, a cycle after the allocator
   takes it, and shows idle only after that, so a lone walker whose last free was a held page takes
