@@ -667,6 +667,25 @@ Tests
      - none
      - small, large
      - fixed per test
+   * - ``test_top_page_stall_full``
+     - Held frames fill the two minimum banks and 192 cells more, with
+       egress held, light sleep and pressure wakes off, and a wake latency of
+       8,192 cycles with the lowest wake mark that the rule allows (6,826
+       pages, more than the two banks hold), so the next bank starts to wake
+       at the commit and the fill uses up the awake banks during that wake.
+       Cells must wait, ``STALL_CYCLES`` must equal the cycles with
+       ``alloc_stall`` and ``alloc_exhausted`` high, ``PAGE_STALL`` must be
+       set and drive ``o_irq``, both minimum banks must read 0 in
+       ``BANK_FREE``, and the waiting cells must go to the woken bank no
+       earlier than ``WAKE_LATENCY`` after its wake started. Every copy is
+       admitted and delivered whole once egress resumes. With the wake mark,
+       drain mark and wake latency back at their reset values and a dwell of
+       256 cycles, the extra banks drain and ``BANK_AWAKE`` reads 0x3 again.
+       The wake that ends the wait starts for the free pages, so
+       ``c_power_wake_by_empty_set`` is not reached.
+     - none
+     - small
+     - fixed per test
    * - ``test_top_drain_under_cut_through``
      - Held frames fill the awake banks under the highest one to fewer than
        192 free pages, with more banks awake than the minimum, so a
