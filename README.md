@@ -461,8 +461,13 @@ None of the issues below corrupts data or hangs the block.
 - The cover point `c_power_wake_by_empty_set` (a bank wake forced by a cell that finds no free
   page in the awake set) is not reached and is listed as a known miss of `make coverage`. The
   allocation set now counts as exhausted only when no awake, non-draining bank holds a free page,
-  where before a cache that was empty for a cycle counted, and no top-level test fills every awake
-  bank with stored frames.
+  where before a cache that was empty for a cycle counted, which is how the tests reached it. The
+  wake mark must be at least 0.83 × (`WAKE_LATENCY` + 32), so the free-page wake starts before the
+  awake banks run dry, and a cell that waits does so while that wake is under way, when a request
+  starts no other wake. `test_top_page_stall_full` fills every awake bank and checks the stall, its
+  count and its interrupt, but the wake that ends its wait is the free-page one. A bank under a
+  free-list rebuild, whose pages count toward the wake mark but give none, might reach the point,
+  which was not tried.
 - The 48-bit counters wrap instead of saturating.
 - Chain writes give way in their link bank to reads of scheduled walkers and complete in one order
   over all banks, so while scheduled walkers keep a link bank busy, the enqueue of a frame and the
